@@ -1,0 +1,112 @@
+# Menkent-RDC build and verification
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+export TMPDIR := /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+SBY ?= sby
+PYTHON ?= python3
+
+SR_F := rtl/mk_channel_sr.f
+TDMR_F := rtl/mk_channel_tdmr.f
+
+# Shipped builds: file list and parameter overrides
+BUILDS := sr tdmr
+BUILD_sr_F := $(SR_F)
+BUILD_sr_P :=
+BUILD_tdmr_F := $(TDMR_F)
+BUILD_tdmr_P := -GREADERS=2
+
+VTB_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
+
+# Registries filled by the unit fragments
+TESTS :=
+KNOWN_FAIL :=
+UNIT_LINT :=
+FORMAL :=
+
+# Verilator test: name, top module, file list, extra flags, run arguments
+define vtest
+TESTS += $(1)
+.PHONY: build-$(1) run-$(1) test-$(1)
+build-$(1):
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VTB_FLAGS) --top-module $(2) -f $(3) $(4) --Mdir $(BUILD)/$(1)/obj -o ../sim > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
+run-$(1):
+	cd $(BUILD)/$(1) && ./sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(5)
+test-$(1): build-$(1)
+	@$(MAKE) --no-print-directory run-$(1)
+endef
+
+include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: all ci lint test elab formal mutants model clean
+
+all: ci
+
+ci: lint elab test formal mutants
+
+# Lint each shipped build, then each unit not yet in the top
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  case $$b in sr) f=$(SR_F); p="$(BUILD_sr_P)";; tdmr) f=$(TDMR_F); p="$(BUILD_tdmr_P)";; esac; \
+	  $(VERILATOR) --lint-only -Wall --top-module mk_channel -f $$f $$p syn/lint_waivers.vlt; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q --top mk_channel -f $$f $$p; \
+	done
+	@set -e; for u in $(UNIT_LINT); do \
+	  top=$${u%%:*}; f=$${u#*:}; \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top -f $$f syn/lint_waivers.vlt; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -q --top $$top -f $$f; \
+	done
+	@echo "lint: clean"
+
+# Elaborate both builds and look for latches, loops and driver faults
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  case $$b in sr) f=$(SR_F); p="$(BUILD_sr_P)";; tdmr) f=$(TDMR_F); p="$(BUILD_tdmr_P)";; esac; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang --top mk_channel -f $$f $$p -DSYNTHESIS; \
+	    hierarchy -check -top mk_channel; proc; flatten; opt_clean; \
+	    check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr"; \
+	done
+	@echo "elab: clean"
+
+# Run every test, keep going, and summarize
+test:
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix result-,$(TESTS)) || true
+	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+result-%:
+	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
+	  then echo pass > $(BUILD)/results/$*.status; echo "test: PASS $*"; \
+	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $*"; tail -25 $(BUILD)/results/$*.log; fi
+
+# Prove every formal target
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for t in $(FORMAL); do \
+	  echo "formal: $$t"; \
+	  $(SBY) -f -d $(BUILD)/formal/$$(basename $$t .sby) $$t > $(BUILD)/formal/$$(basename $$t .sby).log 2>&1 || true; \
+	  if grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$t .sby).log; then echo "formal: PASS $$t"; \
+	  else echo "formal: FAIL $$t"; tail -20 $(BUILD)/formal/$$(basename $$t .sby).log; exit 1; fi; \
+	done
+	@echo "formal: $(words $(FORMAL)) proved"
+
+# Apply each active mutant to a copy and run its test
+mutants:
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

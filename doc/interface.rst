@@ -1,0 +1,585 @@
+Interface
+=========
+
+Menkent-RDC runs on one clock (``i_clk``, 360 MHz) with one synchronous
+active-low reset (``i_rst_n``). Every port is sampled or driven on the rising
+edge of ``i_clk``. The block has no other clock domain, so the reset described
+under `Reset`_ is the reset of the whole block.
+
+The channel is built as ``mk_channel``. Two builds ship.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - SR build
+     - TDMR build
+     - Range
+     - Meaning
+   * - ``READERS``
+     - 1
+     - 2
+     - 1, 2
+     - Readers combined ahead of detection
+   * - ``ENGINES``
+     - 2
+     - 2
+     - 1 to 4
+     - Iterative decoding engines
+   * - ``SLOTS``
+     - 8
+     - 8
+     - 4 to 16
+     - Sector slots for normal sectors
+   * - ``RECOVERY_SLOTS``
+     - 2
+     - 2
+     - 2
+     - Slots owned by the recovery unit
+   * - ``Z``
+     - 256
+     - 256
+     - 256 (smaller only in proofs)
+     - Circulant size
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_adc_data``
+     - in
+     - READERS x 8 x 6
+     - Eight ADC samples per reader and cycle, two's complement, lane 0 first
+       in time
+   * - ``i_rd_gate``
+     - in
+     - 1
+     - Read gate (level)
+   * - ``i_wr_gate``
+     - in
+     - 1
+     - Write gate (level)
+   * - ``i_sv_gate``
+     - in
+     - 1
+     - Servo gate (level)
+   * - ``i_gate_set``
+     - in
+     - 4
+     - Zone parameter set, sampled at a gate's rising edge
+   * - ``i_gate_tag``
+     - in
+     - 16
+     - Sector tag, sampled at a gate's rising edge
+   * - ``o_rs_tvalid``, ``i_rs_tready``
+     - out, in
+     - 1, 1
+     - Read stream handshake (AXI4-Stream)
+   * - ``o_rs_tdata``
+     - out
+     - 64
+     - Read data, or the status beat
+   * - ``o_rs_tuser``
+     - out
+     - 1
+     - Marks the status beat
+   * - ``o_rs_tlast``
+     - out
+     - 1
+     - Last beat of a sector (the status beat)
+   * - ``i_ws_tvalid``, ``o_ws_tready``
+     - in, out
+     - 1, 1
+     - Write stream handshake (AXI4-Stream)
+   * - ``i_ws_tdata``
+     - in
+     - 64
+     - Write data
+   * - ``i_ws_tuser``
+     - in
+     - 16
+     - Sector tag, valid on the first beat of a packet
+   * - ``i_ws_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``o_ss_tvalid``, ``i_ss_tready``
+     - out, in
+     - 1, 1
+     - Servo stream handshake (AXI4-Stream)
+   * - ``o_ss_tdata``
+     - out
+     - 32
+     - Servo frame word
+   * - ``o_ss_tlast``
+     - out
+     - 1
+     - Last word of a servo frame
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 16
+     - APB4 byte address, word aligned
+   * - ``i_pwdata``, ``i_pstrb``, ``i_pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes, protection
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 read data, ready, error
+   * - ``o_wr_enable``
+     - out
+     - 1
+     - Write current on, from the first preamble bit to the last pad bit
+   * - ``o_wr_bits``
+     - out
+     - 8
+     - Bits to write this cycle, bit 0 first in time
+   * - ``o_wr_count``
+     - out
+     - 4
+     - Number of valid bits in ``o_wr_bits`` (3 to 8 while enabled, 0 otherwise)
+   * - ``o_wr_precomp``
+     - out
+     - 8 x 4
+     - Precompensation code for each bit of ``o_wr_bits``
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled cause is set
+
+Every output is driven from a register, except ``o_prdata``, ``o_pready``
+and ``o_pslverr``, which are valid in the APB access phase only.
+
+Gates
+-----
+
+Gates are levels. A rising edge is a cycle in which a gate is high and was low
+in the previous cycle. After reset every gate counts as low, so a gate that is
+high in the first cycle after reset rises in that cycle. ``i_gate_set`` and
+``i_gate_tag`` are sampled in the cycle of the rising edge and are ignored at
+every other time.
+
+Read, write and servo gates are exclusive. A gate that rises while another gate
+is high is ignored until it falls, and the sticky error bit ``GATE_OVERLAP``
+is set. A read or write gate that rises fewer than 64 cycles after the
+previous accepted gate's rising edge is ignored in the same way and sets
+``GATE_CLOSE``. A read or write gate that rises while the loaded code is not
+valid is refused and sets ``GATE_REFUSED``. An ignored or refused write gate
+still consumes its packet from the write stream (see `Write stream`_).
+
+The ADC word of the rising-edge cycle is the gate's first sample. The ADC
+word of the cycle in which the gate is seen low again is the first sample
+after the gate.
+
+Zone sets
+---------
+
+Software programs 16 parameter sets. A gate's ``i_gate_set`` selects the set
+that every unit uses for that gate's sector, from the first sample of the gate
+to the sector's last output. Sets are never read by a unit at any other time,
+so software can rewrite any set that no gate is using without stopping the
+channel.
+
+Each set is 32 rows of 128 bits. Rows are written and read over APB as four
+32-bit words, word 0 holding bits 31 to 0. A row is adaptive or fixed. An
+adaptive row has a programmed copy, which only software writes, and a working
+copy, which adaptation writes back at the end of a gate. A fixed row has the
+programmed copy only.
+
+.. list-table:: Row allocation
+   :header-rows: 1
+
+   * - Rows
+     - Unit
+     - Adaptive
+     - Fields
+   * - 0
+     - Timing recovery
+     - no
+     - :ref:`zone-itr`
+   * - 1
+     - Conditioning
+     - no
+     - :ref:`zone-cond`
+   * - 2, 3
+     - Framing and sector format
+     - no
+     - :ref:`zone-frame`
+   * - 4 to 6
+     - Equalizer taps
+     - yes
+     - :ref:`zone-eq`
+   * - 7
+     - Equalizer target
+     - yes
+     - :ref:`zone-eq`
+   * - 8
+     - Equalizer control
+     - no
+     - :ref:`zone-eq`
+   * - 12 to 21
+     - Detector predictors, biases and weights
+     - yes
+     - :ref:`zone-det`
+   * - 22
+     - Detector control
+     - no
+     - :ref:`zone-det`
+   * - 24, 25
+     - Back end (iteration limits, budget, scrambler)
+     - no
+     - :ref:`zone-back`
+   * - 26, 27
+     - Write path
+     - no
+     - :ref:`zone-write`
+   * - 28
+     - Servo
+     - no
+     - Reserved, servo is not built
+   * - 9 to 11, 23, 29 to 31
+     - none
+     - no
+     - Reserved, read as written
+
+At every accepted gate's rising edge in cycle *t*, the registers read the
+selected set and broadcast its rows to every unit, row *k* in cycle
+*t* + 2 + *k*. For an adaptive row the working copy is sent, unless the set's
+``RESTORE`` bit is set or software wrote that row since the set was last
+loaded, in which case the programmed copy is sent and also copied into the
+working copy. Each unit keeps the rows it uses as a next copy and makes it
+current when the gate's first sample reaches the pipeline stage that uses the
+field. The ADC input is delayed so that the first sample reaches every unit
+after its rows have arrived.
+
+An APB write to a set takes effect at the next gate that selects the set. If
+it lands while that set is being broadcast, each row carries either its old or
+its new value, so software must not write a set during the 40 cycles after a
+gate that selects it rises.
+
+Adaptation and its write-back are not built yet, so the working copy of every
+adaptive row equals its programmed copy after each load.
+
+Register map
+------------
+
+Registers are 32 bits wide. Every access has exactly one wait state, so
+``o_pready`` is high in the second cycle of the access phase. ``i_pstrb`` must
+be all ones on a write; a write with any other strobe is completed with
+``o_pslverr`` and changes nothing. ``i_pprot`` is ignored. An access to an
+address outside the map, a write to a read-only register, or a read of a
+write-only register completes with ``o_pslverr`` and changes nothing.
+
+.. list-table:: Address regions
+   :header-rows: 1
+
+   * - Range
+     - Contents
+   * - ``0x0000`` to ``0x00FF``
+     - Control and status registers
+   * - ``0x1000`` to ``0x1FFF``
+     - Recovery commands (not built, every access errors)
+   * - ``0x2000`` to ``0x3FFF``
+     - Zone sets, programmed copy, set *s* row *r* word *w* at
+       ``0x2000 + 0x200*s + 0x10*r + 4*w``
+   * - ``0x4000`` to ``0x5FFF``
+     - Zone sets, working copy, same layout, read only
+   * - ``0x8000`` to ``0x8BFF``
+     - Decoder code list, entry *i* at ``0x8000 + 4*i``
+   * - ``0xA000`` to ``0xABFF``
+     - Encoder code list, entry *i* at ``0xA000 + 4*i``
+
+.. include:: regs/control.rst
+
+Code lists
+----------
+
+The channel holds one quasi-cyclic LDPC code with circulant size *Z* = 256,
+*MB* block rows (layers) and *NB* block columns, of which the first
+*K* = *NB* − *MB* carry information. A non-zero block at layer *r*,
+column *c* with shift *s* connects check *i* of layer *r* with codeword bit
+*c* · *Z* + ((*i* + *s*) mod *Z*).
+
+The decoder list holds every non-zero block, layer by layer in processing
+order. Within a layer, entries may come in any order, which is the order in
+which the decoder reads and writes their columns.
+
+.. list-table:: Decoder list entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Column *c*
+   * - 15:8
+     - Shift *s*
+   * - 16
+     - Last entry of its layer
+   * - 31:17
+     - Zero
+
+The encoder list holds the blocks of the information columns only, column by
+column from column 0, in any order within a column.
+
+.. list-table:: Encoder list entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 4:0
+     - Layer *r*
+   * - 7:5
+     - Zero
+   * - 15:8
+     - Shift *s*
+   * - 16
+     - Last entry of its column
+   * - 31:17
+     - Zero
+
+The parity part must be dual-diagonal. Column *K* has exactly three blocks: at
+layers 0 and *MB* − 1 with one shift *x* ≠ 0, and at one layer *m* with
+0 < *m* < *MB* − 1 and shift 0. Column *K* + *j*, for *j* from 1 to *MB* − 1,
+has exactly two blocks, at layers *j* − 1 and *j*, both with shift 0.
+
+Software loads a code by writing ``CODE_CTRL.LOAD``, then ``CODE_SHAPE``,
+then the decoder and encoder lists in any interleaving, each list from entry
+0 upward, then ``CODE_CTRL.COMMIT``. The load is refused and
+``CODE_LOAD_REFUSED`` is set if a write gate is in progress, or any engine or
+slot, recovery slots included, holds a sector. An accepted ``LOAD`` clears
+``CODE_STATUS.VALID`` at once, so every read and write gate is refused until a
+commit passes. At ``COMMIT`` the loader checks the following, and sets
+``VALID`` only if all hold. Otherwise ``CODE_STATUS.ERROR`` is set with the
+number of the first failing check.
+
+.. list-table:: Loader checks
+   :header-rows: 1
+
+   * - Number
+     - Check
+   * - 1
+     - 1 ≤ *MB* ≤ 24, *NB* ≤ 152 and *K* · 256 ≥ 32,800
+   * - 2
+     - The decoder list has at most 768 entries, exactly *MB* layer ends, the
+       last entry ends a layer, and every column is below *NB*
+   * - 3
+     - No column appears twice in one layer
+   * - 4
+     - The parity part is dual-diagonal as stated above
+   * - 5
+     - The encoder list has exactly *K* column ends, the last entry ends a
+       column, and every layer is below *MB*
+   * - 6
+     - Every information column has 3 to 5 blocks in the decoder list
+   * - 7
+     - Both lists give the same block count per information column and per
+       layer
+   * - 8
+     - Both lists give the same checksum, the sum modulo 2\ :sup:`32` over the
+       information blocks of (((*r* · 152 + *c*) · 256 + *s*) · 2654435761)
+       modulo 2\ :sup:`32`
+
+Sector format
+-------------
+
+A sector on the media is, in order of writing: the preamble, SM1, the gap,
+SM2 (if enabled), the codeword and the pad. Field lengths and patterns come
+from the zone set (:ref:`zone-frame`). The preamble and the gap repeat the
+pattern 1, 1, 0, 0. Bits are NRZ, a 1 being one write-current polarity.
+
+The payload is the 4,096 data bytes followed by a CRC-32, 32,800 bits. Data
+byte *k* bit *j* (bit 0 the least significant) is payload bit 8 · *k* + *j*,
+and write-stream beat *m* carries bytes 8 · *m* to 8 · *m* + 7, byte 8 · *m*
+in ``tdata[7:0]``. The CRC is the IEEE 802.3 CRC-32 (polynomial
+``0x04C11DB7``, reflected, initial value and final XOR ``0xFFFFFFFF``) over
+the 4,096 data bytes only, so a sector can be read under any tag. CRC bit *j*
+is payload bit 32,768 + *j*.
+
+The scrambler is a 16-bit Fibonacci LFSR with polynomial
+*x*\ :sup:`16` + *x*\ :sup:`15` + *x*\ :sup:`13` + *x*\ :sup:`4` + 1, loaded
+with the zone's seed at payload bit 0 (a zero seed is replaced by
+``0xFFFF``). For each payload bit the LFSR output bit (the register's bit 15)
+is XORed into the bit, then the register shifts left by one with the
+feedback (the XOR of bits 15, 14, 12 and 3) entering bit 0. Scrambling covers
+the CRC.
+
+Codeword bits 0 to 32,799 are the scrambled payload and bits 32,800 to
+*K* · 256 − 1 are shortened zeros, which are neither written nor read.
+Parity bits follow at *K* · 256 onward. Transmitted bit *t* is codeword bit
+*t* for *t* < 32,800 and codeword bit *t* + *K* · 256 − 32,800 above. The
+transmitted codeword is *NB* · 256 − (*K* · 256 − 32,800) bits long.
+
+Write stream
+------------
+
+Every accepted, ignored or refused write gate consumes exactly one packet from
+the write stream, the beats up to and including the first one with
+``i_ws_tlast``. A packet has 512 beats. ``i_ws_tuser`` on its first beat
+carries the tag, which is compared with the gate's tag.
+
+.. include:: regs/write_status.rst
+
+Read stream
+-----------
+
+Every admitted read gate yields exactly one record on the read stream, in the
+order of the gates. A record with data is 512 data beats followed by one
+status beat. A record without data is the status beat alone. ``o_rs_tuser``
+and ``o_rs_tlast`` are high on the status beat and low on data beats.
+``o_rs_tdata`` holds every value stable while ``o_rs_tvalid`` is high and
+``i_rs_tready`` is low.
+
+.. list-table:: Status beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Tag of the read gate
+   * - 19:16
+     - Status code
+   * - 20
+     - Recovery result
+   * - 23:21
+     - Global iterations
+   * - 31:24
+     - LDPC iterations, all passes
+   * - 47:32
+     - Corrected bits, saturating at 65,535
+   * - 63:48
+     - Error energy, saturating at 65,535
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Data beats
+     - Meaning
+   * - 0
+     - ``OK``
+     - 512
+     - Decoded, CRC good
+   * - 1
+     - ``ITER``
+     - 512
+     - Iteration or budget limit reached without a zero syndrome
+   * - 2
+     - ``DEADLINE``
+     - 512
+     - Ended at the sector's deadline
+   * - 3
+     - ``CRC``
+     - 512
+     - Zero syndrome, CRC failed
+   * - 4
+     - ``FORCED``
+     - 0
+     - Force-ended to free a slot
+   * - 5
+     - ``NOSYNC``
+     - 0
+     - No sync mark found in the gate
+   * - 6
+     - ``TRUNC``
+     - 0
+     - Gate fell before the codeword ended
+
+Servo stream
+------------
+
+The servo demodulator is not built. ``o_ss_tvalid`` is held low.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - No sync mark before the window closes or the gate falls
+     - Status-only record, ``NOSYNC``
+   * - False sync match before the sync window opens
+     - Ignored
+   * - Read gate falls inside the codeword
+     - Status-only record, ``TRUNC``
+   * - No free slot at a sync mark
+     - The oldest slot-holding record whose line pass has ended and whose
+       commit has not started is force-ended, ``FORCED``
+   * - Record ring full at a read gate
+     - Gate refused, counted in ``OVERRUN``, tag latched
+   * - Write stream empty when data is needed
+     - Zeros written, write status ``UNDERRUN``
+   * - Gate rises while another gate is high
+     - Later gate ignored, ``GATE_OVERLAP`` set
+   * - Code fails the loader's checks
+     - Code invalid, read and write gates refused until a valid code is loaded
+   * - APB access outside the map
+     - ``o_pslverr``
+
+Reset
+-----
+
+While ``i_rst_n`` is low, and in the cycle it rises, ``o_pready``,
+``o_ws_tready``, ``o_rs_tvalid``, ``o_ss_tvalid``, ``o_wr_enable`` and
+``o_irq`` are low, ``o_wr_count`` is zero and every gate is ignored, so no
+port accepts a transfer. Reset clears every control register, FIFO, counter,
+record and slot, and marks the code invalid. It does not clear the zone sets
+or the code lists, which are RAMs, so software reloads a code after every
+reset and must program a set before a gate selects it. An APB access that
+starts in the first cycle after reset completes normally.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - APB write to a set while a gate uses it
+     - Written at once. The gate keeps the values broadcast at its edge
+   * - APB write to a set while it is being broadcast
+     - Each row carries its old or its new value, order free
+   * - APB write to a code list outside a load
+     - ``o_pslverr``, nothing written
+   * - ``CODE_CTRL.LOAD`` while a write gate, an engine or a slot is busy
+     - Refused, ``CODE_LOAD_REFUSED`` set, old code stays valid
+   * - Write gate and read gate rise in one cycle
+     - Both ignored, ``GATE_OVERLAP`` set
+   * - Software write and adaptation write-back to one row
+     - The row software wrote during the gate is skipped by write-back
+
+Zone set fields
+---------------
+
+Field positions are bit positions within the row. Unlisted bits are
+reserved, read as written and ignored by the units.
+
+.. include:: zone/itr.rst
+.. include:: zone/cond.rst
+.. include:: zone/frame.rst
+.. include:: zone/eq.rst
+.. include:: zone/det.rst
+.. include:: zone/back.rst
+.. include:: zone/write.rst

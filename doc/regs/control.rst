@@ -1,0 +1,5 @@
+Control and status registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

@@ -1,0 +1,5 @@
+Write status
+~~~~~~~~~~~~
+
+Not yet specified.
+

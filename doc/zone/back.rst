@@ -1,0 +1,7 @@
+.. _zone-back:
+
+Back end (rows 24 and 25)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

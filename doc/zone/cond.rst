@@ -1,0 +1,7 @@
+.. _zone-cond:
+
+Conditioning (row 1)
+~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

@@ -1,0 +1,7 @@
+.. _zone-det:
+
+Detector (rows 12 to 22)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

@@ -1,0 +1,7 @@
+.. _zone-eq:
+
+Equalizer (rows 4 to 8)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

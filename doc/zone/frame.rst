@@ -1,0 +1,7 @@
+.. _zone-frame:
+
+Framing and sector format (rows 2 and 3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

@@ -1,0 +1,7 @@
+.. _zone-itr:
+
+Timing recovery (row 0)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Not yet specified.
+

@@ -1,0 +1,1 @@
+-f rtl/mk_channel_sr.f
