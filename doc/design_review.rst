@@ -1,0 +1,155 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who took part
+in neither the plan nor the design and worked from the requirements and the
+plan alone. Each finding below was shown with a concrete failing case. A
+second review of the plan added the cases S1 to S5. The table keeps the
+result, the fix now in the design, and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The read stream is held off while eight sectors decode, so every slot
+       holds a decided sector when a ninth sync mark arrives. No undecided
+       record can be ended, and in the back-to-back case the sector still in
+       the line detector is chosen and its tail lands in the new buffer.
+     - high
+     - The victim is the oldest record that holds a slot, has ended its line
+       pass and has not started commit. Victim choice and commit start use
+       one registered head state. Slot writes carry the record number and are
+       dropped when the record no longer owns the buffer. A truncated sector
+       frees its slot only after the line detector drains.
+     - Scheduler proofs and testbench. The top-level test with the read
+       stream held off for nine sector times does not exist yet.
+   * - R2
+     - An engine reports completion for a sector in the cycle it is
+       force-ended, or a new sector is dispatched to an engine still draining
+       an aborted one, and the stale events are taken as the new sector's.
+     - high
+     - Dispatches carry the record number and a generation bit, and
+       mismatching completions are discarded. Force-end wins a same-cycle
+       tie. An aborted engine stays busy until abort-done with its pipeline
+       and scoreboard empty.
+     - Scheduler testbench (same-cycle tie, dispatch after abort). LDPC
+       testbench (abort in mid-layer).
+   * - R3
+     - A sector waiting for an engine is re-detected with the taps of a later
+       sector on the same set, or after firmware reprograms the set.
+     - high
+     - A sector's back-end parameters are written into its slot's parameter
+       area, and engines and commit read only that.
+     - Not built yet (slot store).
+   * - R4
+     - With a 128-bit preamble and tolerance 2, a false SM1 ending at bit 80
+       falls inside the window and shifts the codeword by 48 bits.
+     - high
+     - The window opens a programmed count after the gate, a margin before
+       the nominal SM1. A match stays tentative for the margin plus one mark
+       length, and a better later match replaces it and restarts the slot
+       write.
+     - Not built yet (framing).
+   * - R5
+     - Back-to-back gates on one set keep live values although firmware set
+       restore or wrote fresh taps during the first gate, and write-back
+       then overwrites the software write.
+     - medium
+     - A per-set software-write flag. Live values are kept only when neither
+       restore nor that flag is set, and write-back skips the rows software
+       wrote during the gate.
+     - Register tests of the flags. Adaptation and write-back are not built
+       yet.
+   * - R6
+     - Correcting phase at the first estimate and loading the integrator at
+       the second leaves 26% timing error at bit 96 at ratio 1.02.
+     - high
+     - One combined phase and frequency correction after the second
+       preamble estimate, stepped in the delay direction, with a short
+       estimator path and a tracking detector of at most 8 cycles.
+     - Acquisition sweep of the double-precision loop model and the timing
+       recovery testbench.
+   * - R7
+     - A pool capped at SLOTS budgets funds about eleven global iterations
+       for one sector, but in-order commit leaves time for about four before
+       the slots wrap, so a run of hard sectors force-ends the head.
+     - high
+     - A per-record deadline, a global iteration only when it can end before
+       it, and a pool cap of SLOTS − ENGINES − 2 budgets by default.
+     - Scheduler testbench (deadline expiry). The 48-sector throughput run
+       does not exist yet.
+   * - R8
+     - The encoder must find each arriving column's blocks in a layer-ordered
+       list, which is a RAM search, or wait for all data.
+     - high
+     - Software loads a second, column-ordered list for the encoder. The
+       loader checks counts and an order-independent checksum against the
+       decoder's list.
+     - Loader tests (a mismatched list marks the code invalid). Encoder tests
+       against the model for both codes.
+   * - R9
+     - The last data beat may arrive 12 cycles before the first parity bit,
+       too late for the parity.
+     - high
+     - The encoder intake runs at least 40 cycles ahead of the media and
+       decides underrun there, zeroing data for both encoder and media.
+     - Write tests with the last beat at the latest legal cycle and with
+       underruns.
+   * - R10
+     - Engine capacity was computed at 7.78 bits per cycle instead of 7.867.
+     - medium
+     - The budget table uses 7.867 bits per cycle, and the per-sector credit
+       is derived from the zone's sector cycles at +0.3%.
+     - The throughput run does not exist yet.
+   * - R11
+     - A recovery job with six global iterations holds an engine for about
+       eight sector times during back-to-back reads.
+     - high
+     - A running recovery job is aborted and requeued whenever a normal
+       sector is ready and no engine is free.
+     - Not built yet (recovery).
+   * - S1
+     - After a late write word, the intake shifts every later word and every
+       later sector by one word, with good parity, CRC and status. An
+       ignored or refused write gate leaves its packet in the stream for the
+       next gate.
+     - high
+     - Every write gate consumes exactly one packet through TLAST. A late
+       word is replaced by zeros and discarded when it arrives. The packet of
+       an ignored or refused gate is discarded whole.
+     - Write tests of underrun, ignored gates and TLAST errors.
+   * - S2
+     - The CRC covered the read tag, so a sector read under a new request tag
+       always failed.
+     - high
+     - The CRC covers the 4,096 data bytes only.
+     - Write test comparing CRCs under two tags.
+   * - S3
+     - A code load while a write or a decode was in progress mixed two codes
+       in one sector with a good status.
+     - high
+     - A load is refused while a write gate, an engine or any slot is busy.
+       An accepted load clears the valid flag at once, and a commit sets it
+       only when every check passes.
+     - Register test of a load during a write.
+   * - S4
+     - A sector's parameter area was written when its end left the line
+       detector, after the equalizer had switched to the next sector's set.
+     - high
+     - Each unit copies its fields to holding registers when the sector's
+       last bit passes it, and the parameter area is written from those
+       copies.
+     - Not built yet (slot store).
+   * - S5
+     - The acquisition latency omitted the interpolator's pipeline, so the
+       second correction landed after bit 96 at ratio 1.02 and the first
+       step disturbed the second estimate at ratio 2.4.
+     - high
+     - See the timing recovery specification.
+     - Acquisition sweep and timing recovery testbench.
