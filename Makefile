@@ -68,6 +68,10 @@ lint:
 	  echo "lint: slang $$top"; \
 	  $(SLANG) -q --top $$top -f $$f; \
 	done
+	@echo "lint: verible format"
+	@bad=0; for f in $$(find rtl -name '*.sv' | sort); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: not formatted: $$f"; bad=1; }; \
+	done; exit $$bad
 	@echo "lint: clean"
 
 # Elaborate both builds and look for latches, loops and driver faults

@@ -92,12 +92,12 @@ package mk_pkg;
   } status_e;
 
   typedef struct packed {
-    logic [15:0] energy;
-    logic [15:0] corrected;
-    logic [7:0]  iterations;
-    logic [2:0]  global_iterations;
-    logic        recovery;
-    status_e     status;
+    logic [15:0]      energy;
+    logic [15:0]      corrected;
+    logic [7:0]       iterations;
+    logic [2:0]       global_iterations;
+    logic             recovery;
+    status_e          status;
     logic [TAG_W-1:0] tag;
   } status_beat_t;
 

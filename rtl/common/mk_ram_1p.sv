@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module mk_ram_1p #(
-    parameter int WIDTH = 64,
-    parameter int DEPTH = 256,
+    parameter  int WIDTH  = 64,
+    parameter  int DEPTH  = 256,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,

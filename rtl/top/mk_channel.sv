@@ -55,10 +55,10 @@ module mk_channel
     output logic                  o_pslverr,
 
     // Writer driver, bit 0 first in time
-    output logic                             o_wr_enable,
-    output logic [            LANES-1:0]     o_wr_bits,
-    output logic [          COUNT_W-1:0]     o_wr_count,
-    output logic [LANES-1:0][PRECOMP_W-1:0] o_wr_precomp,
+    output logic                              o_wr_enable,
+    output logic [  LANES-1:0]                o_wr_bits,
+    output logic [COUNT_W-1:0]                o_wr_count,
+    output logic [  LANES-1:0][PRECOMP_W-1:0] o_wr_precomp,
 
     // Interrupt
     output logic o_irq
