@@ -1,0 +1,3 @@
+rtl/common/mk_pkg.sv
+rtl/cond/mk_cond_pkg.sv
+rtl/cond/mk_cond.sv
