@@ -3,6 +3,11 @@
 Equalizer (rows 4 to 8)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
+Rows 4 to 6 form one 384-bit value, row 4 in bits 127 to 0. Tap *j* of reader
+*r* is 12-bit two's complement Q4.8 at bits 12 · (16 · *r* + *j*) + 11 to
+12 · (16 · *r* + *j*) of that value, so the SR build uses rows 4 and part of
+5 and the TDMR build all three.
+
 .. list-table::
    :header-rows: 1
 
@@ -10,6 +15,10 @@ Equalizer (rows 4 to 8)
      - Bits
      - Field
      - Format
+   * - 4 to 6
+     - 383:0
+     - ``TAP``\ [*r*][*j*], FIR taps
+     - Q4.8 two's complement
    * - 7
      - 7:0
      - ``G1``, target tap 1
@@ -18,5 +27,19 @@ Equalizer (rows 4 to 8)
      - 15:8
      - ``G2``, target tap 2
      - Q1.6 two's complement
-
-The tap rows and the control row are not yet specified.
+   * - 8
+     - 3:0
+     - ``MU_FIR``, LMS step of the taps (not built)
+     - Unsigned
+   * - 8
+     - 7:4
+     - ``MU_TARGET``, LMS step of the target (not built)
+     - Unsigned
+   * - 8
+     - 8
+     - ``FREEZE_FIR`` (not built)
+     - Bit
+   * - 8
+     - 9
+     - ``FREEZE_TARGET`` (not built)
+     - Bit
