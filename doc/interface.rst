@@ -412,7 +412,9 @@ and write-stream beat *m* carries bytes 8 · *m* to 8 · *m* + 7, byte 8 · *m*
 in ``tdata[7:0]``. The CRC is the IEEE 802.3 CRC-32 (polynomial
 ``0x04C11DB7``, reflected, initial value and final XOR ``0xFFFFFFFF``) over
 the 4,096 data bytes only, so a sector can be read under any tag. CRC bit *j*
-is payload bit 32,768 + *j*.
+is payload bit 32,768 + *j*. If any of the 512 data words was not taken from
+the write stream (an underrun or a short packet), the write path inverts the
+CRC before scrambling, so the sector fails its CRC check when it is read.
 
 The scrambler is a 16-bit Fibonacci LFSR with polynomial
 *x*\ :sup:`16` + *x*\ :sup:`15` + *x*\ :sup:`13` + *x*\ :sup:`4` + 1, loaded
@@ -434,7 +436,8 @@ Write stream
 Every accepted, ignored or refused write gate consumes exactly one packet from
 the write stream, the beats up to and including the first one with
 ``i_ws_tlast``. A packet has 512 beats. ``i_ws_tuser`` on its first beat
-carries the tag, which is compared with the gate's tag.
+carries the tag, which is compared with the gate's tag. The write path
+specification gives the packet rules and the cycle timing of ``o_ws_tready``.
 
 .. include:: regs/write_status.rst
 
