@@ -1,0 +1,103 @@
+Framing
+=======
+
+``mk_frame`` finds the sync mark of each read gate in the equalizer's
+tentative bits, aligns the stream so that codeword bit 0 sits in lane 0, and
+hands the line detector one beat per eight codeword bits, followed by one pad
+beat. It also reports the outcome of each gate: sync found, no sync, or
+truncated.
+
+Bit positions
+-------------
+
+Framing numbers the bits of a gate from the beat that carries the gate's
+start marker, lane 0 of that beat being position 0. Timing recovery starts
+each gate's beats at the gate's first baud sample, so the position of a bit
+is its distance from the start of the gate. Positions saturate at 65,535.
+
+Preamble qualification
+----------------------
+
+A bit belongs to the 2T preamble when it differs from the bit two positions
+before it. The run of such bits is counted from the gate's first beat and
+restarts at every bit that breaks it. The preamble is qualified from the beat
+after the one in which the run first reaches 32 bits, and stays qualified for
+the rest of the gate. Framing accepts no match before the preamble is
+qualified.
+
+Sync mark search
+----------------
+
+For every bit position *p* of a beat, framing counts the mismatches between
+SM1 and the ``SM1_LEN`` bits ending at *p*, mark bit *i* against the bit at
+*p* − ``SM1_LEN`` + 1 + *i*. The same is done for SM2 when ``SM2_EN`` is set.
+A mark matches at *p* when its count is at most its tolerance and *p* lies in
+its window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mark
+     - Window of *p*
+     - Codeword bit 0 at
+   * - SM1
+     - ``SYNC_START`` ≤ *p* < ``SYNC_START`` + ``SYNC_LEN``
+     - *p* + 1 + ``GAP_LEN`` + ``SM2_LEN`` (the last term only with
+       ``SM2_EN``)
+   * - SM2
+     - the SM1 window moved by ``GAP_LEN`` + ``SM2_LEN``
+     - *p* + 1
+
+In one beat the match with the fewest mismatches wins, and the lowest lane
+wins a tie. An SM1 match in a beat is preferred to an SM2 match in the same
+beat.
+
+The first match of a gate is the candidate and is reported as sync found. It
+is tentative up to and including position *p*\ :sub:`0` + ``SYNC_MARGIN`` +
+*L*, where *p*\ :sub:`0` is its position and *L* the length of its mark.
+Within that span a later match of the same mark with strictly fewer
+mismatches replaces it. Codeword beats then start again from the new
+codeword bit 0, with the first-beat flag set once more, so the slot write
+restarts at address 0. Software sets ``SYNC_START`` a margin before the
+nominal end of SM1 and ``SYNC_MARGIN`` to that margin, so a false match
+inside the preamble is always followed, within the tentative span, by the
+true mark.
+
+Codeword beats
+--------------
+
+From codeword bit 0 framing emits 4,100 + 32 · *MB* codeword beats and then
+one pad beat, which carries the first eight pad bits and the last-beat flag.
+Each beat carries the equalized samples, the erasure flags and the input
+samples of its eight bits. A beat leaves as soon as the input beat that holds
+its last bit has been searched, so beats follow the input's valid pattern.
+
+Outcomes
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Event
+   * - First match of the gate
+     - ``o_sync``
+   * - Pad beat emitted
+     - ``o_done``
+   * - Both windows passed with no match, or the gate ended before a match
+     - ``o_nosync``
+   * - The gate ended after a match and before the pad beat
+     - ``o_trunc``
+
+An event carries the gate's tag in ``o_tag``. The beat that carries the
+gate's stop marker ends the gate, and no codeword beat is emitted from it or
+after it, so the gate must cover the pad beat and the beat that follows.
+
+Timing
+------
+
+Framing takes the fields of rows 2 and 3 at the beat that carries the gate's
+start marker, and the code's *MB* at the same beat. A beat searched for marks
+leaves the search five cycles after it enters, and an emitted codeword beat
+follows one cycle later. Events leave in the same cycle as the beat that
+caused them would.

@@ -1,0 +1,3 @@
+rtl/common/mk_pkg.sv
+rtl/frame/mk_frame_pkg.sv
+rtl/frame/mk_frame.sv
