@@ -1,0 +1,7 @@
+rtl/common/mk_pkg.sv
+rtl/common/mk_fifo.sv
+rtl/wpath/mk_wpath_pkg.sv
+rtl/wpath/mk_wpath_crc.sv
+rtl/wpath/mk_wpath_scrambler.sv
+rtl/commit/mk_commit_pkg.sv
+rtl/commit/mk_commit.sv
