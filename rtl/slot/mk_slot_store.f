@@ -1,0 +1,5 @@
+rtl/common/mk_pkg.sv
+rtl/common/mk_ram_1p.sv
+rtl/sched/mk_sched_pkg.sv
+rtl/slot/mk_slot_pkg.sv
+rtl/slot/mk_slot_store.sv
