@@ -1,0 +1,583 @@
+Scheduler
+=========
+
+``mk_sched`` keeps one record per admitted read gate and moves each sector
+through its line pass, its decode and its commit. It follows the reorder
+buffer of MP-Tomasulo (section 5.3, Processing Flow): records are issued in
+gate order into a bounded ring, engines finish them out of order and report
+with a tag, and the head of the ring commits in order. Unlike the processor
+in that paper, the scheduler can never stall its input, because the media
+keeps turning. A full ring therefore refuses the gate, and a sync mark that
+finds every slot held ends an older sector instead of waiting.
+
+The unit is built from four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mk_sched``
+     - Record ring, buffer owner map, victim choice, dispatch, completions,
+       commit sequencing and the ghost state of the proofs
+   * - ``mk_sched_credit``
+     - Cycle count, per-buffer deadlines, credit pool and the global
+       iteration decision
+   * - ``mk_sched_pick``
+     - Oldest-first picker over the ring, used for the victim and for
+       dispatch
+   * - ``mk_sched_pkg``
+     - Field widths and the record, owner and engine state types
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Meaning
+   * - ``SLOTS``
+     - 4 to 16
+     - Buffers that normal sectors may hold at once
+   * - ``RECOVERY_SLOTS``
+     - 1 to 2
+     - Buffers that recovery may hold at once
+   * - ``ENGINES``
+     - 1 to 4
+     - Decoding engines
+
+The ring holds 2 x ``SLOTS`` records. There are ``SLOTS`` +
+``RECOVERY_SLOTS`` physical buffers, numbered from 0, and any buffer can
+serve either kind of owner.
+
+Timing convention
+-----------------
+
+Every decision is taken in the cycle *t* in which its input is presented,
+from the registered state at *t* and the inputs of *t*. The new state and
+every output pulse appear in cycle *t* + 1. All outputs are registers. A
+buffer, record or engine freed in cycle *t* is therefore first seen free
+by a decision in cycle *t* + 1.
+
+Ports
+-----
+
+Record numbers are ``$clog2(2 x SLOTS)`` bits wide and buffer numbers
+``$clog2(SLOTS + RECOVERY_SLOTS)`` bits. An event whose record is not in
+the state the event expects is ignored, and so is every field of a port
+whose valid bit is low.
+
+.. list-table:: Gate and line events
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_gate_start``, ``i_gate_set``, ``i_gate_tag``
+     - in
+     - Accepted read gate edge with its set and tag
+   * - ``o_gate_admit``, ``o_gate_refuse``, ``o_gate_record``
+     - out
+     - Result of the gate in the next cycle, with the record number that the
+       line path must carry with the gate
+   * - ``o_overrun_count``, ``o_overrun_tag``
+     - out
+     - Refused gates (16 bits, saturating) and the tag of the last one, for
+       the ``OVERRUN`` register
+   * - ``i_sync``, ``i_sync_record``
+     - in
+     - Sync mark found for a record, or found again (a replaced tentative
+       match)
+   * - ``i_nosync``, ``i_nosync_record``
+     - in
+     - Gate ended or window closed without a sync mark
+   * - ``i_trunc``, ``i_trunc_record``
+     - in
+     - Gate fell inside the codeword
+   * - ``i_line_end``, ``i_line_end_record``
+     - in
+     - The record's end marker left the line detector
+   * - ``o_line_valid``, ``o_line_record``, ``o_line_has_buffer``,
+       ``o_line_buffer``
+     - out
+     - Buffer that the line writer fills for the record, or none
+   * - ``o_param_valid``, ``o_param_record``, ``o_param_buffer``,
+       ``o_param_set``
+     - out
+     - Request to write the sector's parameter area
+   * - ``i_param_done``, ``i_param_done_record``
+     - in
+     - The parameter area is complete
+
+.. list-table:: Zone and register fields
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Sampled
+     - Meaning
+   * - ``i_budget``
+     - 20
+     - sync cycle
+     - Credit a sector adds to the pool, in engine cycles
+   * - ``i_sector_time``
+     - 16
+     - two cycles before the sync
+     - Zone sector time in cycles
+   * - ``i_commit_time``
+     - 16
+     - two cycles before the sync
+     - Cycles reserved for the commit of a sector
+   * - ``i_global_cost``
+     - 16
+     - sync cycle
+     - Estimated cycles of one global iteration
+   * - ``i_global_limit``
+     - 3
+     - sync cycle
+     - Global iterations allowed per sector
+   * - ``i_credit_cap``
+     - 23
+     - every cycle
+     - Pool cap, zero selects the default
+
+The zone fields must hold the sector's values from two cycles before its
+sync mark through the sync cycle. Because the zone rows of a gate arrive
+some 30 cycles after its edge and the sync mark follows at least the
+96-bit preamble, this holds without extra buffering.
+
+.. list-table:: Engines, commit and recovery
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``o_dispatch_valid[e]``, ``o_dispatch_record``, ``o_dispatch_buffer``,
+       ``o_dispatch_gen[e]``
+     - out
+     - Start engine *e* on a record, with its generation bit
+   * - ``o_abort[e]``
+     - out
+     - Stop engine *e* without writing
+   * - ``i_abort_done[e]``
+     - in
+     - Engine *e* is empty after an abort
+   * - ``i_done[e]``, ``i_done_record[e]``, ``i_done_gen[e]``,
+       ``i_done_status[e]``, ``i_done_iterations[e]``, ``i_done_cycles[e]``
+     - in
+     - Completion of engine *e*
+   * - ``i_global_start[e]``
+     - in
+     - Engine *e* starts a global iteration
+   * - ``o_global_ok[e]``
+     - out
+     - Engine *e* may start a global iteration
+   * - ``o_commit_valid`` with ``o_commit_record``, ``o_commit_buffer``,
+       ``o_commit_status``, ``o_commit_has_data``, ``o_commit_decoded``,
+       ``o_commit_tag``, ``o_commit_set``, ``o_commit_iterations``,
+       ``o_commit_globals``, ``o_commit_cycles``
+     - out
+     - Commit start of the head record
+   * - ``i_commit_done``, ``i_commit_crc_fail``
+     - in
+     - The status beat is queued, and whether the CRC failed
+   * - ``o_recovery_valid``, ``o_recovery_buffer``, ``o_recovery_tag``,
+       ``o_recovery_status``
+     - out
+     - A buffer passes to a recovery slot
+   * - ``i_recovery_release``, ``i_recovery_release_buffer``
+     - in
+     - Recovery gives a buffer back
+   * - ``o_owner[b]``, ``o_owner_record[b]``, ``o_owner_engine[b]``
+     - out
+     - Owner map, one entry per buffer
+   * - ``o_forced``
+     - out
+     - One pulse per force-ended sector, for the ``FORCED`` counter
+   * - ``o_busy``
+     - out
+     - A record is open, a buffer is held or an engine is not idle
+   * - ``o_credit``
+     - out
+     - Credit pool, 24-bit signed
+
+``o_commit_decoded`` is high when an engine wrote decoded bits for the
+record. A record with data but without decoded bits (a deadline) is
+committed from the first-pass signs.
+
+Records
+-------
+
+A record is in one of eight states. Its fields (tag, set, buffer, status,
+has-data, decoded, iterations, global iterations, cycles) are set by the
+transitions below and read at commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Holds a buffer
+   * - ``REC_EMPTY``
+     - Not in the ring
+     - no
+   * - ``REC_WAIT``
+     - Admitted, waiting for the sync mark
+     - no
+   * - ``REC_LINE``
+     - Line pass running
+     - yes, unless ended at the sync (see `Sync mark with every slot held`_)
+   * - ``REC_PARAM``
+     - Line pass ended, parameter area being written
+     - yes
+   * - ``REC_READY``
+     - Waiting for an engine
+     - yes
+   * - ``REC_DECODE``
+     - Running on one engine
+     - yes
+   * - ``REC_DECIDED``
+     - Status known, waiting for commit
+     - only with data
+   * - ``REC_COMMIT``
+     - Commit started
+     - only with data
+
+Normal operation
+----------------
+
+A gate edge in cycle *t* opens the record at the ring tail if fewer than
+2 x ``SLOTS`` records are open at *t*. ``o_gate_admit`` and the record
+number follow in *t* + 1. The line path must carry that number with the
+gate and with every event and write of the sector.
+
+A sync mark for a waiting record takes the lowest-numbered free buffer,
+provided fewer than ``SLOTS`` buffers are held by records. The record
+enters its line pass, the buffer's owner becomes the line writer and the
+deadline is armed. ``o_line_valid`` names the buffer in the next cycle.
+
+A line end for a record in its line pass hands the buffer to the parameter
+writer and raises ``o_param_valid``. ``i_param_done`` makes the record
+ready. If your parameter writer finishes in the cycle of the request, tie
+``i_param_done`` to the write strobe.
+
+In every cycle without a force-end, the oldest ready record whose deadline
+has not expired is dispatched to the lowest-numbered idle engine. The
+engine's generation bit toggles at each dispatch (it is 0 after reset, so
+the first dispatch carries 1). The buffer's owner becomes that engine.
+
+A completion from engine *e* is applied when *e* is busy, its record and
+generation bit match the dispatch, and the record is not force-ended in the
+same cycle. The record takes the reported status, iterations and cycles and
+the engine's global iteration count, and is marked as having decoded data.
+The engine is idle from the next cycle and can be dispatched then.
+
+When the head record is decided and no commit is in progress, its commit
+starts. ``o_commit_valid`` follows in the next cycle and the buffer's owner
+becomes the commit unit. ``i_commit_done`` retires the head. A buffer with
+data goes to a free recovery slot when the status is not ``OK`` or the CRC
+failed, and back to the free list otherwise. The next commit can start in
+the cycle after ``i_commit_done``, so two commits are at least two cycles
+apart.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Status
+     - Data
+     - Buffer
+   * - Decoded
+     - from the engine
+     - decoded bits
+     - freed at commit (to recovery unless ``OK`` with a good CRC)
+   * - Deadline while decoding or waiting
+     - ``DEADLINE``
+     - first-pass signs
+     - to recovery at commit if a recovery slot is free
+   * - Force-ended
+     - ``FORCED``
+     - none
+     - to recovery at once if a recovery slot is free, else to the new
+       sector
+   * - No sync mark
+     - ``NOSYNC``
+     - none
+     - none taken
+   * - Truncated
+     - ``TRUNC``
+     - none
+     - freed at the line end
+   * - Ended at its own sync
+     - ``FORCED``
+     - none
+     - none taken
+
+Sync mark with every slot held
+------------------------------
+
+If ``SLOTS`` buffers are held by records when a sync mark arrives, the
+victim is the oldest record that holds a buffer, whose line pass has ended
+(``REC_PARAM``, ``REC_READY``, ``REC_DECODE`` or ``REC_DECIDED``), and
+whose commit has not started. The head record is excluded when its commit
+starts in the same cycle. Both choices come from the same registered state,
+so they can never name the same record.
+
+The victim is decided as ``FORCED`` without data, and its engine, if any,
+is aborted. When a recovery slot is free, the victim's buffer passes to
+recovery (``o_recovery_valid``) and the new sector takes the lowest free
+buffer. Otherwise the new sector takes the victim's buffer in the same
+cycle. Writes that the victim's line, parameter or engine path still makes
+are dropped by the slot store, because the owner map no longer names the
+victim.
+
+If no record qualifies, which needs more than ``SLOTS`` - 2 sectors in
+their line pass at once (several short gates within one detector latency),
+the new sector itself is ended. It enters its line pass without a buffer
+and with status ``FORCED``, and it is decided at its line end. Its line
+writes are dropped. ``o_forced`` pulses for both kinds of force-end.
+
+Deadlines
+---------
+
+The scheduler counts cycles from reset (*now*, 24 bits, 0 in the first
+cycle after reset). A sync mark in cycle *s* arms the deadline of the
+record's buffer,
+
+  *D* = *now*\ (*s*) + max(0, (``SLOTS`` - 1) x *sector time* - *commit time*),
+
+with both fields taken from cycle *s* - 2. The buffer's expired flag is set
+in cycle *c* + 1 when *now*\ (*c*) - *D*, modulo 2\ :sup:`24`, is below
+2\ :sup:`23`, and stays set until the buffer is armed again. A deadline
+therefore acts first in cycle *s* + max(*offset*, 1) + 1. A restart of the
+sync mark re-arms the deadline, and the global iteration fields, from the
+restart cycle.
+
+In a cycle in which the flag is set:
+
+* a record waiting for an engine is decided as ``DEADLINE`` with data and
+  is never dispatched, and
+* a record on an engine is decided as ``DEADLINE`` with data, its engine
+  gets ``o_abort`` and stays busy until ``i_abort_done``.
+
+A record in its line pass or parameter write is not affected until it
+becomes ready, and is then decided at once.
+
+Credit pool
+-----------
+
+The pool is a signed 24-bit register, 0 after reset. In every cycle
+
+  *pool*\ (*t* + 1) = min(*cap*\ (*t*), max(-2\ :sup:`23`, *pool*\ (*t*)
+  + *budget* x [new sync mark at *t*] - *busy*\ (*t*)))
+
+where *busy* counts the engines running a record (an aborting engine does
+not count). The pool gains the budget at the sync mark rather than at the
+gate edge, because the zone fields of a gate reach the back end only after
+its edge. A gate without a sync mark adds nothing. *cap*\ (*t*) is
+``i_credit_cap`` of cycle *t* - 1 when that is not zero, and otherwise
+(``SLOTS`` - ``ENGINES`` - 2) x ``i_budget`` of cycle *t* - 1, limited to
+2\ :sup:`23` - 1 (zero when ``SLOTS`` ≤ ``ENGINES`` + 2).
+
+``o_global_ok[e]`` in cycle *t* + 1 is high when, in cycle *t*, engine *e*
+is busy, its buffer's deadline has not expired, the pool is at least the
+global cost, *D* - *now* is below 2\ :sup:`23` and at least the global cost,
+and the engine has started fewer global iterations than the limit. Cost and
+limit are latched per buffer at the sync mark. The engine's count of
+``i_global_start`` pulses restarts at each dispatch and saturates at 7.
+
+Events in one cycle
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events
+     - Outcome
+   * - Force-end and completion of the victim
+     - Force-end wins, the completion is discarded and the engine aborted
+   * - Force-end and the victim's deadline or parameter done
+     - Force-end wins
+   * - Force-end and a dispatch
+     - No dispatch in that cycle
+   * - Completion and the record's deadline
+     - Completion wins, no abort
+   * - Sync mark and commit start
+     - Commit start is decided first, and its record is not a victim
+   * - Sync mark and no-sync for one record
+     - Sync mark wins
+   * - Truncation and line end for one record
+     - Truncated
+   * - Commit done and a sync mark with every slot held
+     - The buffer freed by the commit is not seen, so a victim is ended
+   * - Force-end and commit done that both need a recovery slot
+     - The force-ended buffer takes it first, the committed buffer is freed
+       if none is left
+   * - Gate edge and commit done with a full ring
+     - The gate is refused
+   * - Abort-done and a ready record
+     - The engine is idle in the next cycle and is dispatched then
+
+Owner map
+---------
+
+Each buffer has exactly one owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``o_owner``
+     - Owner
+     - Accepted writer
+   * - ``OWN_FREE``
+     - Free list
+     - none
+   * - ``OWN_LINE``
+     - Line writer of ``o_owner_record``
+     - line writes with that record
+   * - ``OWN_PARAM``
+     - Parameter writer of ``o_owner_record``
+     - parameter write with that record
+   * - ``OWN_HELD``
+     - Record ``o_owner_record``, ready or decided
+     - none
+   * - ``OWN_ENGINE``
+     - Engine ``o_owner_engine`` running ``o_owner_record``
+     - that engine's writes with that record
+   * - ``OWN_COMMIT``
+     - Commit unit
+     - none, reads only
+   * - ``OWN_RECOVERY``
+     - Recovery
+     - recovery
+
+A buffer leaves a record only at its commit done, at a truncated line end,
+or when the record is force-ended. It leaves recovery only at
+``i_recovery_release``.
+
+Reset
+-----
+
+Reset clears every record, the ring pointers, the owner map (every buffer
+free), the engine states and generation bits, the pool, the cycle count,
+the expired flags and the overrun fields. Deadlines, record fields and the
+cap register are not reset. They are written before they are used. The
+units around the scheduler must be reset with it, because events and
+completions that refer to records from before the reset are ignored only
+if no new record has taken their number.
+
+Proofs
+------
+
+SymbiYosys proves every assertion of ``mk_sched`` by k-induction with the
+``smtbmc`` engine and Bitwuzla, from a reset state with unconstrained
+inputs. Both runs are complete proofs, not bounded checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - ``SLOTS``
+     - ``ENGINES``
+     - ``RECOVERY_SLOTS``
+     - Ring
+     - Induction depth
+   * - ``dv/formal/sched_e1.sby``
+     - 4
+     - 1
+     - 2
+     - 8
+     - 6
+   * - ``dv/formal/sched_e2.sby``
+     - 5
+     - 2
+     - 1
+     - 10
+     - 6
+
+.. list-table:: Proved properties
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``order_commit_next``
+     - Every commit start is for the admission with the next serial number, so
+       commits are in gate order and no record commits twice or is skipped
+   * - ``order_ring``, ``order_serials``
+     - Open records fill the ring from the head, only the head can be
+       committing, and the serials of open records count up from the next
+       commit (helper invariants)
+   * - ``slot_owners``
+     - Each buffer has one owner, at most one record claims it, the claim
+       and the owner agree in record, state and engine, and at most
+       ``SLOTS`` buffers are held by records and ``RECOVERY_SLOTS`` by
+       recovery
+   * - ``slot_alloc_from_free``, ``slot_free_exists``
+     - A new sector takes a free buffer, or the buffer of the victim ended
+       in the same cycle
+   * - ``slot_victim_line_ended``
+     - A victim has finished its line pass
+   * - ``slot_engines``
+     - A busy engine runs exactly the record that names it
+   * - ``slot_commit_owned``, ``slot_dispatch_owned``
+     - A commit or dispatch pulse names a buffer owned by its receiver
+   * - ``credit_cap_held``
+     - The pool never exceeds the cap it was last clamped to
+
+Each property is a concurrent assertion in the RTL, so it also runs in
+every simulation. The serial numbers are ghost state that exists only
+outside synthesis. The proofs show safety only. That every admitted record
+is eventually committed depends on the environment delivering its events
+and is checked by the testbench at the end of every run.
+
+Tests
+-----
+
+The testbench ``dv/tb/sched`` drives the scheduler from an event queue and
+compares every registered output, in every cycle, with a reference model of
+the rules above (``mk_sched_model_pkg``). A scoreboard also checks that the
+committed tags are exactly the admitted tags in gate order. Idle input
+fields carry random values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Contents
+   * - ``make test-sched_directed``
+     - defaults
+     - Gate in the first cycle after reset, ring full (three refusals, count
+       and tag), sync mark with every slot held with the victim's completion
+       in the same cycle, dispatch in the cycle after abort-done, deadline
+       while decoding and while waiting, completion in the deadline cycle,
+       completion with a stale generation bit
+   * - ``make test-sched_random``
+     - defaults
+     - 400,000 cycles of random gates, sync marks, no-sync gates,
+       truncations, restarts, engine latencies, aborts, CRC failures,
+       commit stalls and recovery releases, with a reset in mid-traffic and
+       a gate in the first cycle after it
+   * - ``make test-sched_odd``
+     - ``SLOTS`` 5, ``ENGINES`` 3, ``RECOVERY_SLOTS`` 1
+     - 150,000 cycles of the same traffic on a ring of ten records, which
+       also ends sectors at their own sync mark
+
+A random run fails when it does not reach each of these at least once:
+a refused gate, a force-end of a decided, a decoding and a waiting sector,
+a deadline while decoding and while waiting, a recovery handover, a
+dispatch in the cycle after abort-done, a sync mark in a commit-start
+cycle, a truncation, a gate without sync and a sync restart. The run of
+``test-sched_odd`` must also end a sector at its own sync mark.
+
+Not built
+---------
+
+* Recovery jobs. The scheduler hands buffers to recovery and takes them
+  back, but it does not dispatch recovery re-decodes to engines, so the
+  rule that a running recovery job yields to a ready normal sector is not
+  implemented.
+* The engine side of global iterations. ``o_global_ok`` is computed, but no
+  engine uses it yet.

@@ -1,0 +1,7 @@
+rtl/common/mk_pkg.sv
+rtl/sched/mk_sched_pkg.sv
+rtl/sched/mk_sched_pick.sv
+rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched.sv
+dv/tb/sched/mk_sched_model_pkg.sv
+dv/tb/sched/mk_sched_tb.sv

@@ -1,0 +1,5 @@
+rtl/common/mk_pkg.sv
+rtl/sched/mk_sched_pkg.sv
+rtl/sched/mk_sched_pick.sv
+rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched.sv
