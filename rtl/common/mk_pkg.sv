@@ -72,12 +72,16 @@ package mk_pkg;
     logic [ZROW_W-1:0]     data;
   } zrow_t;
 
+  // Record numbers of the largest build, a ring of 2 x 16
+  localparam int RECORD_W = 5;
+
   // Gate marker carried with the first and last sample of a gate
   typedef struct packed {
-    logic             start;
-    logic             stop;
-    logic [SET_W-1:0] set;
-    logic [TAG_W-1:0] tag;
+    logic                start;
+    logic                stop;
+    logic [SET_W-1:0]    set;
+    logic [TAG_W-1:0]    tag;
+    logic [RECORD_W-1:0] record;
   } mark_t;
 
   // Sector status codes

@@ -340,7 +340,7 @@ module mk_eq
 
   // Adaptation fields are not used until LMS is built
   logic unused_rows;
-  assign unused_rows = ^{rows[ZROW_TARGET-ZROW_FIR][ZROW_W-1:16], rows[ROWS-1], hold_set, sq_mark_r.set};
+  assign unused_rows = ^{rows[ZROW_TARGET-ZROW_FIR][ZROW_W-1:16], rows[ROWS-1], hold_set, sq_mark_r.set, sq_mark_r.record};
 
 `ifndef SYNTHESIS
   // Check that no marker reaches the output without a valid beat

@@ -29,11 +29,12 @@ module mk_frame
     output logic [READERS-1:0][LANES-1:0][SAMPLE_W-1:0] o_x,
 
     // Sector events of the current gate
-    output logic             o_sync,
-    output logic             o_nosync,
-    output logic             o_trunc,
-    output logic             o_done,
-    output logic [TAG_W-1:0] o_tag
+    output logic                o_sync,
+    output logic                o_nosync,
+    output logic                o_trunc,
+    output logic                o_done,
+    output logic [   TAG_W-1:0] o_tag,
+    output logic [RECORD_W-1:0] o_record
 );
 
   localparam int WIDE = MARK_W + LANES;
@@ -122,6 +123,8 @@ module mk_frame
   lane_t prev_r[LANES];
   logic [TAG_W-1:0] tag_r;
   logic [TAG_W-1:0] event_tag_r;
+  logic [RECORD_W-1:0] record_r;
+  logic [RECORD_W-1:0] event_record_r;
 
   // Output registers
   logic out_valid_r;
@@ -374,6 +377,7 @@ module mk_frame
       prev_r <= s3_lane_r;
     end
     event_tag_r <= tag_r;
+    event_record_r <= record_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -387,6 +391,7 @@ module mk_frame
       emitting_r <= 1'b0;
       sent_r <= '0;
       tag_r <= '0;
+      record_r <= '0;
       out_valid_r <= 1'b0;
       out_first_r <= 1'b0;
       out_last_r <= 1'b0;
@@ -407,6 +412,7 @@ module mk_frame
           // Start a new gate, closing any sector the previous gate left open
           state_r <= ST_HUNT;
           tag_r <= s3_mark_r.tag;
+          record_r <= s3_mark_r.record;
           emitting_r <= 1'b0;
           trunc_r <= state_r == ST_SYNC;
           nosync_r <= state_r == ST_HUNT;
@@ -462,6 +468,7 @@ module mk_frame
   assign o_trunc  = trunc_r;
   assign o_done   = done_r;
   assign o_tag    = event_tag_r;
+  assign o_record = event_record_r;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -475,7 +482,7 @@ module mk_frame
 
   // Keep fields used only by the write path or by the derived constants
   logic unused_fields;
-  assign unused_fields = ^{cur_r, i_zrow.set, s1_mark_r.set, s3_mark_r.set};
+  assign unused_fields = ^{cur_r, i_zrow.set, s1_mark_r.set, s3_mark_r.set, s1_mark_r.record};
 
 `ifndef SYNTHESIS
   // Check that codeword beats come only inside a synced sector
