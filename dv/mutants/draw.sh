@@ -8,11 +8,12 @@ shift 4
 table=$(dirname "$0")/mutants.tsv
 
 # Fixed operator list, tried in this order on the drawn line
-ops=('==|!=' '!=|==' '&&|||' '|||&&' ' + | - ' ' - | + ' "1'b1|1'b0" "1'b0|1'b1" ' >= | > ' ' < | <= ' ' & | | ' '~|')
+ops=('==@!=' '!=@==' '&&@||' '||@&&' ' + @ - ' ' - @ + ' "1'b1@1'b0" "1'b0@1'b1" ' >= @ > ' ' < @ <= ' ' & @ | ' '~@')
 
-# List candidate lines: logic only, no comments, declarations or assertions
+# List candidate lines: logic only, outside checker blocks, no comments, declarations or assertions
 candidates=$(for f in "$@"; do
-  grep -n -E '(==|!=|&&|\|\||[^<] [+-] |1.b[01]| >= | < | & |~)' "$f" |
+  awk '/`ifndef SYNTHESIS/ {skip = 1} !skip {printf "%d:%s\n", NR, $0} /`endif/ {skip = 0}' "$f" |
+    grep -E '(==|!=|&&|\|\||[^<] [+-] |1.b[01]| >= | < | & |~)' |
     grep -v -E '^\s*[0-9]+:\s*(//|assert|a_|c_|localparam|parameter|typedef|input|output|logic)' |
     grep -v -E 'assert property|\$fatal|\$error' |
     sed "s|^|$f:|"
@@ -31,7 +32,7 @@ old=${rest#*:}
 
 # Apply the first operator that occurs on the line
 for op in "${ops[@]}"; do
-  from=${op%%|*} to=${op#*|}
+  from=${op%%@*} to=${op#*@}
   if [[ "$old" == *"$from"* ]]; then
     new=${old/"$from"/"$to"}
     id=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
