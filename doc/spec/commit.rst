@@ -13,7 +13,9 @@ Job
 A job (``commit_job_t``) carries the tag, the status decided by the
 scheduler, whether the record has data, the recovery flag, the iteration
 counts, the error energy and the scrambler seed of the sector's parameter
-area. The unit takes a job only when the previous one has sent its status
+area. A record with data that no engine decoded (a sector failed at its
+deadline while it waited) is sent from the first-pass signs, and its
+corrected-bit count is zero. The unit takes a job only when the previous one has sent its status
 beat.
 
 Data

@@ -138,7 +138,9 @@ module mk_commit
   assign feed = state_r == ST_DATA && rsp_valid && space && chunk_r <= CHUNK_IDX_W'(DATA_BEATS);
   assign last_chunk = chunk_r == CHUNK_IDX_W'(DATA_BEATS);
   assign rsp_pop = feed && (part_r == 2'd3 || last_chunk);
-  assign chunk_bits = rsp_data[DATA_W*part_r+:DATA_W];
+  // Send the first-pass signs of a sector that no engine decoded
+  assign chunk_bits = job_r.decoded ? rsp_data[DATA_W*part_r+:DATA_W]
+      : rsp_data[WORD_W+DATA_W*part_r+:DATA_W];
   assign chunk_signs = rsp_data[WORD_W+DATA_W*part_r+:DATA_W];
   assign chunk_mask = last_chunk ? DATA_W'({LAST_CHUNK_BITS{1'b1}}) : '1;
 
@@ -242,7 +244,7 @@ module mk_commit
     beat.recovery = job_r.recovery;
     beat.global_iterations = job_r.global_iterations;
     beat.iterations = job_r.iterations;
-    beat.corrected = job_r.has_data ? corrected_r : '0;
+    beat.corrected = job_r.decoded ? corrected_r : '0;
     beat.energy = job_r.energy;
   end
 

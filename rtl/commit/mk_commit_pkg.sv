@@ -14,6 +14,7 @@ package mk_commit_pkg;
     logic [TAG_W-1:0]  tag;
     status_e           status;
     logic              has_data;
+    logic              decoded;
     logic              recovery;
     logic [2:0]        global_iterations;
     logic [7:0]        iterations;

@@ -26,9 +26,10 @@ module mk_eq
     output mark_t                                        o_mark,
 
     // Error energy of each gate
-    output logic             o_energy_valid,
-    output logic [     15:0] o_energy,
-    output logic [TAG_W-1:0] o_energy_tag
+    output logic                o_energy_valid,
+    output logic [        15:0] o_energy,
+    output logic [   TAG_W-1:0] o_energy_tag,
+    output logic [RECORD_W-1:0] o_energy_record
 );
 
   localparam int WINDOW = 3 * LANES;
@@ -88,6 +89,8 @@ module mk_eq
   logic [BEAT_COUNT_W-1:0] count_r;
   logic active_r;
   logic [TAG_W-1:0] tag_r;
+  logic [RECORD_W-1:0] record_r;
+  logic [RECORD_W-1:0] energy_record_r;
   logic energy_valid_r;
   logic [15:0] energy_r;
   logic [TAG_W-1:0] energy_tag_r;
@@ -294,6 +297,8 @@ module mk_eq
       acc_r <= '0;
       count_r <= '0;
       tag_r <= '0;
+      record_r <= '0;
+      energy_record_r <= '0;
       energy_valid_r <= 1'b0;
       energy_r <= '0;
       energy_tag_r <= '0;
@@ -304,17 +309,20 @@ module mk_eq
           energy_valid_r <= 1'b1;
           energy_r <= (|acc_r[ENERGY_ACC_W-1:ENERGY_SHIFT+16]) ? 16'hffff : acc_r[ENERGY_SHIFT+:16];
           energy_tag_r <= tag_r;
+          energy_record_r <= record_r;
         end
         active_r <= 1'b1;
         acc_r <= ENERGY_ACC_W'(sq_sum_r);
         count_r <= BEAT_COUNT_W'(1);
         tag_r <= sq_mark_r.tag;
+        record_r <= sq_mark_r.record;
       end else if (active_r && sq_valid_r) begin
         if (sq_mark_r.stop || count_r == BEAT_COUNT_W'(ENERGY_BEATS)) begin
           active_r <= 1'b0;
           energy_valid_r <= 1'b1;
           energy_r <= (|acc_r[ENERGY_ACC_W-1:ENERGY_SHIFT+16]) ? 16'hffff : acc_r[ENERGY_SHIFT+:16];
           energy_tag_r <= tag_r;
+          energy_record_r <= record_r;
         end else begin
           acc_r   <= acc_r + ENERGY_ACC_W'(sq_sum_r);
           count_r <= count_r + 1'b1;
@@ -337,10 +345,11 @@ module mk_eq
   assign o_energy_valid = energy_valid_r;
   assign o_energy = energy_r;
   assign o_energy_tag = energy_tag_r;
+  assign o_energy_record = energy_record_r;
 
   // Adaptation fields are not used until LMS is built
   logic unused_rows;
-  assign unused_rows = ^{rows[ZROW_TARGET-ZROW_FIR][ZROW_W-1:16], rows[ROWS-1], hold_set, sq_mark_r.set, sq_mark_r.record};
+  assign unused_rows = ^{rows[ZROW_TARGET-ZROW_FIR][ZROW_W-1:16], rows[ROWS-1], hold_set, sq_mark_r.set};
 
 `ifndef SYNTHESIS
   // Check that no marker reaches the output without a valid beat
