@@ -97,7 +97,8 @@ Timing
 ------
 
 Framing takes the fields of rows 2 and 3 at the beat that carries the gate's
-start marker, and the code's *MB* at the same beat. A beat searched for marks
-leaves the search five cycles after it enters, and an emitted codeword beat
-follows one cycle later. Events leave in the same cycle as the beat that
-caused them would.
+start marker, and the code's *MB* at the same beat. A codeword beat, and any
+event, leaves five cycles after the input beat that completes it is
+presented. The windows have passed with the first beat whose lane 0 lies
+beyond both of them, so a no-sync event for closed windows leaves five
+cycles after that beat.

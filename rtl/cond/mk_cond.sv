@@ -126,22 +126,22 @@ module mk_cond
 
   // Step the baseline from the previous word
   always_comb begin
-    logic signed [SUM_X_W-1:0] sum_x;
+    logic signed [  SUM_X_W-1:0] sum_x;
     logic signed [DELTA_B_W-1:0] delta_b;
-    logic signed [B_W:0] b_sum;
+    logic signed [  DELTA_B_W:0] b_sum;
     sum_x = '0;
     for (int i = 0; i < LANES; i++) begin
       sum_x = sum_x + SUM_X_W'(x_r[i]);
     end
     delta_b = (DELTA_B_W'(sum_x) <<< B_FRAC) >>> (3 + int'(blr_r.blr_shift));
-    b_sum   = (B_W + 1)'(b_r) + (B_W + 1)'(delta_b);
+    b_sum   = (DELTA_B_W + 1)'(b_r) + (DELTA_B_W + 1)'(delta_b);
     if (restart_b) begin
       b_nxt = '0;
     end else if (!blr_r.blr_en) begin
       b_nxt = b_r;
-    end else if (delta_b > DELTA_B_W'(B_MAX) || b_sum > (B_W + 1)'(B_MAX)) begin
+    end else if (b_sum > (DELTA_B_W + 1)'(B_MAX)) begin
       b_nxt = B_MAX;
-    end else if (delta_b < DELTA_B_W'(B_MIN) || b_sum < (B_W + 1)'(B_MIN)) begin
+    end else if (b_sum < (DELTA_B_W + 1)'(B_MIN)) begin
       b_nxt = B_MIN;
     end else begin
       b_nxt = B_W'(b_sum);

@@ -48,6 +48,7 @@ module mk_eq
   logic [LANES-1:0] new_erase_r;
   mark_t new_mark_r;
   logic fir_valid_r;
+  logic primed_r;
 
   // Zone rows and the taps
   logic [ROWS-1:0][ZROW_W-1:0] rows;
@@ -111,11 +112,14 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       new_start_r <= 1'b0;
-      mid_mark_r  <= '0;
-      new_mark_r  <= '0;
+      mid_mark_r <= '0;
+      new_mark_r <= '0;
       fir_valid_r <= 1'b0;
+      primed_r <= 1'b0;
     end else begin
-      fir_valid_r <= i_valid;
+      // Skip the first beat after reset, whose window has no middle beat yet
+      fir_valid_r <= i_valid && primed_r;
+      primed_r <= primed_r || i_valid;
       if (i_valid) begin
         new_start_r <= i_mark.start;
         mid_mark_r  <= new_mark_r;
