@@ -1,0 +1,118 @@
+// Detector store schedule
+
+module mk_det_sched
+  import mk_pkg::*;
+  import mk_det_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Slot count from the second edge after reset
+    output logic             o_alive,
+    output logic [CNT_W-1:0] o_edge,
+
+    // Branch metric store ports, one store per sub-detector
+    output logic [        SUBS-1:0]                   o_write,
+    output logic [STORE_ADDR_W-1:0]                   o_write_addr,
+    output logic [        SUBS-1:0]                   o_read,
+    output logic [        SUBS-1:0][STORE_ADDR_W-1:0] o_read_addr,
+
+    // Output slot position and the sub-detector that holds it
+    output logic             o_out_first,
+    output logic [SUB_W-1:0] o_out_sub
+);
+
+  logic alive_r;
+  logic [CNT_W-1:0] edge_r;
+  logic [CNT_W-1:0] write_slot;
+  logic [4:0] out_slot;
+  logic [SUBS-1:0][3:0] read_hits;
+
+  // Count slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alive_r <= 1'b0;
+      edge_r  <= '0;
+    end else begin
+      alive_r <= 1'b1;
+      if (alive_r) begin
+        edge_r <= edge_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_alive = alive_r;
+  assign o_edge = edge_r;
+
+  // Write each slot into the store of its segment
+  assign write_slot = edge_r - CNT_W'(BMU_DEPTH);
+
+  always_comb begin
+    for (int r = 0; r < SUBS; r++) begin
+      o_write[r] = (write_slot[4:2] == SUB_W'(r));
+    end
+    o_write_addr = {write_slot[6:5], write_slot[1:0]};
+  end
+
+  // Read request of one unit, with its hit flag above the address
+  function automatic logic [STORE_ADDR_W:0] read_request(int delay, int sub, int segment_offset,
+                                                         logic reverse);
+    logic [CNT_W-1:0] read_edge;
+    logic [STEP_W-1:0] step;
+    logic [1:0] segment;
+    logic [1:0] word;
+    read_edge = edge_r + CNT_W'(3);
+    step = unit_step(read_edge, delay, sub);
+    segment = 2'((unit_slot(read_edge, step, delay) + CNT_W'(SEG_SLOTS * segment_offset)) >> 5);
+    word = reverse ? 2'd3 - step[4:3] : step[4:3];
+    return {step[2:0] == 3'd0, segment, word};
+  endfunction
+
+  // Pick the reader of each store by its read phase
+  always_comb begin
+    for (int r = 0; r < SUBS; r++) begin
+      logic [3:0][STORE_ADDR_W:0] request;
+      request[0] = read_request(FWD_DELAY, r, 0, 1'b0);
+      request[1] = read_request(BWD_DELAY, r, 0, 1'b1);
+      request[2] = read_request(FWD_WARM_DELAY, (r + 1) % SUBS, -1, 1'b0);
+      request[3] = read_request(BWD_WARM_DELAY, (r + SUBS - 1) % SUBS, 1, 1'b1);
+      o_read_addr[r] = '0;
+      for (int u = 0; u < 4; u++) begin
+        read_hits[r][u] = request[u][STORE_ADDR_W];
+        if (read_hits[r][u]) begin
+          o_read_addr[r] = request[u][STORE_ADDR_W-1:0];
+        end
+      end
+      o_read[r] = |read_hits[r];
+    end
+  end
+
+  // Emit finished segments
+  assign out_slot = 5'(edge_r - CNT_W'(BMU_DEPTH + OUT_DELAY));
+  assign o_out_first = (out_slot[1:0] == 2'd0);
+  assign o_out_sub = out_slot[4:2];
+
+`ifdef FORMAL
+  // Same properties as single expressions for the proof
+  for (genvar r = 0; r < SUBS; r++) begin : g_formal
+    always_ff @(posedge i_clk) begin
+      f_one_reader : assert ((read_hits[r] & (read_hits[r] - 4'd1)) == 4'd0);
+      f_read_write_apart : assert (!(o_write[r] && o_read[r] && (o_write_addr == o_read_addr[r])));
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  for (genvar r = 0; r < SUBS; r++) begin : g_check
+    // Each store serves at most one reader per cycle
+    a_one_reader :
+    assert property (@(posedge i_clk) (read_hits[r] & (read_hits[r] - 4'd1)) == 4'd0);
+
+    // No read meets the write of its own word
+    a_read_write_apart :
+    assert property (@(posedge i_clk)
+                     !(o_write[r] && o_read[r] && (o_write_addr == o_read_addr[r])));
+  end
+`endif
+
+endmodule
