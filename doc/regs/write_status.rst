@@ -1,5 +1,39 @@
 Write status
 ~~~~~~~~~~~~
 
-Not yet specified.
+Every accepted, ignored or refused write gate pushes exactly one write status
+entry, in the order of the gates, once its packet has been consumed and, for
+an accepted gate, its sector has ended on the media. The registers keep the
+entries in the write status FIFO. The exact push cycle is given in the write
+path specification.
 
+.. list-table:: Write status entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Set when
+   * - 15:0
+     - ``TAG``
+     - Tag of the write gate
+   * - 16
+     - ``UNDERRUN``
+     - A data word was not in the FIFO when it was due and was written as
+       zeros
+   * - 17
+     - ``EARLY_END``
+     - The gate fell before the last pad bit was written
+   * - 18
+     - ``LENGTH``
+     - ``i_ws_tlast`` was not on beat 511 of the packet
+   * - 19
+     - ``TAG_MISMATCH``
+     - ``i_ws_tuser`` on the first beat differed from the gate's tag
+   * - 20
+     - ``REFUSED``
+     - The gate was ignored or refused, and its whole packet was discarded
+
+An entry with none of bits 20:16 set is a sector written completely from its
+own packet. ``LENGTH`` and ``TAG_MISMATCH`` are checked on every packet,
+including the packet of a refused gate. The data of a sector with
+``TAG_MISMATCH`` alone is written normally.
