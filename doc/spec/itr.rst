@@ -1,0 +1,456 @@
+Timing recovery
+===============
+
+``mk_itr`` resamples the free-running conditioned samples at the bit instants.
+An NCO lays every bit instant of an eight-sample window in one cycle, a
+polyphase interpolator per reader computes the baud samples at those instants,
+and a 16-entry elastic buffer packs them into eight-sample beats. The loop
+starts each gate with one combined phase and frequency correction from a
+preamble estimator that reads the samples 34 cycles before the interpolator
+does, then a Mueller-Muller detector on a short path drives a second-order
+loop for the rest of the gate.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_data``
+     - in
+     - READERS x 8 x 8
+     - Conditioned samples, lane 0 first in time
+   * - ``i_erase``
+     - in
+     - READERS x 8
+     - Erasure flag per sample
+   * - ``i_mark``
+     - in
+     - ``mark_t``
+     - ``start`` with the gate's first word, ``stop`` with the first word after
+       the gate, ``set``, ``tag`` and ``record`` valid with ``start``
+   * - ``i_zrow``
+     - in
+     - ``zrow_t``
+     - Zone row bus, row 0 is taken
+   * - ``o_valid``
+     - out
+     - 1
+     - A beat of eight baud samples is present
+   * - ``o_data``
+     - out
+     - READERS x 8 x 8
+     - Baud samples, lane 0 first in time
+   * - ``o_erase``
+     - out
+     - READERS x 8
+     - Erasure flag per baud sample
+   * - ``o_mark``
+     - out
+     - ``mark_t``
+     - ``start`` on the beat that holds the gate's first baud sample, ``stop``
+       on the beat that holds the first baud sample after the gate, ``set``,
+       ``tag`` and ``record`` valid with ``start``
+   * - ``o_start_lane``, ``o_stop_lane``
+     - out
+     - 3, 3
+     - Lane of the marked baud sample within its beat
+
+``o_valid``, ``o_data`` and ``o_erase`` come straight from registers, and the
+markers are decoded from registered flags. Baud samples flow in every cycle,
+inside and outside gates, and downstream never pushes back. The parameter
+``READERS`` is 1 or 2, and ``ELASTIC_DEPTH`` is 16.
+
+Timing
+------
+
+Cycle *c* below is the cycle in which the NCO lays the instants of window
+*c*, the eight samples of the ADC word that entered ``i_data`` in cycle
+*c* − 35. Every latency in the table is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Word enters ``i_data``
+     - *c* − 35
+   * - Word registered, seen by the estimator
+     - *c* − 34
+   * - Word leaves the delay line (the next window of cycle *c* − 1)
+     - *c* − 1
+   * - Instants of window *c* laid, ``mu`` and the bit count updated
+     - *c*
+   * - Interpolator stages (positions, taps, products)
+     - *c* + 1 to *c* + 3
+   * - Baud samples of window *c* enter the elastic buffer and the short path
+     - *c* + 4
+   * - Short equalizer output registered
+     - *c* + 5
+   * - Mueller-Muller error registered
+     - *c* + 6
+   * - Loop outputs registered, phase correction added into ``mu`` for *c* + 8
+     - *c* + 7
+   * - Frequency correction reaches the period multiples, first used
+     - *c* + 8
+   * - Earliest beat holding a sample of window *c*
+     - *c* + 6
+
+The tracking path thus has 3 cycles from interpolator output to NCO.
+
+NCO
+---
+
+Positions are in samples from lane 0 of the current window, unsigned with 22
+fraction bits. ``mu`` (26 bits, Q4.22) is the position of the first instant
+of the window. The period is
+
+  *P* = clamp(``RATIO`` + *F*, 1.0, 4 − 2\ :sup:`−22`)
+
+where *F* is the loop's frequency register (24-bit signed Q2.22). In cycle
+*c* the multiples *M*\ :sub:`k` = *k* · *P* for *k* = 0 to 8 are registered
+for use in cycle *c* + 1. The instants of the window are
+*p*\ :sub:`k` = ``mu`` + *M*\ :sub:`k`, and the window yields
+*n* = the number of *k* < 8 with *p*\ :sub:`k` < 8, so no window yields more
+than 8. The recursion is
+
+  ``mu`` ← clamp(*p*\ :sub:`n` − 8 + *φ* + *s*, 0, 2\ :sup:`26` − 1)
+
+with *φ* the loop's phase correction of that cycle and *s* the acquisition
+step in the one cycle it is issued. The bit count *b* of the window's first
+instant advances by *n* each cycle and saturates at 65,535.
+
+Each window normally yields 3 to 8 instants. The window that takes the
+acquisition step can yield 2 at ratios above 2.0, because the step adds up to
+one bit of delay.
+
+Gate start
+~~~~~~~~~~
+
+The gate's first word is marked *g*. In cycle *g* − 1 the NCO side takes
+the gate's zone row, the loop clears *F* and *φ*, and the multiples are
+formed from the new ``RATIO`` with *F* = 0. In cycle *g* the NCO uses
+``mu`` = 0 and *b* = 0, so the first instant sits on lane 0 of the gate's
+first word (zero-phase start) and the NCO runs at the nominal ``RATIO`` until
+the combined correction.
+
+Interpolator
+------------
+
+Each instant is rounded to 1/32 sample after adding the reader's delay (0 for
+reader 0, ``READER_DELAY`` for reader 1):
+*q* = *p* + ``READER_DELAY`` · 2\ :sup:`17` + 2\ :sup:`16` in units of
+2\ :sup:`−22`, base *m* = ⌊\ *q* / 2\ :sup:`22`\ ⌋ and phase
+*r* = ⌊\ *q* / 2\ :sup:`17`\ ⌋ mod 32. The taps are the samples *m* − 2 to
+*m* + 3, where samples −8 to −1 belong to the previous window and 8 to 15 to
+the next. The output is
+
+  *y* = sat8((Σ\ :sub:`t` *x*\ :sub:`m−2+t` · *h*\ :sub:`r,t` + 128) >> 8)
+
+with the 10-bit coefficients
+
+  *h*\ :sub:`r,t` = ⌊256 · *w*\ (*d*) / Σ\ :sub:`u` *w*\ (*d*\ :sub:`u`) + 0.5⌋,
+  *w*\ (*d*) = sinc(*d*) · (1 + cos(π *d* / 3)) / 2,
+  *d* = *t* − 2 − *r* / 32
+
+which ``rtl/itr/mk_itr_coef.py`` writes into ``mk_itr_coef_pkg.sv``. The
+erasure flag of a baud sample is the OR of the flags of samples *m* and
+*m* + 1.
+
+Acquisition estimator
+---------------------
+
+The estimator reads reader 0's words as they are registered, 34 cycles ahead
+of the NCO. It correlates the preamble's fundamental (period 4 bits) in three
+windows of nominal bit time, from the gate's first sample *i* = 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Bits
+     - Samples
+   * - A
+     - 0 to 15
+     - 0 ≤ *i* < ⌈16 · ``RATIO``\ ⌉
+   * - B
+     - 32 to 47
+     - ⌈32 · ``RATIO``\ ⌉ ≤ *i* < ⌈48 · ``RATIO``\ ⌉
+   * - C
+     - 64 to 79
+     - ⌈64 · ``RATIO``\ ⌉ ≤ *i* < ⌈80 · ``RATIO``\ ⌉
+
+The reference phase of sample *i* is *θ* = *i* · *f* mod 4 turns, 24 bits
+with 22 fraction bits, where *f* = ⌊\ ``PRE_FREQ`` / 4⌋ and the phase of lane
+*l* of word *w* is formed as 8 · *w* · *f* + *l* · *f*. With
+*s* = ⌊(*θ* + 2\ :sup:`15`) / 2\ :sup:`16`\ ⌋ mod 64 and
+*h* = ⌊(*θ* + 2\ :sup:`17`) / 2\ :sup:`18`\ ⌋ mod 64 each sample in a window
+contributes
+
+  *v* = (*x* · ``HANN``\ [*h*] + 128) >> 8 (0 outside the windows),
+  *C* += *v* · ``SINE``\ [(*s* + 16) mod 64],
+  *S* += *v* · ``SINE``\ [*s*]
+
+with ``SINE``\ [*j*] = round(127 sin(2π *j* / 64)) and
+``HANN``\ [*j*] = round(255 sin²(π *j* / 64)). The window's angle *a* (18
+bits, turns) is the arctangent of (*C*, *S*) from 16 CORDIC iterations: when
+*C* < 0 both are negated and *a* starts at one half turn, then iteration
+*k* = 0 to 15 adds ``ATAN``\ [*k*] = round(2\ :sup:`18` atan(2\ :sup:`−k`) /
+2π) to *a* and rotates by −atan(2\ :sup:`−k`) while *S* ≥ 0, and the reverse
+otherwise, with arithmetic shifts on 26-bit values. Read as bits with 16
+fraction bits, *a* is the position of a peak of the fundamental on the
+nominal bit grid, modulo 4 bits.
+
+Combined correction
+~~~~~~~~~~~~~~~~~~~
+
+From the angles *a*, *b* and *c* of windows A, B and C, taken as signed
+differences modulo 4 bits:
+
+* *α* = *a* − *b*, *γ* = *c* − *b*
+* *D* = *γ* − *α*, so the frequency error is *D* · 2\ :sup:`−22` bits per bit
+* *e* = (*b* + 2\ :sup:`15` + round(21,845 · (*α* + *γ*) / 2\ :sup:`16`))
+  mod 2\ :sup:`16`, the phase error at bit 40 in Q0.16 bits
+* *F* ← round(*R* · *D* / 2\ :sup:`14`) with *R* = ⌊\ ``RATIO`` / 2\ :sup:`8`\ ⌋
+
+The frequency is issued 19 cycles after window C's last word is seen, but
+never before cycle *g* + 1. It replaces the loop's *F* at the end of the cycle
+*L* in which it is issued. The NCO samples its bit count *b*\ :sub:`f` in
+cycle *L* + 2, the first window laid with the new period, and the step
+
+  *s* = round(*R* · ((64 · *e* + *D* · (*b*\ :sub:`f` − 40)) mod 2\ :sup:`22`)
+  / 2\ :sup:`14`)
+
+in samples (Q.22) is added into ``mu`` in cycle *L* + 6. A frequency or step
+that arrives after its gate has ended at the NCO is dropped. The step lies within
+one bit of delay, so the period clamp never slows it. At every ratio the step
+lands before bit 60 (bit 56 at a ratio of 1.02).
+
+Tracking
+--------
+
+Tracking uses reader 0. A baud sample is tracked when it lies inside the gate,
+after the cycle that took the step, and its bit count is at least
+``HANDOVER``. Samples before that point never reach the loop. Over the
+compacted stream *x* the short path computes, one sample late,
+
+  *z*\ :sub:`i` = *x*\ :sub:`i` + ((``TAP`` · (*x*\ :sub:`i−1` +
+  *x*\ :sub:`i+1`) + 32) >> 6)
+
+*d*\ :sub:`i` = +1 when *z*\ :sub:`i` > ``THRESHOLD``, −1 when
+*z*\ :sub:`i` < −``THRESHOLD``, else 0, and the Mueller-Muller term
+*z*\ :sub:`i` · *d*\ :sub:`i−1` − *z*\ :sub:`i−1` · *d*\ :sub:`i`, which
+counts only when *x*\ :sub:`i−2` to *x*\ :sub:`i+1` are all tracked. The
+cycle's terms are summed into the 16-bit error *E*, which cannot overflow with
+8-bit samples and at most 8 terms. Then
+
+* *φ* = (*E* · 2\ :sup:`22` + 2\ :sup:`KP−1`) >> ``KP``
+* *F* ← *F* + ((*E* · 2\ :sup:`22` + 2\ :sup:`KI−1`) >> ``KI``)
+
+both registered together at cycle *c* + 7 for the window *c* whose sample
+completed the terms. A frequency load from the estimator wins over the
+integrator update in its cycle.
+
+Elastic buffer
+--------------
+
+The buffer holds ``ELASTIC_DEPTH`` = 16 baud entries (both readers' samples,
+erasures and marker flags). Each cycle it appends the *n* entries of the
+window leaving the interpolator, and when it holds 8 or more at the start of
+the cycle it reads the oldest 8 into the output register. The level after a
+cycle is below 8 + 8, so the buffer never overflows, and it reads only when
+it holds 8, so it never underflows. ``make formal`` proves both
+(``dv/formal/elastic.sby``, unbounded, abc pdr) together with the level bound
+and the pointer invariant, and the same properties run as assertions in
+every simulation. The proof harness also numbers the written entries and
+proves that every beat carries the next eight in write order, so nothing is
+lost, repeated or reordered. In simulation the testbench's sample-by-sample
+comparison covers that property. The depth must be a power of two.
+
+Zone fields and reset
+---------------------
+
+Row 0 is captured from the row bus into a next copy by ``mk_zone_hold`` and
+becomes current at the gate's first word. The estimator uses it from that
+word and the NCO side from cycle *g* − 1. Gates must be more than 34 cycles
+apart, which the 64-cycle gate rule guarantees. Reset clears the loop, the
+counters, the buffer and the NCO side's copy of the row, so until the first
+gate the NCO runs at a period of 1.0 and emits 8 baud samples per cycle. The delay line is a RAM that reset
+does not clear, so markers leaving it are ignored for 33 cycles after reset.
+
+Acquisition performance
+-----------------------
+
+The rms timing error of a gate is the rms, over every NCO instant whose
+nearest true bit centre has an index from 96 to 1,119 (counted from the gate),
+of the instant's distance to that centre in bits. The channel for the target
+is a Lorentzian read-back with PW50 of 2.5 bits, 0.02-bit rms transition
+jitter, electronics noise at 26 dB below the isolated transition peak, MR
+asymmetry 0.05 and 6-bit quantization, with a 96-bit preamble followed by
+random data. A point is the pooled rms over 8 seeds, each with its own first
+bit centre and preamble phase. The target is the specification's 4% of a bit
+at ratios 1.02 to 2.4 and offsets of ±0.3%.
+
+.. list-table:: Double-precision model (``make itr-acq-model``, pooled rms over 8 seeds)
+   :header-rows: 1
+
+   * - Ratio
+     - +0.3%
+     - −0.3%
+     - Worst seed
+   * - 1.02
+     - 3.60%
+     - 3.97%
+     - 8.59%
+   * - 1.20
+     - 3.88%
+     - 2.13%
+     - 7.85%
+   * - 1.50
+     - 2.67%
+     - 2.48%
+     - 3.36%
+   * - 1.80
+     - 2.11%
+     - 2.10%
+     - 2.75%
+   * - 2.10
+     - 2.52%
+     - 2.10%
+     - 2.86%
+   * - 2.40
+     - 1.79%
+     - 2.24%
+     - 2.85%
+
+The gains were chosen on these seeds. On a second set that was never tuned on
+(``itr_acq --seed-base 50000``) the worst point is 3.16% and the worst single
+seed 5.33%. The model is not bit-exact, but it uses the RTL's latencies, the
+32-phase interpolator and the same estimator and loop.
+
+.. list-table:: RTL (``make itr-acq-rtl``, pooled rms over 8 phases, and ``make test-itr_acq``, one case per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Pooled +0.3%
+     - Pooled −0.3%
+     - Case +0.3%
+     - Case −0.3%
+   * - 1.02
+     - 2.93%
+     - 3.53%
+     - 2.22%
+     - 2.51%
+   * - 1.20
+     - 2.55%
+     - 2.73%
+     - 1.65%
+     - 1.31%
+   * - 1.50
+     - 2.78%
+     - 2.54%
+     - 2.42%
+     - 2.58%
+   * - 1.80
+     - 2.30%
+     - 2.07%
+     - 2.02%
+     - 2.61%
+   * - 2.10
+     - 2.32%
+     - 2.31%
+     - 1.90%
+     - 2.18%
+   * - 2.40
+     - 2.03%
+     - 2.13%
+     - 1.48%
+     - 1.77%
+
+The pooled RTL sweep uses channels from ``dv/gen/channel.py`` with seeds that
+were never used for tuning. Six of its 96 gates exceed 4% on their own, all at
+ratios of 1.02 and 1.20, the largest at 5.88%.
+
+The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
+39,100 bits in a gate of 4,971 cycles) measures 2.88% over bits 96 to 1,119
+and 2.24% over the whole gate, with the elastic buffer level between 7 and 15
+throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.44% at a
+ratio of 1.5 and 2.31% at 1.02 after the switch, and two readers at 2.4 with
+−0.3% (``make test-itr_tdmr``) measure 1.52%. The testbench measures the
+NCO's instants against the true bit centres that ``dv/gen/channel.py``
+writes, never against the RTL.
+
+Tests
+-----
+
+The testbench drives generated read-back with about one sample in 32 flagged
+as erased. It checks every baud sample against its own floating-point
+interpolator (within 2 LSBs, because the table rounds each coefficient to
+1/256) and every erasure flag against the flags of the samples around the
+instant. It also checks that every sample written into the elastic buffer
+leaves it, checks the markers' lanes, set, tag and record, and measures the
+rms timing error of every gate against the generator's true bit centres. A
+gate above 4% fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+   * - ``make test-itr_acq``
+     - Twelve cases, ratios 1.02 to 2.4 at both offsets, with a reset inside
+       the first gate and between cases
+   * - ``make test-itr_sector``
+     - A whole sector at a ratio of 1.02 with +0.3%
+   * - ``make test-itr_b2b``
+     - Back-to-back gates one cycle apart, switching from a ratio of 1.5 to
+       1.02
+   * - ``make test-itr_tdmr``
+     - Two readers with a reader delay of 1.5 samples, from the committed
+       case ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel``
+   * - ``make formal``
+     - Elastic buffer overflow, underflow, level and pointer invariants, and
+       beat order (about 30 seconds)
+   * - ``make itr-acq-model``
+     - Double-precision acquisition sweep, fails if a point misses 4%
+   * - ``make itr-acq-review``
+     - The interpolator-fed variant, figures only
+   * - ``make itr-acq-rtl``
+     - 96 RTL gates, 8 phases per point, judged on the pooled rms (outside
+       CI, about three minutes)
+
+Acquisition latency review
+--------------------------
+
+A review of the plan argued that an estimator fed from the interpolator
+output, with a first phase step after window A, cannot meet the target: at a
+ratio of 1.02 the combined correction lands after bit 96, and at 2.4 the first
+step lands inside window B and corrupts the frequency estimate. The case
+holds. ``make itr-acq-review`` runs that scheme in the model with 4 cycles of
+interpolator and 3 of estimator latency. Its combined correction lands at bit
+95 at a ratio of 1.02, which leaves the tracking loop no time before bit 96,
+and the pooled rms is 16% to 35% at every point, with
+the seeds whose first step is large failing at 2.4 as the review predicted.
+The design now feeds the estimator from the conditioned samples ahead of a
+34-cycle delay, removes the first step and applies one combined correction,
+which lands by bit 56 at every ratio. With windows A and B alone the model
+still missed 1.02 with −0.3% (16.7%) and 1.20 with +0.3% (15.9%), because a
+16-bit window gives about 0.03 bit of phase noise at this SNR and the
+frequency from a 32-bit baseline was too coarse. Window C doubles the
+baseline, and the three-window fit gives the figures above.
+
+Known limitations
+-----------------
+
+* At ratios below 1.35 single gates reach 5% to 9% rms over bits 96 to 1,119
+  in the model and up to 5.9% in the RTL although every pooled point meets 4%,
+  so the margin there is small.
+* The tracking detector uses a fixed three-tap short equalizer and a ternary
+  slicer of its own, not the equalizer's taps and decisions.
+* Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.
+* The C model is double precision. The bit-exact model of this
+  specification is not written yet.

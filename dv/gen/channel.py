@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Read-back channel generator."""
+import argparse
+import math
+import shlex
+import sys
+
+import numpy as np
+
+LANES = 8
+PATTERN = (1, 1, 0, 0)
+PRE_GATE_BITS = 48
+ADC_SCALE = 24.0
+
+
+def parse():
+    p = argparse.ArgumentParser(description=__doc__)
+    p.add_argument("--ratio", type=float, default=1.5, help="nominal samples per bit")
+    p.add_argument("--offset", type=float, default=0.0, help="bit-rate offset, 0.003 is +0.3%%")
+    p.add_argument("--pw50", type=float, default=2.5, help="Lorentzian PW50 in bits")
+    p.add_argument("--jitter", type=float, default=0.02, help="rms transition jitter in bits")
+    p.add_argument("--snr", type=float, default=26.0, help="transition peak over noise rms, dB")
+    p.add_argument("--asym", type=float, default=0.05, help="MR asymmetry coefficient")
+    p.add_argument("--phase", type=float, default=0.5, help="first bit centre after the gate, bits")
+    p.add_argument("--pattern", type=int, default=0, help="preamble pattern phase at the gate")
+    p.add_argument("--pre-bits", type=int, default=96, help="preamble bits from the gate")
+    p.add_argument("--bits", type=int, default=1200, help="bits from the gate")
+    p.add_argument("--bits-file", help="written bits, one line per cycle: count then hex bits")
+    p.add_argument("--readers", type=int, default=1, choices=(1, 2))
+    p.add_argument("--reader-delay", type=float, default=0.0, help="reader 1 lag in samples")
+    p.add_argument("--lead", type=int, default=40, help="cycles before the gate")
+    p.add_argument("--tail", type=int, default=80, help="cycles after the gate")
+    p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--kp", type=int, help="phase gain shift, by ratio if omitted")
+    p.add_argument("--ki", type=int, help="frequency gain shift, by ratio if omitted")
+    p.add_argument("--handover", type=int, default=48)
+    p.add_argument("--next-ratio", type=float, help="ratio of a second gate")
+    p.add_argument("--next-offset", type=float, default=0.0)
+    p.add_argument("--next-phase", type=float, default=0.25)
+    p.add_argument("--next-pattern", type=int, default=3)
+    p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
+    p.add_argument("--out", required=True, help="output prefix")
+    return p.parse_args()
+
+
+def read_bits(path):
+    """Read o_wr_bits lines (count, hex bits with bit 0 first in time)."""
+    bits = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            count, value = line.split()[:2]
+            word = int(value, 16)
+            bits.extend((word >> i) & 1 for i in range(int(count)))
+    return bits
+
+
+def lorentz(x, pw50):
+    u = 2.0 * x / pw50
+    return 1.0 / (1.0 + u * u)
+
+
+def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, count, lag):
+    """Sum jittered transitions into count samples starting at first_sample."""
+    times = first_sample + np.arange(count, dtype=np.float64) - lag
+    wave = np.zeros(count)
+    jitter = args.jitter * rng.standard_normal(len(symbols))
+    reach = 40.0 * period
+    for i in range(1, len(symbols)):
+        amp = 0.5 * (symbols[i] - symbols[i - 1])
+        if amp == 0.0:
+            continue
+        k = start_bit + i
+        where = (phase_bits + k - 0.5 + jitter[i]) * period
+        lo = max(0, int(math.floor(where - reach - times[0])))
+        hi = min(count, int(math.ceil(where + reach - times[0])) + 1)
+        if lo >= hi:
+            continue
+        wave[lo:hi] += amp * lorentz((times[lo:hi] - where) / period, args.pw50)
+    return wave
+
+
+def gate_bits_of(args, rng, pattern, count):
+    """Draw one sector's bits, the preamble running from before the gate."""
+    if args.bits_file:
+        return read_bits(args.bits_file)
+    payload = []
+    for k in range(-PRE_GATE_BITS, count):
+        if k < args.pre_bits:
+            payload.append(PATTERN[(k + pattern) % 4])
+        else:
+            payload.append(int(rng.integers(0, 2)))
+    return payload
+
+
+def zone_row(args, ratio):
+    """Pack the timing recovery zone row with the gains for the ratio."""
+    kp = args.kp if args.kp is not None else (12 if ratio < 1.35 else 11 if ratio < 2.0 else 10)
+    ki = args.ki if args.ki is not None else (20 if ratio < 1.35 else 18)
+    ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
+    pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
+    delay_q = int(math.floor(args.reader_delay * 32 + 0.5)) & 0xFF
+    return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
+            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
+
+
+def main():
+    args = parse()
+    rng = np.random.default_rng(args.seed)
+
+    # Describe each gate: ratio, offset, first bit centre, pattern phase
+    gates = [(args.ratio, args.offset, args.phase, args.pattern)]
+    if args.next_ratio is not None:
+        gates.append((args.next_ratio, args.next_offset, args.next_phase, args.next_pattern))
+
+    # Draw the bits and lay each gate on the sample grid
+    plans = []
+    start = args.lead
+    for ratio, offset, phase, pattern in gates:
+        period = ratio / (1.0 + offset)
+        payload = gate_bits_of(args, rng, pattern, args.bits)
+        count = len(payload) - PRE_GATE_BITS
+        length = int(math.ceil(count * period / LANES))
+        plans.append((ratio, period, phase, payload, count, start, start + length))
+        start += length + args.gap
+    cycles = plans[-1][6] + args.tail
+    sigma = 10.0 ** (-args.snr / 20.0)
+
+    # Render each reader, switching sectors at the next gate's first sample
+    readers = []
+    for r in range(args.readers):
+        lag = args.reader_delay if r == 1 else 0.0
+        wave = np.zeros(cycles * LANES)
+        for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            begin = first * LANES if index > 0 else 0
+            end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
+            symbols = np.array([2.0 * b - 1.0 for b in payload])
+            wave[begin:end] = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
+                                     begin - first * LANES, end - begin, lag)
+        y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+        q = np.clip(np.floor(ADC_SCALE * y + 0.5), -32, 31).astype(np.int64)
+        readers.append(4 * q)
+
+    command = "python3 dv/gen/channel.py " + " ".join(shlex.quote(a) for a in sys.argv[1:])
+    header = f"# generated by {command}\n"
+
+    # Write the samples, one cycle per line, lane 0 in the low byte
+    with open(args.out + ".samples", "w", encoding="ascii") as handle:
+        handle.write(header)
+        handle.write(f"# cycles {cycles} readers {args.readers} gate {plans[0][5]} "
+                     f"stop {plans[0][6]}\n")
+        for plan in plans[1:]:
+            handle.write(f"# next gate {plan[5]} stop {plan[6]}\n")
+        for c in range(cycles):
+            words = []
+            for r in range(args.readers):
+                word = 0
+                for lane in range(LANES):
+                    word |= (int(readers[r][c * LANES + lane]) & 0xFF) << (8 * lane)
+                words.append(f"{word:016x}")
+            handle.write(" ".join(words) + "\n")
+
+    # Write the true bit centres in samples from each gate's first sample
+    for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+        suffix = ".truth" if index == 0 else f".truth{index + 1}"
+        with open(args.out + suffix, "w", encoding="ascii") as handle:
+            handle.write(header)
+            handle.write(f"# bits {count} period {period:.9f}\n")
+            for k in range(count):
+                handle.write(f"{(phase + k) * period:.6f}\n")
+
+    # Write one zone row per gate
+    with open(args.out + ".zone", "w", encoding="ascii") as handle:
+        handle.write(header)
+        for plan in plans:
+            handle.write(f"{zone_row(args, plan[0]):032x}\n")
+
+    print(f"channel: {cycles} cycles, {len(plans)} gate(s), ratio {args.ratio}, "
+          f"offset {args.offset:+.4f}, written {args.out}.samples/.truth/.zone")
+
+
+if __name__ == "__main__":
+    main()

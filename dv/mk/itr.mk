@@ -1,0 +1,83 @@
+# Timing recovery: acquisition sweep, RTL tests, lint and the elastic buffer proof
+
+ITR_F := rtl/itr/mk_itr.f
+ITR_TB_F := dv/tb/itr/mk_itr_tb.f
+ITR_GEN := dv/gen/channel.py
+
+UNIT_LINT += mk_itr:$(ITR_F)
+FORMAL += dv/formal/elastic.sby
+
+# Regenerate the interpolator tables
+.PHONY: itr-coef
+itr-coef:
+	$(PYTHON) rtl/itr/mk_itr_coef.py
+
+# Double-precision acquisition sweep, and the interpolator-fed variant
+.PHONY: itr-acq-model itr-acq-review
+itr-acq-model: $(BUILD)/model/bin/itr_acq
+	$(BUILD)/model/bin/itr_acq
+
+itr-acq-review: $(BUILD)/model/bin/itr_acq
+	$(BUILD)/model/bin/itr_acq --est interp --report-only
+
+# Acquisition cases: name, ratio, offset, first bit centre, pattern phase, seed
+ITR_ACQ_CASES := \
+	r102p:1.02:0.003:0.0625:0:11 r102n:1.02:-0.003:0.1875:1:12 \
+	r120p:1.20:0.003:0.3125:2:13 r120n:1.20:-0.003:0.4375:3:14 \
+	r150p:1.50:0.003:0.5625:0:15 r150n:1.50:-0.003:0.6875:1:16 \
+	r180p:1.80:0.003:0.8125:2:17 r180n:1.80:-0.003:0.9375:3:18 \
+	r210p:2.10:0.003:0.2500:0:19 r210n:2.10:-0.003:0.7500:1:20 \
+	r240p:2.40:0.003:0.1250:2:21 r240n:2.40:-0.003:0.6250:3:22
+
+$(BUILD)/itr_acq/cases.list: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@for c in $(ITR_ACQ_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  $(PYTHON) $(ITR_GEN) --ratio $$2 --offset $$3 --phase $$4 --pattern $$5 --seed $$6 \
+	    --bits 1200 --out $(BUILD)/itr_acq/$$1 || exit 1; \
+	  echo $$1 >> $@; \
+	done
+
+# Whole sector at ratio 1.02 with +0.3%, elastic buffer nearly full throughout
+$(BUILD)/itr_sector/sector.samples: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(ITR_GEN) --ratio 1.02 --offset 0.003 --phase 0.3 --pattern 2 --seed 31 \
+	  --bits 39100 --out $(BUILD)/itr_sector/sector
+
+$(eval $(call vtest,itr_acq,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +abort=150))
+build-itr_acq: $(BUILD)/itr_acq/cases.list
+
+$(eval $(call vtest,itr_sector,mk_itr_tb,$(ITR_TB_F),,+case=sector))
+build-itr_sector: $(BUILD)/itr_sector/sector.samples
+
+# Two readers from the committed case
+$(eval $(call vtest,itr_tdmr,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+case=$(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel))
+
+# Back-to-back gates with a zone switch from ratio 1.5 to 1.02
+$(BUILD)/itr_b2b/b2b.samples: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(ITR_GEN) --ratio 1.5 --offset 0.003 --phase 0.4 --pattern 0 --seed 41 \
+	  --next-ratio 1.02 --next-offset 0.003 --next-phase 0.8 --next-pattern 2 --gap 1 \
+	  --bits 1200 --out $(BUILD)/itr_b2b/b2b
+
+$(eval $(call vtest,itr_b2b,mk_itr_tb,$(ITR_TB_F),,+case=b2b))
+build-itr_b2b: $(BUILD)/itr_b2b/b2b.samples
+
+# RTL acquisition sweep over the model's 8 phases per point, judged on the
+# pooled rms (outside CI, about three minutes)
+ITR_RTL_RATIOS := 1.02 1.20 1.50 1.80 2.10 2.40
+ITR_RTL_OFFSETS := 0.003 -0.003
+
+.PHONY: itr-acq-rtl
+itr-acq-rtl: build-itr_acq
+	@mkdir -p $(BUILD)/itr_acq_rtl
+	@rm -f $(BUILD)/itr_acq_rtl/cases.list
+	@for r in $(ITR_RTL_RATIOS); do for o in $(ITR_RTL_OFFSETS); do for s in 0 1 2 3 4 5 6 7; do \
+	  name=r$${r}_o$${o}_s$$s; \
+	  $(PYTHON) $(ITR_GEN) --ratio $$r --offset $$o --phase $$(printf "0.%04d" $$((s * 1250 + 625))) --pattern $$((s % 4)) \
+	    --seed $$((7000 + s)) --bits 1200 --out $(BUILD)/itr_acq_rtl/$$name > /dev/null || exit 1; \
+	  echo "$$name r$${r}_o$${o}" >> $(BUILD)/itr_acq_rtl/cases.list; \
+	done; done; done
+	@cd $(BUILD)/itr_acq_rtl && ../itr_acq/sim +list=cases.list +pooled > sim.log 2>&1; \
+	  status=$$?; grep -E "point|FAIL|PASS|Fatal" sim.log; exit $$status

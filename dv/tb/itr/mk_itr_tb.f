@@ -1,0 +1,2 @@
+-f rtl/itr/mk_itr.f
+dv/tb/itr/mk_itr_tb.sv

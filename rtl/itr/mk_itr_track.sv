@@ -1,0 +1,175 @@
+// Mueller-Muller tracking path and loop filter
+
+module mk_itr_track
+  import mk_pkg::*;
+  import mk_itr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Reader-0 baud samples
+    input logic [      LANES-1:0][SAMPLE_W-1:0] i_data,
+    input logic [OUT_COUNT_W-1:0]               i_count,
+    input logic [      LANES-1:0]               i_track,
+
+    // Zone gains and short equalizer
+    input logic signed [       7:0] i_tap,
+    input logic        [       7:0] i_threshold,
+    input logic        [GAIN_W-1:0] i_kp,
+    input logic        [GAIN_W-1:0] i_ki,
+
+    // Integrator load and clear
+    input logic                     i_clear,
+    input logic                     i_load,
+    input logic signed [FREQ_W-1:0] i_load_value,
+
+    // Loop outputs
+    output logic signed [FREQ_W-1:0] o_freq,
+    output logic signed [  MU_W-1:0] o_phase
+);
+
+  localparam int Z_W = SAMPLE_W + 3;
+  localparam int TERM_W = Z_W + 1;
+  localparam int WIDE_W = ERROR_W + FRAC_W + 2;
+
+  logic signed [SAMPLE_W-1:0] hist_r[2];
+  logic [1:0] hist_track_r;
+  logic signed [Z_W-1:0] z_r[LANES];
+  logic [LANES-1:0] z_track_r;
+  logic [OUT_COUNT_W-1:0] z_count_r;
+  logic signed [Z_W-1:0] last_z_r;
+  logic signed [1:0] last_d_r;
+  logic last_track_r;
+  logic signed [1:0] decision[LANES];
+  logic signed [TERM_W-1:0] term[LANES];
+  logic signed [ERROR_W-1:0] error_r;
+  logic signed [FREQ_W-1:0] freq_r;
+  logic signed [MU_W-1:0] phase_r;
+
+  // Filter with the symmetric short equalizer
+  always_ff @(posedge i_clk) begin
+    logic signed [SAMPLE_W-1:0] ext[LANES+2];
+    logic [LANES+1:0] ext_track;
+    ext[0] = hist_r[0];
+    ext[1] = hist_r[1];
+    ext_track[1:0] = hist_track_r;
+    for (int j = 0; j < LANES; j++) begin
+      ext[j+2] = $signed(i_data[j]);
+      ext_track[j+2] = i_track[j] && (OUT_COUNT_W'(j) < i_count);
+    end
+    for (int i = 0; i < LANES; i++) begin
+      logic signed [  SAMPLE_W:0] outer;
+      logic signed [SAMPLE_W+8:0] product;
+      outer   = (SAMPLE_W + 1)'(ext[i]) + (SAMPLE_W + 1)'(ext[i+2]);
+      product = (SAMPLE_W + 9)'(outer) * (SAMPLE_W + 9)'(i_tap);
+      z_r[i] <= Z_W'(ext[i+1]) + Z_W'((product + (SAMPLE_W + 9)'(32)) >>> 6);
+      z_track_r[i] <= ext_track[i] & ext_track[i+1] & ext_track[i+2];
+    end
+    z_count_r <= i_count;
+  end
+
+  // Keep the last two samples for the next window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_track_r <= '0;
+    end else begin
+      for (int j = 2; j <= LANES; j++) begin
+        if (i_count == OUT_COUNT_W'(j)) begin
+          hist_r[0] <= $signed(i_data[j-2]);
+          hist_r[1] <= $signed(i_data[j-1]);
+          hist_track_r <= {i_track[j-1], i_track[j-2]};
+        end
+      end
+    end
+  end
+
+  // Slice each lane
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (z_r[i] > $signed({3'b000, i_threshold})) begin
+        decision[i] = 2'sd1;
+      end else if (z_r[i] < -$signed({3'b000, i_threshold})) begin
+        decision[i] = -2'sd1;
+      end else begin
+        decision[i] = 2'sd0;
+      end
+    end
+  end
+
+  // Form each lane's Mueller-Muller term against the lane before it
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      logic signed [Z_W-1:0] z_prev;
+      logic signed [1:0] d_prev;
+      logic track_prev;
+      z_prev = (i == 0) ? last_z_r : z_r[(i+LANES-1)%LANES];
+      d_prev = (i == 0) ? last_d_r : decision[(i+LANES-1)%LANES];
+      track_prev = (i == 0) ? last_track_r : z_track_r[(i+LANES-1)%LANES];
+      term[i] = TERM_W'(z_r[i]) * TERM_W'(d_prev) - TERM_W'(z_prev) * TERM_W'(decision[i]);
+      if (OUT_COUNT_W'(i) >= z_count_r || !z_track_r[i] || !track_prev) begin
+        term[i] = '0;
+      end
+    end
+  end
+
+  // Sum the terms and keep the last lane for the next window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r <= '0;
+      last_track_r <= 1'b0;
+    end else begin
+      logic signed [ERROR_W-1:0] pair[LANES/2];
+      for (int i = 0; i < LANES / 2; i++) begin
+        pair[i] = ERROR_W'(term[2*i]) + ERROR_W'(term[2*i+1]);
+      end
+      error_r <= (pair[0] + pair[1]) + (pair[2] + pair[3]);
+      for (int j = 1; j <= LANES; j++) begin
+        if (z_count_r == OUT_COUNT_W'(j)) begin
+          last_z_r <= z_r[j-1];
+          last_d_r <= decision[j-1];
+          last_track_r <= z_track_r[j-1];
+        end
+      end
+    end
+  end
+
+  // Scale by the zone gains and integrate
+  always_ff @(posedge i_clk) begin
+    logic signed [WIDE_W-1:0] wide;
+    // Steps are narrower than the scaled error at every legal gain, so the
+    // upper bits are sign copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [WIDE_W-1:0] phase_step;
+    logic signed [WIDE_W-1:0] freq_step;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [WIDE_W-1:0] phase_round;
+    logic signed [WIDE_W-1:0] freq_round;
+    wide = WIDE_W'(error_r) <<< FRAC_W;
+    phase_round = (i_kp == '0) ? '0 : $signed(WIDE_W'(1) << (i_kp - 1'b1));
+    freq_round = (i_ki == '0) ? '0 : $signed(WIDE_W'(1) << (i_ki - 1'b1));
+    phase_step = (wide + phase_round) >>> i_kp;
+    freq_step = (wide + freq_round) >>> i_ki;
+    if (!i_rst_n || i_clear) begin
+      freq_r  <= '0;
+      phase_r <= '0;
+    end else begin
+      phase_r <= MU_W'(phase_step);
+      if (i_load) begin
+        freq_r <= i_load_value;
+      end else begin
+        freq_r <= freq_r + FREQ_W'(freq_step);
+      end
+    end
+  end
+
+  assign o_freq  = freq_r;
+  assign o_phase = phase_r;
+
+`ifndef SYNTHESIS
+  // Hold the integrator within a quarter sample per bit
+  a_freq_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (freq_r < (FREQ_W'(1) <<< (FRAC_W - 2))) && (freq_r > -(FREQ_W'(1) <<< (FRAC_W - 2))));
+`endif
+
+endmodule
