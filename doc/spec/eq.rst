@@ -41,8 +41,8 @@ From the output beat that carries a gate's start marker, the unit sums
 *e*\ (*k*)\ :sup:`2` over 4,096 beats, or until the beat that carries the
 gate's stop marker (that beat excluded), or until the next start marker.
 It then reports ``o_energy`` = min(65,535, Σ *e*\ :sup:`2` >> 15) with the
-gate's tag, one cycle after the last counted beat's error is squared. For a
-full window the report is the mean squared error times 4,096, relative to a
+tag and the record number of the gate's start marker, one cycle after the
+last counted beat's error is squared. For a full window the report is the mean squared error times 4,096, relative to a
 bit amplitude of 1.0.
 
 Fields and timing

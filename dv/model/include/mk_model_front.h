@@ -1,0 +1,218 @@
+// Read front-end model
+
+#ifndef MK_MODEL_FRONT_H
+#define MK_MODEL_FRONT_H
+
+#include <stdint.h>
+
+#define FRONT_LANES 8
+#define FRONT_TAPS 16
+#define FRONT_READERS 2
+#define FRONT_ROWS 32
+#define FRONT_ROW_COND 1
+#define FRONT_ROW_FRAME 2
+#define FRONT_ROW_MARKS 3
+#define FRONT_ROW_FIR 4
+#define FRONT_ROW_TARGET 7
+#define FRONT_EQ_ROWS 4
+#define FRONT_ENERGY_BEATS 4096
+#define FRONT_COND_LATENCY 7
+#define FRONT_EQ_LATENCY 6
+#define FRONT_FRAME_LATENCY 5
+
+// One 128-bit zone row, word 0 holding bits 31:0
+typedef struct {
+  uint32_t word[4];
+} front_row_t;
+
+// Gate marker of one word or beat
+typedef struct {
+  int start;
+  int stop;
+  int set;
+  int tag;
+  int record;
+} front_mark_t;
+
+// Unsigned field of a row, at most 32 bits wide
+uint32_t front_row_field(const front_row_t *row, int low, int width);
+int front_row_signed(const front_row_t *row, int low, int width);
+
+// Conditioning fields (row 1)
+typedef struct {
+  int blr_shift;
+  int blr_en;
+  int asym;
+  int agc_gain0;
+  int agc_target;
+  int agc_shift;
+  int agc_en;
+} front_cond_zone_t;
+
+typedef struct {
+  front_cond_zone_t next;
+  front_cond_zone_t current;
+  int baseline;
+  int gain;
+  int loops_on;
+  int step_b;
+  int step_b_valid;
+  int step_g[2];
+  int step_g_valid[2];
+  int clamped_baseline;
+  int clamped_gain;
+  int saturated_y;
+  int saturated_z;
+} front_cond_t;
+
+void front_cond_zone(front_cond_zone_t *zone, const front_row_t *row);
+void front_cond_reset(front_cond_t *cond);
+void front_cond_row(front_cond_t *cond, int index, const front_row_t *row);
+void front_cond_word(front_cond_t *cond, const int adc[FRONT_LANES], const front_mark_t *mark,
+                     int out[FRONT_LANES]);
+
+// Equalizer fields (rows 4 to 8)
+typedef struct {
+  int tap[FRONT_READERS][FRONT_TAPS];
+  int g1;
+  int g2;
+} front_eq_zone_t;
+
+// Equalizer output beat; a decision or sample that depends on state before the first
+// gate is marked unknown
+typedef struct {
+  int y[FRONT_LANES];
+  int y_known;
+  int bits;
+  int bits_known;
+  int erase;
+  int x[FRONT_READERS][FRONT_LANES];
+  front_mark_t mark;
+} front_eq_beat_t;
+
+typedef struct {
+  int value;
+  int known;
+  int tag;
+  int record;
+} front_energy_t;
+
+typedef struct {
+  front_row_t rows[FRONT_EQ_ROWS];
+  front_eq_zone_t next;
+  front_eq_zone_t current;
+  int readers;
+  int taps_known;
+  int beats;
+  int x[3][FRONT_READERS][FRONT_LANES];
+  int erase[3];
+  front_mark_t mark[3];
+  int decision[2];
+  int decision_known[2];
+  int window_open;
+  int window_beats;
+  int window_known;
+  int window_tag;
+  int window_record;
+  uint64_t window_sum;
+} front_eq_t;
+
+void front_eq_zone(front_eq_zone_t *zone, const front_row_t rows[FRONT_EQ_ROWS]);
+void front_eq_reset(front_eq_t *eq, int readers);
+void front_eq_row(front_eq_t *eq, int index, const front_row_t *row);
+
+// Push one valid input beat. Returns 1 when it completes an output beat (the previous
+// input beat). Energy reports are appended to energy and counted in energy_count.
+int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int erase,
+                  const front_mark_t *mark,
+                  front_eq_beat_t *out, front_energy_t *energy, int *energy_count);
+
+// Framing fields (rows 2 and 3)
+typedef struct {
+  int pre_len;
+  int sm1_len;
+  int gap_len;
+  uint32_t sm1_pattern;
+  int pad_len;
+  int pad_pattern;
+  int sm2_len;
+  int sm2_en;
+  uint32_t sm2_pattern;
+  int sync_start;
+  int sync_len;
+  int sync_margin;
+  int sm1_tol;
+  int sm2_tol;
+} front_frame_zone_t;
+
+enum { FRONT_EVENT_SYNC = 1, FRONT_EVENT_NOSYNC = 2, FRONT_EVENT_TRUNC = 3, FRONT_EVENT_DONE = 4 };
+
+typedef struct {
+  int kind;
+  int tag;
+  int record;
+} front_event_t;
+
+typedef struct {
+  int first;
+  int last;
+  int y[FRONT_LANES];
+  int erase;
+  int x[FRONT_READERS][FRONT_LANES];
+} front_cw_beat_t;
+
+// How a candidate ended up, for the vector tool's case checks
+typedef struct {
+  int found;
+  int mark;
+  int position;
+  int mismatches;
+  int replaced;
+  int qualified_beat;
+  int unknown_bits;
+  int rival;
+  int tie;
+} front_sync_info_t;
+
+#define FRONT_HISTORY 128
+
+typedef struct {
+  front_row_t rows[2];
+  front_frame_zone_t next;
+  front_frame_zone_t current;
+  int start_bits_break;
+  int active;
+  int tag;
+  int record;
+  int position;
+  int beat;
+  int run;
+  int qualified;
+  int searching;
+  int candidate;
+  int candidate_mark;
+  int candidate_position;
+  int candidate_mismatches;
+  int span_end;
+  int codeword_start;
+  int codeword_beat;
+  int codeword_beats;
+  int done;
+  int stream;
+  uint8_t bit[FRONT_HISTORY];
+  int y[FRONT_HISTORY];
+  int x[FRONT_HISTORY][FRONT_READERS];
+  int erase[FRONT_HISTORY];
+  front_sync_info_t info;
+} front_frame_t;
+
+void front_frame_zone(front_frame_zone_t *zone, const front_row_t *row2, const front_row_t *row3);
+void front_frame_reset(front_frame_t *frame);
+void front_frame_row(front_frame_t *frame, int index, const front_row_t *row);
+
+// Push one equalizer beat. Returns the number of events (at most two) and sets *emitted
+// when a codeword beat leaves.
+int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_mb,
+                     front_cw_beat_t *out, int *emitted, front_event_t events[2]);
+
+#endif
