@@ -74,17 +74,18 @@ lint:
 	done; exit $$bad
 	@echo "lint: clean"
 
-# Elaborate both builds and look for latches, loops and driver faults
+# Elaborate both builds side by side and look for latches, loops and driver faults
 elab:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  case $$b in sr) f=$(SR_F); p="$(BUILD_sr_P)";; tdmr) f=$(TDMR_F); p="$(BUILD_tdmr_P)";; esac; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "read_slang --top mk_channel -f $$f $$p -DSYNTHESIS; \
-	    hierarchy -check -top mk_channel; proc; flatten; opt_clean; \
-	    check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr"; \
-	done
+	@$(MAKE) --no-print-directory -j2 $(addprefix elab-,$(BUILDS))
 	@echo "elab: clean"
+
+elab-%:
+	@echo "elab: yosys $*"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top mk_channel -f $(BUILD_$*_F) $(BUILD_$*_P) -DSYNTHESIS; \
+	  hierarchy -check -top mk_channel; proc; flatten; opt_clean; \
+	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" \
+	  || { echo "elab: FAIL $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
 # Run every test, keep going, and summarize
 test:
