@@ -180,11 +180,15 @@ every other time.
 
 Read, write and servo gates are exclusive. A gate that rises while another gate
 is high is ignored until it falls, and the sticky error bit ``GATE_OVERLAP``
-is set. A read or write gate that rises fewer than 64 cycles after the
-previous accepted gate's rising edge is ignored in the same way and sets
-``GATE_CLOSE``. A read or write gate that rises while the loaded code is not
-valid is refused and sets ``GATE_REFUSED``. An ignored or refused write gate
-still consumes its packet from the write stream (see `Write stream`_).
+is set. A gate that rises fewer than 64 cycles after the previous accepted
+gate's rising edge is ignored in the same way and sets ``GATE_CLOSE``. The
+servo gate obeys this rule too, because every accepted edge starts a zone row
+broadcast that lasts 34 cycles (see `Zone sets`_). A read or write gate that
+rises while the loaded code is not valid is refused and sets
+``GATE_REFUSED``. An edge that breaks several rules sets only the first of
+``GATE_OVERLAP``, ``GATE_CLOSE`` and ``GATE_REFUSED``. An ignored or refused
+write gate still consumes its packet from the write stream (see
+`Write stream`_).
 
 The ADC word of the rising-edge cycle is the gate's first sample. The ADC
 word of the cycle in which the gate is seen low again is the first sample
@@ -264,9 +268,11 @@ programmed copy only.
 At every accepted gate's rising edge in cycle *t*, the registers read the
 selected set and broadcast its rows to every unit, row *k* in cycle
 *t* + 2 + *k*. For an adaptive row the working copy is sent, unless the set's
-``RESTORE`` bit is set or software wrote that row since the set was last
-loaded, in which case the programmed copy is sent and also copied into the
-working copy. Each unit keeps the rows it uses as a next copy and makes it
+``RESTORE`` bit is set or software wrote that row since it was last
+broadcast, in which case the programmed copy is sent and also copied into the
+working copy. Reset marks every adaptive row as written, so the first gate on
+a set after reset sends and loads its programmed copy. ``SW_WRITTEN`` shows
+the marks per set. Each unit keeps the rows it uses as a next copy and makes it
 current when the gate's first sample reaches the pipeline stage that uses the
 field. The ADC input is delayed so that the first sample reaches every unit
 after its rows have arrived.
@@ -276,8 +282,12 @@ it lands while that set is being broadcast, each row carries either its old or
 its new value, so software must not write a set during the 40 cycles after a
 gate that selects it rises.
 
-Adaptation and its write-back are not built yet, so the working copy of every
-adaptive row equals its programmed copy after each load.
+A unit writes an adapted row back into the working copy at the end of a gate.
+The write-back of a row is skipped if software wrote the row since its last
+broadcast, and it waits while a broadcast runs. No unit adapts yet, so the
+working copy of an adaptive row changes only when a broadcast sends the
+programmed copy. A fixed row read from the working copy region returns its
+programmed copy.
 
 Register map
 ------------
@@ -286,8 +296,10 @@ Registers are 32 bits wide. Every access has exactly one wait state, so
 ``o_pready`` is high in the second cycle of the access phase. ``i_pstrb`` must
 be all ones on a write; a write with any other strobe is completed with
 ``o_pslverr`` and changes nothing. ``i_pprot`` is ignored. An access to an
-address outside the map, a write to a read-only register, or a read of a
-write-only register completes with ``o_pslverr`` and changes nothing.
+address outside the map or with ``i_paddr[1:0]`` not zero, a write to a
+read-only register, or a read of a write-only register completes with
+``o_pslverr`` and changes nothing. A code list entry at index 768 or above is
+outside the map.
 
 .. list-table:: Address regions
    :header-rows: 1
@@ -364,12 +376,24 @@ has exactly two blocks, at layers *j* − 1 and *j*, both with shift 0.
 Software loads a code by writing ``CODE_CTRL.LOAD``, then ``CODE_SHAPE``,
 then the decoder and encoder lists in any interleaving, each list from entry
 0 upward, then ``CODE_CTRL.COMMIT``. The load is refused and
-``CODE_LOAD_REFUSED`` is set if a write gate is in progress, or any engine or
-slot, recovery slots included, holds a sector. An accepted ``LOAD`` clears
+``CODE_LOAD_REFUSED`` is set if a read or write gate is open or rises in the
+cycle in which the ``LOAD`` write takes effect, if the write path is still
+writing a sector or draining a packet, or if any engine or slot, recovery
+slots included, holds a sector. A refused ``LOAD`` completes without
+``o_pslverr`` and leaves the loaded code valid. An accepted ``LOAD`` clears
 ``CODE_STATUS.VALID`` at once, so every read and write gate is refused until a
-commit passes. At ``COMMIT`` the loader checks the following, and sets
-``VALID`` only if all hold. Otherwise ``CODE_STATUS.ERROR`` is set with the
-number of the first failing check.
+commit passes.
+
+A list write outside a load, a write to any entry other than the next one of
+its list, and a ``CODE_SHAPE`` write after the first entry complete with
+``o_pslverr`` and change nothing. Bits 31:17 of an entry are ignored. The
+loader checks each entry as it arrives and keeps counts, flags and a running
+checksum, so ``COMMIT`` takes a fixed time. ``CODE_STATUS.CHECKING`` is set
+while the checks run, and ``VALID`` and ``ERROR`` change 7 cycles after the
+cycle in which the ``COMMIT`` write completes. ``VALID`` is set only if all
+of the following hold. Otherwise ``CODE_STATUS.ERROR`` is set with the number
+of the first failing check. The limit of 768 entries in check 2 holds by the
+address map.
 
 .. list-table:: Loader checks
    :header-rows: 1
@@ -546,10 +570,14 @@ Reset
 While ``i_rst_n`` is low, and in the cycle it rises, ``o_pready``,
 ``o_ws_tready``, ``o_rs_tvalid``, ``o_ss_tvalid``, ``o_wr_enable`` and
 ``o_irq`` are low, ``o_wr_count`` is zero and every gate is ignored, so no
-port accepts a transfer. Reset clears every control register, FIFO, counter,
-record and slot, and marks the code invalid. It does not clear the zone sets
-or the code lists, which are RAMs, so software reloads a code after every
-reset and must program a set before a gate selects it. An APB access that
+port accepts a transfer. The cycle it rises is the first cycle in which
+``i_rst_n`` is high, and the first cycle after reset is the one after it. An
+APB access whose access phase begins in the cycle reset rises gets one extra
+wait state. Reset clears every control register, FIFO, counter, record and
+slot, marks the code invalid, and marks every adaptive zone row as written by
+software. It does not clear the zone sets or the code lists, which are RAMs,
+so software reloads a code after every reset and must program a set before a
+gate selects it. An APB access that
 starts in the first cycle after reset completes normally.
 
 Meeting requests
@@ -572,6 +600,18 @@ Meeting requests
      - Both ignored, ``GATE_OVERLAP`` set
    * - Software write and adaptation write-back to one row
      - The row software wrote during the gate is skipped by write-back
+   * - Software write to a row in the cycle its broadcast reads it
+     - The old value is broadcast and the row stays marked as written, so
+       the next gate on the set sends the new value
+   * - Adaptation write-back while a broadcast runs
+     - Write-back waits until the broadcast has ended
+   * - ``CODE_CTRL.LOAD`` in the cycle of a read or write gate edge
+     - Load refused, ``CODE_LOAD_REFUSED`` set, the gate is accepted under
+       the old code
+   * - ``ERRORS`` clear in the cycle its cause fires again
+     - The bit stays set
+   * - FIFO entry arrives in the cycle software removes one
+     - Both take effect
 
 Zone set fields
 ---------------

@@ -4,6 +4,9 @@
 // Package constants serve every unit, and each build uses a subset of them
 lint_off -rule UNUSEDPARAM -file "*rtl/common/mk_pkg.sv"
 
-// Inputs of units that are not built yet
+// Pins and unit outputs that wait for units not built yet, and i_pprot, which the
+// interface ignores
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mk_channel.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/top/mk_channel.sv"
+
+// Unit packages hold constants for several modules, and each module uses a subset
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"

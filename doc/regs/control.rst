@@ -1,5 +1,153 @@
 Control and status registers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not yet specified.
+The control block occupies ``0x0000`` to ``0x00FF``. Every word of the block
+that the table below does not list is a gap, and any access to it completes
+with ``o_pslverr``. Access types are:
 
+* RO, read only. A write completes with ``o_pslverr`` and changes nothing.
+* RW, read and write. Bits outside the listed fields read as zero and ignore
+  writes.
+* W1C, read, and write 1 to clear. A cause that fires in the cycle of the
+  clear stays set.
+* WO, write only. A read completes with ``o_pslverr``.
+* RC, read only, and a read removes the entry it returns.
+
+.. list-table:: Control register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00``
+     - ``ID``
+     - RO
+     - ``0x4D4B5244``
+     - Block identifier ("MKRD")
+   * - ``0x04``
+     - ``CONFIG``
+     - RO
+     - ``0x08020821`` (SR), ``0x08020822`` (TDMR)
+     - 3:0 ``READERS``, 7:4 ``ENGINES``, 12:8 ``SLOTS``, 19:16
+       ``RECOVERY_SLOTS``, 27:24 ``LOG2_Z``
+   * - ``0x08``
+     - ``SCRATCH``
+     - RW
+     - 0
+     - 31:0 free for software
+   * - ``0x10``
+     - ``CODE_CTRL``
+     - WO
+     - 0
+     - 0 ``LOAD``, 1 ``COMMIT``
+   * - ``0x14``
+     - ``CODE_SHAPE``
+     - RW during a load
+     - 0
+     - 4:0 ``MB``, 15:8 ``NB``
+   * - ``0x18``
+     - ``CODE_STATUS``
+     - RO
+     - 0
+     - 0 ``VALID``, 1 ``LOADING``, 2 ``CHECKING``, 7:4 ``ERROR``, 17:8
+       ``DEC_COUNT``, 27:18 ``ENC_COUNT``
+   * - ``0x1C``
+     - ``CODE_PARAM``
+     - RO
+     - 0
+     - 7:0 ``K``, 15:8 ``X``, 20:16 ``M``
+   * - ``0x20``
+     - ``ERRORS``
+     - W1C
+     - 0
+     - 0 ``GATE_OVERLAP``, 1 ``GATE_CLOSE``, 2 ``GATE_REFUSED``, 3
+       ``CODE_LOAD_REFUSED``, 4 ``OVERRUN``, 5 ``STATS_OVERFLOW``, 6
+       ``WSTAT_OVERFLOW``
+   * - ``0x24``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 6:0 one enable per ``ERRORS`` bit, 8 ``STATS_READY``, 9
+       ``WSTAT_READY``
+   * - ``0x28``
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - Interrupt causes before the enables, bits as in ``IRQ_ENABLE``
+   * - ``0x30``
+     - ``OVERRUN``
+     - RO
+     - 0
+     - 15:0 ``COUNT`` of refused read gates (saturating), 31:16 ``TAG`` of
+       the last one
+   * - ``0x34``
+     - ``FORCED``
+     - RO
+     - 0
+     - 15:0 ``COUNT`` of force-ended sectors (saturating)
+   * - ``0x40``
+     - ``RESTORE``
+     - RW
+     - 0
+     - 15:0 one restore bit per zone set
+   * - ``0x44``
+     - ``SW_WRITTEN``
+     - RO
+     - ``0x0000FFFF``
+     - 15:0 one bit per zone set, set while any adaptive row of the set was
+       written since it was last broadcast
+   * - ``0x50``
+     - ``WSTAT``
+     - RC
+     - 0
+     - 20:0 the oldest write status entry (see `Write status`_), 31 ``VALID``
+   * - ``0x54``
+     - ``WSTAT_LEVEL``
+     - RO
+     - 0
+     - 3:0 entries in the write status FIFO (at most 8)
+   * - ``0x60``
+     - ``STATS_LO``
+     - RO
+     - 0
+     - Bits 31:0 of the oldest statistics entry
+   * - ``0x64``
+     - ``STATS_HI``
+     - RC
+     - 0
+     - Bits 63:32 of the oldest statistics entry
+   * - ``0x68``
+     - ``STATS_LEVEL``
+     - RO
+     - 0
+     - 4:0 entries in the statistics FIFO (at most 16)
+
+``CODE_CTRL.LOAD`` starts a load (see `Code lists`_). A write with ``LOAD``
+set ignores ``COMMIT``. ``COMMIT`` written outside a load, or while the checks
+of the previous ``COMMIT`` run, completes with ``o_pslverr``. ``CODE_SHAPE``
+can be written only during a load and before the first list entry, and any
+other write to it completes with ``o_pslverr``. ``CODE_STATUS.ERROR`` holds
+the number of the first failing loader check and is cleared by ``LOAD``.
+``DEC_COUNT`` and ``ENC_COUNT`` are the entries written since ``LOAD``.
+``CODE_PARAM`` gives *K* = *NB* − *MB*, the shift *x* of the first parity
+column and its middle layer *m*, as found by the checks.
+
+The write status FIFO holds 8 entries and the statistics FIFO holds 16. An
+entry that arrives at a full FIFO is dropped and sets ``WSTAT_OVERFLOW`` or
+``STATS_OVERFLOW``. A read of ``WSTAT`` returns the oldest entry with
+``VALID`` set and removes it, or zero when the FIFO is empty. A statistics
+entry is one status beat (see `Read stream`_). Read ``STATS_LO`` first and
+then ``STATS_HI``, which removes the entry. Both read as zero when the FIFO is
+empty.
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` is set
+in the same position. It follows a cause with one cycle of delay.
+``STATS_READY`` and ``WSTAT_READY`` are high while the matching FIFO holds an
+entry.
+
+The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
+``FORCED`` come from the scheduler, and the statistics entries come from the
+commit unit. Until those units are connected, the counters stay at zero and the
+statistics FIFO stays empty.

@@ -64,26 +64,165 @@ module mk_channel
     output logic o_irq
 );
 
+  // Gate events
+  logic                                     rd_start;
+  logic                                     rd_stop;
+  logic                                     wr_start;
+  logic                                     wr_stop;
+  logic                                     wr_ignore;
+  logic                                     sv_start;
+  logic                                     sv_stop;
+  logic          [               SET_W-1:0] gate_set;
+  logic          [               TAG_W-1:0] gate_tag;
+  logic                                     gate_edge;
+  logic                                     gate_open;
+  logic                                     gate_overlap;
+  logic                                     gate_close;
+  logic                                     gate_refused;
+
+  // Zone rows and code
+  zrow_t                                    zrow;
+  logic                                     code_valid;
+  logic          [             LAYER_W-1:0] code_mb;
+  logic          [               COL_W-1:0] code_nb;
+  logic          [               COL_W-1:0] code_k;
+  logic          [             SHIFT_W-1:0] code_x;
+  logic          [             LAYER_W-1:0] code_m;
+  logic                                     dec_we;
+  logic          [               NNZ_W-1:0] dec_addr;
+  logic          [mk_regs_pkg::ENTRY_W-1:0] dec_entry;
+  logic                                     enc_we;
+  logic          [               NNZ_W-1:0] enc_addr;
+  logic          [mk_regs_pkg::ENTRY_W-1:0] enc_entry;
+  logic                                     wb_ready;
+  logic                                     loader_busy;
+
+  // Write path results
+  logic                                     wpath_busy;
+  logic                                     wstat_valid;
+  write_status_t                            wstat;
+
+  mk_gates u_gates (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_gate   (i_rd_gate),
+      .i_wr_gate   (i_wr_gate),
+      .i_sv_gate   (i_sv_gate),
+      .i_gate_set  (i_gate_set),
+      .i_gate_tag  (i_gate_tag),
+      .i_code_valid(code_valid),
+      .o_rd_start  (rd_start),
+      .o_rd_stop   (rd_stop),
+      .o_wr_start  (wr_start),
+      .o_wr_stop   (wr_stop),
+      .o_wr_ignore (wr_ignore),
+      .o_sv_start  (sv_start),
+      .o_sv_stop   (sv_stop),
+      .o_set       (gate_set),
+      .o_tag       (gate_tag),
+      .o_edge      (gate_edge),
+      .o_open      (gate_open),
+      .o_overlap   (gate_overlap),
+      .o_close     (gate_close),
+      .o_refused   (gate_refused)
+  );
+
+  // Refuse a code load while a gate or the write path may use the code
+  assign loader_busy = gate_edge || gate_open || wpath_busy;
+
+  mk_regs #(
+      .READERS       (READERS),
+      .ENGINES       (ENGINES),
+      .SLOTS         (SLOTS),
+      .RECOVERY_SLOTS(RECOVERY_SLOTS),
+      .Z             (Z)
+  ) u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .i_pstrb       (i_pstrb),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .i_bcast_start (rd_start || wr_start || sv_start),
+      .i_bcast_set   (gate_set),
+      .i_gate_overlap(gate_overlap),
+      .i_gate_close  (gate_close),
+      .i_gate_refused(gate_refused),
+      .o_zrow        (zrow),
+      .i_wb_valid    (1'b0),
+      .o_wb_ready    (wb_ready),
+      .i_wb_set      ('0),
+      .i_wb_row      ('0),
+      .i_wb_data     ('0),
+      .i_busy        (loader_busy),
+      .o_code_valid  (code_valid),
+      .o_code_mb     (code_mb),
+      .o_code_nb     (code_nb),
+      .o_code_k      (code_k),
+      .o_code_x      (code_x),
+      .o_code_m      (code_m),
+      .o_dec_we      (dec_we),
+      .o_dec_addr    (dec_addr),
+      .o_dec_entry   (dec_entry),
+      .o_enc_we      (enc_we),
+      .o_enc_addr    (enc_addr),
+      .o_enc_entry   (enc_entry),
+      .i_overrun     (1'b0),
+      .i_overrun_tag ('0),
+      .i_forced      (1'b0),
+      .i_stat_valid  (1'b0),
+      .i_stat        ('0),
+      .i_wstat_valid (wstat_valid),
+      .i_wstat       (wstat),
+      .o_irq         (o_irq)
+  );
+
+  mk_wpath #(
+      .Z(Z)
+  ) u_wpath (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (wr_start),
+      .i_stop        (wr_stop),
+      .i_ignore      (wr_ignore),
+      .i_set         (gate_set),
+      .i_tag         (gate_tag),
+      .i_zrow        (zrow),
+      .i_enc_we      (enc_we),
+      .i_enc_addr    (enc_addr),
+      .i_enc_entry   (enc_entry),
+      .i_code_mb     (code_mb),
+      .i_code_nb     (code_nb),
+      .i_code_x      (code_x),
+      .i_code_m      (code_m),
+      .i_ws_tvalid   (i_ws_tvalid),
+      .o_ws_tready   (o_ws_tready),
+      .i_ws_tdata    (i_ws_tdata),
+      .i_ws_tuser    (i_ws_tuser),
+      .i_ws_tlast    (i_ws_tlast),
+      .o_wr_enable   (o_wr_enable),
+      .o_wr_bits     (o_wr_bits),
+      .o_wr_count    (o_wr_count),
+      .o_wr_precomp  (o_wr_precomp),
+      .o_status_valid(wstat_valid),
+      .o_status      (wstat),
+      .o_busy        (wpath_busy)
+  );
+
   // Read stream not built
   assign o_rs_tvalid = 1'b0;
-  assign o_rs_tdata = '0;
-  assign o_rs_tuser = 1'b0;
-  assign o_rs_tlast = 1'b0;
-
-  // Registers and write path not yet integrated
-  assign o_ws_tready = 1'b0;
-  assign o_prdata = '0;
-  assign o_pready = 1'b0;
-  assign o_pslverr = 1'b0;
-  assign o_wr_enable = 1'b0;
-  assign o_wr_bits = '0;
-  assign o_wr_count = '0;
-  assign o_wr_precomp = '0;
-  assign o_irq = 1'b0;
+  assign o_rs_tdata  = '0;
+  assign o_rs_tuser  = 1'b0;
+  assign o_rs_tlast  = 1'b0;
 
   // Servo stream not built
   assign o_ss_tvalid = 1'b0;
-  assign o_ss_tdata = '0;
-  assign o_ss_tlast = 1'b0;
+  assign o_ss_tdata  = '0;
+  assign o_ss_tlast  = 1'b0;
 
 endmodule
