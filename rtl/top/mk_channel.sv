@@ -97,6 +97,14 @@ module mk_channel
   logic                                     wb_ready;
   logic                                     loader_busy;
 
+  // Read path results
+  logic                                     stat_valid;
+  status_beat_t                             stat;
+  logic                                     overrun;
+  logic          [               TAG_W-1:0] overrun_tag;
+  logic                                     forced;
+  logic                                     read_busy;
+
   // Write path results
   logic                                     wpath_busy;
   logic                                     wstat_valid;
@@ -127,8 +135,8 @@ module mk_channel
       .o_refused   (gate_refused)
   );
 
-  // Refuse a code load while a gate or the write path may use the code
-  assign loader_busy = gate_edge || gate_open || wpath_busy;
+  // Refuse a code load while a gate, the write path or the read path may use the code
+  assign loader_busy = gate_edge || gate_open || wpath_busy || read_busy;
 
   mk_regs #(
       .READERS       (READERS),
@@ -172,11 +180,11 @@ module mk_channel
       .o_enc_we      (enc_we),
       .o_enc_addr    (enc_addr),
       .o_enc_entry   (enc_entry),
-      .i_overrun     (1'b0),
-      .i_overrun_tag ('0),
-      .i_forced      (1'b0),
-      .i_stat_valid  (1'b0),
-      .i_stat        ('0),
+      .i_overrun     (overrun),
+      .i_overrun_tag (overrun_tag),
+      .i_forced      (forced),
+      .i_stat_valid  (stat_valid),
+      .i_stat        (stat),
       .i_wstat_valid (wstat_valid),
       .i_wstat       (wstat),
       .o_irq         (o_irq)
@@ -214,11 +222,38 @@ module mk_channel
       .o_busy        (wpath_busy)
   );
 
-  // Read stream not built
-  assign o_rs_tvalid = 1'b0;
-  assign o_rs_tdata  = '0;
-  assign o_rs_tuser  = 1'b0;
-  assign o_rs_tlast  = 1'b0;
+  mk_read_path #(
+      .READERS       (READERS),
+      .ENGINES       (ENGINES),
+      .SLOTS         (SLOTS),
+      .RECOVERY_SLOTS(RECOVERY_SLOTS),
+      .Z             (Z)
+  ) u_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_adc_data   (i_adc_data),
+      .i_rd_start   (rd_start),
+      .i_rd_stop    (rd_stop),
+      .i_gate_set   (gate_set),
+      .i_gate_tag   (gate_tag),
+      .i_zrow       (zrow),
+      .i_dec_we     (dec_we),
+      .i_dec_addr   (dec_addr),
+      .i_dec_entry  (dec_entry),
+      .i_code_mb    (code_mb),
+      .i_code_nb    (code_nb),
+      .o_rs_tvalid  (o_rs_tvalid),
+      .i_rs_tready  (i_rs_tready),
+      .o_rs_tdata   (o_rs_tdata),
+      .o_rs_tuser   (o_rs_tuser),
+      .o_rs_tlast   (o_rs_tlast),
+      .o_stat_valid (stat_valid),
+      .o_stat       (stat),
+      .o_overrun    (overrun),
+      .o_overrun_tag(overrun_tag),
+      .o_forced     (forced),
+      .o_busy       (read_busy)
+  );
 
   // Servo stream not built
   assign o_ss_tvalid = 1'b0;
