@@ -360,11 +360,18 @@ module mk_eq
   a_mark_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mark.start || o_mark.stop) |-> o_valid);
 
-  // Check that the FIR and the metadata stay aligned
+  // Check that the FIR and the metadata stay aligned, looking back only past reset
+  logic [FIR_DELAY-1:0] fir_sent_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fir_sent_r <= '0;
+    end else begin
+      fir_sent_r <= {fir_sent_r[FIR_DELAY-2:0], fir_valid_r};
+    end
+  end
+
   a_fir_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_out_valid == $past(
-      fir_valid_r, FIR_DELAY
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_out_valid == fir_sent_r[FIR_DELAY-1]);
 `endif
 
 endmodule
