@@ -1,0 +1,452 @@
+LDPC decoder
+============
+
+``mk_ldpc`` decodes one codeword of the loaded quasi-cyclic code by layered
+normalized min-sum. Every cycle it reads one column of column sums (APP
+values) from its APP memory, rotates it by the block's shift, subtracts the
+check messages that this layer sent in the previous iteration, and folds the
+result into per-lane minimum finders. When a layer's last block has passed,
+the new check messages are added back and the columns are written in the
+order in which they were read. Layers overlap in the pipeline. A scoreboard
+holds every column whose write is still pending, and a read of such a column
+waits until the write happens (stall), or takes the written value in the
+cycle of the write (bypass). The result is identical to processing the layers
+strictly one after another.
+
+The code convention is the one of the decoder list in the interface
+specification: a block of layer *r*, column *c* and shift *s* connects check
+*i* of layer *r* with codeword bit *c* · *Z* + ((*i* + *s*) mod *Z*). Lane *i*
+of the rotated column therefore holds codeword bit *c* · *Z* + ((*i* + *s*)
+mod *Z*), and lane *i* of every rotated column of a layer belongs to check
+*i* of that layer.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Z``
+     - 256
+     - Circulant size, a power of two from 4
+   * - ``NB_MAX``
+     - 152
+     - Block columns the APP memory and the scoreboard hold
+   * - ``MB_MAX``
+     - 24
+     - Layers the check-message memory holds
+   * - ``NNZ_MAX``
+     - 768
+     - Entries of the code store
+   * - ``DEG_MAX``
+     - 64
+     - Blocks per layer, a power of two
+   * - ``INFO_BITS``
+     - 32,800
+     - First shortened codeword bit
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_code_we``
+     - in
+     - 1
+     - Decoder list entry write
+   * - ``i_code_addr``
+     - in
+     - 10
+     - Entry index
+   * - ``i_code_entry``
+     - in
+     - 17
+     - Entry, bit fields of the decoder list entry
+   * - ``i_code_mb``, ``i_code_nb``
+     - in
+     - 5, 8
+     - Layers *MB* and block columns *NB* of the loaded code
+   * - ``i_load_valid``
+     - in
+     - 1
+     - Channel LLR column write
+   * - ``i_load_column``
+     - in
+     - 8
+     - Column of the LLRs
+   * - ``i_load_llr``
+     - in
+     - *Z* x 6
+     - Channel LLRs, lane *i* in bits 6 *i* + 5 to 6 *i*
+   * - ``i_start``
+     - in
+     - 1
+     - Start decoding (one-cycle pulse)
+   * - ``i_iter_limit``
+     - in
+     - 8
+     - Iteration limit, sampled with ``i_start``
+   * - ``i_abort``
+     - in
+     - 1
+     - Abort (one-cycle pulse)
+   * - ``o_busy``
+     - out
+     - 1
+     - High from the cycle after ``i_start`` to the cycle before ``o_done``
+       or ``o_abort_done``
+   * - ``o_done``
+     - out
+     - 1
+     - Decoding ended (one-cycle pulse)
+   * - ``o_converged``
+     - out
+     - 1
+     - The last iteration met the stop rule, valid from ``o_done`` to the
+       next start
+   * - ``o_iterations``
+     - out
+     - 8
+     - Iterations run, valid from ``o_done`` to the next start
+   * - ``o_abort_done``
+     - out
+     - 1
+     - Abort finished with the pipeline and the scoreboard empty (one-cycle
+       pulse)
+   * - ``i_hd_re``, ``i_hd_column``
+     - in
+     - 1, 8
+     - Hard-decision read of one column
+   * - ``o_hd_valid``, ``o_hd_data``
+     - out
+     - 1, *Z*
+     - Hard decisions two cycles after the request, lane *i* in bit *i*
+
+Column and entry ports are 8 bits wide at the default size. A build with a
+smaller ``NB_MAX`` or ``Z`` uses the low bits of the column and shift fields.
+
+Code store
+----------
+
+The code store is a 1R1W memory of ``NNZ_MAX`` entries that the loader fills
+through ``i_code_we``, ``i_code_addr`` and ``i_code_entry`` with the decoder
+list, layer by layer in processing order. Bits 7 to 0 of an entry are the
+column, bits 15 to 8 the shift and bit 16 marks the last entry of a layer.
+The decoder walks the list from entry 0 and counts layer ends, so
+``i_code_mb`` must equal the number of entries with bit 16 set, and the last
+of these must be the last entry. A layer must hold at most ``DEG_MAX`` blocks
+and no column twice. You must not write the store while ``o_busy`` is high or
+in the cycle of ``i_start``.
+
+Number formats
+--------------
+
+Every value below is two's complement unless it is a magnitude.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Range
+   * - Channel LLR *L*
+     - 6
+     - −32 to 31 (the first pass delivers −31 to 31)
+   * - APP value *P*
+     - 8
+     - −127 to 127, saturating
+   * - Variable-to-check value *q* = *P* − *R*\ :sub:`old`
+     - 9
+     - −150 to 150, never saturated
+   * - Check-node input magnitude *m* = min(\|*q*\|, 31)
+     - 5
+     - 0 to 31
+   * - Check message magnitude *n*
+     - 5
+     - 0 to 23
+   * - Check message *R*
+     - 6
+     - −23 to 23
+
+Loading and shortened bits
+--------------------------
+
+Before ``i_start`` you write every column 0 to *NB* − 1 once through
+``i_load_valid``. Lane *i* of column *c* is codeword bit *c* · *Z* + *i*. The
+APP value of a bit is its LLR, sign-extended to 8 bits, except for the
+shortened bits *j* with ``INFO_BITS`` ≤ *j* < *K* · *Z* and *K* = *NB* − *MB*.
+These are known zeros, so they are loaded as +127 whatever the input holds,
+and every later write of their column writes +127 to them again. Their APP
+value is therefore +127 at all times. ``i_start`` may be asserted at the
+earliest in the cycle after the last load.
+
+Layered update
+--------------
+
+An iteration processes the layers 0 to *MB* − 1 in order, and within a layer
+the blocks in list order. Blocks are numbered *k* = 0 to *d* − 1 in their
+layer, *d* being its block count. For one layer and every lane *i* the decoder
+computes the following, bit-exact.
+
+1. Read. For each block *k* take *P*\ :sub:`k`, lane *i* of the APP column
+   rotated by the block's shift, and its hard decision
+   *h*\ :sub:`k` = 1 when *P*\ :sub:`k` < 0.
+2. Old message. In the first iteration *R*\ :sub:`old,k` = 0. Later it is
+   rebuilt from what this layer stored in the previous iteration: the
+   magnitude is *n2* if *k* equals the stored index and *n1* otherwise, and
+   the sign is the stored total sign XOR the stored sign bit *s*\ :sub:`k`.
+3. Variable-to-check value. *q*\ :sub:`k` = *P*\ :sub:`k` −
+   *R*\ :sub:`old,k`, with sign bit *s*\ :sub:`k` (1 when *q*\ :sub:`k` < 0)
+   and magnitude *m*\ :sub:`k` = min(\|*q*\ :sub:`k`\|, 31).
+4. Minimum search. Start with *min1* = *min2* = 31 and index 0, then for
+   *k* = 0 to *d* − 1 in order: if *m*\ :sub:`k` < *min1*, then *min2*
+   becomes *min1*, *min1* becomes *m*\ :sub:`k` and the index becomes *k*.
+   Otherwise, if *m*\ :sub:`k` < *min2*, *min2* becomes *m*\ :sub:`k`. Ties
+   keep the earlier block. The total sign *S* is the XOR of every
+   *s*\ :sub:`k`, and the layer parity is the XOR of every *h*\ :sub:`k`.
+5. Normalization by 0.75 with rounding half up:
+   *n1* = (3 · *min1* + 2) >> 2 and *n2* = (3 · *min2* + 2) >> 2. The layer
+   stores *n1*, *n2*, the index, *S* and every *s*\ :sub:`k` for the next
+   iteration.
+6. New message. *R*\ :sub:`new,k` has magnitude *n2* if *k* equals the index
+   and *n1* otherwise, and is negative when *S* XOR *s*\ :sub:`k` is 1.
+7. Write. *P'*\ :sub:`k` = *q*\ :sub:`k` + *R*\ :sub:`new,k`, saturated to
+   −127 and 127. A flip is counted when the hard decision of *P'*\ :sub:`k`
+   differs from *h*\ :sub:`k`. The value goes back to lane
+   (*i* + *s*) mod *Z* of the block's column, or +127 for a shortened bit.
+
+The next layer reads the columns as this layer wrote them.
+
+Stop rule and iteration limit
+-----------------------------
+
+An iteration converges when every one of its layers has a zero parity in
+every lane and none of its writes flipped a hard decision. Because no sign
+changed during such an iteration, every check was evaluated on the final hard
+decisions, so the syndrome is zero.
+
+After iteration *i* (counted from 1) the decoder stops if iteration *i*
+converged or *i* equals the limit. It then reports ``o_iterations`` = *i* and
+``o_converged`` = 1 if iteration *i* converged. A limit of 0 is taken as 1.
+The hard decisions that ``i_hd_re`` returns are those of the APP values after
+iteration *i*, because no write of a later iteration reaches the APP memory.
+Shortened bits read back as 0.
+
+Note that the rule needs one whole iteration without a flip. When the hard
+decisions first form a codeword at the end of iteration *i*, iteration *i*
+itself flipped signs, so the decoder runs iteration *i* + 1 before it stops.
+This costs about one iteration per sector compared with a syndrome check
+at the end of every iteration.
+
+Pipeline and schedule
+---------------------
+
+The C model reproduces the cycle of every read and write, and with it
+``o_done`` and ``o_abort_done``, from the rules of this section. Cycle 0 is
+the cycle in which ``i_start`` is high. The decoder reads the list as one
+endless sequence of reads, entry 0 to the last entry and again from entry 0,
+with a new iteration at every return to entry 0. Read *n* happens in cycle
+*t*\ :sub:`n`. A layer's last read is written *t*\ :sub:`L`.
+
+.. list-table:: Stages of the read at cycle *t* and of block *k* of a layer whose last read is at *t*\ :sub:`L`
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - *t*
+     - Issue: the APP memory is read and the column is marked pending
+   * - *t* + 1
+     - Bypass select and coarse rotation
+   * - *t* + 2
+     - Fine rotation, message memory reads
+   * - *t* + 3
+     - Old message and *q*
+   * - *t* + 4
+     - Minimum search, FIFO push, sign write
+   * - *t*\ :sub:`L` + 5 + *k*
+     - FIFO read, and for *k* = 0 the normalized result of the layer is
+       stored
+   * - *t*\ :sub:`L` + 6 + *k*
+     - New message, *P'*, flip count, stop decision
+   * - *t*\ :sub:`L` + 7 + *k*
+     - Coarse inverse rotation
+   * - *t*\ :sub:`L` + 8 + *k*
+     - Fine inverse rotation
+   * - *t*\ :sub:`L` + 9 + *k*
+     - Shortened bits set, write of block *k*, pending mark cleared
+
+A layer's writes are back to back, block *k* of the layer at
+*w* = *t*\ :sub:`L` + 9 + *k*. The read times follow from these rules.
+
+1. Read 0 is at cycle 1 at the earliest, and read *n* at
+   *t*\ :sub:`n−1` + 1 at the earliest.
+2. Hazard. If an earlier read of the same column has its write at cycle *w*,
+   the read is at *w* at the earliest. A read in the cycle of the write takes
+   the written value (bypass), and a later read finds it in the memory.
+3. Spacing. The last read of a layer is at *t*\ :sub:`L'` + *d'* at the
+   earliest, where *t*\ :sub:`L'` and *d'* are the last read and the block
+   count of the previous layer in read order. This keeps the write phases
+   of consecutive layers from overlapping. The first layer of a decode has
+   no such bound.
+4. Iteration limit. No read of iteration *limit* + 1 is made.
+5. Stop and abort. The stop decision for iteration *i* is taken in cycle
+   *T*\ :sub:`i` = *t*\ :sub:`L` + 5 + *d*, the new-message cycle of the last
+   block of the iteration's last layer. If the decoder stops there, no read
+   that begins a layer is made after *T*\ :sub:`i`, and a layer already
+   begun is read to its end under rules 1 to 3. If ``i_abort`` is high in
+   cycle *A*, the same holds after *A*.
+6. Squashed writes. A block whose new-message cycle is after *T*\ :sub:`i`
+   of a stop, or after *A* of an abort, is not written to the APP memory.
+   Its write cycle still clears the pending mark, and a read in that cycle
+   takes the memory's old value.
+
+Each read is made at the earliest cycle that the rules allow, so a stall
+lasts exactly until the bound is met. With *W* the write cycle of the last
+read made, ``o_done`` is high in cycle *W* + 2. After an abort in cycle *A*,
+``o_done`` is never raised, and ``o_abort_done`` is high in cycle
+max(*A* + 2, *W* + 2), where *W* counts only if a read was made. An abort
+while the decoder is idle, or in the cycle of ``o_done`` or later, is
+answered in cycle *A* + 2, and an ``o_done`` already raised stands. If
+``i_abort`` and ``i_start`` are high in one cycle, the start is ignored.
+
+Cycles per iteration
+--------------------
+
+Without hazards an iteration takes one cycle per block, plus, for each
+layer *L* whose predecessor in read order has more blocks, the difference
+*d*\ :sub:`L−1` − *d*\ :sub:`L`. A column that layer *L* reads at position
+*j* and the previous layer wrote at position *k* stalls the read until
+*t*\ :sub:`L−1` + 9 + *k*, so software puts the columns that the next layer
+shares first in each layer and the columns it shares with the previous layer
+last. When the last read of a decode ends a layer of *d* blocks at cycle
+*t*\ :sub:`L`, ``o_done`` follows at *t*\ :sub:`L` + 10 + *d*.
+
+Hard-decision read
+------------------
+
+While ``o_busy`` is low, ``i_hd_re`` in cycle *t* with ``i_hd_column`` = *c*
+returns the hard decisions of column *c* in cycle *t* + 2 with ``o_hd_valid``.
+Bit *i* is 1 when the APP value of codeword bit *c* · *Z* + *i* is negative.
+
+Hazard proof
+------------
+
+The hazard properties are concurrent assertions in ``mk_ldpc``, each one
+expression over registers and the memory ports, so they run in every
+simulation and are also what the proof checks. Ghost counters count, per
+column, the reads whose write has not yet happened, and a ghost copy of the
+APP memory holds the last value written to each column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_hazard_read``
+     - A column is read only when no earlier read of it waits for its write,
+       or when that write happens in the same cycle
+   * - ``a_hazard_write``
+     - Every write event goes to a column with a read waiting for it
+   * - ``a_hazard_data``
+     - The value after the bypass select equals the last value written to
+       the column
+   * - ``a_fifo_depth``
+     - The block FIFO holds at most ``DEG_MAX`` blocks
+   * - ``a_write_phase_overlap``
+     - The write phases of two layers never overlap
+
+``make formal`` runs ``dv/formal/ldpc_hazard.sby``, a bounded proof of depth
+32 with the ``abc bmc3`` engine, at *Z* = 4 with ``NB_MAX`` = 4,
+``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. Every assertion of
+``mk_ldpc``, ``mk_ldpc_ctrl``, ``mk_ldpc_hazard`` and ``mk_ldpc_cnu`` is
+checked, but not the address checks of the RAM wrappers. The code store contents, *MB*,
+the loads, the limit, the abort and the hard-decision reads are free inputs,
+constrained only by the port rules of this specification, by the last entry
+ending a layer and by the whole store being written before a start. The
+values written back, the flip flags and the layer parity are cut to free
+inputs, which lets the stop rule end a decode after any iteration, so the
+proof covers more schedules than the decoder can take. Writing the store
+takes four cycles, so the first read is at step 6 at the earliest, and depth
+32 covers about two iterations of a code of up to four blocks.
+
+``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
+a hazard stall (step 7), a bypass read (step 16), the end of a decode
+(step 17) and the end of an abort (step 4). The proof is bounded only. An
+unbounded proof with ``abc pdr`` on the same harness, with the bypass
+data also cut and ``a_hazard_data`` left out, ran for 20 minutes without an
+answer.
+
+Test vectors
+------------
+
+The vector tool writes one text file per code. Lines start with a keyword,
+fields are separated by one space, and numbers are decimal unless stated.
+Lines that begin with ``#`` are comments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``code Z MB NB INFO_BITS BLOCKS``
+     - The code, once at the top
+   * - ``e ENTRY``
+     - One decoder list entry in list order, 5 hex digits, ``BLOCKS`` lines
+   * - ``case INDEX LIMIT ABORT``
+     - A decode, with the abort cycle relative to the start or 0 for none
+   * - ``l HEX``
+     - The channel LLRs of one column, columns 0 to *NB* − 1 in order, as a
+       *Z* · 6-bit number in *Z* · 6 / 4 hex digits, lane 0 in the least
+       significant bits
+   * - ``d HEX``
+     - Expected hard decisions of columns 0 to *K* − 1 in order, as a *Z*-bit
+       number in *Z* / 4 hex digits, lane 0 in the least significant bit
+   * - ``r ITERATIONS CONVERGED CYCLES``
+     - Expected result of a decode without abort, ``CYCLES`` being the cycle
+       of ``o_done``
+   * - ``a CYCLES``
+     - Expected cycle of ``o_abort_done`` of an aborted decode, which has no
+       ``d`` lines
+   * - ``end CASES``
+     - The number of cases, last line of the file
+
+The testbench loads the code, then for each case loads the LLRs in column
+order at one column per cycle, raises ``i_start`` in the cycle after the last
+load, and raises ``i_abort`` in cycle ``ABORT`` if it is not 0. It checks the
+result line, and reads and compares every ``d`` line. After an aborted case
+the next case loads its first column in the cycle after ``o_abort_done``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code and order
+     - Cycles per iteration
+     - Measured by
+   * - 23 x 152, loaded order
+     - 569
+     - ``make test-ldpc_codes``
+   * - 17 x 152, loaded order
+     - 562
+     - ``make test-ldpc_codes``
+   * - 23 x 152, every layer reversed
+     - 1,287
+     - ``make test-ldpc_codes``
+
+A figure is the difference in cycles between the converged decodes with the
+most and the fewest iterations of a vector file, divided by the difference in
+iterations. In every case of ``make test-ldpc_codes`` and
+``make test-ldpc_small`` the RTL matches the C model in decisions, iteration
+count, converged flag and the cycle of ``o_done`` or ``o_abort_done``. The
+tests also reset the decoder in mid-decode and run the case again from the
+first cycle after the reset.

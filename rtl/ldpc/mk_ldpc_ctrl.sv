@@ -1,0 +1,293 @@
+// LDPC read issue and iteration control
+
+// Checks run in simulation and in the formal build, which defines SYNTHESIS
+`ifndef MK_LDPC_CHECKS
+`ifndef SYNTHESIS
+`define MK_LDPC_CHECKS
+`elsif FORMAL
+`define MK_LDPC_CHECKS
+`endif
+`endif
+
+module mk_ldpc_ctrl
+  import mk_pkg::LAYER_W, mk_pkg::NNZ_W;
+  import mk_ldpc_pkg::*;
+#(
+    parameter int NNZ_MAX = 768,
+    localparam int ENTRY_ADDR_W = $clog2(NNZ_MAX)
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    input  logic        [      ITER_W-1:0] i_iter_limit,
+    input  logic                           i_abort,
+    input  logic        [     LAYER_W-1:0] i_code_mb,
+    // Code store read port
+    output logic                           o_code_re,
+    output logic        [ENTRY_ADDR_W-1:0] o_code_raddr,
+    input  code_entry_t                    i_entry,
+    // Read issue
+    input  logic                           i_ready,
+    output logic                           o_issue,
+    output read_side_t                     o_issue_side,
+    // Write phase
+    input  logic                           i_transfer,
+    input  logic        [       POS_W-1:0] i_transfer_pos,
+    input  logic                           i_transfer_iteration_end,
+    output logic                           o_fifo_re,
+    output logic        [       POS_W-1:0] o_w0_pos,
+    output logic                           o_w0_last,
+    output logic                           o_w0_iteration_end,
+    // Stop decision
+    input  logic                           i_w1_valid,
+    input  logic                           i_w1_last,
+    input  logic                           i_w1_iteration_end,
+    input  logic                           i_w1_flip,
+    input  logic                           i_unsatisfied,
+    output logic                           o_squash,
+    // Drain
+    input  logic                           i_pipe_empty,
+    output logic                           o_busy,
+    output logic                           o_done,
+    output logic                           o_abort_done,
+    output logic        [      ITER_W-1:0] o_iterations,
+    output logic                           o_converged
+);
+
+  // Run state
+  logic                    run_r;
+  logic                    run_nxt;
+  logic                    stop_r;
+  logic                    stop_nxt;
+  logic                    abort_r;
+  logic                    abort_nxt;
+  logic [      ITER_W-1:0] limit_r;
+  logic [     LAYER_W-1:0] mb_r;
+  logic                    start_ok;
+
+  // Issue state
+  logic [ENTRY_ADDR_W-1:0] ptr_r;
+  logic [ENTRY_ADDR_W-1:0] ptr_nxt;
+  logic [     LAYER_W-1:0] layer_r;
+  logic [     LAYER_W-1:0] layer_nxt;
+  logic [       POS_W-1:0] pos_r;
+  logic [       POS_W-1:0] pos_nxt;
+  logic [        ITER_W:0] round_r;
+  logic [        ITER_W:0] round_nxt;
+  logic [       POS_W-1:0] gap_r;
+  logic [       POS_W-1:0] gap_nxt;
+  logic                    layer_start;
+  logic                    iteration_end;
+  logic                    may_read;
+
+  // Write phase state
+  logic [       POS_W-1:0] remain_r;
+  logic [       POS_W-1:0] remain_nxt;
+  logic [       POS_W-1:0] wpos_r;
+  logic [       POS_W-1:0] wpos_nxt;
+  logic                    wend_r;
+  logic                    wend_nxt;
+
+  // Iteration results
+  logic                    dirty_r;
+  logic                    dirty_nxt;
+  logic [      ITER_W-1:0] iterations_r;
+  logic [      ITER_W-1:0] iterations_nxt;
+  logic                    converged_r;
+  logic                    converged_nxt;
+  logic                    live;
+  logic                    dirty_sum;
+  logic                    empty;
+  logic                    done_nxt;
+  logic                    done_r;
+  logic                    abort_done_nxt;
+  logic                    abort_done_r;
+
+  assign start_ok = i_start && !run_r && !abort_r && !i_abort;
+
+  // Decide whether the next entry may be read
+  assign layer_start = (pos_r == '0);
+  assign iteration_end = i_entry.last && (layer_r == mb_r - LAYER_W'(1));
+  assign may_read = run_r && (round_r <= {1'b0, limit_r}) &&
+      (!layer_start || (!stop_r && !abort_r)) && (!i_entry.last || (gap_r == '0));
+  assign o_issue = may_read && i_ready;
+
+  always_comb begin
+    o_issue_side.valid = o_issue;
+    o_issue_side.first = layer_start;
+    o_issue_side.last = i_entry.last;
+    o_issue_side.iteration_end = iteration_end;
+    o_issue_side.first_iteration = (round_r == (ITER_W + 1)'(1));
+    o_issue_side.pos = pos_r;
+    o_issue_side.layer = layer_r;
+    o_issue_side.entry = NNZ_W'(ptr_r);
+    o_issue_side.shift = i_entry.shift;
+    o_issue_side.column = i_entry.column;
+  end
+
+  // Step through the list, wrapping at the end of an iteration
+  always_comb begin
+    ptr_nxt   = ptr_r;
+    layer_nxt = layer_r;
+    pos_nxt   = pos_r;
+    round_nxt = round_r;
+    gap_nxt   = (gap_r != '0) ? gap_r - POS_W'(1) : gap_r;
+    if (start_ok) begin
+      ptr_nxt   = '0;
+      layer_nxt = '0;
+      pos_nxt   = '0;
+      round_nxt = (ITER_W + 1)'(1);
+      gap_nxt   = '0;
+    end else if (o_issue) begin
+      if (iteration_end) begin
+        ptr_nxt   = '0;
+        layer_nxt = '0;
+        pos_nxt   = '0;
+        round_nxt = round_r + (ITER_W + 1)'(1);
+      end else if (i_entry.last) begin
+        ptr_nxt   = ptr_r + ENTRY_ADDR_W'(1);
+        layer_nxt = layer_r + LAYER_W'(1);
+        pos_nxt   = '0;
+      end else begin
+        ptr_nxt = ptr_r + ENTRY_ADDR_W'(1);
+        pos_nxt = pos_r + POS_W'(1);
+      end
+      if (i_entry.last) begin
+        gap_nxt = pos_r;
+      end
+    end
+  end
+
+  // Read entry 0 ahead while idle and the next entry on every issue
+  assign o_code_re = o_issue || !run_r;
+  assign o_code_raddr = run_r ? ptr_nxt : '0;
+
+  // Sequence the write phase of one layer
+  always_comb begin
+    remain_nxt = remain_r;
+    wpos_nxt = wpos_r;
+    wend_nxt = wend_r;
+    o_fifo_re = 1'b0;
+    o_w0_pos = wpos_r;
+    o_w0_last = (remain_r == POS_W'(1));
+    o_w0_iteration_end = wend_r;
+    if (i_transfer) begin
+      o_fifo_re = 1'b1;
+      o_w0_pos = '0;
+      o_w0_last = (i_transfer_pos == '0);
+      o_w0_iteration_end = i_transfer_iteration_end;
+      remain_nxt = i_transfer_pos;
+      wpos_nxt = POS_W'(1);
+      wend_nxt = i_transfer_iteration_end;
+    end else if (remain_r != '0) begin
+      o_fifo_re  = 1'b1;
+      remain_nxt = remain_r - POS_W'(1);
+      wpos_nxt   = wpos_r + POS_W'(1);
+    end
+  end
+
+  // Evaluate the stop rule at the last write of every iteration
+  assign o_squash = stop_r || abort_r;
+  assign live = i_w1_valid && !o_squash;
+  assign dirty_sum = dirty_r || i_w1_flip || i_unsatisfied;
+
+  always_comb begin
+    dirty_nxt = dirty_r;
+    iterations_nxt = iterations_r;
+    converged_nxt = converged_r;
+    stop_nxt = stop_r;
+    if (start_ok) begin
+      dirty_nxt = 1'b0;
+      iterations_nxt = '0;
+      converged_nxt = 1'b0;
+      stop_nxt = 1'b0;
+    end else if (live) begin
+      dirty_nxt = dirty_sum;
+      if (i_w1_last && i_w1_iteration_end) begin
+        dirty_nxt = 1'b0;
+        iterations_nxt = iterations_r + ITER_W'(1);
+        converged_nxt = !dirty_sum;
+        stop_nxt = !dirty_sum || (iterations_nxt == limit_r);
+      end
+    end
+  end
+
+  // Finish once nothing is in flight
+  assign empty = i_pipe_empty && layer_start && (remain_r == '0) && !i_transfer;
+  assign done_nxt = run_r && stop_r && !abort_r && !i_abort && empty;
+  assign abort_done_nxt = abort_r && empty;
+  assign abort_nxt = i_abort || (abort_r && !abort_done_nxt);
+
+  always_comb begin
+    run_nxt = run_r;
+    if (start_ok) begin
+      run_nxt = 1'b1;
+    end else if (done_nxt || abort_done_nxt) begin
+      run_nxt = 1'b0;
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      stop_r <= 1'b0;
+      abort_r <= 1'b0;
+      limit_r <= ITER_W'(1);
+      mb_r <= LAYER_W'(1);
+      ptr_r <= '0;
+      layer_r <= '0;
+      pos_r <= '0;
+      round_r <= '0;
+      gap_r <= '0;
+      remain_r <= '0;
+      wpos_r <= '0;
+      wend_r <= 1'b0;
+      dirty_r <= 1'b0;
+      iterations_r <= '0;
+      converged_r <= 1'b0;
+      done_r <= 1'b0;
+      abort_done_r <= 1'b0;
+    end else begin
+      run_r   <= run_nxt;
+      stop_r  <= stop_nxt;
+      abort_r <= abort_nxt;
+      if (start_ok) begin
+        limit_r <= (i_iter_limit == '0) ? ITER_W'(1) : i_iter_limit;
+        mb_r <= i_code_mb;
+      end
+      ptr_r <= ptr_nxt;
+      layer_r <= layer_nxt;
+      pos_r <= pos_nxt;
+      round_r <= round_nxt;
+      gap_r <= gap_nxt;
+      remain_r <= remain_nxt;
+      wpos_r <= wpos_nxt;
+      wend_r <= wend_nxt;
+      dirty_r <= dirty_nxt;
+      iterations_r <= iterations_nxt;
+      converged_r <= converged_nxt;
+      done_r <= done_nxt;
+      abort_done_r <= abort_done_nxt;
+    end
+  end
+
+  assign o_busy = run_r;
+  assign o_done = done_r;
+  assign o_abort_done = abort_done_r;
+  assign o_iterations = iterations_r;
+  assign o_converged = converged_r;
+
+`ifdef MK_LDPC_CHECKS
+  // Write phases of two layers never overlap
+  a_write_phase_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_transfer && (remain_r != '0)));
+  // Iterations never pass the limit
+  a_iteration_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(run_r && (iterations_r > limit_r)));
+  // Start only an idle decoder
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && run_r));
+`endif
+
+endmodule

@@ -1,0 +1,60 @@
+// Pipelined circulant rotator
+
+module mk_ldpc_rotate #(
+    parameter int Z = 256,
+    parameter int WIDTH = 8,
+    parameter bit RIGHT = 1'b0,
+    localparam int SHIFT_W = $clog2(Z),
+    localparam int LOW_W = SHIFT_W / 2
+) (
+    input  logic               i_clk,
+    input  logic [Z*WIDTH-1:0] i_data,
+    input  logic [SHIFT_W-1:0] i_shift,
+    output logic [Z*WIDTH-1:0] o_data
+);
+
+  // Rotate by a constant number of lanes
+  function automatic logic [Z*WIDTH-1:0] rotate(input logic [Z*WIDTH-1:0] data, input int lanes);
+    logic [2*Z*WIDTH-1:0] twice;
+    twice = {data, data};
+    if (RIGHT) begin
+      return twice[(Z-lanes)*WIDTH+:Z*WIDTH];
+    end
+    return twice[lanes*WIDTH+:Z*WIDTH];
+  endfunction
+
+  logic [Z*WIDTH-1:0] coarse;
+  logic [Z*WIDTH-1:0] fine;
+  logic [Z*WIDTH-1:0] coarse_r;
+  logic [  LOW_W-1:0] low_r;
+
+  // Rotate by the upper shift bits
+  always_comb begin
+    coarse = i_data;
+    for (int b = LOW_W; b < SHIFT_W; b++) begin
+      if (i_shift[b]) begin
+        coarse = rotate(coarse, 1 << b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coarse_r <= coarse;
+    low_r <= i_shift[LOW_W-1:0];
+  end
+
+  // Rotate by the lower shift bits
+  always_comb begin
+    fine = coarse_r;
+    for (int b = 0; b < LOW_W; b++) begin
+      if (low_r[b]) begin
+        fine = rotate(fine, 1 << b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_data <= fine;
+  end
+
+endmodule
