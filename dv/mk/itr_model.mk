@@ -1,0 +1,104 @@
+# Timing recovery against its bit-exact model
+
+ITRM_GEN := dv/gen/channel.py
+ITRM_TOOL := $(BUILD)/model/bin/itrx_vectors
+ITRM_TB_F := dv/tb/itr_model/mk_itr_model_tb.f
+ITRM_TDMR_CASE := dv/tests/cases/channel/r240n_tdmr_seed_kestrel
+
+# Named channel seeds
+ITRM_SEED_LOW := 5101
+ITRM_SEED_HIGH := 5102
+ITRM_SEED_MID := 5103
+ITRM_SEED_SWITCH := 5104
+ITRM_SEED_SECTOR := 5105
+ITRM_SEED_TIGHT := 5106
+ITRM_SEED_TWO_READERS := 5107
+ITRM_SEED_SHORT := 5108
+ITRM_SEED_SHORTER := 5109
+ITRM_SEED_LATE := 5110
+ITRM_SEED_FIRST := 5111
+ITRM_SEED_NOISE := 6101
+ITRM_SEED_NOISE_PAIR := 6102
+ITRM_SEED_NOISE_CLAMP := 6129
+ITRM_SEED_WIDE := 6109
+
+# Channel cases: name, generator arguments
+ITRM_CASES := \
+  low:--ratio=1.02:--offset=0.003:--phase=0.45:--pattern=3:--seed=$(ITRM_SEED_LOW):--bits=1200 \
+  high:--ratio=2.4:--offset=-0.003:--phase=0.2:--pattern=0:--seed=$(ITRM_SEED_HIGH):--bits=1200 \
+  mid:--ratio=1.7:--offset=0.003:--phase=0.6:--pattern=1:--seed=$(ITRM_SEED_MID):--bits=1200 \
+  switch:--ratio=2.4:--offset=-0.003:--phase=0.3:--pattern=2:--seed=$(ITRM_SEED_SWITCH):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.7:--next-pattern=1:--gap=12 \
+  first:--ratio=1.5:--offset=-0.003:--phase=0.35:--pattern=2:--seed=$(ITRM_SEED_FIRST):--bits=1200:--lead=1 \
+  late:--ratio=1.2:--offset=-0.003:--phase=0.85:--pattern=2:--seed=$(ITRM_SEED_LATE):--bits=1200:--handover=100:--kp=10:--ki=17 \
+  sector:--ratio=1.02:--offset=0.003:--phase=0.1:--pattern=0:--seed=$(ITRM_SEED_SECTOR):--bits=39100 \
+  tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1 \
+  pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25
+
+# Generate every channel case
+$(BUILD)/itr_model/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
+	@mkdir -p $(BUILD)/itr_model $(BUILD)/itr_model_tdmr $(BUILD)/itr_model_wide
+	@for c in $(ITRM_CASES); do \
+	  name=$${c%%:*}; args=$$(echo $${c#*:} | tr ':' ' '); \
+	  echo "itr_model: channel case $$name"; \
+	  $(PYTHON) $(ITRM_GEN) $$args --out $(BUILD)/itr_model/$$name > /dev/null || exit 1; \
+	done
+	@touch $@
+
+# Model vectors, one file per test
+$(BUILD)/itr_model/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
+	$(ITRM_TOOL) --readers 1 --out $@ $(BUILD)/itr_model/low@100 $(BUILD)/itr_model/first \
+	  $(BUILD)/itr_model/low $(BUILD)/itr_model/high $(BUILD)/itr_model/mid \
+	  $(BUILD)/itr_model/switch $(BUILD)/itr_model/late $(BUILD)/itr_model/sector \
+	  $(BUILD)/itr_model/tight noise:$(ITRM_SEED_NOISE):12 noise:$(ITRM_SEED_NOISE_CLAMP):12
+
+$(BUILD)/itr_model_tdmr/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL) $(ITRM_TDMR_CASE).samples
+	$(ITRM_TOOL) --readers 2 --out $@ $(ITRM_TDMR_CASE) $(BUILD)/itr_model/pair@120 \
+	  $(BUILD)/itr_model/pair noise:$(ITRM_SEED_NOISE_PAIR):12
+
+$(BUILD)/itr_model_wide/vectors.txt: $(ITRM_TOOL)
+	@mkdir -p $(dir $@)
+	$(ITRM_TOOL) --readers 1 --out $@ widenoise:$(ITRM_SEED_WIDE):12
+
+$(BUILD)/itr_model_reset/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL) $(ITRM_TDMR_CASE).samples
+	@mkdir -p $(dir $@)
+	$(ITRM_TOOL) --readers 2 --reset-cycles 1 --out $@ $(ITRM_TDMR_CASE) $(BUILD)/itr_model/pair@120 \
+	  $(BUILD)/itr_model/pair
+
+# Single gates at 1.02, 1.2, 1.5, 1.7 and 2.4, a reset inside a gate, a gate in the second
+# cycle after reset, zone switches 12 and 1 cycles after a stop, a late handover, a whole sector,
+# and random samples under random zone fields, one seed of which reaches the period clamp
+$(eval $(call vtest,itr_model,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model: $(BUILD)/itr_model/vectors.txt
+
+# Random samples with loop gains far above the recommended ones
+$(eval $(call vtest,itr_model_wide,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_wide: $(BUILD)/itr_model_wide/vectors.txt
+
+# Two readers, with a reset inside a gate, and random samples
+$(eval $(call vtest,itr_model_tdmr,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
+build-itr_model_tdmr: $(BUILD)/itr_model_tdmr/vectors.txt
+
+# Gates that stop before the combined correction is applied
+ITRM_SHORT_CASES := \
+  short:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORT):--bits=40:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=52 \
+  shorter:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORTER):--bits=20:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=60
+
+$(BUILD)/itr_model_short/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
+	@mkdir -p $(BUILD)/itr_model_short
+	@for c in $(ITRM_SHORT_CASES); do \
+	  name=$${c%%:*}; args=$$(echo $${c#*:} | tr ':' ' '); \
+	  echo "itr_model_short: channel case $$name"; \
+	  $(PYTHON) $(ITRM_GEN) $$args --out $(BUILD)/itr_model_short/$$name > /dev/null || exit 1; \
+	done
+	@touch $@
+
+$(BUILD)/itr_model_short/vectors.txt: $(BUILD)/itr_model_short/cases.done $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
+	$(ITRM_TOOL) --readers 1 --skip-model-checks --out $@ $(BUILD)/itr_model_short/short \
+	  $(BUILD)/itr_model_short/shorter $(BUILD)/itr_model/mid
+
+$(eval $(call vtest,itr_model_short,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_short: $(BUILD)/itr_model_short/vectors.txt
+
+# Two readers with one-cycle resets, one of them inside a gate
+$(eval $(call vtest,itr_model_reset,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
+build-itr_model_reset: $(BUILD)/itr_model_reset/vectors.txt

@@ -1,0 +1,418 @@
+// Timing recovery model, one call per clock cycle
+
+#include <string.h>
+
+#include "mk_model_itrx.h"
+
+#define ONE (1LL << ITRX_FRAC)
+#define MU_MAX ((1LL << 26) - 1)
+#define PERIOD_MAX ((1LL << 24) - 1)
+#define FREQ_MAX ((1LL << 23) - 1)
+#define BIT_MAX 65535
+#define PIPE (ITRX_INTERP_LATENCY + 1)
+
+static long long clamp(long long value, long long low, long long high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+static long long wrap_signed(long long value, int width) {
+  long long mask = (1LL << width) - 1;
+  value &= mask;
+  return (value & (1LL << (width - 1))) ? value - (1LL << width) : value;
+}
+
+// Samples per bit times a bit count, rounded up
+static long long ratio_ceil(uint32_t ratio, long long bits) {
+  return (bits * (long long)ratio + ONE - 1) >> ITRX_FRAC;
+}
+
+static itrx_gate_t *gate_at(itrx_t *model, long long index) {
+  return index < 0 ? NULL : &model->gates[index % ITRX_GATES];
+}
+
+// Row in use on the NCO side in a cycle, which may be a few cycles ahead
+static const itrx_row_t *row_in_use(itrx_t *model, long long cycle) {
+  itrx_gate_t *next = gate_at(model, model->est_gate);
+  if (next != NULL && model->est_gate != model->nco_gate)
+    return cycle >= next->nco_start ? &next->row : &model->nco_row;
+  return cycle >= model->row_from ? &model->nco_row : &model->old_row;
+}
+
+static void reset_state(itrx_t *model) {
+  model->known_from = model->cycle + 1;
+  memset(&model->nco_row, 0, sizeof model->nco_row);
+  memset(&model->old_row, 0, sizeof model->old_row);
+  model->row_from = 0;
+  model->est_gate = -1;
+  model->nco_gate = -1;
+  model->mu = 0;
+  model->bit_count = 0;
+  model->period = ONE;
+  model->freq = 0;
+  model->phase = 0;
+  memset(model->pipe_count, 0, sizeof model->pipe_count);
+  model->stream_fill = 0;
+  model->stream_z_prev = 0;
+  model->stream_d_prev = 0;
+  memset(model->error_due, 0, sizeof model->error_due);
+  model->level = 0;
+  model->out.valid = 0;
+  model->out.start = 0;
+  model->out.stop = 0;
+}
+
+void itrx_init(itrx_t *model, int readers) {
+  memset(model, 0, sizeof *model);
+  itrx_tables_init();
+  model->readers = readers;
+  model->cycle = 0;
+  reset_state(model);
+
+  // Nothing is known before the first reset
+  model->known_from = 1LL << 62;
+  for (int i = 0; i < ITRX_HISTORY; i++) model->history[i].cycle = -1;
+}
+
+// Conditioned sample of a reader, by word cycle and lane
+static int sample(const itrx_t *model, long long word, int lane, int reader, int *known,
+                  int *erase) {
+  const itrx_word_t *entry = &model->history[word % ITRX_HISTORY];
+  if (word < model->known_from || entry->cycle != word) {
+    *known = 0;
+    *erase = 0;
+    return 0;
+  }
+  *known = 1;
+  *erase = (entry->erase[reader] >> lane) & 1;
+  return (int)(int8_t)(entry->data[reader] >> (8 * lane));
+}
+
+// Correction from the three window angles
+static void estimate(itrx_gate_t *gate) {
+  long long a = gate->angle[0];
+  long long b = gate->angle[1];
+  long long c = gate->angle[2];
+  long long alpha = wrap_signed(a - b, 18);
+  long long gamma = wrap_signed(c - b, 18);
+  long long ratio = gate->row.ratio >> 8;
+
+  gate->error_d = gamma - alpha;
+  gate->phase_e = (b + (1LL << 15) + itrx_round_shift(21845 * (alpha + gamma), 16)) & 0xffff;
+  gate->freq = clamp(itrx_round_shift(ratio * gate->error_d, 14), -FREQ_MAX - 1, FREQ_MAX);
+}
+
+// Feed one registered word to the estimator of the newest gate
+static void estimator_word(itrx_t *model, const itrx_in_t *in) {
+  itrx_gate_t *gate = gate_at(model, model->est_gate);
+  long long word;
+  long long low[3];
+  long long high[3];
+  long long f;
+
+  if (gate == NULL) return;
+  word = model->cycle - gate->first_word;
+  f = gate->row.pre_freq >> 2;
+  for (int w = 0; w < 3; w++) {
+    low[w] = (w == 0) ? 0 : ratio_ceil(gate->row.ratio, 32 * w);
+    high[w] = ratio_ceil(gate->row.ratio, 32 * w + 16);
+  }
+
+  // Accumulate every lane that falls in a window
+  for (int lane = 0; lane < ITRX_LANES; lane++) {
+    long long index = 8 * word + lane;
+    long long theta = ((((8 * word) & 0xffffff) * f) + lane * f) & 0xffffff;
+    int s = (int)(((theta + (1LL << 15)) >> 16) & 63);
+    int h = (int)(((theta + (1LL << 17)) >> 18) & 63);
+    int x = (int)(int8_t)(in->data[0] >> (8 * lane));
+    long long v = itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
+    for (int w = 0; w < 3; w++) {
+      if (index < low[w] || index >= high[w]) continue;
+      gate->accum_c[w] = wrap_signed(gate->accum_c[w] + v * itrx_sine[(s + 16) & 63], 24);
+      gate->accum_s[w] = wrap_signed(gate->accum_s[w] + v * itrx_sine[s], 24);
+    }
+  }
+
+  // Close the windows whose last sample is in this word
+  for (int w = 0; w < 3; w++) {
+    if (gate->window_done[w] || ((high[w] - 1) >> 3) != word) continue;
+    gate->angle[w] = itrx_cordic(gate->accum_c[w], gate->accum_s[w]);
+    gate->window_done[w] = 1;
+    if (w == 2) {
+      long long issue = model->cycle + 1 + ITRX_ISSUE_DELAY;
+      estimate(gate);
+      gate->issue = issue > gate->nco_start + 1 ? issue : gate->nco_start + 1;
+    }
+  }
+}
+
+// Interpolate one instant for one reader
+static void interpolate(itrx_t *model, long long position, int reader, itrx_baud_t *baud) {
+  long long delay =
+      (reader == 1) ? row_in_use(model, model->cycle + ITRX_POSITION_STAGE)->reader_delay : 0;
+  long long q = position + delay * (1LL << 17) + (1LL << 16);
+  long long base = itrx_floor_shift(q, ITRX_FRAC);
+  int phase = (int)(itrx_floor_shift(q, 17) & 31);
+  long long window = model->cycle - ITRX_LINE_LATENCY;
+  long long sum = 0;
+  int known = 1;
+  int erase = 0;
+  int erase_known = 1;
+
+  for (int t = 0; t < ITRX_TAPS; t++) {
+    long long index = base - 2 + t;
+    long long word = window + itrx_floor_shift(index, 3);
+    int flag;
+    int tap_known;
+    int x = sample(model, word, (int)(index & 7), reader, &tap_known, &flag);
+    known &= tap_known;
+    sum += (long long)x * itrx_coef[phase][t];
+    if (t == 2 || t == 3) {
+      erase |= flag;
+      erase_known &= tap_known;
+    }
+  }
+  sum = itrx_floor_shift(sum + 128, 8);
+  baud->value[reader] = (int)clamp(sum, -128, 127);
+  baud->data_known[reader] = known;
+  baud->erase[reader] = erase;
+  baud->erase_known[reader] = erase_known;
+}
+
+// Short path and Mueller-Muller terms of one reader 0 sample
+static long long track_sample(itrx_t *model, int x, int tracked) {
+  long long term = 0;
+  if (model->stream_fill >= 2) {
+    long long tap = row_in_use(model, model->cycle + ITRX_TAP_STAGE)->tap;
+    long long threshold = row_in_use(model, model->cycle + ITRX_THRESHOLD_STAGE)->threshold;
+    long long z = model->stream_x[2] + itrx_floor_shift(tap * (model->stream_x[1] + x) + 32, 6);
+    int d = (z > threshold) ? 1 : ((z < -threshold) ? -1 : 0);
+    if (model->stream_fill >= 3 && model->stream_tracked[0] && model->stream_tracked[1] &&
+        model->stream_tracked[2] && tracked)
+      term = z * model->stream_d_prev - model->stream_z_prev * d;
+    model->stream_z_prev = z;
+    model->stream_d_prev = d;
+  }
+  model->stream_x[0] = model->stream_x[1];
+  model->stream_x[1] = model->stream_x[2];
+  model->stream_x[2] = x;
+  model->stream_tracked[0] = model->stream_tracked[1];
+  model->stream_tracked[1] = model->stream_tracked[2];
+  model->stream_tracked[2] = tracked;
+  if (model->stream_fill < 3) model->stream_fill++;
+  return term;
+}
+
+// Fill the output register from the oldest eight entries
+static void read_beat(itrx_t *model) {
+  itrx_out_t *out = &model->out;
+  out->valid = 1;
+  out->start = 0;
+  out->stop = 0;
+  for (int r = 0; r < ITRX_READERS; r++) {
+    out->data[r] = 0;
+    out->erase[r] = 0;
+    out->data_known[r] = 0;
+    out->erase_known[r] = 0;
+  }
+  for (int lane = 0; lane < ITRX_LANES; lane++) {
+    const itrx_baud_t *baud = &model->fifo[lane];
+    out->window[lane] = baud->window;
+    for (int r = 0; r < ITRX_READERS; r++) {
+      out->data[r] |= (uint64_t)(uint8_t)baud->value[r] << (8 * lane);
+      out->erase[r] |= (uint8_t)(baud->erase[r] << lane);
+      out->data_known[r] |= (uint8_t)(baud->data_known[r] << lane);
+      out->erase_known[r] |= (uint8_t)(baud->erase_known[r] << lane);
+    }
+    if (baud->start) {
+      const itrx_gate_t *gate = &model->gates[baud->gate % ITRX_GATES];
+      out->start = 1;
+      out->start_lane = (unsigned)lane;
+      out->set = gate->set;
+      out->tag = gate->tag;
+      out->record = gate->record;
+    }
+    if (baud->stop) {
+      out->stop = 1;
+      out->stop_lane = (unsigned)lane;
+    }
+  }
+  memmove(&model->fifo[0], &model->fifo[ITRX_LANES],
+          sizeof(itrx_baud_t) * (ITRX_DEPTH - ITRX_LANES));
+  model->level -= ITRX_LANES;
+}
+
+// Lay the instants of this cycle's window and run the loop
+static void nco_cycle(itrx_t *model) {
+  long long c = model->cycle;
+  itrx_gate_t *gate;
+  itrx_gate_t *ending;
+  int switching;
+  long long mu;
+  long long bits;
+  long long phase = model->phase;
+  long long freq = model->freq;
+  long long error;
+  long long terms = 0;
+  long long position;
+  int count = 0;
+  itrx_baud_t *window = model->pipe[c % PIPE];
+  int arriving = (int)((c + 1) % PIPE);
+
+  // Take the next gate's row and clear the loop
+  ending = gate_at(model, model->nco_gate);
+  gate = gate_at(model, model->est_gate);
+  switching = gate != NULL && c == gate->nco_start - 1;
+  if (switching) {
+    model->old_row = model->nco_row;
+    model->row_from = c + 1;
+    model->nco_gate = model->est_gate;
+    model->nco_row = gate->row;
+    freq = 0;
+  }
+  gate = gate_at(model, model->nco_gate);
+
+  // Start the gate at zero phase
+  mu = model->mu;
+  bits = model->bit_count;
+  if (gate != NULL && c == gate->nco_start) {
+    mu = 0;
+    bits = 0;
+  }
+
+  // Lay the instants
+  position = mu;
+  while (count < ITRX_LANES && position < 8 * ONE) {
+    itrx_baud_t *baud = &window[count];
+    int tracked;
+    memset(baud, 0, sizeof *baud);
+    for (int r = 0; r < ITRX_READERS; r++) interpolate(model, position, r, baud);
+    baud->gate = (int)(gate != NULL ? model->nco_gate : 0);
+    baud->window = c;
+    baud->start = (gate != NULL && c == gate->nco_start && count == 0);
+    if (ending != NULL && c >= ending->nco_stop && !ending->stop_marked) {
+      baud->stop = 1;
+      ending->stop_marked = 1;
+    }
+
+    // Track inside the gate once the step has been taken
+    tracked = gate != NULL && c >= gate->nco_start && c < gate->nco_stop && gate->issue >= 0 &&
+              c >= gate->issue + 7 && bits + count >= gate->row.handover;
+    if (tracked && !baud->data_known[0]) model->unknown_tracked++;
+    {
+      long long term = track_sample(model, baud->value[0], tracked);
+      if (term != 0 && gate != NULL) gate->terms++;
+      terms += term;
+    }
+    count++;
+    position = mu + count * model->period;
+  }
+  model->pipe_count[c % PIPE] = count;
+  model->window_sizes[count]++;
+  model->error_due[(c + ITRX_ERROR_LATENCY) % 8] = wrap_signed(terms, 16);
+
+  // Sample the bit count for the step
+  if (gate != NULL && gate->issue >= 0 && c == gate->issue + 2) {
+    long long ratio = gate->row.ratio >> 8;
+    long long delay = 64 * gate->phase_e + gate->error_d * (bits - 40);
+    long long span = 1LL << ITRX_FRAC;
+    delay = ((delay % span) + span) % span;
+    gate->step_bit = bits;
+    gate->step = itrx_round_shift(ratio * delay, 14);
+  }
+
+  // Advance the phase and the bit count
+  {
+    long long next = position - 8 * ONE + phase;
+    if (gate != NULL && gate->issue >= 0 && c == gate->issue + 6) next += gate->step;
+    if (next < 0) model->mu_clamped++;
+    model->mu = clamp(next, 0, MU_MAX);
+    model->bit_count = bits + count > BIT_MAX ? BIT_MAX : bits + count;
+  }
+
+  // Form the period for the next window
+  {
+    long long period = (long long)model->nco_row.ratio + freq;
+    if (gate != NULL && (period < ONE || period > PERIOD_MAX)) model->period_clamped++;
+    model->period = clamp(period, ONE, PERIOD_MAX);
+  }
+
+  // Update the loop from this cycle's error
+  error = model->error_due[c % 8];
+  model->error_due[c % 8] = 0;
+  model->phase = itrx_round_shift(error * ONE, row_in_use(model, c)->kp);
+  {
+    long long sum = freq + itrx_round_shift(error * ONE, row_in_use(model, c)->ki);
+    if (sum < -FREQ_MAX - 1 || sum > FREQ_MAX) model->freq_saturated++;
+    model->freq = clamp(sum, -FREQ_MAX - 1, FREQ_MAX);
+  }
+  if (gate != NULL && c == gate->issue) model->freq = gate->freq;
+
+  // Let the clear win over this cycle's update
+  if (switching) {
+    model->phase = 0;
+    model->freq = 0;
+  }
+
+  // Elastic buffer, read first and then write
+  if (model->level >= ITRX_LANES) read_beat(model);
+  else model->out.valid = 0;
+  for (int i = 0; i < model->pipe_count[arriving]; i++) {
+    if (model->level >= ITRX_DEPTH) {
+      model->overflow++;
+      break;
+    }
+    model->fifo[model->level++] = model->pipe[arriving][i];
+  }
+  model->pipe_count[arriving] = 0;
+  if (model->level == ITRX_DEPTH - 1) model->full_levels++;
+  if (gate != NULL && c >= gate->nco_start && c < gate->nco_stop) {
+    if (model->level < gate->level_min) gate->level_min = model->level;
+    if (model->level > gate->level_max) gate->level_max = model->level;
+  }
+}
+
+void itrx_step(itrx_t *model, const itrx_in_t *in) {
+  itrx_word_t *entry = &model->history[model->cycle % ITRX_HISTORY];
+
+  // Hold the word in the delay line
+  entry->cycle = model->cycle;
+  for (int r = 0; r < ITRX_READERS; r++) {
+    entry->data[r] = in->data[r];
+    entry->erase[r] = in->erase[r];
+  }
+
+  if (!in->rst_n) {
+    reset_state(model);
+    model->cycle++;
+    return;
+  }
+
+  // Open a gate at its first word
+  if (in->start) {
+    itrx_gate_t *gate = &model->gates[model->gate_count % ITRX_GATES];
+    memset(gate, 0, sizeof *gate);
+    gate->first_word = model->cycle;
+    gate->nco_start = model->cycle + ITRX_LINE_LATENCY;
+    gate->nco_stop = 1LL << 62;
+    gate->row = model->next_row;
+    gate->set = in->set;
+    gate->tag = in->tag;
+    gate->record = in->record;
+    gate->issue = -1;
+    gate->step_bit = -1;
+    gate->level_min = ITRX_DEPTH;
+    gate->level_max = -1;
+    model->est_gate = model->gate_count++;
+  } else if (in->stop && model->est_gate >= 0) {
+    itrx_gate_t *gate = gate_at(model, model->est_gate);
+    if (gate->nco_stop > model->cycle + ITRX_LINE_LATENCY)
+      gate->nco_stop = model->cycle + ITRX_LINE_LATENCY;
+  }
+
+  estimator_word(model, in);
+  nco_cycle(model);
+
+  // Take row 0 into the next copy
+  if (in->zrow_valid && in->zrow_index == 0) model->next_row = itrx_row_decode(in->zrow_word);
+  model->cycle++;
+}
