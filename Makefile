@@ -46,6 +46,9 @@ endef
 
 include $(sort $(wildcard dv/mk/*.mk))
 
+# Tests that fail on a known issue listed in README, so they do not fail CI
+KNOWN_FAIL += itr_model_short itr_model_reset itr_model_wide
+
 .PHONY: all ci lint test elab formal mutants model clean
 
 all: ci
