@@ -1,0 +1,918 @@
+Reference model
+===============
+
+Write path model
+----------------
+
+The write path model is a C library that turns write gates and write-stream
+transfers into the exact ``o_wr_*`` pin values of every cycle, the
+``o_ws_tready`` value of every cycle and the write status of every gate. It
+is written from the interface description and the write path
+specification, and it shares no code with the RTL. The top-level write tests
+call it through DPI-C and compare the pins cycle by cycle.
+
+You build the library and its tools with ``make model``. The sources are
+``dv/model/src/wr_*.c`` with the header ``dv/model/include/mk_model_w.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Purpose
+   * - ``mkw_code_read``
+     - Reads a code from its decoder list, encoder list and shape file
+   * - ``mkw_code_check``
+     - Runs loader checks 1 to 8 in order and returns the first failing
+       number, or 0. It also finds the parity shift *x* and the middle
+       layer *m*
+   * - ``mkw_crc32``, ``mkw_scramble``, ``mkw_payload``
+     - Sector CRC, scrambler and the 32,800 payload bits of 4,096 bytes
+   * - ``mkw_encode``
+     - Systematic encoder that walks the encoder list column by column
+   * - ``mkw_sector_bits``
+     - Transmitted codeword of one sector, shortened bits removed
+   * - ``mkw_zone_from_rows``
+     - Write path fields of a zone set from its 32 rows
+   * - ``mkw_run``
+     - Evaluates every gate of a recorded run
+   * - ``mkw_pins_at``, ``mkw_tready_at``
+     - Expected pins and ``o_ws_tready`` in one cycle after ``mkw_run``
+
+A run is a list of write gates and a list of transfers. A gate gives its
+rising-edge cycle *t*, its falling cycle *f* (if it fell), its tag, whether
+``mk_gates`` accepts it, the zone fields broadcast at its edge and the code
+that was valid. A transfer gives the cycle in which ``i_ws_tvalid`` and
+``o_ws_tready`` were both high, with the data, ``i_ws_tuser`` and
+``i_ws_tlast``. The model cuts the transfers into packets at each
+``i_ws_tlast`` and gives the packets to the gates in order. Then it applies
+the rules of the write path specification to each gate.
+
+* A word is data if its beat was transferred before its due cycle
+  *D*\ :sub:`k`. It is zero without ``UNDERRUN`` if it lies past a short
+  packet whose last beat came before *D*\ :sub:`k`, and zero with
+  ``UNDERRUN`` otherwise.
+* The CRC is inverted when any word was replaced by zeros, then the payload
+  is scrambled and encoded.
+* The sector is laid out as preamble, SM1, gap, SM2, codeword and pad, the
+  pad continuing to the end of the last cycle, and bit *b* is placed in
+  sector cycle ⌊\ *b* · *R* / 2\ :sup:`25`\ ⌋ with *T*\ :sub:`0` = *t* + 94.
+* Precompensation codes come from the pattern index of the current bit and
+  the three before it, with zeros before sector bit 0.
+* The status is pushed in cycle max(*a*, *e*) + 2.
+* ``o_ws_tready`` is high when a gate is queued, its packet is not complete,
+  and the head is not a sector being written or the intake FIFO holds fewer
+  than 16 words.
+
+The model also reports a stream rule violation if a packet's first beat is
+transferred before its gate is queued (*t* + 2) or before the previous
+gate's status is pushed.
+
+Where the write path specification leaves a case open, the model takes the
+following reading, and the tests avoid the case unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Gate falls in cycle *f* with *f* < *T*\ :sub:`0`
+     - Nothing is written. Otherwise cycles *T*\ :sub:`0` to *f* + 1 are
+       written
+   * - A word due after an early end (*D*\ :sub:`k` > *f* + 1)
+     - Not judged, so it never sets ``UNDERRUN``
+   * - TREADY after the end of a sector
+     - The FIFO limit no longer applies, so only the packet end stops it
+   * - TREADY during a sector that ends early
+     - A beat taken on time before the end stays in the FIFO even if its
+       word is due after the end, so it counts against the limit
+
+``wpath_vectors`` writes the payload and the expected pins of one sector
+from a code, the zone fields on its command line and a payload seed, with
+every word on time. Its output files start with a comment line, and the
+pin file has one line per written cycle (cycle after the gate edge, count,
+bits, precompensation codes).
+
+Parity check
+~~~~~~~~~~~~
+
+``parity_check`` reads a decoder list and a codeword, and reports every
+check of *H* · *c* that fails. It has its own list reader and shares no code
+with the encoder. The codeword file holds one 64-bit hex word per line, bit
+0 first, and a line that begins with ``//`` is skipped. With ``-t`` the file
+holds the transmitted bits and the tool puts the shortened zeros back. The
+tool exits with 1 when a check fails and 2 when it cannot read its input.
+
+Target codes
+~~~~~~~~~~~~
+
+``dv/gen/make_codes.py`` writes the two target codes into
+``dv/tests/cases/codes/``. Run it with ``make codes``, which also prints the
+figures in the table below. Each code has a decoder list (``_dec.hex``), an
+encoder list (``_enc.hex``) and a shape file (``.txt``) of ``KEY value``
+lines. The generator uses its own seeded
+generator (splitmix64) and named seeds, so its output does not depend on the
+Python version.
+
+The information column weights are 3 to 5. The layers of a column are never
+adjacent, counting the last layer and the first as adjacent, so consecutive
+layers share only the one parity column that the dual-diagonal structure
+requires. Shifts are chosen column by column, heaviest columns first, by a
+search of the lifted graph that rejects any shift closing a cycle of length
+4 or 6. Within a layer the decoder list puts first the columns that the next
+layer uses and last those that the previous layer used.
+
+The base graph with every shift taken as zero cannot avoid 4-cycles at these
+sizes. The 23 x 152 code has 253 layer pairs, but its 129 information
+columns of weight 3 or more cover at least 387 pairs, so some pair repeats.
+The 17 x 152 code has 136 layer pairs against at least 405.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``code_23x152``
+     - ``code_17x152``
+   * - *MB*, *K*
+     - 23, 129
+     - 17, 135
+   * - Parity shift *x*, middle layer *m*
+     - 53, 11
+     - 205, 8
+   * - Blocks (decoder list entries)
+     - 563
+     - 555
+   * - Encoder list entries
+     - 516
+     - 520
+   * - Information columns of weight 3, 4, 5
+     - 30, 69, 30
+     - 45, 65, 25
+   * - Blocks per layer
+     - 24 to 25
+     - 32 to 34
+   * - Girth of the lifted graph
+     - 8
+     - 8
+   * - Girth of the base graph
+     - 4
+     - 4
+   * - Transmitted codeword bits
+     - 38,688
+     - 37,152
+
+Top-level write tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests drive ``mk_channel`` through the top-level harness and link the
+model through DPI-C (``dv/tb/top/write_model_dpi.cpp``). At every falling
+clock edge after reset the testbench records the writer pins,
+``o_ws_tready``, every transfer and every write gate edge. After each sector
+the model is run on everything recorded so far, and every cycle is compared:
+``o_wr_enable``, ``o_wr_count``, ``o_wr_bits``, ``o_wr_precomp`` and
+``o_ws_tready``. The test stops with ``$fatal`` at the first mismatch and
+prints the cycle, the expected and seen values, and the last twelve cycles
+of TREADY. It then pops the write status from ``WSTAT`` and compares it, and
+for every sector written to the end it writes the codeword taken from
+``o_wr_bits`` to a file and runs ``parity_check`` on it. Payloads and
+random choices come from named seeds in each test.
+
+Gates are ignored in the cycle in which reset rises, so the testbench
+records a gate held through reset as rising in the cycle after that. The
+first cycle with reset low still shows the outputs of the cycle before,
+because reset is synchronous, so the reset check starts one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-model_w``
+     - CRC check value, scrambler recurrence and period, zero seed, loader
+       checks of both codes, one encoded sector per code through
+       ``parity_check``, one flipped bit that ``parity_check`` must catch,
+       and the committed codes compared with a fresh run of the generator
+   * - ``make test-write_basic``
+     - Both codes at the fastest, slowest and a middle rate, SM2 longer than
+       32 bits, no pad, random and periodic TVALID gaps, a full FIFO, words
+       kept 120 cycles ahead, every word sent one cycle before it is due,
+       one payload under two tags, six sets with drawn fields (ratios
+       below and above the clamp, a 4,095-bit preamble, a zero seed), a set
+       rewritten while its gate runs, and a set switch between back-to-back
+       gates
+   * - ``make test-write_errors``
+     - A write gate refused without a code and during a code load, a write
+       gate inside a read gate and inside a servo gate, write and read gates
+       rising together, a gate ignored by the 64-cycle rule with a long
+       packet and a wrong tag, early falls in the preamble, the data and the parity, falls at
+       *T*\ :sub:`last` − 1 and − 2, late words at the start, in the middle,
+       in a burst and at the end, a stream 100 cycles late, TLAST at beats
+       0, 99 (with a late last beat) and 299 and past 511, a tag mismatch,
+       a packet that ends after the next gate rises, gates 63 and 64 cycles
+       after a short accepted gate, code loads refused during a write and
+       while an ignored gate's packet drains, a reset in mid-sector with the
+       gate held high, and a reset while idle with an APB read in the first
+       cycle after it
+   * - ``make test-write_random``
+     - Sixteen sectors with drawn rate, pacing, late words, packet length,
+       tag and gate fall, a code change halfway, then sixteen gates driven
+       in their own thread so that packets queue behind earlier gates
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Cycles simulated
+   * - ``make test-model_w``
+     - pass
+     - none
+   * - ``make test-write_basic``
+     - pass
+     - 167,296
+   * - ``make test-write_errors``
+     - pass
+     - 196,993
+   * - ``make test-write_random``
+     - pass
+     - 190,739
+
+The write status push cycle is defined at the ``mk_wpath`` port. The tests
+see it through ``o_irq`` with only ``WSTAT_READY`` enabled. A push in cycle
+*P* into an empty FIFO sets ``WSTAT_READY`` in cycle *P* + 1, and ``o_irq``
+follows one cycle later, so the tests expect ``o_irq`` to rise in cycle
+*P* + 2. When an earlier entry is still in the FIFO, ``o_irq`` is already
+high and the push cycle is not checked. The queued phase of
+``write_random`` reads the status entries late, so it checks their order
+and contents only. The Verilator build of each test
+takes about 45 s of one core and the run a few seconds. You can explore
+other seeds with ``+random_seed=<hex>`` and ``+random_sectors=<n>`` on the
+``write_random`` simulator. Runs with seeds 1 to 8 and 24 sectors in each
+phase passed, but they are not part of ``make test``.
+
+Front-end model
+---------------
+
+The front-end model is a C library for the bit-exact paths of ``mk_cond``,
+``mk_eq`` and ``mk_frame``, written from their specifications, the data
+formats and the interface description. It shares no code with the RTL. The
+sources are ``dv/model/src/front_*.c`` with the header
+``dv/model/include/mk_model_front.h``, and ``make model`` builds them into
+the model library together with the tool ``front_vectors``.
+
+Each unit is a state record with a reset function, a row function that
+takes the zone rows of the broadcast into the next copy, and a step
+function. The next copy becomes current at the start marker, as the units
+do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Step
+   * - ``front_cond_word``
+     - One ADC word of eight samples in, eight conditioned samples out. The
+       baseline step is applied two words late and the gain step three words
+       late, and both restart at a start marker
+   * - ``front_eq_beat``
+     - One valid input beat in. It returns the output beat of the previous
+       input beat (samples, tentative bits, input samples, erasure flags and
+       marker) and any energy report that closes with it
+   * - ``front_frame_beat``
+     - One equalizer beat in. It returns the codeword beat whose last bit lies
+       in this beat, if any, and the events of this beat
+
+The equalizer model keeps a known flag for every output sample and decision.
+The taps of the current copy are undefined after reset, so every sample
+before the first start marker is unknown. A decision is known when every
+history that the unknown decisions allow gives the same bit, and an energy
+report is known when every error in its window is. A testbench compares only
+known values.
+
+The model applies the latencies of the specifications, so the tool can give
+each expected output its cycle. An equalizer beat leaves 6 cycles after the
+input beat that completes it, a codeword beat and every event 5 cycles after
+the framing input beat that completes or causes them, and a conditioned word
+7 cycles after its ADC word. An input in cycle *c* is sampled at the edge
+that ends cycle *c*, so a single register has a latency of one.
+
+Where the specifications leave a case open, the model takes the following
+reading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Preamble run at positions 0 and 1 of a gate
+     - The bit two positions before comes from the previous beat. A second
+       copy of framing runs with the other reading (the run starts at
+       position 2), and ``front_vectors`` fails if the two disagree
+   * - Tentative span after a replacement
+     - The span of the first match holds, and a replacing match must lie in
+       its mark's window
+   * - A replacement found in beat *j*
+     - The old candidate's codeword beat whose last bit is in beat *j* is not
+       emitted
+   * - A loop disabled at a gate's start
+     - It restarts at 0 or at 64 · ``AGC_GAIN0`` and then holds
+   * - Marker fields on a beat without start or stop
+     - Not defined, so not compared
+   * - Record of an energy report
+     - The record of the gate's start marker
+   * - Reset in mid-traffic
+     - Every output still in the pipeline is dropped, a gate open at the
+       reset ends with no event and no energy report, and the taps and the
+       conditioning fields are undefined until the next gate. The testbench
+       drives zero ADC words until then and compares nothing while reset is
+       low
+
+Front-end tests
+~~~~~~~~~~~~~~~
+
+``front_vectors chain <folder> <codes> [readers]`` and
+``front_vectors cond <folder>`` write the stimulus of one run, one line per
+cycle, and the expected outputs into the folder. Every sector follows the
+sector format after four lead bits (0, 1, 0, 1) that stand for the gate
+opening ahead of the preamble. Its codeword comes from a random payload
+through the write path model's ``mkw_sector_bits`` with a target code from
+``dv/tests/cases/codes``, and the sector passes through an ideal
+partial-response channel [1, *g1*, *g2*] with white noise. The tool checks
+that every gate shows the case it was built for (the mark found, its
+position, the replacement count, a rival or tied match in the same beat,
+the outcome and the energy saturation) and fails otherwise, so a case cannot silently turn into another.
+
+The chain testbench ``mk_front_chain_tb`` drives ``mk_eq`` and feeds its
+output beats to ``mk_frame``. It gives the zone rows on the ``zrow_t`` bus as
+the registers do, row *k* in cycle *t* + 2 + *k* after a gate edge *t*, and
+the gate's first beat reaches ``mk_eq`` in cycle *t* + 40. It compares every
+equalizer beat in its cycle, every energy report in order, every codeword
+beat in its cycle and every event in its cycle. ``mk_front_cond_tb`` does the
+same for ``mk_cond`` alone on ADC words. Both stand in for top-level
+front-end tests until the read path runs at the top level. The chain
+testbench takes the reader count as its ``READERS`` parameter. Timing
+recovery sits between the two and is not modelled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Gates
+   * - ``make test-front_chain``
+     - A short gate that ends before the window opens, a clean sector, a
+       back-to-back gate on another zone set (other taps, target and marks,
+       a gap but no SM2) with valid gaps, a false SM1 with one error before the window
+       and one inside the window that the true mark replaces, no sync mark, SM2
+       only with SM1 eight errors off, marks longer than 32 bits with MB = 23,
+       a gate that falls inside the codeword followed by a back-to-back clean
+       sector, SM1 with errors at the tolerance, gates that end in the beat
+       of the last pad bit and one beat later, a true mark at the last position
+       of a false mark's tentative span and one position beyond it, an SM1
+       match preferred to a better SM2 match in the same beat, two SM1
+       matches with no error in one beat (the lower lane wins), a reset in the
+       middle of a codeword followed by a clean sector, and overdriven samples
+       that saturate the equalizer output and the energy report
+   * - ``make test-front_chain_tdmr``
+     - The same gates with two readers, each with its own noise and taps
+   * - ``make test-front_cond``
+     - Two tracking gates on different sets, one with both loops held, one
+       where every clamp and saturation occurs at once, the gain clamped low,
+       the asymmetry sum saturated in each direction, the baseline clamped with
+       the gain held, the gain clamped high with the baseline held, and a reset
+       in the middle of a gate followed by a tracking gate
+
+The chain testbench accepts ``+eq_skew=N`` and ``+frame_skew=N`` to shift
+the expected cycles when you diagnose a latency difference. A run with either
+set always ends in a failure.
+
+Timing recovery model
+---------------------
+
+The timing recovery model is a C library that follows ``mk_itr`` cycle by
+cycle, bit for bit. It is written from the timing recovery specification, its
+zone row and the interface description, and it shares no code with the RTL.
+The sources are ``dv/model/src/itrx_*.c`` with the header
+``dv/model/include/mk_model_itrx.h``, and ``make model`` builds them into the
+model library together with the tool ``itrx_vectors``.
+
+You call ``itrx_step`` once per clock cycle with that cycle's inputs (reset,
+both readers' words and erasure flags, the gate marker and the row bus). It
+updates the state as the clock edge at the end of the cycle would and leaves
+the output register in the record, so the outputs of the call for cycle *n*
+are the ones the testbench sees after that edge. The word of cycle *n* is the
+NCO's window *n* + 35, and every other instant follows the specification's
+timing table: the interpolator's entries reach the elastic buffer four cycles
+after their window, the Mueller-Muller error six cycles after, and the phase
+and frequency updates seven cycles after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Purpose
+   * - ``itrx_init``
+     - Clears the record for one or two readers. Nothing is known until the
+       first reset cycle
+   * - ``itrx_step``
+     - One clock cycle
+   * - ``itrx_tables_init``
+     - Interpolator coefficients, reference sine, Hann window and arctangent
+       table from their defining formulas
+   * - ``itrx_cordic``
+     - Estimator angle of one window, 16 iterations on 26-bit values
+   * - ``itrx_row_decode``
+     - Fields of zone row 0
+
+The tables are computed from their formulas, not read from the RTL package.
+They were compared once with ``mk_itr_coef_pkg.sv`` when the model was
+written and agree in all 336 entries. That comparison is not part of a test.
+
+The model keeps a known flag for every baud sample and erasure flag. The
+delay line is a RAM that reset does not clear, so a sample is known only when
+all six of its taps (two for the erasure flag) come from words presented with
+reset high since the last reset. The testbench compares only known values.
+
+Where the specification leaves a case open, the model takes the following
+reading. The first three rows decide what you see when a gate opens fewer
+than eight cycles after the previous stop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Loop clear at a gate's start
+     - The multiples formed in cycle *g* − 1 use *F* = 0. *F* and *φ* are zero
+       in cycle *g*, and the error of cycle *g* − 1 is discarded. Later
+       errors, including those of the previous gate's last tracked windows,
+       update the loop as usual
+   * - Row in use on the NCO side
+     - The row taken in cycle *g* − 1 is in use from cycle *g*, except that
+       the multiples formed in *g* − 1 use its ``RATIO`` at once. Each stage
+       uses the row of the cycle in which it computes: the positions of
+       window *c* (``READER_DELAY``) in *c* + 1, its short equalizer outputs
+       (``TAP``) in *c* + 4, its decisions (``THRESHOLD``) in *c* + 5 and the
+       loop update (``KP``, ``KI``) in its own cycle
+   * - First tracked window
+     - The window laid in cycle *L* + 7, the first after the one that takes
+       the step
+   * - Stop flag
+     - On the first instant laid in the window of the stop word or later
+   * - Correction after the gate's stop
+     - The frequency is loaded and the step is added as the specification's
+       text says, with no condition on the stop
+   * - Reset
+     - The interpolator pipeline holds no entries after reset, so the first
+       beat is read five cycles after reset rises. The next copy of row 0
+       survives reset
+   * - Widths the specification does not give
+     - The integrator saturates to 24 bits, by the rule of the data formats.
+       *φ*, *z* and the step are not limited, and the estimator
+       accumulators wrap at 24 bits
+   * - Row 0 in the cycle of a start marker
+     - Not taken for that gate. The tests send row 0 at least one cycle
+       ahead
+   * - Marker fields
+     - ``set``, ``tag`` and ``record`` are compared on the start beat only,
+       and each lane only with its flag. Nothing is compared on a cycle
+       without ``o_valid``
+
+Timing recovery tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``itrx_vectors --readers N --out FILE CASE...`` writes one line per cycle
+with the inputs of the cycle and the model's output register after its edge,
+with the known masks. A case is the prefix of a channel case from
+``dv/gen/channel.py`` (its ``.samples`` and ``.zone`` files), or
+``noise:SEED:GATES[:GAP]`` for random full-scale samples on both readers
+under random zone rows (ratios 1.02 to 2.4, ``KP`` 10 to 12, ``KI`` 18 to 20,
+``TAP`` −64 to 63, ``THRESHOLD`` 0 to 60, and ``HANDOVER`` and
+``READER_DELAY`` over their whole range), with gates of 64 to 400 cycles that open *GAP* to 40 cycles
+after the previous stop. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
+from 10 to 22 instead. Every case starts with a reset of four cycles
+(``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at
+that case cycle and ends the case there. Erasure flags, about one sample in
+32, come from the named seed ``SEED_ERASE_FLAGS``. Row 0 of each gate goes out
+38 cycles before the gate's first word (or in the first cycle after reset
+when the gate opens earlier), followed by 31 filler rows. The tool prints
+each gate's issue cycle, the bit count it sampled for the step, the loaded
+frequency, the step and the number of tracking terms, and it fails when a
+complete gate never reaches tracking. At the end it counts the windows by
+their number of instants and the cycles in which the phase was clamped at
+zero, the period was clamped, the integrator saturated and the elastic
+buffer held 15 entries. ``--trace`` prints the NCO state of every cycle and
+the windows of every beat.
+
+``mk_itr_model_tb`` drives ``mk_itr`` through its ports from such a file and
+compares ``o_valid`` in every cycle. On every beat it compares each known
+baud sample and erasure flag of every reader, the start and stop flags, their
+lanes, and ``set``, ``tag`` and ``record`` on the start beat. It fails on any
+difference, when nothing was compared, and on a watchdog of 200,000 cycles.
+``+dump`` prints every beat of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Gates
+     - Result
+   * - ``make test-itr_model``
+     - Ratio 1.02 with +0.3% reset inside the gate, 1.5 with −0.3% opening
+       in the second cycle after that reset, 1.02 with +0.3%, 2.4 with
+       −0.3%, 1.7 with +0.3%, a zone switch from 2.4 to 1.02 twelve cycles
+       after the stop, 1.2 with −0.3% and ``HANDOVER`` = 100, a whole sector
+       of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
+       from 1.5 to 1.02 one cycle after the stop, and 24 random gates
+       (``noise``, with 170 cycles at the period clamp)
+     - Pass, 35 gates, 80,034 baud samples
+   * - ``make test-itr_model_tdmr``
+     - Two readers, the committed case at 2.4 with −0.3% and a reader delay
+       of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
+       the gate, and 12 random gates
+     - Pass, 15 gates, 36,192 baud samples
+   * - ``make test-itr_model_wide``
+     - 12 random gates with ``widenoise`` gains
+     - Fails, known issue: an assertion on the loop frequency, and the
+       integrator wraps where the model saturates
+   * - ``make test-itr_model_short``
+     - Gates of 40 and 20 bits at 2.4 that stop before the step or the
+       frequency load, then a normal gate
+     - Fails, known issue: the RTL drops the correction after the stop
+   * - ``make test-itr_model_reset``
+     - The two-reader run with one-cycle resets
+     - Fails, known issue: an estimator assertion after a short reset, and
+       with other seeds a late first beat
+
+Each test builds in about 20 s of Verilator and runs in well under a second.
+The seeds are named in ``dv/mk/itr_model.mk``. Outside the suite, random runs
+with 12 gates each on seeds 1 to 12 passed for one and for two readers. These
+tests do not measure the rms timing error, which the timing recovery
+testbench measures against the generator's true bit centres.
+
+LDPC and detector model
+-----------------------
+
+The LDPC decoder and the soft detector have a C model with two paths. The
+fixed-point path follows the LDPC decoder and soft detector specifications
+bit for bit, cycle counts of the decoder included, and its vectors drive the
+unit testbenches of ``mk_ldpc`` and ``mk_det``. The double-precision path
+runs the same algorithms without quantization and is held to theory. Both
+are written from the specifications and share no code with the RTL.
+
+You build them with ``make model``. The sources are
+``dv/model/src/ldpc_*.c``, ``det_*.c`` and ``chan_*.c`` with the headers
+``mk_model_ldpc.h``, ``mk_model_det.h`` and ``mk_model_chan.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Purpose
+   * - ``ldpc_code_read``, ``ldpc_code_check``
+     - Reads a decoder list in processing order and finds *MB*, *NB*, the
+       parity shift *x* and the middle layer *m*
+   * - ``ldpc_code_random``
+     - Makes a small code of the same shape at any *Z*, for quick tests
+   * - ``ldpc_encode``, ``ldpc_syndrome_weight``
+     - Own encoder by back-substitution down the dual diagonal, and *H* · *c*
+   * - ``ldpc_decode_fixed``
+     - Bit-exact decoder: values, iterations, stop rule and the cycle of
+       ``o_done`` or ``o_abort_done``
+   * - ``ldpc_decode_double``
+     - Layered normalized min-sum or layered sum-product in double precision
+   * - ``det_fixed_run``
+     - Bit-exact detector over a slot stream, windows and holes included
+   * - ``det_fixed_fit``
+     - Condition fields (*P1* to *P3*, *BIAS*, *W*, *O*) fitted to a training
+       run with known bits
+   * - ``det_double_run``, ``det_viterbi``
+     - Max-log-MAP or log-MAP BCJR with noise prediction, and a Viterbi
+       detector on the same metrics
+   * - ``chan_pr_run``, ``ldpc_awgn_llr``
+     - Partial-response channel and BPSK over white Gaussian noise
+
+Channels
+~~~~~~~~
+
+Every tool draws from its own seeded splitmix64 generator. For the decoder
+alone, bit *b* is sent as *a* = 2 · *b* − 1 with white Gaussian noise of
+variance σ², and the channel LLR is −2 · *y* / σ². Eb/N0 counts the 32,800
+payload bits against the transmitted bits, so the rate is 0.8829 for the 17
+x 152 code and 0.8478 for the 23 x 152 code. Shortened bits get a large
+positive LLR. The fixed-point decoder takes these LLRs scaled by 2 (one LSB
+is half a nat, as the soft detector specification suggests), rounded half up
+and saturated to ±31.
+
+The partial-response channel forms *a*\ :sub:`k` + *g1* · *a*\ :sub:`k−1` +
+*g2* · *a*\ :sub:`k−2` and adds two kinds of noise: white noise coloured by
+a first-order recursion with coefficient ρ (scaled to keep its variance),
+and transition noise, which is (*a*\ :sub:`k` − *a*\ :sub:`k−1`) / 2 times a
+Gaussian of the given rms on sample *k*, with 0.6 of it carried to sample
+*k* + 1. The sum is scaled by 16, rounded half up and saturated to the 8-bit
+Q3.4 sample.
+
+Fixed-point decoder
+~~~~~~~~~~~~~~~~~~~
+
+The model first runs the values of the sequential layered schedule, which is
+what the hazard logic guarantees, until the stop rule or the limit. It then
+places every read at its earliest cycle under the pipeline rules of the
+decoder specification, with the number of iterations now known, and takes
+``o_done`` or ``o_abort_done`` from the last write. Where the specification
+leaves a case open, the model reads it as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - A layer's first read falls in the stop cycle *T*\ :sub:`i` or in the
+       abort cycle *A*
+     - It is made, and the layer is read to its end. Only later reads that
+       begin a layer are dropped
+   * - Spacing rule at an iteration boundary
+     - Layer 0 of the next iteration is bounded by the last layer of the
+       previous one
+   * - ``INFO_BITS`` at or above *K* · *Z* (small test codes)
+     - Nothing is shortened
+   * - Abort at or after the cycle of ``o_done``
+     - Not generated
+
+Fixed-point detector
+~~~~~~~~~~~~~~~~~~~~
+
+The model forms every branch metric in stream order, with the noise history
+running over valid bits and cleared at each start beat. It then runs the
+four recursions of every segment over absolute positions, so holes, restarts
+and warm-up windows fall exactly where the specification puts them. It adds
+the a priori term to erased bits as well, because only Γ is zero for them.
+Slots after the last line of a ``.in`` file are holes.
+
+``det_fixed_fit`` fits the three predictor taps and the bias of each
+condition by least squares on the noise of a training run, then measures the
+prediction error σ with the quantized fields and sets *W* = 16,384 / σ² and
+*O* = 8 · ln(σ / σ\ :sub:`min`), each clamped to its field.
+
+Double-precision paths
+~~~~~~~~~~~~~~~~~~~~~~
+
+The double-precision decoder uses the same layered schedule and the same
+normalization of 0.75 as the fixed-point one, and stops on a zero syndrome of
+the hard decisions after each iteration. Its sum-product variant replaces the
+minimum by Gallager's φ function and serves as the reference for the
+min-sum loss.
+
+The double-precision detector runs the full BCJR recursion over the sector
+without windows, in max-log or exact log form. It has 2\ :sup:`M` states and
+2\ :sup:`M+1` conditions, each with its own predictor, mean and variance,
+fitted by least squares on a training run. A predictor tap whose target
+level needs a bit older than the branch leaves out the *g2* term, as the
+fixed-point detector does for its third tap. The branch metric is the
+Gaussian log-likelihood of the whitened error, so the LLRs are in nats.
+
+Vector tools
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tool
+     - Arguments
+     - Output
+   * - ``ldpc_vectors``
+     - ``--code FILE`` or ``--random MB NB --z Z``, ``--out FILE``,
+       optional ``--cases N``, ``--seed S``, ``--reverse``
+     - One vector file in the format of the decoder specification, and one
+       progress line per case with the model's iterations, cycles, stalls
+       and bypass reads
+   * - ``det_vectors``
+     - Output folder
+     - ``cases.txt`` and the ``.par``, ``.in`` and ``.out`` files of the
+       detector specification
+
+``--reverse`` reverses the order of the blocks inside every layer, which
+forces stalls and bypass reads. The decoder cases repeat in groups of
+twelve: Eb/N0 of 4.2, 3.7 and 3.5 dB with a limit of 20, 2.8 dB with a limit
+of 6, 3.6 dB with a limit of 20, limits of 1 and 0, plain noise over the full
+range −32 to 31 with a limit of 3, and four aborts. The aborts fall on a
+random cycle, on a layer's first read, one cycle before it, and in cycle 1.
+Shortened positions always carry random LLRs, which the decoder must ignore.
+
+.. list-table:: Detector cases
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``ideal_full``
+     - Three sectors at full rate on the target [1, 0.5, 0.125] with white
+       noise, known head and pad
+   * - ``ideal_gaps``
+     - The same with 30 % holes, a priori LLRs and 3 % erasures
+   * - ``params_b2b``
+     - Four back-to-back sectors with different targets and fitted fields,
+       every combination of ``head_known`` and ``pad_known``, and valid
+       beats between a stop and the next start
+   * - ``channel_dd``
+     - Coloured and data-dependent noise with fitted fields
+   * - ``random_fields``
+     - Random fields, samples and a priori values that reach every clamp
+   * - ``short_sectors``
+     - Eight sectors of one to three beats, so several restarts fall into
+       one segment
+   * - ``long_sector``
+     - One sector of 600 beats at full rate
+   * - ``ideal_noisy``, ``channel_noisy``
+     - Noise near the decoder threshold, where few LLRs saturate
+
+Theory checks
+~~~~~~~~~~~~~
+
+``make model-det-sanity`` and ``make model-ldpc-sanity`` hold the
+double-precision paths to theory, and ``make test-model_d`` runs a short
+version of both in the test suite. Each check fails the target.
+
+.. list-table:: Detector checks, ``make model-det-sanity`` (200,000 bits each)
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Memoryless channel: max-log and log-MAP LLR equal −2 · *y* / σ² plus
+       the a priori LLR
+     - Largest difference 1.4e-14
+   * - Noiseless target [1, 0.5, 0.125], 4 and 16 states: no decision error
+     - 0 errors
+   * - Max-log-MAP decisions equal the Viterbi sequence
+     - 0 of 200,000 differ
+   * - Noise prediction on coloured, data-dependent noise beats the plain
+       detector
+     - BER 8.5e-5 against 4.4e-3
+   * - Log-MAP no worse than max-log, white noise of σ = 0.5
+     - 3,784 errors against 3,868
+   * - Log-MAP no worse than max-log, the coloured noise above
+     - Both 8.5e-5
+   * - Bit-exact detector within 1.5 times the double-precision BER on the
+       same quantized samples
+     - 3.0e-4 against 3.2e-4, 99.996 % equal decisions
+
+The decoder checks compare the raw BER with Q(1/σ) within five standard
+deviations, the LLR mean and variance with 2/σ² and twice the mean, and
+require a FER of at least 0.99 below the BPSK capacity limit of the rate,
+a FER that does not rise with Eb/N0, no frame that converges to a wrong
+codeword, and sum-product no worse than min-sum.
+
+.. list-table:: Decoder checks, ``make model-ldpc-sanity`` (17 x 152 code, 200 frames per point, limit 20)
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Raw BER
+     - Q(1/σ)
+     - Min-sum FER
+     - Sum-product FER
+     - Mean iterations (min-sum, sum-product)
+   * - 2.80
+     - 3.339e-2
+     - 3.331e-2
+     - 1.000
+     - 1.000
+     - 20.0, 20.0
+   * - 3.40
+     - 2.470e-2
+     - 2.468e-2
+     - 0.615
+     - 0.305
+     - 18.1, 15.2
+   * - 3.60
+     - 2.210e-2
+     - 2.215e-2
+     - 0
+     - 0
+     - 7.9, 6.8
+   * - 3.80
+     - 1.979e-2
+     - 1.979e-2
+     - 0
+     - 0
+     - 5.4, 5.0
+   * - 4.00
+     - 1.760e-2
+     - 1.760e-2
+     - 0
+     - 0
+     - 4.3, 4.0
+
+The BPSK capacity limit at rate 0.8829 is 2.95 dB. No frame of 200 fails
+0.65 dB above it, and sum-product halves the min-sum FER at 3.40 dB.
+
+Fixed point against double precision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accuracy target compares the bit-exact path with a double-precision
+model of the same algorithms at a sector failure rate of 1e-2, over 2,000
+sectors per point, for both target codes. Two measurements run here, and each
+takes the crossing of the failure rate by log-linear interpolation between
+the two points around it.
+
+``make model-ldpc-gap`` runs the decoder alone over BPSK with white noise.
+The double-precision min-sum decoder gets the unquantized LLRs, and the
+fixed-point decoder gets them scaled, rounded and saturated to 6 bits.
+
+``make model-chain-gap`` sends whole sectors through the partial-response
+channel with the target [1, 38/64, 12/64], noise colour 0.5 and transition
+noise of the same rms as the white noise. It compares the bit-exact detector
+and decoder with the double-precision detector (16 states, three predictor
+taps, max-log, no windows) and min-sum decoder, first pass only. Its SNR is
+−20 · log\ :sub:`10` σ of the white noise. Both detectors are fitted on the
+same training run at every point. By default it runs 300 sectors per point at
+a failure rate of 1e-1, which is smaller than the target asks for. The 1e-2
+row below comes from::
+
+   make model-chain-gap MODELD_CHAIN_SECTORS=1000 MODELD_CHAIN_FAILURE=0.01 \
+     MODELD_CHAIN_17=6.90,6.95,7.00,7.05 MODELD_CHAIN_23=6.35,6.40,6.45,6.50
+
+Every run uses an iteration limit of 20, except one decoder run with a limit
+of 8, close to the sector budget::
+
+   make model-ldpc-gap-17 MODELD_ITERATIONS=8 MODELD_GAP_FRAMES=1000 \
+     MODELD_GAP_17=3.55,3.60,3.65,3.70,3.75,3.80,3.85
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Per point
+     - Failure rate
+     - Double (dB)
+     - Fixed (dB)
+     - Gap (dB)
+   * - ``model-ldpc-gap``
+     - 23 x 152
+     - 2,000 frames
+     - 1e-2
+     - 3.173
+     - 3.220
+     - 0.047
+   * - ``model-ldpc-gap``
+     - 17 x 152
+     - 2,000 frames
+     - 1e-2
+     - 3.555
+     - 3.602
+     - 0.047
+   * - ``model-ldpc-gap-17``, limit 8
+     - 17 x 152
+     - 1,000 frames
+     - 1e-2
+     - 3.683
+     - 3.727
+     - 0.045
+   * - ``model-chain-gap``
+     - 23 x 152
+     - 300 sectors
+     - 1e-1
+     - 6.336
+     - 6.401
+     - 0.064
+   * - ``model-chain-gap``
+     - 17 x 152
+     - 300 sectors
+     - 1e-1
+     - 6.878
+     - 6.926
+     - 0.048
+   * - ``model-chain-gap``, sizes above
+     - 23 x 152
+     - 1,000 sectors
+     - 1e-2
+     - 6.411
+     - 6.445
+     - 0.034
+   * - ``model-chain-gap``, sizes above
+     - 17 x 152
+     - 1,000 sectors
+     - 1e-2
+     - 6.935
+     - 7.004
+     - 0.069
+
+Every gap is below the 0.25 dB of the target, but only the two decoder rows
+with a limit of 20 have the 2,000 frames per point that the target asks for.
+The other rows have 1,000 frames or sectors or fewer, and a point with no
+failure enters the interpolation as one tenth of the target rate, which
+matters only for the fixed-point 17 x 152 chain row at 7.05 dB. Global
+iterations and equalized read path samples were not run.
+
+The fixed-point decoder runs one to three more iterations on average than
+the double-precision one in these sweeps. About one of them comes from the
+stop rule, which waits for a whole iteration without a flipped decision,
+while the double-precision decoder checks the syndrome after each iteration.
+
+Model against RTL
+~~~~~~~~~~~~~~~~~
+
+``make test-ldpc_codes``, ``make test-ldpc_small`` and ``make test-det_model``
+run the vectors of ``ldpc_vectors`` and ``det_vectors`` through the unit
+testbenches, which compare every decision, iteration count, ``o_done`` and
+``o_abort_done`` cycle, and every detector LLR.
