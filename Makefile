@@ -53,7 +53,10 @@ KNOWN_FAIL += itr_model_short itr_model_reset itr_model_wide
 
 all: ci
 
-ci: lint elab test formal mutants
+ci: lint
+	@$(MAKE) --no-print-directory -j2 elab formal
+	@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory mutants
 
 # Lint each shipped build, then each unit not yet in the top
 lint:
@@ -93,6 +96,7 @@ elab-%:
 # Run every test, keep going, and summarize
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@$(MAKE) --no-print-directory model > /dev/null
 	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix result-,$(TESTS)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
@@ -101,16 +105,17 @@ result-%:
 	  then echo pass > $(BUILD)/results/$*.status; echo "test: PASS $*"; \
 	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $*"; tail -25 $(BUILD)/results/$*.log; fi
 
-# Prove every formal target
+# Prove every formal target, side by side
 formal:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for t in $(FORMAL); do \
-	  echo "formal: $$t"; \
-	  $(SBY) -f -d $(BUILD)/formal/$$(basename $$t .sby) $$t > $(BUILD)/formal/$$(basename $$t .sby).log 2>&1 || true; \
-	  if grep -q "DONE (PASS" $(BUILD)/formal/$$(basename $$t .sby).log; then echo "formal: PASS $$t"; \
-	  else echo "formal: FAIL $$t"; tail -20 $(BUILD)/formal/$$(basename $$t .sby).log; exit 1; fi; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix proof-,$(basename $(notdir $(FORMAL)))) \
+	  || { echo "formal: FAIL"; exit 1; }
 	@echo "formal: $(words $(FORMAL)) proved"
+
+proof-%:
+	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL)) > $(BUILD)/formal/$*.log 2>&1 || true
+	@if grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then echo "formal: PASS $*"; \
+	  else echo "formal: FAIL $*"; tail -20 $(BUILD)/formal/$*.log; exit 1; fi
 
 # Apply each active mutant to a copy and run its test
 mutants:

@@ -567,18 +567,20 @@ Errors
 Reset
 -----
 
-While ``i_rst_n`` is low, and in the cycle it rises, ``o_pready``,
-``o_ws_tready``, ``o_rs_tvalid``, ``o_ss_tvalid``, ``o_wr_enable`` and
-``o_irq`` are low, ``o_wr_count`` is zero and every gate is ignored, so no
-port accepts a transfer. The cycle it rises is the first cycle in which
-``i_rst_n`` is high, and the first cycle after reset is the one after it. An
+Reset is synchronous, so it acts from the cycle after ``i_rst_n`` is first
+sampled low. From that cycle up to and including the cycle in which it rises,
+``o_pready``, ``o_ws_tready``, ``o_rs_tvalid``, ``o_ss_tvalid``,
+``o_wr_enable`` and ``o_irq`` are low, ``o_wr_count`` is zero and every gate
+is ignored, so no port accepts a transfer. The cycle it rises is the first
+cycle in which ``i_rst_n`` is high, and the first cycle after reset is the
+one after it. One cycle of reset is enough. An
 APB access whose access phase begins in the cycle reset rises gets one extra
 wait state. Reset clears every control register, FIFO, counter, record and
 slot, marks the code invalid, and marks every adaptive zone row as written by
 software. It does not clear the zone sets or the code lists, which are RAMs,
 so software reloads a code after every reset and must program a set before a
-gate selects it. An APB access that
-starts in the first cycle after reset completes normally.
+gate selects it. An APB access that starts in the first cycle after reset
+completes normally.
 
 Meeting requests
 ----------------
