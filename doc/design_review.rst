@@ -27,8 +27,9 @@ result, the fix now in the design, and the test or run that covers it.
        one registered head state. Slot writes carry the record number and are
        dropped when the record no longer owns the buffer. A truncated sector
        frees its slot only after the line detector drains.
-     - Scheduler proofs and testbench. The top-level test with the read
-       stream held off for nine sector times does not exist yet.
+     - ``make formal`` (``sched_e1``, ``sched_e2``), ``test-sched_directed``
+       and ``test-sched_random``. The top-level test with the read stream
+       held off for nine sector times does not exist yet.
    * - R2
      - An engine reports completion for a sector in the cycle it is
        force-ended, or a new sector is dispatched to an engine still draining
@@ -38,15 +39,18 @@ result, the fix now in the design, and the test or run that covers it.
        mismatching completions are discarded. Force-end wins a same-cycle
        tie. An aborted engine stays busy until abort-done with its pipeline
        and scoreboard empty.
-     - Scheduler testbench (same-cycle tie, dispatch after abort). LDPC
-       testbench (abort in mid-layer).
+     - ``test-sched_directed`` (same-cycle tie, dispatch after abort),
+       ``test-ldpc_codes`` and ``test-ldpc_engine`` (abort in mid-layer,
+       dispatch in the cycle after abort-done), ``make formal``.
    * - R3
      - A sector waiting for an engine is re-detected with the taps of a later
        sector on the same set, or after firmware reprograms the set.
      - high
      - A sector's back-end parameters are written into its slot's parameter
        area, and engines and commit read only that.
-     - Not built yet (slot store).
+     - The read path keeps each record's back-end fields from its gate's
+       broadcast and writes the parameter area from that copy at line end.
+       No test compares a sector decoded after a zone write yet.
    * - R4
      - With a 128-bit preamble and tolerance 2, a false SM1 ending at bit 80
        falls inside the window and shifts the codeword by 48 bits.
@@ -55,7 +59,8 @@ result, the fix now in the design, and the test or run that covers it.
        the nominal SM1. A match stays tentative for the margin plus one mark
        length, and a better later match replaces it and restarts the slot
        write.
-     - Not built yet (framing).
+     - ``test-front_chain`` (a false mark before and after the window
+       opens, a true mark at the end of the tentative span).
    * - R5
      - Back-to-back gates on one set keep live values although firmware set
        restore or wrote fresh taps during the first gate, and write-back
@@ -64,8 +69,8 @@ result, the fix now in the design, and the test or run that covers it.
      - A per-set software-write flag. Live values are kept only when neither
        restore nor that flag is set, and write-back skips the rows software
        wrote during the gate.
-     - Register tests of the flags. Adaptation and write-back are not built
-       yet.
+     - ``test-top_regs`` (flags, restore and write-back skipping).
+       Adaptation is not built, so no unit writes back yet.
    * - R6
      - Correcting phase at the first estimate and loading the integrator at
        the second leaves 26% timing error at bit 96 at ratio 1.02.
@@ -73,8 +78,7 @@ result, the fix now in the design, and the test or run that covers it.
      - One combined phase and frequency correction after the second
        preamble estimate, stepped in the delay direction, with a short
        estimator path and a tracking detector of at most 8 cycles.
-     - Acquisition sweep of the double-precision loop model and the timing
-       recovery testbench.
+     - ``make itr-acq-model``, ``test-itr_acq``, ``test-itr_sector``.
    * - R7
      - A pool capped at SLOTS budgets funds about eleven global iterations
        for one sector, but in-order commit leaves time for about four before
@@ -82,8 +86,8 @@ result, the fix now in the design, and the test or run that covers it.
      - high
      - A per-record deadline, a global iteration only when it can end before
        it, and a pool cap of SLOTS − ENGINES − 2 budgets by default.
-     - Scheduler testbench (deadline expiry). The 48-sector throughput run
-       does not exist yet.
+     - ``test-sched_directed`` (deadline expiry while decoding and while
+       waiting). The 48-sector throughput run does not exist yet.
    * - R8
      - The encoder must find each arriving column's blocks in a layer-ordered
        list, which is a RAM search, or wait for all data.
@@ -91,16 +95,17 @@ result, the fix now in the design, and the test or run that covers it.
      - Software loads a second, column-ordered list for the encoder. The
        loader checks counts and an order-independent checksum against the
        decoder's list.
-     - Loader tests (a mismatched list marks the code invalid). Encoder tests
-       against the model for both codes.
+     - ``test-top_loader`` (a mismatched list marks the code invalid),
+       ``test-write_basic`` (encoder against the model for both codes, parity
+       checked as H times the codeword).
    * - R9
      - The last data beat may arrive 12 cycles before the first parity bit,
        too late for the parity.
      - high
      - The encoder intake runs at least 40 cycles ahead of the media and
        decides underrun there, zeroing data for both encoder and media.
-     - Write tests with the last beat at the latest legal cycle and with
-       underruns.
+     - ``test-write_errors`` (last beat at the latest legal cycle,
+       underruns at several points).
    * - R10
      - Engine capacity was computed at 7.78 bits per cycle instead of 7.867.
      - medium
@@ -123,13 +128,14 @@ result, the fix now in the design, and the test or run that covers it.
      - Every write gate consumes exactly one packet through TLAST. A late
        word is replaced by zeros and discarded when it arrives. The packet of
        an ignored or refused gate is discarded whole.
-     - Write tests of underrun, ignored gates and TLAST errors.
+     - ``test-write_errors`` (underrun, ignored gate, short and long
+       packets).
    * - S2
      - The CRC covered the read tag, so a sector read under a new request tag
        always failed.
      - high
      - The CRC covers the 4,096 data bytes only.
-     - Write test comparing CRCs under two tags.
+     - ``test-write_errors`` (one payload written under two tags).
    * - S3
      - A code load while a write or a decode was in progress mixed two codes
        in one sector with a good status.
@@ -137,7 +143,8 @@ result, the fix now in the design, and the test or run that covers it.
      - A load is refused while a write gate, an engine or any slot is busy.
        An accepted load clears the valid flag at once, and a commit sets it
        only when every check passes.
-     - Register test of a load during a write.
+     - ``test-top_loader`` and ``test-write_errors`` (a load during a write
+       is refused and the sector is written correctly).
    * - S4
      - A sector's parameter area was written when its end left the line
        detector, after the equalizer had switched to the next sector's set.
@@ -145,11 +152,16 @@ result, the fix now in the design, and the test or run that covers it.
      - Each unit copies its fields to holding registers when the sector's
        last bit passes it, and the parameter area is written from those
        copies.
-     - Not built yet (slot store).
+     - Fixed for every field the back end uses now (seed and limits), which
+       each record keeps from its gate's broadcast. The adaptive fields wait
+       for global iterations, which are not built.
    * - S5
      - The acquisition latency omitted the interpolator's pipeline, so the
        second correction landed after bit 96 at ratio 1.02 and the first
        step disturbed the second estimate at ratio 2.4.
      - high
-     - See the timing recovery specification.
-     - Acquisition sweep and timing recovery testbench.
+     - The estimator reads the samples 34 cycles ahead of the interpolator,
+       the first step is gone, and one combined correction from three
+       windows lands by bit 56 at every ratio.
+     - ``make itr-acq-review`` (the reviewed scheme misses), ``make
+       itr-acq-model``, ``test-itr_acq``.
