@@ -104,8 +104,8 @@ result, the fix now in the design, and the test or run that covers it.
      - high
      - The encoder intake runs at least 40 cycles ahead of the media and
        decides underrun there, zeroing data for both encoder and media.
-     - ``test-write_errors`` (last beat at the latest legal cycle,
-       underruns at several points).
+     - ``test-write_basic`` (every beat at its latest legal cycle) and
+       ``test-write_errors`` (underruns at several points).
    * - R10
      - Engine capacity was computed at 7.78 bits per cycle instead of 7.867.
      - medium
@@ -135,7 +135,8 @@ result, the fix now in the design, and the test or run that covers it.
        always failed.
      - high
      - The CRC covers the 4,096 data bytes only.
-     - ``test-write_errors`` (one payload written under two tags).
+     - ``test-write_basic`` (one payload written under two tags gives the
+       same sector).
    * - S3
      - A code load while a write or a decode was in progress mixed two codes
        in one sector with a good status.
