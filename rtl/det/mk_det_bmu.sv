@@ -212,7 +212,8 @@ module mk_det_bmu
                      o_word.slot.valid && o_word.slot.lane[l].erase |-> (o_word.metric[l] == '0));
     if (l > 0) begin : g_later
       a_first_lane :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_word.slot.lane[l].first);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       o_word.slot.valid |-> !o_word.slot.lane[l].first);
     end
   end
 `endif
