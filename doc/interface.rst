@@ -493,7 +493,9 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
    * - 47:32
      - Corrected bits, saturating at 65,535
    * - 63:48
-     - Error energy, saturating at 65,535
+     - Error energy of the equalizer (mean squared slicer error over the
+       gate's first 4,096 beats times 4,096, saturating at 65,535), zero in a
+       record without data
 
 .. list-table:: Status codes
    :header-rows: 1

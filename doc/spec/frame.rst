@@ -89,6 +89,15 @@ Outcomes
    * - The gate ended after a match and before the pad beat
      - ``o_trunc``
 
+A sector that sync found is always closed toward the line detector, because
+the scheduler frees a truncated sector's slot only at its line end. When the
+gate ends after a match and before the pad beat, framing therefore emits, in
+the cycles right after the truncation event, a stop beat (last-beat flag set)
+if codeword beats were already sent, or a start beat followed by a stop beat
+in the next cycle if none was. The lanes of these closing beats carry no
+meaning. They follow the truncation event by one and two cycles and need no
+input beat.
+
 An event carries the gate's tag in ``o_tag``. The beat that carries the
 gate's stop marker ends the gate, and no codeword beat is emitted from it or
 after it, so the gate must cover the pad beat and the beat that follows.

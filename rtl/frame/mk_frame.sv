@@ -47,6 +47,13 @@ module mk_frame
     ST_DONE
   } state_e;
 
+  // Beats still owed to the detector by a sector whose gate ended early
+  typedef enum logic [1:0] {
+    CLOSE_NONE,
+    CLOSE_STOP,
+    CLOSE_BOTH
+  } close_e;
+
   typedef struct packed {
     logic [EQ_W-1:0] y;
     logic erase;
@@ -119,6 +126,7 @@ module mk_frame
   logic [POS_W-1:0] cw_start_r;
   logic [3:0] shift_r;
   logic emitting_r;
+  close_e close_r;
   logic [BEATS_W-1:0] sent_r;
   lane_t prev_r[LANES];
   logic [TAG_W-1:0] tag_r;
@@ -389,6 +397,7 @@ module mk_frame
       cw_start_r <= '0;
       shift_r <= 4'd8;
       emitting_r <= 1'b0;
+      close_r <= CLOSE_NONE;
       sent_r <= '0;
       tag_r <= '0;
       record_r <= '0;
@@ -407,6 +416,15 @@ module mk_frame
       nosync_r <= 1'b0;
       trunc_r <= 1'b0;
       done_r <= 1'b0;
+
+      // Close a truncated sector with a start beat if none was sent, then a stop beat
+      if (close_r != CLOSE_NONE) begin
+        out_valid_r <= 1'b1;
+        out_first_r <= close_r == CLOSE_BOTH;
+        out_last_r <= close_r == CLOSE_STOP;
+        close_r <= (close_r == CLOSE_BOTH) ? CLOSE_STOP : CLOSE_NONE;
+      end
+
       if (s3_valid_r) begin
         if (s3_mark_r.start) begin
           // Start a new gate, closing any sector the previous gate left open
@@ -416,12 +434,18 @@ module mk_frame
           emitting_r <= 1'b0;
           trunc_r <= state_r == ST_SYNC;
           nosync_r <= state_r == ST_HUNT;
+          if (state_r == ST_SYNC) begin
+            close_r <= emitting_r ? CLOSE_STOP : CLOSE_BOTH;
+          end
         end else if (s3_mark_r.stop) begin
           // End the gate
           state_r <= ST_IDLE;
           emitting_r <= 1'b0;
           trunc_r <= state_r == ST_SYNC;
           nosync_r <= state_r == ST_HUNT;
+          if (state_r == ST_SYNC) begin
+            close_r <= emitting_r ? CLOSE_STOP : CLOSE_BOTH;
+          end
         end else if (take1 || take2) begin
           // Take or replace the candidate, restarting the codeword
           logic [POS_W-1:0] start;
@@ -487,7 +511,9 @@ module mk_frame
 `ifndef SYNTHESIS
   // Check that codeword beats come only inside a synced sector
   a_emit_synced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(state_r == ST_SYNC));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+      state_r == ST_SYNC || close_r != CLOSE_NONE
+  ));
 
   // Check that exactly one outcome leaves per sector event
   a_one_outcome :

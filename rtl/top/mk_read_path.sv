@@ -715,7 +715,8 @@ module mk_read_path
     job.decoded = commit_decoded;
     job.global_iterations = commit_globals;
     job.iterations = commit_iterations;
-    job.energy = record_energy_r[commit_record];
+    // Report energy only with data, because a status-only record can commit before its window ends
+    job.energy = commit_has_data ? record_energy_r[commit_record] : '0;
     job.seed = buffer_param[commit_buffer].seed;
   end
 
