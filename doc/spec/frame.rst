@@ -93,8 +93,11 @@ A sector that sync found is always closed toward the line detector, because
 the scheduler frees a truncated sector's slot only at its line end. When the
 gate ends after a match and before the pad beat, framing therefore emits, in
 the cycles right after the truncation event, a stop beat (last-beat flag set)
-if codeword beats were already sent, or a start beat followed by a stop beat
-in the next cycle if none was. The lanes of these closing beats carry no
+if codeword beats of the current candidate were already sent, or a start beat
+followed by a stop beat in the next cycle if none was. A replaced match
+counts as a new candidate, so a gate that ends after a replacement and before
+the new candidate's first codeword beat is closed with a start beat and a stop
+beat. The lanes of these closing beats carry no
 meaning. They follow the truncation event by one and two cycles and need no
 input beat.
 

@@ -282,7 +282,9 @@ do.
        marker) and any energy report that closes with it
    * - ``front_frame_beat``
      - One equalizer beat in. It returns the codeword beat whose last bit lies
-       in this beat, if any, and the events of this beat
+       in this beat, if any, and the events of this beat. At a truncation it
+       returns the closing beats instead, each with its delay after the event
+       and with zero lanes
 
 The equalizer model keeps a known flag for every output sample and decision.
 The taps of the current copy are undefined after reset, so every sample
@@ -295,8 +297,10 @@ The model applies the latencies of the specifications, so the tool can give
 each expected output its cycle. An equalizer beat leaves 6 cycles after the
 input beat that completes it, a codeword beat and every event 5 cycles after
 the framing input beat that completes or causes them, and a conditioned word
-7 cycles after its ADC word. An input in cycle *c* is sampled at the edge
-that ends cycle *c*, so a single register has a latency of one.
+7 cycles after its ADC word. The closing beats of a truncated sector leave
+one and two cycles after the truncation event. An input in cycle *c* is
+sampled at the edge that ends cycle *c*, so a single register has a latency
+of one.
 
 Where the specifications leave a case open, the model takes the following
 reading.
@@ -322,6 +326,10 @@ reading.
      - Not defined, so not compared
    * - Record of an energy report
      - The record of the gate's start marker
+   * - Truncation after a replacement and before the new candidate's first
+       codeword beat
+     - Beats of the old candidate count as sent, so a stop beat alone closes
+       the sector
    * - Reset in mid-traffic
      - Every output still in the pipeline is dropped, a gate open at the
        reset ends with no event and no energy report, and the taps and the
@@ -349,7 +357,10 @@ output beats to ``mk_frame``. It gives the zone rows on the ``zrow_t`` bus as
 the registers do, row *k* in cycle *t* + 2 + *k* after a gate edge *t*, and
 the gate's first beat reaches ``mk_eq`` in cycle *t* + 40. It compares every
 equalizer beat in its cycle, every energy report in order, every codeword
-beat in its cycle and every event in its cycle. ``mk_front_cond_tb`` does the
+beat in its cycle and every event in its cycle. It compares only the first
+and last flags of a closing beat, because its lanes carry no meaning, and
+the fourth column of ``chain_frame.txt`` marks the beats whose lanes are
+compared. ``mk_front_cond_tb`` does the
 same for ``mk_cond`` alone on ADC words. Both stand in for top-level
 front-end tests until the read path runs at the top level. The chain
 testbench takes the reader count as its ``READERS`` parameter. Timing
@@ -366,9 +377,10 @@ recovery sits between the two and is not modelled.
        a gap but no SM2) with valid gaps, a false SM1 with one error before the window
        and one inside the window that the true mark replaces, no sync mark, SM2
        only with SM1 eight errors off, marks longer than 32 bits with MB = 23,
-       a gate that falls inside the codeword followed by a back-to-back clean
-       sector, SM1 with errors at the tolerance, gates that end in the beat
-       of the last pad bit and one beat later, a true mark at the last position
+       a gate that falls inside the codeword (closed by a stop beat) followed
+       by a back-to-back clean sector, SM1 with errors at the tolerance, gates
+       that end in the beat of the last pad bit (closed by a stop beat) and one
+       beat later, a true mark at the last position
        of a false mark's tentative span and one position beyond it, an SM1
        match preferred to a better SM2 match in the same beat, two SM1
        matches with no error in one beat (the lower lane wins), a reset in the
@@ -382,6 +394,10 @@ recovery sits between the two and is not modelled.
        the asymmetry sum saturated in each direction, the baseline clamped with
        the gain held, the gain clamped high with the baseline held, and a reset
        in the middle of a gate followed by a tracking gate
+
+No gate of ``make test-front_chain`` ends between a match and the first
+codeword beat, so the start beat that leads a closing stop beat is not
+compared there.
 
 The chain testbench accepts ``+eq_skew=N`` and ``+frame_skew=N`` to shift
 the expected cycles when you diagnose a latency difference. A run with either

@@ -153,9 +153,13 @@ typedef struct {
   int record;
 } front_event_t;
 
+// Codeword beat. A closing beat leaves delay cycles after the truncation event, and its lanes
+// carry no meaning, so the model leaves them zero.
 typedef struct {
   int first;
   int last;
+  int closing;
+  int delay;
   int y[FRONT_LANES];
   int erase;
   int x[FRONT_READERS][FRONT_LANES];
@@ -172,6 +176,7 @@ typedef struct {
   int unknown_bits;
   int rival;
   int tie;
+  int closing;
 } front_sync_info_t;
 
 #define FRONT_HISTORY 128
@@ -197,6 +202,7 @@ typedef struct {
   int codeword_start;
   int codeword_beat;
   int codeword_beats;
+  int codeword_sent;
   int done;
   int stream;
   uint8_t bit[FRONT_HISTORY];
@@ -210,9 +216,9 @@ void front_frame_zone(front_frame_zone_t *zone, const front_row_t *row2, const f
 void front_frame_reset(front_frame_t *frame);
 void front_frame_row(front_frame_t *frame, int index, const front_row_t *row);
 
-// Push one equalizer beat. Returns the number of events (at most two) and sets *emitted
-// when a codeword beat leaves.
+// Push one equalizer beat. Returns the number of events (at most two) and sets *emitted to
+// the number of codeword beats that leave (at most two, both closing beats after a truncation).
 int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_mb,
-                     front_cw_beat_t *out, int *emitted, front_event_t events[2]);
+                     front_cw_beat_t out[2], int *emitted, front_event_t events[2]);
 
 #endif

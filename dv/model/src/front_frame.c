@@ -78,8 +78,28 @@ static void take_candidate(front_frame_t *frame, int mark, int position, int cou
   frame->info.mismatches = count;
 }
 
+// Close a truncated sector toward the line detector with a stop beat, led by a start beat
+// when no codeword beat of the gate has left
+static int close_sector(front_frame_t *frame, front_cw_beat_t out[2]) {
+  int count = 0;
+
+  memset(out, 0, 2 * sizeof(out[0]));
+  if (!frame->codeword_sent) {
+    out[count].first = 1;
+    out[count].closing = 1;
+    out[count].delay = count + 1;
+    count++;
+  }
+  out[count].last = 1;
+  out[count].closing = 1;
+  out[count].delay = count + 1;
+  count++;
+  frame->info.closing = count;
+  return count;
+}
+
 int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_mb,
-                     front_cw_beat_t *out, int *emitted, front_event_t events[2]) {
+                     front_cw_beat_t out[2], int *emitted, front_event_t events[2]) {
   const front_frame_zone_t *zone;
   int event_count = 0;
   int best_position[3] = {-1, -1, -1};
@@ -116,6 +136,7 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
     frame->searching = 1;
     frame->candidate = 0;
     frame->done = 0;
+    frame->codeword_sent = 0;
     frame->codeword_beats = 4100 + 32 * code_mb + 1;
     memset(&frame->info, 0, sizeof(frame->info));
     frame->info.qualified_beat = -1;
@@ -128,6 +149,7 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
       add_event(frame, events, &event_count, FRONT_EVENT_NOSYNC);
     } else if (frame->active && frame->candidate && !frame->done) {
       add_event(frame, events, &event_count, FRONT_EVENT_TRUNC);
+      *emitted = close_sector(frame, out);
     }
     frame->active = 0;
     return event_count;
@@ -235,9 +257,9 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
     int end = first + FRONT_LANES - 1;
 
     if (end >= frame->position && end < frame->position + FRONT_LANES) {
+      memset(out, 0, sizeof(out[0]));
       out->first = frame->codeword_beat == 0;
       out->last = frame->codeword_beat == frame->codeword_beats - 1;
-      out->erase = 0;
       for (int lane = 0; lane < FRONT_LANES; lane++) {
         int index = (base + first + lane - frame->position) % FRONT_HISTORY;
 
@@ -248,6 +270,7 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
         out->erase |= frame->erase[index] << lane;
       }
       *emitted = 1;
+      frame->codeword_sent = 1;
       frame->codeword_beat++;
       if (out->last) {
         frame->done = 1;

@@ -48,6 +48,7 @@ module mk_front_chain_tb
     int               cycle;
     logic             first;
     logic             last;
+    logic             check;
     logic [63:0]      y;
     logic [LANES-1:0] erase;
     logic [127:0]     x;
@@ -163,6 +164,7 @@ module mk_front_chain_tb
   int event_errors = 0;
   int eq_checked = 0;
   int frame_checked = 0;
+  int closing_checked = 0;
   int events_checked = 0;
   int energy_checked = 0;
   int energy_unknown = 0;
@@ -283,10 +285,11 @@ module mk_front_chain_tb
 
     fd = open_vectors("chain_frame.txt");
     forever begin
-      read = $fscanf(fd, "%d %d %d %h %h %h\n", f.cycle, first, last, f.y, f.erase, f.x);
-      if (read != 6) break;
+      read = $fscanf(fd, "%d %d %d %d %h %h %h\n", f.cycle, first, last, check, f.y, f.erase, f.x);
+      if (read != 7) break;
       f.first = first[0];
       f.last  = last[0];
+      f.check = check[0];
       frame_expected.push_back(f);
     end
     $fclose(fd);
@@ -428,8 +431,15 @@ module mk_front_chain_tb
     end
     f = frame_expected.pop_front();
     frame_checked++;
-    if (cw_first != f.first || cw_last != f.last || cw_y != f.y || cw_erase != f.erase ||
-        cw_x != f.x[X_W-1:0]) begin
+
+    // Report a closing beat, whose lanes carry no meaning and are not compared
+    if (!f.check) begin
+      closing_checked++;
+      $display("front_chain: cycle %0d: closing beat first %b last %b, expected first %b last %b",
+               cycle, cw_first, cw_last, f.first, f.last);
+    end
+    if (cw_first != f.first || cw_last != f.last ||
+        (f.check && (cw_y != f.y || cw_erase != f.erase || cw_x != f.x[X_W-1:0]))) begin
       frame_data_errors++;
       if (frame_data_errors <= REPORT_LIMIT)
         $display(
@@ -541,8 +551,8 @@ module mk_front_chain_tb
 
     // Report
     $display(
-        "front_chain: %0d equalizer beats, %0d codeword beats, %0d events, %0d energy reports compared (%0d energy values not comparable)",
-        eq_checked, frame_checked, events_checked, energy_checked, energy_unknown);
+        "front_chain: %0d equalizer beats, %0d codeword beats (%0d closing beats by flags only), %0d events, %0d energy reports compared (%0d energy values not comparable)",
+        eq_checked, frame_checked, closing_checked, events_checked, energy_checked, energy_unknown);
     $display(
         "front_chain: errors: equalizer data %0d extra or missing %0d, energy %0d, codeword data %0d extra or missing %0d, events %0d",
         eq_data_errors, eq_time_errors, energy_errors, frame_data_errors, frame_time_errors,
