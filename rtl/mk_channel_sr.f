@@ -1,60 +1,12 @@
-rtl/common/mk_pkg.sv
+-f rtl/top/mk_read_path.f
 rtl/regs/mk_regs_pkg.sv
-rtl/wpath/mk_wpath_pkg.sv
-rtl/common/mk_ram_1p.sv
-rtl/common/mk_ram_1r1w.sv
-rtl/common/mk_fifo.sv
-rtl/common/mk_zone_hold.sv
 rtl/regs/mk_gates.sv
 rtl/regs/mk_code_loader.sv
 rtl/regs/mk_regs.sv
 rtl/wpath/mk_wpath_rate.sv
-rtl/wpath/mk_wpath_crc.sv
-rtl/wpath/mk_wpath_scrambler.sv
 rtl/wpath/mk_wpath_intake.sv
 rtl/wpath/mk_wpath_encoder.sv
 rtl/wpath/mk_wpath_media.sv
 rtl/wpath/mk_wpath_precomp.sv
 rtl/wpath/mk_wpath.sv
-rtl/cond/mk_cond_pkg.sv
-rtl/cond/mk_cond.sv
-rtl/itr/mk_itr_pkg.sv
-rtl/itr/mk_itr_coef_pkg.sv
-rtl/itr/mk_itr_est.sv
-rtl/itr/mk_itr_nco.sv
-rtl/itr/mk_itr_interp.sv
-rtl/itr/mk_itr_track.sv
-rtl/itr/mk_elastic.sv
-rtl/itr/mk_itr.sv
-rtl/eq/mk_eq_pkg.sv
-rtl/eq/mk_fir.sv
-rtl/eq/mk_eq.sv
-rtl/frame/mk_frame_pkg.sv
-rtl/frame/mk_frame.sv
-rtl/det/mk_det_pkg.sv
-rtl/det/mk_det_bm_lane.sv
-rtl/det/mk_det_bmu.sv
-rtl/det/mk_det_feed.sv
-rtl/det/mk_det_fwd.sv
-rtl/det/mk_det_bwd.sv
-rtl/det/mk_det_llr.sv
-rtl/det/mk_det_sub.sv
-rtl/det/mk_det_sched.sv
-rtl/det/mk_det.sv
-rtl/sched/mk_sched_pkg.sv
-rtl/sched/mk_sched_pick.sv
-rtl/sched/mk_sched_credit.sv
-rtl/sched/mk_sched.sv
-rtl/slot/mk_slot_pkg.sv
-rtl/slot/mk_slot_store.sv
-rtl/ldpc/mk_ldpc_pkg.sv
-rtl/ldpc/mk_ldpc_rotate.sv
-rtl/ldpc/mk_ldpc_hazard.sv
-rtl/ldpc/mk_ldpc_cnu.sv
-rtl/ldpc/mk_ldpc_ctrl.sv
-rtl/ldpc/mk_ldpc.sv
-rtl/engine/mk_engine.sv
-rtl/commit/mk_commit_pkg.sv
-rtl/commit/mk_commit.sv
-rtl/top/mk_read_path.sv
 rtl/top/mk_channel.sv
