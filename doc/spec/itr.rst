@@ -106,7 +106,8 @@ NCO
 ---
 
 Positions are in samples from lane 0 of the current window, unsigned with 22
-fraction bits. ``mu`` (26 bits, Q4.22) is the position of the first instant
+fraction bits in 28 bits, which holds ``mu`` + 8\ *P* at the largest ``mu``
+and period. ``mu`` (26 bits, Q4.22) is the position of the first instant
 of the window. The period is
 
   *P* = clamp(``RATIO`` + *F*, 1.0, 4 − 2\ :sup:`−22`)
@@ -126,17 +127,59 @@ instant advances by *n* each cycle and saturates at 65,535.
 
 Each window normally yields 3 to 8 instants. The window that takes the
 acquisition step can yield 2 at ratios above 2.0, because the step adds up to
-one bit of delay.
+one bit of delay. A phase gain far above the recommended one can carry ``mu``
+to 8 samples or more. Such a window yields no instant, and a stop marker that
+falls in it moves to the first instant laid after it, unless the next gate
+starts first.
 
 Gate start
 ~~~~~~~~~~
 
-The gate's first word is marked *g*. In cycle *g* − 1 the NCO side takes
-the gate's zone row, the loop clears *F* and *φ*, and the multiples are
-formed from the new ``RATIO`` with *F* = 0. In cycle *g* the NCO uses
-``mu`` = 0 and *b* = 0, so the first instant sits on lane 0 of the gate's
-first word (zero-phase start) and the NCO runs at the nominal ``RATIO`` until
-the combined correction.
+The gate's first word is marked *g*. In cycle *g* − 1 the multiples are
+formed from the gate's ``RATIO`` with *F* = 0. At the end of that cycle the
+NCO side loads the gate's zone row and the loop clears *F* and *φ*, so both
+are zero in cycle *g*. The loop update formed in cycle *g* − 1 is discarded,
+because the clear wins. In cycle *g* the NCO uses ``mu`` = 0 and *b* = 0, so the
+first instant sits on lane 0 of the gate's first word (zero-phase start) and
+the NCO runs at the nominal ``RATIO`` until the combined correction.
+
+From cycle *g* every stage reads the new row in the cycle in which it
+computes, whichever window it is working on. For window *c* these cycles are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Used in cycle
+   * - ``RATIO`` (period multiples)
+     - *c* − 1
+   * - ``HANDOVER`` (tracked flag)
+     - *c*
+   * - ``READER_DELAY`` (interpolator positions)
+     - *c* + 1
+   * - ``TAP`` (short equalizer)
+     - *c* + 4
+   * - ``THRESHOLD`` (slicer)
+     - *c* + 5
+   * - ``KP``, ``KI`` (loop update, registered at *c* + 7)
+     - *c* + 6
+
+Windows of the previous gate that are still in the pipeline at *g* therefore
+use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD``, ``KP`` and ``KI``. Their
+tracked terms are not dropped either. With *s* the cycle of the previous
+gate's stop window (see "Combined correction"), its last tracked window is
+*s* − 1 and its last loop update is registered at cycle *s* + 6. The clear
+wins only over the update registered at *g*, so the updates registered from
+*g* + 1 to *s* + 6 change *φ* and *F* of the new gate. The combined
+correction replaces *F* later, but the phase moves of these updates are not
+undone.
+
+Row 0 of the gate's set must arrive on the row bus after the previous gate's
+start marker and at least one cycle before this gate's marker. After a reset
+it must arrive again, because the row holder's set is cleared by reset. The
+interface broadcasts the rows at every accepted gate, so both rules hold at
+the top. A row in the same cycle as the marker is kept for the next gate, and
+``mk_zone_hold`` reports it with an assertion.
 
 Interpolator
 ------------
@@ -225,10 +268,17 @@ cycle *L* + 2, the first window laid with the new period, and the step
   *s* = round(*R* · ((64 · *e* + *D* · (*b*\ :sub:`f` − 40)) mod 2\ :sup:`22`)
   / 2\ :sup:`14`)
 
-in samples (Q.22) is added into ``mu`` in cycle *L* + 6. A frequency or step
-that arrives after its gate has ended at the NCO is dropped. The step lies within
-one bit of delay, so the period clamp never slows it. At every ratio the step
-lands before bit 60 (bit 56 at a ratio of 1.02).
+in samples (Q.22) is added into ``mu`` in cycle *L* + 6. The step lies
+within one bit of delay, so the period clamp never slows it. At every ratio
+the step lands before bit 60 (bit 56 at a ratio of 1.02).
+
+A correction is applied only while its gate is open at the NCO. Let *s* be the
+cycle in which the NCO lays the window of the stop word (the first word after
+the gate). The frequency replaces *F* only when *L* < *s*, and the step is
+added into ``mu`` only when *L* + 6 < *s*. Otherwise the frequency or the
+step is dropped. Such a gate is shorter than the
+preamble, and a correction that landed after the stop would disturb the idle
+loop or the next gate.
 
 Tracking
 --------
@@ -248,12 +298,22 @@ counts only when *x*\ :sub:`i−2` to *x*\ :sub:`i+1` are all tracked. The
 cycle's terms are summed into the 16-bit error *E*, which cannot overflow with
 8-bit samples and at most 8 terms. Then
 
-* *φ* = (*E* · 2\ :sup:`22` + 2\ :sup:`KP−1`) >> ``KP``
-* *F* ← *F* + ((*E* · 2\ :sup:`22` + 2\ :sup:`KI−1`) >> ``KI``)
+* *φ* = sat\ :sub:`27`\ ((*E* · 2\ :sup:`22` + 2\ :sup:`KP−1`) >> ``KP``)
+* *F* ← sat\ :sub:`24`\ (*F* + ((*E* · 2\ :sup:`22` + 2\ :sup:`KI−1`) >> ``KI``))
 
 both registered together at cycle *c* + 7 for the window *c* whose sample
-completed the terms. A frequency load from the estimator wins over the
-integrator update in its cycle.
+completed the terms. The shifts are arithmetic on the exact product, and
+sat\ :sub:`w` saturates to *w*-bit two's complement, so *F* stays within
+−2\ :sup:`23` to 2\ :sup:`23` − 1. A shift of 0 adds no rounding term. A
+frequency load from the estimator wins over the integrator update in its
+cycle, and the clear at a gate start wins over both.
+
+With 8-bit samples the magnitude of *E* stays below 10,240, so *φ* cannot
+reach its limit at ``KP`` of 10 or more, which includes every recommended
+gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
+terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
+so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
+unlimited one.
 
 Elastic buffer
 --------------
@@ -276,11 +336,18 @@ Zone fields and reset
 
 Row 0 is captured from the row bus into a next copy by ``mk_zone_hold`` and
 becomes current at the gate's first word. The estimator uses it from that
-word and the NCO side from cycle *g* − 1. Gates must be more than 34 cycles
-apart, which the 64-cycle gate rule guarantees. Reset clears the loop, the
-counters, the buffer and the NCO side's copy of the row, so until the first
-gate the NCO runs at a period of 1.0 and emits 8 baud samples per cycle. The delay line is a RAM that reset
-does not clear, so markers leaving it are ignored for 33 cycles after reset.
+word and the NCO side as described in "Gate start". Gates must be more than
+34 cycles apart, which the 64-cycle gate rule guarantees.
+
+A reset of one cycle is enough. Reset clears the loop, the counters, the
+buffer, the NCO side's copy of the row, the period multiples and the valid
+flags of the interpolator, short path and estimator pipelines. The next copy
+of the row keeps its value. Until the first gate the NCO runs at a period of
+1.0 and lays 8 instants per cycle. The first window after reset is laid in
+the cycle after reset is released, at ``mu`` = 0 and *b* = 0, and the timing
+table applies to it. The delay line is a RAM that reset does not clear, so for
+33 cycles after reset the words leaving it are stale. Their markers are
+ignored, and the baud samples formed from them carry no meaning.
 
 Acquisition performance
 -----------------------
@@ -412,6 +479,18 @@ gate above 4% fails the test.
    * - ``make test-itr_tdmr``
      - Two readers with a reader delay of 1.5 samples, from the committed
        case ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel``
+   * - ``make test-itr_model``, ``make test-itr_model_tdmr``
+     - Cycle-by-cycle comparison with the bit-exact model (one and two
+       readers, zone switches, resets, random gates)
+   * - ``make test-itr_model_wide``
+     - Random samples under gains far above the recommended ones, which
+       saturate *F* and reach the period clamp
+   * - ``make test-itr_model_reset``
+     - Two readers with resets of one cycle
+   * - ``make test-itr_model_short``
+     - Gates that stop before their combined correction
+   * - ``make test-itr_track``
+     - The tracking path alone against a loop model
    * - ``make formal``
      - Elastic buffer overflow, underflow, level and pointer invariants, and
        beat order (about 30 seconds)
@@ -452,5 +531,8 @@ Known limitations
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
 * Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.
-* The C model is double precision. The bit-exact model of this
-  specification is not written yet.
+* A gate that opens by cycle *s* + 5 of the previous gate's stop window takes
+  that gate's last loop updates (see "Gate start").
+* The acquisition model behind the figures above is double precision. The
+  bit-exact model of this specification is checked against the RTL by the
+  ``itr_model`` tests.

@@ -52,12 +52,13 @@ module mk_itr
   logic gate_r;
   logic gate_now;
   logic stepped_r;
+  logic stop_held_r;
   logic restarted_r;
   logic [LANES-1:0][POS_W-1:0] pos;
   logic [OUT_COUNT_W-1:0] count;
   logic [BIT_W-1:0] bit_index;
   logic signed [FREQ_W-1:0] loop_freq;
-  logic signed [MU_W-1:0] loop_phase;
+  logic signed [LOOP_PHASE_W-1:0] loop_phase;
   logic est_freq_valid;
   logic signed [FREQ_W-1:0] est_freq;
   logic est_step_valid;
@@ -255,6 +256,19 @@ module mk_itr
       .o_bit       (bit_index)
   );
 
+  // Hold a stop whose window yields no instant
+  // A phase gain far above the recommended one can push mu past the stop
+  // window, so the marker moves to the next window that has an instant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || head.start) begin
+      stop_held_r <= 1'b0;
+    end else if (count != '0) begin
+      stop_held_r <= 1'b0;
+    end else if (window_r[0].stop) begin
+      stop_held_r <= 1'b1;
+    end
+  end
+
   // Register the instants and their side band
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,18 +285,24 @@ module mk_itr
       end
       side_count_r[0] <= count;
       side_start_r[0] <= window_r[0].start;
-      side_stop_r[0]  <= window_r[0].stop;
+      side_stop_r[0]  <= (window_r[0].stop | stop_held_r) && (count != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     pos_r <= pos;
-    for (int s = 1; s < 4; s++) begin
-      side_track_r[s] <= side_track_r[s-1];
-    end
-    for (int j = 0; j < LANES; j++) begin
-      side_track_r[0][j] <= gate_now && !window_r[0].start && stepped_r &&
-          ({1'b0, bit_index} + (BIT_W + 1)'(j) >= (BIT_W + 1)'(zone_nco_r.handover));
+    if (!i_rst_n) begin
+      for (int s = 0; s < 4; s++) begin
+        side_track_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 1; s < 4; s++) begin
+        side_track_r[s] <= side_track_r[s-1];
+      end
+      for (int j = 0; j < LANES; j++) begin
+        side_track_r[0][j] <= gate_now && !window_r[0].start && stepped_r &&
+            ({1'b0, bit_index} + (BIT_W + 1)'(j) >= (BIT_W + 1)'(zone_nco_r.handover));
+      end
     end
   end
 

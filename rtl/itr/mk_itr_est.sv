@@ -91,6 +91,7 @@ module mk_itr_est
   logic signed [LANE_SUM_W-1:0] e4_sin_r;
   logic [1:0] e4_window_r;
   logic [2:0] e4_end_r;
+  logic [4:1] live_r;
 
   // Accumulators and triggers, one pair per window
   logic signed [ACC_W-1:0] acc_cos_r[3];
@@ -251,6 +252,17 @@ module mk_itr_est
     e4_end_r <= e3_end_r;
   end
 
+  // Follow the valid words down the lane stages
+  // The stages themselves are not reset, so a one-cycle reset would let
+  // words from before it reach the accumulators and the window triggers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= {live_r[3:1], e0_valid_r};
+    end
+  end
+
   // Accumulate each window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -259,10 +271,12 @@ module mk_itr_est
         acc_sin_r[w] <= '0;
       end
       go_r <= '0;
-    end else begin
+    end else if (live_r[4]) begin
       acc_cos_r[e4_window_r] <= acc_cos_r[e4_window_r] + ACC_W'(e4_cos_r);
       acc_sin_r[e4_window_r] <= acc_sin_r[e4_window_r] + ACC_W'(e4_sin_r);
       go_r <= e4_end_r;
+    end else begin
+      go_r <= '0;
     end
   end
 

@@ -11,11 +11,11 @@ module mk_itr_nco
     input logic i_restart,
 
     // Period and corrections
-    input logic        [RATIO_W-1:0] i_ratio,
-    input logic signed [ FREQ_W-1:0] i_freq,
-    input logic signed [   MU_W-1:0] i_phase,
-    input logic                      i_step_valid,
-    input logic        [   MU_W-1:0] i_step,
+    input logic        [     RATIO_W-1:0] i_ratio,
+    input logic signed [      FREQ_W-1:0] i_freq,
+    input logic signed [LOOP_PHASE_W-1:0] i_phase,
+    input logic                           i_step_valid,
+    input logic        [        MU_W-1:0] i_step,
 
     // Baud instants of the current window
     output logic [      LANES-1:0][POS_W-1:0] o_pos,
@@ -37,7 +37,7 @@ module mk_itr_nco
   logic [BIT_W-1:0] bit_nxt;
   logic [POS_W-1:0] pos[LANES+1];
   logic [OUT_COUNT_W-1:0] count;
-  logic signed [POS_W+1:0] next_mu;
+  logic signed [POS_W+2:0] next_mu;
 
   // Clamp the period to one sample and below four
   always_comb begin
@@ -53,16 +53,24 @@ module mk_itr_nco
   end
 
   // Register the multiples of the period
+  // Reset loads the multiples of one sample, because a one-cycle reset would
+  // otherwise leave the first window on a period formed before it.
   always_ff @(posedge i_clk) begin
-    multiple_r[0] <= '0;
-    multiple_r[1] <= POS_W'(period);
-    multiple_r[2] <= POS_W'(period) << 1;
-    multiple_r[3] <= POS_W'(period) + (POS_W'(period) << 1);
-    multiple_r[4] <= POS_W'(period) << 2;
-    multiple_r[5] <= POS_W'(period) + (POS_W'(period) << 2);
-    multiple_r[6] <= (POS_W'(period) << 1) + (POS_W'(period) << 2);
-    multiple_r[7] <= (POS_W'(period) << 3) - POS_W'(period);
-    multiple_r[8] <= POS_W'(period) << 3;
+    if (!i_rst_n) begin
+      for (int k = 0; k <= LANES; k++) begin
+        multiple_r[k] <= POS_W'(k) << FRAC_W;
+      end
+    end else begin
+      multiple_r[0] <= '0;
+      multiple_r[1] <= POS_W'(period);
+      multiple_r[2] <= POS_W'(period) << 1;
+      multiple_r[3] <= POS_W'(period) + (POS_W'(period) << 1);
+      multiple_r[4] <= POS_W'(period) << 2;
+      multiple_r[5] <= POS_W'(period) + (POS_W'(period) << 2);
+      multiple_r[6] <= (POS_W'(period) << 1) + (POS_W'(period) << 2);
+      multiple_r[7] <= (POS_W'(period) << 3) - POS_W'(period);
+      multiple_r[8] <= POS_W'(period) << 3;
+    end
   end
 
   // Lay the instants of this window
@@ -83,13 +91,13 @@ module mk_itr_nco
 
   // Carry the first instant past the window
   always_comb begin
-    next_mu = $signed({2'b00, pos[count]}) - $signed({2'b00, WINDOW_END}) + (POS_W + 2)'(i_phase);
+    next_mu = $signed({3'b000, pos[count]}) - $signed({3'b000, WINDOW_END}) + (POS_W + 3)'(i_phase);
     if (i_step_valid) begin
-      next_mu = next_mu + $signed({3'b000, i_step});
+      next_mu = next_mu + $signed({4'b0000, i_step});
     end
     if (next_mu < 0) begin
       mu_nxt = '0;
-    end else if (next_mu > $signed({2'b00, POS_W'({MU_W{1'b1}})})) begin
+    end else if (next_mu > $signed({3'b000, POS_W'({MU_W{1'b1}})})) begin
       mu_nxt = '1;
     end else begin
       mu_nxt = MU_W'(next_mu);
@@ -116,10 +124,12 @@ module mk_itr_nco
   assign o_bit   = bit_use;
 
 `ifndef SYNTHESIS
-  // Keep between two and eight instants in a window
+  // Keep between two and eight instants in a window that starts in its first
+  // half. A phase gain far above the recommended one can carry mu past the
+  // window, which then yields none.
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count >= OUT_COUNT_W'(2) && count <= OUT_COUNT_W'(LANES));
+      mu_use < (MU_W'(LANES / 2) << FRAC_W) |-> count >= OUT_COUNT_W'(2) && count <= OUT_COUNT_W'(LANES));
 
   // Never leave an instant of the window unlaid
   a_no_lost_instant :

@@ -9,7 +9,8 @@ package mk_itr_pkg;
   localparam int RATIO_W = 24;
   localparam int FREQ_W = 24;
   localparam int MU_W = 26;
-  localparam int POS_W = 27;
+  localparam int LOOP_PHASE_W = MU_W + 1;
+  localparam int POS_W = 28;
   localparam int BIT_W = 16;
   localparam int OUT_COUNT_W = 4;
 

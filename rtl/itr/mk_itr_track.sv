@@ -24,13 +24,17 @@ module mk_itr_track
     input logic signed [FREQ_W-1:0] i_load_value,
 
     // Loop outputs
-    output logic signed [FREQ_W-1:0] o_freq,
-    output logic signed [  MU_W-1:0] o_phase
+    output logic signed [      FREQ_W-1:0] o_freq,
+    output logic signed [LOOP_PHASE_W-1:0] o_phase
 );
 
   localparam int Z_W = SAMPLE_W + 3;
   localparam int TERM_W = Z_W + 1;
   localparam int WIDE_W = ERROR_W + FRAC_W + 2;
+  localparam logic signed [WIDE_W-1:0] FREQ_HIGH = WIDE_W'((64'sd1 <<< (FREQ_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] FREQ_LOW = -WIDE_W'(64'sd1 <<< (FREQ_W - 1));
+  localparam logic signed [WIDE_W-1:0] PHASE_HIGH = WIDE_W'((64'sd1 <<< (LOOP_PHASE_W - 1)) - 1);
+  localparam logic signed [WIDE_W-1:0] PHASE_LOW = -WIDE_W'(64'sd1 <<< (LOOP_PHASE_W - 1));
 
   logic signed [SAMPLE_W-1:0] hist_r[2];
   logic [1:0] hist_track_r;
@@ -44,7 +48,10 @@ module mk_itr_track
   logic signed [TERM_W-1:0] term[LANES];
   logic signed [ERROR_W-1:0] error_r;
   logic signed [FREQ_W-1:0] freq_r;
-  logic signed [MU_W-1:0] phase_r;
+  logic signed [LOOP_PHASE_W-1:0] phase_r;
+  logic signed [WIDE_W-1:0] phase_step;
+  logic signed [WIDE_W-1:0] freq_step;
+  logic signed [WIDE_W-1:0] freq_sum;
 
   // Filter with the symmetric short equalizer
   always_ff @(posedge i_clk) begin
@@ -63,9 +70,19 @@ module mk_itr_track
       outer   = (SAMPLE_W + 1)'(ext[i]) + (SAMPLE_W + 1)'(ext[i+2]);
       product = (SAMPLE_W + 9)'(outer) * (SAMPLE_W + 9)'(i_tap);
       z_r[i] <= Z_W'(ext[i+1]) + Z_W'((product + (SAMPLE_W + 9)'(32)) >>> 6);
-      z_track_r[i] <= ext_track[i] & ext_track[i+1] & ext_track[i+2];
     end
-    z_count_r <= i_count;
+
+    // Clear the flags in reset, because the inputs of a one-cycle reset
+    // still hold the state from before it
+    if (!i_rst_n) begin
+      z_track_r <= '0;
+      z_count_r <= '0;
+    end else begin
+      for (int i = 0; i < LANES; i++) begin
+        z_track_r[i] <= ext_track[i] & ext_track[i+1] & ext_track[i+2];
+      end
+      z_count_r <= i_count;
+    end
   end
 
   // Keep the last two samples for the next window
@@ -73,6 +90,11 @@ module mk_itr_track
     if (!i_rst_n) begin
       hist_track_r <= '0;
     end else begin
+      if (i_count == OUT_COUNT_W'(1)) begin
+        hist_r[0] <= hist_r[1];
+        hist_r[1] <= $signed(i_data[0]);
+        hist_track_r <= {i_track[0], hist_track_r[1]};
+      end
       for (int j = 2; j <= LANES; j++) begin
         if (i_count == OUT_COUNT_W'(j)) begin
           hist_r[0] <= $signed(i_data[j-2]);
@@ -133,15 +155,9 @@ module mk_itr_track
     end
   end
 
-  // Scale by the zone gains and integrate
-  always_ff @(posedge i_clk) begin
+  // Scale by the zone gains
+  always_comb begin
     logic signed [WIDE_W-1:0] wide;
-    // Steps are narrower than the scaled error at every legal gain, so the
-    // upper bits are sign copies
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [WIDE_W-1:0] phase_step;
-    logic signed [WIDE_W-1:0] freq_step;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic signed [WIDE_W-1:0] phase_round;
     logic signed [WIDE_W-1:0] freq_round;
     wide = WIDE_W'(error_r) <<< FRAC_W;
@@ -149,15 +165,33 @@ module mk_itr_track
     freq_round = (i_ki == '0) ? '0 : $signed(WIDE_W'(1) << (i_ki - 1'b1));
     phase_step = (wide + phase_round) >>> i_kp;
     freq_step = (wide + freq_round) >>> i_ki;
+    freq_sum = WIDE_W'(freq_r) + freq_step;
+  end
+
+  // Saturate the phase and integrate the frequency
+  // Low gains are legal and can push both past their widths. The phase is
+  // held to one bit more than mu, which is enough for the clamp of mu to
+  // match an unlimited phase.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       freq_r  <= '0;
       phase_r <= '0;
     end else begin
-      phase_r <= MU_W'(phase_step);
+      if (phase_step > PHASE_HIGH) begin
+        phase_r <= LOOP_PHASE_W'(PHASE_HIGH);
+      end else if (phase_step < PHASE_LOW) begin
+        phase_r <= LOOP_PHASE_W'(PHASE_LOW);
+      end else begin
+        phase_r <= LOOP_PHASE_W'(phase_step);
+      end
       if (i_load) begin
         freq_r <= i_load_value;
+      end else if (freq_sum > FREQ_HIGH) begin
+        freq_r <= FREQ_W'(FREQ_HIGH);
+      end else if (freq_sum < FREQ_LOW) begin
+        freq_r <= FREQ_W'(FREQ_LOW);
       end else begin
-        freq_r <= freq_r + FREQ_W'(freq_step);
+        freq_r <= FREQ_W'(freq_sum);
       end
     end
   end
@@ -166,10 +200,34 @@ module mk_itr_track
   assign o_phase = phase_r;
 
 `ifndef SYNTHESIS
-  // Hold the integrator within a quarter sample per bit
-  a_freq_range :
+  logic signed [FREQ_W-1:0] freq_before_r;
+  logic integrated_r;
+  logic step_up_r;
+  logic updated_r;
+  logic phase_down_r;
+
+  // Keep the previous update for the checks
+  always_ff @(posedge i_clk) begin
+    freq_before_r <= freq_r;
+    integrated_r <= i_rst_n && !i_clear && !i_load;
+    step_up_r <= freq_step >= 0;
+    updated_r <= i_rst_n && !i_clear;
+    phase_down_r <= phase_step < 0;
+  end
+
+  // Move the integrator toward its step and never wrap
+  a_freq_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (freq_r < (FREQ_W'(1) <<< (FRAC_W - 2))) && (freq_r > -(FREQ_W'(1) <<< (FRAC_W - 2))));
+      integrated_r && step_up_r |-> freq_r >= freq_before_r);
+
+  a_freq_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      integrated_r && !step_up_r |-> freq_r <= freq_before_r);
+
+  // Keep the sign of the phase step
+  a_phase_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      updated_r |-> (phase_r < 0) == phase_down_r);
 `endif
 
 endmodule
