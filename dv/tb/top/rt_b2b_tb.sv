@@ -1,0 +1,50 @@
+// Back-to-back read gates
+
+module rt_b2b_tb;
+  import mk_pkg::*;
+
+  localparam int SET_MID = 6;
+  localparam int SET_FAST = 11;
+  localparam int SEED_CHANNEL_SWITCH = 2203;
+  localparam logic [63:0] SEED_PAYLOAD_B2B = 64'h52D7_0006_B2B0_0001;
+  localparam int SEED_CHANNEL_B2B = 2202;
+
+  rt_env e ();
+
+  logic [DATA_W-1:0] data[$];
+
+  initial begin
+    e.h.watchdog_limit = 300000;
+    e.h.reset(8);
+    e.program_set(SET_MID, 1.5, 16'h1D2C);
+    e.load("code_23x152");
+    e.make_payload(SEED_PAYLOAD_B2B, data);
+    e.write_sector("b2b", SET_MID, 16'hB2B0, data);
+
+    // Render the sector twice, the second gate 80 cycles after the first one's bits end
+    e.render("b2b", $sformatf(
+             "--bits-file %s/b2b.bits --ratio 1.5 --next-ratio 1.5 --gap 80 --seed %0d --tail 200",
+             e.outdir,
+             SEED_CHANNEL_B2B
+             ));
+    e.play("b2b", SET_MID, 16'hB2B1, 0, 24, 16'hB2B2, 1'b1);
+    e.expect_record("b2b_first", 16'hB2B1, e.STATUS_OK, data);
+    e.expect_record("b2b_second", 16'hB2B2, e.STATUS_OK, data);
+
+    // Switch from the set at 1.5 to the set at 1.02 between the gates
+    e.program_set(SET_FAST, 1.02, 16'h1D2C);
+    e.render("switch", $sformatf(
+             "--bits-file %s/b2b.bits --ratio 1.5 --next-ratio 1.02 --gap 80 --seed %0d --tail 200",
+             e.outdir,
+             SEED_CHANNEL_SWITCH
+             ));
+    e.play("switch", SET_MID, 16'hB2B3, 0, 24, 16'hB2B4, 1'b1, SET_FAST);
+    e.expect_record("switch_first", 16'hB2B3, e.STATUS_OK, data);
+    e.expect_record("switch_second", 16'hB2B4, e.STATUS_OK, data);
+
+    e.expect_quiet(2000);
+    e.h.note("rt_b2b: PASS");
+    $finish;
+  end
+
+endmodule
