@@ -71,3 +71,98 @@ edge, because nothing holds a defined value before it.
      - Progress line with the cycle, and ``$fatal`` with the cycle
 
 The harness also asserts the AXI4-Stream rule on the read stream.
+
+Write-read round trips
+----------------------
+
+The round-trip tests write sectors through the write stream, render what
+``o_wr_bits`` wrote into ADC samples and read them back through the whole
+read path. Each test drives ``mk_channel`` through the top-level harness
+(``rt_env`` in ``dv/tb/top/rt_env.sv`` holds the harness as ``h`` and the
+shared tasks). Expected data are the payloads the test sent, and no value is
+taken from the RTL.
+
+A test runs one simulation in these steps:
+
+1. It programs a zone set and loads a code, then writes a sector with a
+   splitmix64 payload from a named seed and requires a clean write status.
+2. It saves the bits of every cycle with a non-zero ``o_wr_count`` and runs
+   ``dv/gen/channel.py`` on them from inside the simulation (``$system``). A
+   failing generator fails the test.
+3. It divides each sample of the generator's file by 4 to get the 6-bit ADC
+   code and drives one word per cycle. The read gate rises in the cycle that
+   drives the file's gate word, which the test checks at the edge, and falls
+   24 words after the last written bit.
+4. It takes the read stream and requires one record per admitted read gate,
+   in gate order, with 512 data beats equal to the payload and a status beat
+   that has ``TUSER`` and ``TLAST``, the gate's tag and the expected status.
+   No beat may follow the last record.
+
+The zone set uses the sector format and back end below. The generator starts
+the read gate 48 bits into the written preamble, so the sync window opens 16
+bits before position 175, the nominal end of SM1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``PRE_LEN``, ``SM1_LEN``, ``GAP_LEN``, ``PAD_LEN``
+     - 200, 24, 0, 32
+   * - ``SM1_PATTERN``, ``SM2_EN``
+     - ``0x6D9C37``, 0
+   * - ``SYNC_START``, ``SYNC_LEN``, ``SYNC_MARGIN``, ``SM1_TOL``
+     - 159, 32, 16, 2
+   * - ``RATIO`` and gains
+     - 1.5, 1.02 or 2.4 with the recommended ``KP``, ``KI``, ``HANDOVER``,
+       ``TAP`` and ``THRESHOLD``
+   * - ``AGC_GAIN0``, ``ASYM``, loops
+     - 64, −9, off
+   * - ``ITER_LIMIT``, ``BUDGET``, ``SECTOR_TIME``, ``COMMIT_TIME``
+     - 20, 200,000, 20,000, 1,000
+   * - ``GLOBAL_COST``, ``GLOBAL_LIMIT``
+     - 60,000, 0
+   * - ``HEAD_KNOWN``, ``PAD_KNOWN``
+     - 1, 1
+
+``dv/gen/rt_eq_fit.py`` writes the equalizer and detector rows into each
+test's build folder. It fits the 16 taps and a monic target [1, *G1*, *G2*]
+by least squares to the generator's Lorentzian read-back (PW50 2.5 bits,
+0.02-bit jitter) sampled at the bit centres, at the test's SNR. The detector
+gets predictor taps, biases and offsets of zero and one weight
+*W* = 16,384 / σ\ :sup:`2` for every condition, with σ the fitted error in
+quarter LSBs, so its metric is the plain Euclidean distance. At 30 dB the fit
+gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
+*G2* = −39 and *W* = 36.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-rt_write_read``
+     - Both codes at a ratio of 1.5, then the 23 x 152 code at 1.02, at 30 dB
+   * - ``make test-rt_offset``
+     - The 23 x 152 code at 1.02 with the read-back 0.3% fast, then at 2.4
+       with it 0.3% slow
+   * - ``make test-rt_noisy``
+     - Both codes at 1.5 and 23 dB, requiring corrected bits in each record
+   * - ``make test-rt_nosync``
+     - A preamble-only gate through both windows, a gate that falls before
+       the window opens, then a written sector read back
+   * - ``make test-rt_trunc``
+     - A gate that falls a third of the way into the codeword (``TRUNC``),
+       then the same sector read whole
+   * - ``make test-rt_backpressure``
+     - One sector read under random ``TREADY``, then under ``TREADY`` one
+       cycle in three
+   * - ``make test-rt_b2b``
+     - One sector read by two gates 80 cycles apart, then by a gate at 1.5
+       followed by a gate on another set at 1.02
+   * - ``make test-rt_reset``
+     - Reset after 100 beats of a record, a read gate in the first cycle
+       after reset (refused, ``GATE_REFUSED`` alone, no record), a code
+       reload and the sector read again
+
+You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
+``RT_SNR_rt_noisy``.
