@@ -446,50 +446,45 @@ They were compared once with ``mk_itr_coef_pkg.sv`` when the model was
 written and agree in all 336 entries. That comparison is not part of a test.
 
 The model keeps a known flag for every baud sample and erasure flag. The
-delay line is a RAM that reset does not clear, so a sample is known only when
-all six of its taps (two for the erasure flag) come from words presented with
-reset high since the last reset. The testbench compares only known values.
+delay line is a RAM that reset does not clear, and the words leaving it in the
+33 cycles after a reset are stale. A sample is therefore known only when all
+six of its taps (two for the erasure flag) come from words presented in the
+last cycle of the latest reset or later. The testbench compares only known
+values.
+
+The model follows the timing recovery specification's gate start, the cycle
+in which each stage reads each zone field, the saturation of *F* and *φ* and
+the one-cycle reset. A row 0 in the same cycle as a start marker is kept for
+the next gate.
+
+The combined correction is applied only while its gate is open at the NCO.
+With *L* the cycle in which the frequency is issued and *s* the cycle in which
+the NCO lays the window of the stop word, the model loads the frequency into
+*F* at the end of *L* only when *L* < *s*, and it adds the step into ``mu``
+in *L* + 6 only when *L* + 6 < *s*. A gate that stops earlier drops the
+frequency, the step or both, and it never reaches tracking because its
+tracked windows would start at *L* + 7.
+
+*F* saturates to 24 bits on the integrator update and *φ* to 27 bits. The
+limit of *φ* cannot be seen at the ports, because the clamp of ``mu`` gives
+the same result without it. A run at ``KP`` 0 to 5 (``lownoise``, seed 6130,
+*φ* saturated in 344 cycles) gives the same vectors with and without the
+limit in the model, and they match the RTL. The step and *z* are not
+limited, and the estimator accumulators wrap at 24 bits.
 
 Where the specification leaves a case open, the model takes the following
-reading. The first three rows decide what you see when a gate opens fewer
-than eight cycles after the previous stop.
+reading.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Reading in the model
-   * - Loop clear at a gate's start
-     - The multiples formed in cycle *g* − 1 use *F* = 0. *F* and *φ* are zero
-       in cycle *g*, and the error of cycle *g* − 1 is discarded. Later
-       errors, including those of the previous gate's last tracked windows,
-       update the loop as usual
-   * - Row in use on the NCO side
-     - The row taken in cycle *g* − 1 is in use from cycle *g*, except that
-       the multiples formed in *g* − 1 use its ``RATIO`` at once. Each stage
-       uses the row of the cycle in which it computes: the positions of
-       window *c* (``READER_DELAY``) in *c* + 1, its short equalizer outputs
-       (``TAP``) in *c* + 4, its decisions (``THRESHOLD``) in *c* + 5 and the
-       loop update (``KP``, ``KI``) in its own cycle
    * - First tracked window
      - The window laid in cycle *L* + 7, the first after the one that takes
        the step
    * - Stop flag
      - On the first instant laid in the window of the stop word or later
-   * - Correction after the gate's stop
-     - The frequency is loaded and the step is added as the specification's
-       text says, with no condition on the stop
-   * - Reset
-     - The interpolator pipeline holds no entries after reset, so the first
-       beat is read five cycles after reset rises. The next copy of row 0
-       survives reset
-   * - Widths the specification does not give
-     - The integrator saturates to 24 bits, by the rule of the data formats.
-       *φ*, *z* and the step are not limited, and the estimator
-       accumulators wrap at 24 bits
-   * - Row 0 in the cycle of a start marker
-     - Not taken for that gate. The tests send row 0 at least one cycle
-       ahead
    * - Marker fields
      - ``set``, ``tag`` and ``record`` are compared on the start beat only,
        and each lane only with its flag. Nothing is compared on a cycle
@@ -507,18 +502,21 @@ under random zone rows (ratios 1.02 to 2.4, ``KP`` 10 to 12, ``KI`` 18 to 20,
 ``TAP`` −64 to 63, ``THRESHOLD`` 0 to 60, and ``HANDOVER`` and
 ``READER_DELAY`` over their whole range), with gates of 64 to 400 cycles that open *GAP* to 40 cycles
 after the previous stop. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
-from 10 to 22 instead. Every case starts with a reset of four cycles
+from 10 to 22 instead, and ``lownoise`` draws ``KP`` from 0 to 5 and ``KI``
+from 0 to 9. Every case starts with a reset of four cycles
 (``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at
 that case cycle and ends the case there. Erasure flags, about one sample in
 32, come from the named seed ``SEED_ERASE_FLAGS``. Row 0 of each gate goes out
 38 cycles before the gate's first word (or in the first cycle after reset
 when the gate opens earlier), followed by 31 filler rows. The tool prints
-each gate's issue cycle, the bit count it sampled for the step, the loaded
-frequency, the step and the number of tracking terms, and it fails when a
-complete gate never reaches tracking. At the end it counts the windows by
-their number of instants and the cycles in which the phase was clamped at
-zero, the period was clamped, the integrator saturated and the elastic
-buffer held 15 entries. ``--trace`` prints the NCO state of every cycle and
+each gate's issue cycle and stop window (both counted from *g*), the bit count
+it sampled for the step, the estimated frequency, the step, the number of
+tracking terms and whether the frequency or the step was dropped. It fails
+when a complete gate never reaches tracking, unless ``--skip-model-checks``
+is given for gates that are meant to stop early. At the end it counts the
+windows by their number of instants and the cycles in which ``mu`` was clamped
+at zero, the period was clamped, *F* or *φ* saturated and the elastic buffer
+held 15 entries. ``--trace`` prints the NCO state of every cycle and
 the windows of every beat.
 
 ``mk_itr_model_tb`` drives ``mk_itr`` through its ports from such a file and
@@ -542,28 +540,32 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,034 baud samples
+     - Pass, 35 gates, 80,122 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,192 baud samples
+     - Pass, 15 gates, 36,256 baud samples
    * - ``make test-itr_model_wide``
      - 12 random gates with ``widenoise`` gains
-     - Fails, known issue: an assertion on the loop frequency, and the
-       integrator wraps where the model saturates
+     - Pass, 12 gates, 14,358 baud samples, *F* saturated in 16 cycles
    * - ``make test-itr_model_short``
-     - Gates of 40 and 20 bits at 2.4 that stop before the step or the
-       frequency load, then a normal gate
-     - Fails, known issue: the RTL drops the correction after the stop
+     - A gate of 40 bits at 2.4 that stops before the step, one of 20 bits
+       that stops before the frequency load, each followed by a short gate
+       at 1.02 that stops before its step, then a normal gate at 1.7
+     - Pass, 5 gates, 3,522 baud samples
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
-     - Fails, known issue: an estimator assertion after a short reset, and
-       with other seeds a late first beat
+     - Pass, 3 gates, 8,276 baud samples
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
 The seeds are named in ``dv/mk/itr_model.mk``. Outside the suite, random runs
-with 12 gates each on seeds 1 to 12 passed for one and for two readers. These
+with 12 gates each on seeds 1 to 12 passed for one and for two readers,
+``widenoise`` on seeds 1 to 3 and ``lownoise`` on seeds 1 to 5 and 6130
+passed for one reader, and ``itr_model_reset`` passed on simulator seeds 1 to
+8. Single gates at 2.4, 1.7 and 1.02 whose stop window falls from six cycles
+before *L* to ten cycles after *L* + 6 matched the RTL, the edges *s* = *L*,
+*L* + 1, *L* + 6 and *L* + 7 included. These
 tests do not measure the rms timing error, which the timing recovery
 testbench measures against the generator's true bit centres.
 

@@ -99,6 +99,8 @@ typedef struct {
   long long phase_e;
   long long step;
   long long step_bit;
+  int freq_dropped;
+  int step_dropped;
   int stop_marked;
   long long terms;
   long long level_min;
@@ -161,6 +163,7 @@ typedef struct {
   long long mu_clamped;
   long long period_clamped;
   long long freq_saturated;
+  long long phase_saturated;
   long long full_levels;
 } itrx_t;
 

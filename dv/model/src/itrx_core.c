@@ -8,6 +8,7 @@
 #define MU_MAX ((1LL << 26) - 1)
 #define PERIOD_MAX ((1LL << 24) - 1)
 #define FREQ_MAX ((1LL << 23) - 1)
+#define PHASE_MAX ((1LL << 26) - 1)
 #define BIT_MAX 65535
 #define PIPE (ITRX_INTERP_LATENCY + 1)
 
@@ -39,7 +40,7 @@ static const itrx_row_t *row_in_use(itrx_t *model, long long cycle) {
 }
 
 static void reset_state(itrx_t *model) {
-  model->known_from = model->cycle + 1;
+  model->known_from = model->cycle;
   memset(&model->nco_row, 0, sizeof model->nco_row);
   memset(&model->old_row, 0, sizeof model->old_row);
   model->row_from = 0;
@@ -323,7 +324,10 @@ static void nco_cycle(itrx_t *model) {
   // Advance the phase and the bit count
   {
     long long next = position - 8 * ONE + phase;
-    if (gate != NULL && gate->issue >= 0 && c == gate->issue + 6) next += gate->step;
+    if (gate != NULL && gate->issue >= 0 && c == gate->issue + 6) {
+      if (c < gate->nco_stop) next += gate->step;
+      else gate->step_dropped = 1;
+    }
     if (next < 0) model->mu_clamped++;
     model->mu = clamp(next, 0, MU_MAX);
     model->bit_count = bits + count > BIT_MAX ? BIT_MAX : bits + count;
@@ -339,13 +343,22 @@ static void nco_cycle(itrx_t *model) {
   // Update the loop from this cycle's error
   error = model->error_due[c % 8];
   model->error_due[c % 8] = 0;
-  model->phase = itrx_round_shift(error * ONE, row_in_use(model, c)->kp);
+  {
+    long long phase_next = itrx_round_shift(error * ONE, row_in_use(model, c)->kp);
+    if (phase_next < -PHASE_MAX - 1 || phase_next > PHASE_MAX) model->phase_saturated++;
+    model->phase = clamp(phase_next, -PHASE_MAX - 1, PHASE_MAX);
+  }
   {
     long long sum = freq + itrx_round_shift(error * ONE, row_in_use(model, c)->ki);
     if (sum < -FREQ_MAX - 1 || sum > FREQ_MAX) model->freq_saturated++;
     model->freq = clamp(sum, -FREQ_MAX - 1, FREQ_MAX);
   }
-  if (gate != NULL && c == gate->issue) model->freq = gate->freq;
+
+  // Load the estimate only while the gate is open at the NCO
+  if (gate != NULL && c == gate->issue) {
+    if (c < gate->nco_stop) model->freq = gate->freq;
+    else gate->freq_dropped = 1;
+  }
 
   // Let the clear win over this cycle's update
   if (switching) {

@@ -36,7 +36,8 @@ static void usage(void) {
           "  PREFIX names the .samples and .zone files of dv/gen/channel.py, or is\n"
           "  noise:SEED:GATES[:GAP] for random samples and random zone fields with the\n"
           "  recommended gains and gaps of GAP (default 1) to 40 cycles after each stop,\n"
-          "  or widenoise:SEED:GATES[:GAP] with gains of 6 to 14 and 10 to 22\n"
+          "  or widenoise:SEED:GATES[:GAP] with gains of 6 to 14 and 10 to 22,\n"
+          "  or lownoise:SEED:GATES[:GAP] with gains of 0 to 5 and 0 to 9\n"
           "  @ABORT resets the block at that case cycle and ends the case there\n");
   exit(2);
 }
@@ -146,7 +147,16 @@ static long long draw_range(uint64_t *state, long long low, long long high) {
 }
 
 // Random full-scale samples and random zone fields, gates of random length and spacing
-static void noise_case(case_t *item, uint64_t seed, int gates, int wide, int min_gap) {
+// Loop gain ranges of the random cases
+enum { GAINS_RECOMMENDED, GAINS_WIDE, GAINS_LOW };
+
+static long long draw_gain(uint64_t *state, int gains, int integral) {
+  if (gains == GAINS_WIDE) return integral ? draw_range(state, 10, 22) : draw_range(state, 6, 14);
+  if (gains == GAINS_LOW) return integral ? draw_range(state, 0, 9) : draw_range(state, 0, 5);
+  return integral ? draw_range(state, 18, 20) : draw_range(state, 10, 12);
+}
+
+static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int min_gap) {
   uint64_t state = seed * 0x9e3779b97f4a7c15ull + 1;
   int cycle = ROW_LEAD + 2;
   item->data = calloc(CYCLES_MAX, sizeof *item->data);
@@ -163,8 +173,8 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int wide, int min
 
     // Pack row 0
     low = ratio | (pre_freq << 24) |
-          ((uint64_t)(wide ? draw_range(&state, 6, 14) : draw_range(&state, 10, 12)) << 48) |
-          ((uint64_t)(wide ? draw_range(&state, 10, 22) : draw_range(&state, 18, 20)) << 53) |
+          ((uint64_t)draw_gain(&state, gains, 0) << 48) |
+          ((uint64_t)draw_gain(&state, gains, 1) << 53) |
           (handover << 58);
     high = (handover >> 6) |
            ((uint64_t)(draw_range(&state, -64, 63) & 0xff) << 1) |
@@ -273,11 +283,21 @@ int main(int argc, char **argv) {
     unsigned long long noise_seed;
     int noise_gates;
     int min_gap = 1;
-    int wide = !strncmp(item->prefix, "widenoise:", 10);
-    if (sscanf(item->prefix + (wide ? 4 : 0), "noise:%llu:%d:%d", &noise_seed, &noise_gates,
-               &min_gap) >= 2 &&
+    int gains = GAINS_RECOMMENDED;
+    int skip = 0;
+
+    // Pick the gain range from the prefix
+    if (!strncmp(item->prefix, "widenoise:", 10)) {
+      gains = GAINS_WIDE;
+      skip = 4;
+    } else if (!strncmp(item->prefix, "lownoise:", 9)) {
+      gains = GAINS_LOW;
+      skip = 3;
+    }
+    if (sscanf(item->prefix + skip, "noise:%llu:%d:%d", &noise_seed, &noise_gates, &min_gap) >=
+            2 &&
         noise_gates > 0 && noise_gates <= CASE_GATES && min_gap >= 1 && min_gap <= 40)
-      noise_case(item, noise_seed, noise_gates, wide, min_gap);
+      noise_case(item, noise_seed, noise_gates, gains, min_gap);
     else
       load_case(item, readers);
     printf("itrx_vectors: case %s, %d cycles, %d gate(s)%s%s\n", item->prefix, item->cycles,
@@ -346,11 +366,12 @@ int main(int argc, char **argv) {
     for (long long g = first_gate; g < model->gate_count; g++) {
       const itrx_gate_t *gate = &model->gates[g % ITRX_GATES];
       int complete = item->abort_at < 0;
-      printf("itrx_vectors: gate %lld ratio %.6f issue g+%lld step bit %lld F %lld step %lld "
-             "terms %lld elastic %lld to %lld\n",
+      printf("itrx_vectors: gate %lld ratio %.6f issue g+%lld stop g+%lld step bit %lld F %lld "
+             "step %lld terms %lld elastic %lld to %lld%s%s\n",
              g, gate->row.ratio / 4194304.0, gate->issue >= 0 ? gate->issue - gate->nco_start : -1,
-             gate->step_bit, gate->freq, gate->step, gate->terms, gate->level_min,
-             gate->level_max);
+             gate->nco_stop < (1LL << 62) ? gate->nco_stop - gate->nco_start : -1, gate->step_bit, gate->freq, gate->step, gate->terms, gate->level_min,
+             gate->level_max, gate->freq_dropped ? ", frequency dropped" : "",
+             gate->step_dropped ? ", step dropped" : "");
       if (complete && model_checks && (gate->issue < 0 || gate->step_bit < 0 || gate->terms == 0)) {
         printf("itrx_vectors: FAIL gate %lld never reached tracking\n", g);
         failures++;
@@ -372,8 +393,9 @@ int main(int argc, char **argv) {
   printf("itrx_vectors: windows of 0 to 8 instants:");
   for (int n = 0; n <= ITRX_LANES; n++) printf(" %lld", model->window_sizes[n]);
   printf(", phase clamped at zero %lld times, period clamped %lld times, frequency saturated "
-         "%lld times, elastic level 15 in %lld cycles\n",
-         model->mu_clamped, model->period_clamped, model->freq_saturated, model->full_levels);
+         "%lld times, phase saturated %lld times, elastic level 15 in %lld cycles\n",
+         model->mu_clamped, model->period_clamped, model->freq_saturated, model->phase_saturated,
+         model->full_levels);
   if (model->overflow) {
     printf("itrx_vectors: FAIL elastic buffer overflowed %d times\n", model->overflow);
     failures++;
