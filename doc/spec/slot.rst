@@ -70,3 +70,20 @@ new sector has taken over.
 
 Reads return their data two cycles after the request, from the buffer that
 the reader owned when it made the request.
+
+Parameter area
+--------------
+
+The parameter area holds what the back end needs of the sector's zone set:
+the scrambler seed, the LDPC iteration limit, the global iteration limit, the
+set and the tag. The read path keeps these fields for every record from the
+rows broadcast at the record's own gate edge, and writes them into the area
+when the scheduler asks for it at the line end. A later write to the set, or
+the next gate on another set, cannot reach a sector that is already in
+flight.
+
+The fields that adapt during a gate (equalizer taps and target, detector
+predictors and biases) will join the area with global iterations. Each unit
+will then copy them into holding registers when the sector's last bit passes
+that unit, and the area will be written from those copies, because by the
+line end the equalizer may already be working on the next sector's set.

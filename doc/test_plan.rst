@@ -1,0 +1,114 @@
+Test plan
+=========
+
+Each line below is a behaviour that a test must show. The make target names
+the test that shows it, and an empty cell means that the test does not
+exist yet. Units that are not built have their cases listed so that the test
+is written with the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Case
+     - Make target
+     - Source
+   * - APB access rules, every register and gap, PSLVERR
+     - ``test-top_regs``
+     - interface
+   * - Reset in mid-access and an access in the first cycle after reset
+     - ``test-top_regs``
+     - requirements
+   * - Gate rules: overlap, 64-cycle spacing, refusal, first cycle after reset
+     - ``test-top_gates``
+     - interface
+   * - Loader accepts both target codes and rejects each failing check
+     - ``test-top_loader``
+     - R8
+   * - Written sector equals the model bit for bit, parity H · c = 0
+     - ``test-write_basic``, ``test-write_random``
+     - interface
+   * - Last data beat at its latest legal cycle
+     - ``test-write_basic``
+     - R9
+   * - Underruns, short and long packets, ignored and refused gates
+     - ``test-write_errors``
+     - S1
+   * - CRC independent of the tag
+     - ``test-write_basic``
+     - S2
+   * - Code load refused while a write or a sector is in flight
+     - ``test-top_loader``, ``test-write_errors``
+     - S3
+   * - Timing recovery against the bit-exact model, ratios 1.02 to 2.4 at ±0.3%
+     - ``test-itr_model``, ``test-itr_model_tdmr``
+     - issue of the front end
+   * - Acquisition under 4% after 96 bits, whole sector at 1.02 with +0.3%
+     - ``test-itr_acq``, ``test-itr_sector``, ``make itr-acq-model``
+     - R6, S5
+   * - Elastic buffer never overflows or underflows
+     - ``make formal`` (``elastic``)
+     - requirements
+   * - Conditioning, equalizer and framing against the model
+     - ``test-front_cond``, ``test-front_chain``
+     - front end
+   * - False sync mark before and inside the window
+     - ``test-front_chain``, ``test-rt_false_sync``
+     - R4
+   * - Detector against the model at full rate and with valid gaps
+     - ``test-det_model``
+     - detector
+   * - Detector on equalized samples from the channel generator
+     -
+     - detector
+   * - LDPC against the model for both codes, stalls, bypass, early stop,
+       iteration limit, abort in mid-layer, dispatch after abort-done
+     - ``test-ldpc_codes``, ``test-ldpc_small``, ``test-ldpc_engine``
+     - R2
+   * - No layer reads a column before the previous layer writes it
+     - ``make formal`` (``ldpc_hazard``, bounded)
+     - requirements
+   * - Every synced sector committed once and in order, no slot reused early
+     - ``make formal`` (``sched_e1``, ``sched_e2``), ``test-sched_random``
+     - R1
+   * - Completion and force-end in one cycle, deadline expiry, ring full
+     - ``test-sched_directed``
+     - R2, R7
+   * - Write-read round trip for both codes
+     - ``test-rt_write_read``, ``test-rt_offset``, ``test-rt_noisy``
+     - round trip
+   * - No sync, truncated gate, backpressure, back-to-back gates with a zone
+       switch, reset in mid-traffic
+     - ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_backpressure``,
+       ``test-rt_b2b``, ``test-rt_reset``
+     - round trip
+   * - Round trip compared with the C model sector by sector
+     -
+     - round trip
+   * - Read stream held off for nine sector times during back-to-back reads
+     -
+     - R1
+   * - A sync mark with every slot busy at the top level
+     -
+     - requirements
+   * - Zone write after each gate with both engines busy, compared sector by
+       sector
+     -
+     - R3
+   * - Back-to-back gates on one set with restore and a software write in
+       mid-gate
+     -
+     - R5, needs adaptation
+   * - A sector that needs a global iteration after the next sector switched
+       the equalizer to another set keeps its own taps
+     -
+     - S4, needs global iterations
+   * - 48 back-to-back sectors at the design SNR with two engines
+     -
+     - R7, R10, throughput target
+   * - Recovery commanded during back-to-back reads, no force-end
+     -
+     - R11, needs recovery
+   * - An asperity spanning two sectors
+     -
+     - requirements, needs erasure detection
