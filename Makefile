@@ -47,7 +47,7 @@ endef
 include $(sort $(wildcard dv/mk/*.mk))
 
 # Tests that fail on a known issue listed in README, so they do not fail CI
-KNOWN_FAIL += itr_model_short
+KNOWN_FAIL +=
 
 .PHONY: all ci lint test elab formal mutants model clean
 

@@ -16,6 +16,7 @@ ITRM_SEED_TWO_READERS := 5107
 ITRM_SEED_SHORT := 5108
 ITRM_SEED_SHORTER := 5109
 ITRM_SEED_LATE := 5110
+ITRM_SEED_LOW_GAINS := 6130
 ITRM_SEED_FIRST := 5111
 ITRM_SEED_NOISE := 6101
 ITRM_SEED_NOISE_PAIR := 6102
@@ -57,7 +58,7 @@ $(BUILD)/itr_model_tdmr/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL) 
 
 $(BUILD)/itr_model_wide/vectors.txt: $(ITRM_TOOL)
 	@mkdir -p $(dir $@)
-	$(ITRM_TOOL) --readers 1 --out $@ widenoise:$(ITRM_SEED_WIDE):12
+	$(ITRM_TOOL) --readers 1 --out $@ widenoise:$(ITRM_SEED_WIDE):12 lownoise:$(ITRM_SEED_LOW_GAINS):12
 
 $(BUILD)/itr_model_reset/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL) $(ITRM_TDMR_CASE).samples
 	@mkdir -p $(dir $@)
@@ -102,3 +103,29 @@ build-itr_model_short: $(BUILD)/itr_model_short/vectors.txt
 # Two readers with one-cycle resets, one of them inside a gate
 $(eval $(call vtest,itr_model_reset,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
 build-itr_model_reset: $(BUILD)/itr_model_reset/vectors.txt
+
+# Gates whose stop falls on each side of the frequency load and of the step
+ITRM_EDGE_CASES := \
+  edge24a:--ratio=2.4:--bits=29 edge24b:--ratio=2.4:--bits=32 \
+  edge24c:--ratio=2.4:--bits=47 edge24d:--ratio=2.4:--bits=50 \
+  edge17a:--ratio=1.7:--bits=8 edge17b:--ratio=1.7:--bits=11 \
+  edge17c:--ratio=1.7:--bits=35 edge17d:--ratio=1.7:--bits=38 \
+  edge10c:--ratio=1.02:--bits=53 edge10d:--ratio=1.02:--bits=56
+ITRM_EDGE_COMMON := --offset=-0.003 --phase=0.5 --pattern=1 --seed=$(ITRM_SEED_SHORT) \
+  --next-ratio=1.02 --next-offset=0.003 --next-phase=0.2 --next-pattern=3 --gap=64
+
+$(BUILD)/itr_model_edge/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
+	@mkdir -p $(BUILD)/itr_model_edge
+	@for c in $(ITRM_EDGE_CASES); do \
+	  name=$${c%%:*}; args=$$(echo $${c#*:} | tr ':' ' '); \
+	  echo "itr_model_edge: channel case $$name"; \
+	  $(PYTHON) $(ITRM_GEN) $$args $(ITRM_EDGE_COMMON) --out $(BUILD)/itr_model_edge/$$name > /dev/null || exit 1; \
+	done
+	@touch $@
+
+$(BUILD)/itr_model_edge/vectors.txt: $(BUILD)/itr_model_edge/cases.done $(ITRM_TOOL)
+	$(ITRM_TOOL) --readers 1 --skip-model-checks --out $@ \
+	  $(addprefix $(BUILD)/itr_model_edge/,$(foreach c,$(ITRM_EDGE_CASES),$(firstword $(subst :, ,$(c)))))
+
+$(eval $(call vtest,itr_model_edge,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_edge: $(BUILD)/itr_model_edge/vectors.txt
