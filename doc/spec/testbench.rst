@@ -153,6 +153,13 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
    * - ``make test-rt_trunc``
      - A gate that falls a third of the way into the codeword (``TRUNC``),
        then the same sector read whole
+   * - ``make test-rt_false_sync``
+     - A false SM1 with one error written in the preamble, once ending before
+       the window opens (ignored) and once inside a widened window before the
+       true mark (replaced). Each case has a control run in which the true
+       mark carries three errors, which shows NOSYNC for the first and a
+       misframed sector for the second, so the passing cases prove that the
+       false mark was ignored or replaced
    * - ``make test-rt_backpressure``
      - One sector read under random ``TREADY``, then under ``TREADY`` one
        cycle in three
