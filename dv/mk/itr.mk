@@ -81,3 +81,6 @@ itr-acq-rtl: build-itr_acq
 	done; done; done
 	@cd $(BUILD)/itr_acq_rtl && ../itr_acq/sim +list=cases.list +pooled > sim.log 2>&1; \
 	  status=$$?; grep -E "point|FAIL|PASS|Fatal" sim.log; exit $$status
+
+# Tracking path alone against a model of the loop, with random window counts
+$(eval $(call vtest,itr_track,mk_itr_track_tb,dv/tb/itr/mk_itr_track_tb.f,,))

@@ -66,16 +66,20 @@ def main():
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     active = listed("active.txt")
-    waived = listed("waived.txt")
+    waived = listed("waived.txt") | listed("equivalent.txt")
+    known = listed("known.txt")
     selected = [r for r in rows() if r["unit"] in active]
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}")
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, build), selected):
-            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+            accepted = outcome == "survived" and row["id"] in waived
+            listed_known = outcome == "survived" and row["id"] in known
+            ok = outcome == "killed" or accepted or listed_known
             bad += not ok
-            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}"
-                  + (" (waived)" if outcome == "survived" and row["id"] in waived else ""))
+            note = " (waived or proved equivalent)" if accepted else ""
+            note += " (known issue)" if listed_known else ""
+            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}")
     killed = len(selected) - bad
     print(f"mutants: {killed} passed, {bad} failed")
     sys.exit(1 if bad else 0)

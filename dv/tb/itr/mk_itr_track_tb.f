@@ -1,0 +1,4 @@
+rtl/common/mk_pkg.sv
+rtl/itr/mk_itr_pkg.sv
+rtl/itr/mk_itr_track.sv
+dv/tb/itr/mk_itr_track_tb.sv
