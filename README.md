@@ -103,16 +103,26 @@ Targets and checks not met or not yet run:
   four-block code). Neither PDR nor k-induction completed.
 - The scheduler proofs cover safety only. Liveness is checked by the
   testbench, whose reference model was written by the scheduler's designer.
-- The read front end (conditioning, equalizer, framing) is compared with the
-  C model in unit-chain benches (`test-front_cond`, `test-front_chain`)
-  until top-level front-end tests exist. The top-level round trip decodes
-  sectors, but its comparison is against the written data, not yet against
-  the C model sector by sector.
+- Conditioning, equalizer and framing are compared with the C model in
+  unit-chain benches (`test-front_cond`, `test-front_chain`). At the top
+  level the round-trip tests compare decoded sectors with the written data,
+  not yet with the C model sector by sector, and the status beat's iteration,
+  corrected-bit and energy fields are printed but not checked.
+- The detector is compared with the C model on the model's own
+  partial-response samples, not yet on channel-generator samples through the
+  equalizer.
 - Top-level tests for findings R1 (read stream held off for nine sector
   times), R3 (zone write after each gate with both engines busy), R10 and R11
   do not exist yet.
 - CI takes longer than ten minutes, mostly Verilator builds of the whole
   channel for each top-level test and the Yosys elaboration of both builds.
+- Two mutant rows survive with neither a killing test nor a proof (M08 in
+  timing recovery, M14 in framing). They are listed in
+  `dv/mutants/known.txt` with the argument for each and do not fail CI. Two
+  rows are waived (M02, M06) and two are proved equivalent with eqy (M10,
+  M16, `make eqy-M10 eqy-M16`, outside CI). Rows are drawn for the 12 built
+  units, 24 of the 30. The rows of the detector adaptation, recovery and
+  servo wait for those units.
 
 Weaknesses found and left:
 
