@@ -69,7 +69,7 @@ module tb_top_loader;
     return weight;
   endfunction
 
-  localparam int DAMAGES = 17;
+  localparam int DAMAGES = 18;
 
   // Copy a good code and damage it so that the given check is the first to fail
   function automatic void damage(input int n, input mk_tb_pkg::mk_tb_code good,
@@ -175,10 +175,21 @@ module tb_top_loader;
         check = 8;
         name = "check 8, encoder shift differs";
       end
-      default: begin
+      16: begin
         bad.dec[5][15:8] = bad.dec[5][15:8] ^ 8'h01;
         check = 8;
         name = "check 8, decoder shift differs";
+      end
+      default: begin
+        // Drop the first parity column's block in layer 0, keeping the layer end
+        foreach (bad.dec[i]) if (int'(bad.dec[i][7:0]) == bad.k && layers[i] == 0 && index < 0) index = i;
+        if (index < 0 || (index == 0 && bad.dec[0][16])) begin
+          h.fail("no removable layer-0 block of the first parity column");
+        end
+        if (bad.dec[index][16]) bad.dec[index-1][16] = 1'b1;
+        bad.dec.delete(index);
+        check = 4;
+        name  = "check 4, first parity column without its layer-0 block";
       end
     endcase
   endfunction

@@ -116,11 +116,13 @@ Targets and checks not met or not yet run:
   do not exist yet.
 - CI takes longer than ten minutes, mostly Verilator builds of the whole
   channel for each top-level test and the Yosys elaboration of both builds.
-- Two mutant rows survive with neither a killing test nor a proof (M08 in
-  timing recovery, M14 in framing). They are listed in
-  `dv/mutants/known.txt` with the argument for each and do not fail CI. Two
-  rows are waived (M02, M06) and two are proved equivalent with eqy (M10,
-  M16, `make eqy-M10 eqy-M16`, outside CI). Rows are drawn for the 12 built
+- Six mutant rows survive with neither a killing test nor a proof (M08 in
+  timing recovery, M14 in framing, M21 and M22 in the slot store, M23 and
+  M24 in commit). They are listed in `dv/mutants/known.txt` with the argument
+  for each and do not fail CI. Most sit on lines whose fault the design
+  masks, which the round-trip tests cannot see. Two rows are waived (M02,
+  M06) and two are proved equivalent with eqy (M10, M16,
+  `make eqy-M10 eqy-M16`, outside CI). Rows are drawn for the 12 built
   units, 24 of the 30. The rows of the detector adaptation, recovery and
   servo wait for those units.
 
