@@ -11,9 +11,10 @@ Bit positions
 -------------
 
 Framing numbers the bits of a gate from the beat that carries the gate's
-start marker, lane 0 of that beat being position 0. Timing recovery starts
-each gate's beats at the gate's first baud sample, so the position of a bit
-is its distance from the start of the gate. Positions saturate at 65,535.
+start marker, lane 0 of that beat being position 0. Timing recovery places
+the gate's first baud sample in any lane of that beat, so position 0 can lie
+up to seven bits before the gate, and software sets ``SYNC_START`` with that
+in mind. Positions saturate at 65,535.
 
 Preamble qualification
 ----------------------
