@@ -32,9 +32,9 @@ in use at a time. The table gives each unit and its verification.
 | Registers, gates, code loader | `mk_regs`, `mk_gates`, `mk_code_loader` | yes | `test-top_regs`, `test-top_gates`, `test-top_loader`, gate proof |
 | Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random` against the C model, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC | `test-front_cond` against the C model |
-| Timing recovery | `mk_itr` | yes | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_model`, `test-itr_model_tdmr`, elastic-buffer proof |
-| Equalizer | `mk_eq`, `mk_fir` | FIR, slicer, error energy | `test-front_chain`, `test-front_chain_tdmr` against the C model |
-| Framing | `mk_frame` | yes | `test-front_chain`, `test-front_chain_tdmr` against the C model |
+| Timing recovery | `mk_itr` | yes | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants against the C model, elastic-buffer proof |
+| Equalizer | `mk_eq`, `mk_fir` | FIR, slicer, error energy | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-eq_energy` |
+| Framing | `mk_frame` | yes | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-rt_false_sync` |
 | Soft detector | `mk_det` | yes | `test-det_model` against the C model, `test-det_ideal`, schedule proof |
 | LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small` against the C model, hazard proof (bounded) |
 | Engine | `mk_engine` | first pass | `test-ldpc_engine` against the C model |
@@ -54,7 +54,7 @@ in use at a time. The table gives each unit and its verification.
 | Acquisition in RTL, 96 gates on new seeds | under 4% | worst point 3.53% pooled, six single gates above 4% (largest 5.88%) | `make itr-acq-rtl` |
 | LDPC cycles per iteration, loaded order | 600 to 800 | 569 (23 x 152), 562 (17 x 152) | `make test-ldpc_codes` |
 | Fixed point against double precision, decoder alone, 2,000 frames per point at FER 1e-2 | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
-| Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
+| Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` with the sector count, failure rate and SNR points given in `doc/spec/model.rst` (the default run is 300 sectors at 1e-1) |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data equal to the written data | equal, status OK | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy` |
 | Throughput, 48 back-to-back sectors with two engines | every decodable sector delivered | not measured | |
 
