@@ -114,8 +114,10 @@ Targets and checks not met or not yet run:
 - Top-level tests for findings R1 (read stream held off for nine sector
   times), R3 (zone write after each gate with both engines busy), R10 and R11
   do not exist yet.
-- CI takes longer than ten minutes, mostly Verilator builds of the whole
-  channel for each top-level test and the Yosys elaboration of both builds.
+- CI takes about 25 minutes on an 8-core machine (a full `.ci/run` on a
+  clean clone), not the ten the plan aims at. Most of it is Verilator builds
+  of the whole channel, one per top-level test and per top-level mutant, and
+  the Yosys elaboration of both builds.
 - Six mutant rows survive with neither a killing test nor a proof (M08 in
   timing recovery, M14 in framing, M21 and M22 in the slot store, M23 and
   M24 in commit). They are listed in `dv/mutants/known.txt` with the argument
