@@ -11,7 +11,10 @@ order in which they were read. Layers overlap in the pipeline. A scoreboard
 holds every column whose write is still pending, and a read of such a column
 waits until the write happens (stall), or takes the written value in the
 cycle of the write (bypass). The result is identical to processing the layers
-strictly one after another.
+strictly one after another. The decoder stops as soon as its per-layer
+checks show that the hard decisions form a codeword. Between decodes you can
+read and rewrite the APP values and then resume with the check messages kept,
+which is how an engine continues a sector after a global iteration.
 
 The code convention is the one of the decoder list in the interface
 specification: a block of layer *r*, column *c* and shift *s* connects check
@@ -90,10 +93,14 @@ Ports
      - in
      - 1
      - Start decoding (one-cycle pulse)
+   * - ``i_resume``
+     - in
+     - 1
+     - Keep the stored check messages, sampled with ``i_start``
    * - ``i_iter_limit``
      - in
      - 8
-     - Iteration limit, sampled with ``i_start``
+     - Iteration limit of this start, sampled with ``i_start``
    * - ``i_abort``
      - in
      - 1
@@ -110,12 +117,12 @@ Ports
    * - ``o_converged``
      - out
      - 1
-     - The last iteration met the stop rule, valid from ``o_done`` to the
+     - The decoder stopped on the stop rule, valid from ``o_done`` to the
        next start
    * - ``o_iterations``
      - out
      - 8
-     - Iterations run, valid from ``o_done`` to the next start
+     - Iterations of this start, valid from ``o_done`` to the next start
    * - ``o_abort_done``
      - out
      - 1
@@ -129,6 +136,23 @@ Ports
      - out
      - 1, *Z*
      - Hard decisions two cycles after the request, lane *i* in bit *i*
+   * - ``i_app_re``, ``i_app_column``
+     - in
+     - 1, 8
+     - APP read of one column
+   * - ``o_app_valid``, ``o_app_data``
+     - out
+     - 1, *Z* x 8
+     - APP values two cycles after the request, lane *i* in bits
+       8 *i* + 7 to 8 *i*
+   * - ``i_app_we``, ``i_app_wcolumn``
+     - in
+     - 1, 8
+     - APP write of one column
+   * - ``i_app_wdata``
+     - in
+     - *Z* x 8
+     - APP values to write, lane *i* in bits 8 *i* + 7 to 8 *i*
 
 Column and entry ports are 8 bits wide at the default size. A build with a
 smaller ``NB_MAX`` or ``Z`` uses the low bits of the column and shift fields.
@@ -186,7 +210,8 @@ shortened bits *j* with ``INFO_BITS`` ≤ *j* < *K* · *Z* and *K* = *NB* − *M
 These are known zeros, so they are loaded as +127 whatever the input holds,
 and every later write of their column writes +127 to them again. Their APP
 value is therefore +127 at all times. ``i_start`` may be asserted at the
-earliest in the cycle after the last load.
+earliest in the cycle after the last load, and you must not load while
+``o_busy`` is high or in the cycle of ``i_start``.
 
 Layered update
 --------------
@@ -199,10 +224,11 @@ computes the following, bit-exact.
 1. Read. For each block *k* take *P*\ :sub:`k`, lane *i* of the APP column
    rotated by the block's shift, and its hard decision
    *h*\ :sub:`k` = 1 when *P*\ :sub:`k` < 0.
-2. Old message. In the first iteration *R*\ :sub:`old,k` = 0. Later it is
-   rebuilt from what this layer stored in the previous iteration: the
-   magnitude is *n2* if *k* equals the stored index and *n1* otherwise, and
-   the sign is the stored total sign XOR the stored sign bit *s*\ :sub:`k`.
+2. Old message. If the layer holds no kept message, *R*\ :sub:`old,k` = 0.
+   Otherwise it is rebuilt from what the layer stored at its last written
+   visit: the magnitude is *n2* if *k* equals the stored index and *n1*
+   otherwise, and the sign is the stored total sign XOR the stored sign bit
+   *s*\ :sub:`k`.
 3. Variable-to-check value. *q*\ :sub:`k` = *P*\ :sub:`k` −
    *R*\ :sub:`old,k`, with sign bit *s*\ :sub:`k` (1 when *q*\ :sub:`k` < 0)
    and magnitude *m*\ :sub:`k` = min(\|*q*\ :sub:`k`\|, 31).
@@ -211,40 +237,85 @@ computes the following, bit-exact.
    becomes *min1*, *min1* becomes *m*\ :sub:`k` and the index becomes *k*.
    Otherwise, if *m*\ :sub:`k` < *min2*, *min2* becomes *m*\ :sub:`k`. Ties
    keep the earlier block. The total sign *S* is the XOR of every
-   *s*\ :sub:`k`, and the layer parity is the XOR of every *h*\ :sub:`k`.
+   *s*\ :sub:`k`.
 5. Normalization by 0.75 with rounding half up:
-   *n1* = (3 · *min1* + 2) >> 2 and *n2* = (3 · *min2* + 2) >> 2. The layer
-   stores *n1*, *n2*, the index, *S* and every *s*\ :sub:`k` for the next
-   iteration.
+   *n1* = (3 · *min1* + 2) >> 2 and *n2* = (3 · *min2* + 2) >> 2.
 6. New message. *R*\ :sub:`new,k` has magnitude *n2* if *k* equals the index
    and *n1* otherwise, and is negative when *S* XOR *s*\ :sub:`k` is 1.
 7. Write. *P'*\ :sub:`k` = *q*\ :sub:`k` + *R*\ :sub:`new,k`, saturated to
-   −127 and 127. A flip is counted when the hard decision of *P'*\ :sub:`k`
-   differs from *h*\ :sub:`k`. The value goes back to lane
+   −127 and 127. Block *k* flips lane *i* when the hard decision of
+   *P'*\ :sub:`k` differs from *h*\ :sub:`k`. The value goes back to lane
    (*i* + *s*) mod *Z* of the block's column, or +127 for a shortened bit.
+8. Layer checks. Check *i* of the layer is even when the XOR over *k* of
+   the hard decisions of *P'*\ :sub:`k` is 0. The layer is satisfied when
+   all *Z* of its checks are even, and it flipped when any block flipped
+   any lane.
 
-The next layer reads the columns as this layer wrote them.
+The next layer reads the columns as this layer wrote them. When a layer's
+writes are made, the layer also stores *n1*, *n2*, the index and *S* of every
+lane and the *s*\ :sub:`k` of every block, and it holds a kept message from
+then on. A layer whose writes are squashed by a stop or an abort (see the
+schedule below) stores nothing. A shortened bit reads +127 and the two
+messages are at most 23 in magnitude, so its *P'*\ :sub:`k` is at least 81.
+Its hard decision is therefore 0 both before and after the value is forced to
++127, and it never flips.
+
+``i_start`` with ``i_resume`` low clears the kept message of every layer, so
+each layer's first visit uses *R*\ :sub:`old,k` = 0. ``i_start`` with
+``i_resume`` high keeps them, and the decode continues from the stored
+messages of every layer (see Resume below).
 
 Stop rule and iteration limit
 -----------------------------
 
-An iteration converges when every one of its layers has a zero parity in
-every lane and none of its writes flipped a hard decision. Because no sign
-changed during such an iteration, every check was evaluated on the final hard
-decisions, so the syndrome is zero.
+The decoder keeps a run count *N*, set to 0 by every start. When a layer's
+writes are made, *N* is updated from the layer checks of step 8.
 
-After iteration *i* (counted from 1) the decoder stops if iteration *i*
-converged or *i* equals the limit. It then reports ``o_iterations`` = *i* and
-``o_converged`` = 1 if iteration *i* converged. A limit of 0 is taken as 1.
-The hard decisions that ``i_hd_re`` returns are those of the APP values after
-iteration *i*, because no write of a later iteration reaches the APP memory.
-Shortened bits read back as 0.
+.. list-table::
+   :header-rows: 1
 
-Note that the rule needs one whole iteration without a flip. When the hard
-decisions first form a codeword at the end of iteration *i*, iteration *i*
-itself flipped signs, so the decoder runs iteration *i* + 1 before it stops.
-This costs about one iteration per sector compared with a syndrome check
-at the end of every iteration.
+   * - Layer
+     - New *N*
+   * - Not satisfied
+     - 0
+   * - Satisfied and flipped
+     - 1
+   * - Satisfied and not flipped
+     - *N* + 1
+
+The decoder stops with ``o_converged`` = 1 at the layer that brings *N* to
+*MB*. It also stops, with ``o_converged`` = 0, at the last layer of iteration
+*limit* if *N* is below *MB* there. A limit of 0 is taken as 1, and the limit
+counts the iterations of this start. ``o_iterations`` is the iteration,
+counted from 1 at this start, of the layer at which the decoder stopped.
+A stop in the middle of an iteration therefore counts that iteration as a
+whole one. The hard decisions and APP values that you read after ``o_done``
+are those written by the stopping layer and the layers before it, because
+no write of a later layer reaches the APP memory. Shortened bits read back
+as +127 and as decision 0.
+
+The rule never stops on a word that is not a codeword, for the following
+reason. The hazard rules make every read return the value of the last
+earlier write of its column, so the values are those of a decoder that runs
+the layers strictly one after another, and a flip of a bit in a layer's
+write means that its decision after the write differs from its decision just
+before it. Let *L*\ :sub:`1` to *L*\ :sub:`MB` be the layers of the run that
+ends the decode, in write order. The layers are visited cyclically, so these
+are *MB* different layers and every check of the code belongs to exactly one
+of them. A bit of a check of layer *L*\ :sub:`m` holds the decision that
+*L*\ :sub:`m` wrote, because only *L*\ :sub:`m+1` to *L*\ :sub:`MB` can
+write it later and none of them flips a decision. *L*\ :sub:`m` was
+satisfied, so the check is even. The pipeline overlap does not weaken this.
+A later layer reads a column of *L*\ :sub:`MB` either after its write or by
+bypass in the cycle of the write, and every write of a later layer has its
+new-message cycle after the stop decision (see the schedule), so it is
+squashed. The APP memory at ``o_done`` therefore holds exactly the values
+after the write phase of *L*\ :sub:`MB`.
+
+A decode stops at the earliest *MB* − 1 layers after the last layer that
+flipped a decision, and never later than a rule that waits for a whole
+iteration without a flip, because such an iteration brings *N* to *MB* at
+its last layer at the latest.
 
 Pipeline and schedule
 ---------------------
@@ -270,12 +341,14 @@ with a new iteration at every return to entry 0. Read *n* happens in cycle
    * - *t* + 3
      - Old message and *q*
    * - *t* + 4
-     - Minimum search, FIFO push, sign write
+     - Minimum search, FIFO push
    * - *t*\ :sub:`L` + 5 + *k*
      - FIFO read, and for *k* = 0 the normalized result of the layer is
-       stored
+       taken over by the write phase
    * - *t*\ :sub:`L` + 6 + *k*
-     - New message, *P'*, flip count, stop decision
+     - New message, *P'*, flips and layer checks, sign store write, for
+       *k* = 0 the message store write, and for *k* = *d* − 1 the stop
+       decision
    * - *t*\ :sub:`L` + 7 + *k*
      - Coarse inverse rotation
    * - *t*\ :sub:`L` + 8 + *k*
@@ -297,20 +370,25 @@ A layer's writes are back to back, block *k* of the layer at
    of consecutive layers from overlapping. The first layer of a decode has
    no such bound.
 4. Iteration limit. No read of iteration *limit* + 1 is made.
-5. Stop and abort. The stop decision for iteration *i* is taken in cycle
-   *T*\ :sub:`i` = *t*\ :sub:`L` + 5 + *d*, the new-message cycle of the last
-   block of the iteration's last layer. If the decoder stops there, no read
-   that begins a layer is made after *T*\ :sub:`i`, and a layer already
-   begun is read to its end under rules 1 to 3. If ``i_abort`` is high in
-   cycle *A*, the same holds after *A*.
-6. Squashed writes. A block whose new-message cycle is after *T*\ :sub:`i`
-   of a stop, or after *A* of an abort, is not written to the APP memory.
-   Its write cycle still clears the pending mark, and a read in that cycle
-   takes the memory's old value.
+5. Stop and abort. The stop decision for a layer is taken in cycle
+   *T* = *t*\ :sub:`L` + 5 + *d*, the new-message cycle of its last block.
+   Every layer has one, not only the last layer of an iteration. If the
+   decoder stops there, no read that begins a layer is made after *T*, and
+   a layer already begun is read to its end under rules 1 to 3. If
+   ``i_abort`` is high in cycle *A*, the same holds after *A*.
+6. Squashed writes. A block whose new-message cycle is after *T* of a stop,
+   or after *A* of an abort, writes neither the APP memory nor the sign and
+   message stores. Its write cycle still clears the pending mark, and a read
+   in that cycle takes the memory's old value. Rule 3 puts the first
+   new-message cycle of the next layer at *T* + 1 or later, so a stop
+   squashes whole layers. An abort can squash part of a layer.
 
 Each read is made at the earliest cycle that the rules allow, so a stall
 lasts exactly until the bound is met. With *W* the write cycle of the last
-read made, ``o_done`` is high in cycle *W* + 2. After an abort in cycle *A*,
+read made, ``o_done`` is high in cycle *W* + 2. When the stopping layer is
+followed by a layer begun at or before *T*, *W* is the squashed write cycle
+of that layer's last block, otherwise it is the write of the stopping
+layer's last block, *t*\ :sub:`L` + 8 + *d*. After an abort in cycle *A*,
 ``o_done`` is never raised, and ``o_abort_done`` is high in cycle
 max(*A* + 2, *W* + 2), where *W* counts only if a read was made. An abort
 while the decoder is idle, or in the cycle of ``o_done`` or later, is
@@ -329,21 +407,61 @@ shares first in each layer and the columns it shares with the previous layer
 last. When the last read of a decode ends a layer of *d* blocks at cycle
 *t*\ :sub:`L`, ``o_done`` follows at *t*\ :sub:`L` + 10 + *d*.
 
-Hard-decision read
-------------------
+APP and hard-decision ports
+---------------------------
 
-While ``o_busy`` is low, ``i_hd_re`` in cycle *t* with ``i_hd_column`` = *c*
-returns the hard decisions of column *c* in cycle *t* + 2 with ``o_hd_valid``.
-Bit *i* is 1 when the APP value of codeword bit *c* · *Z* + *i* is negative.
+While ``o_busy`` is low, and not in the cycle of ``i_start``, you can read
+and write the APP memory one column per cycle. The two read ports share one
+read path, so at most one of ``i_hd_re`` and ``i_app_re`` may be high in a
+cycle.
 
-Hazard proof
-------------
+``i_app_re`` in cycle *t* with ``i_app_column`` = *c* raises ``o_app_valid``
+in cycle *t* + 2 with the APP values of column *c* on ``o_app_data``, lane *i*
+holding codeword bit *c* · *Z* + *i* unrotated. ``i_hd_re`` works the same
+way and returns on ``o_hd_data`` bit *i* = 1 when that APP value is negative.
+The data is valid only in the cycle of its valid pulse.
 
-The hazard properties are concurrent assertions in ``mk_ldpc``, each one
-expression over registers and the memory ports, so they run in every
+``i_app_we`` in cycle *t* with ``i_app_wcolumn`` = *c* writes ``i_app_wdata``
+to column *c*. It uses the load path, so it must not meet ``i_load_valid`` in
+one cycle, and shortened lanes are written as +127 whatever the data holds.
+Every value must lie in −127 to 127. A read in cycle *t* + 2 or later returns
+the new values, while a read of column *c* in cycle *t* + 1 returns the old
+ones. As with loads, ``i_start`` may follow the last write at the earliest in
+the next cycle.
+
+Resume
+------
+
+A global iteration continues a decode rather than starting a new one. The
+engine reads every APP column, forms APP − old channel LLR + new channel LLR
+itself, writes the result back through ``i_app_we`` and raises ``i_start``
+with ``i_resume`` high. The decoder then runs layers 0 to *MB* − 1 again from
+entry 0, and every layer subtracts the message it stored at its last written
+visit, so the check messages carry over from the previous start.
+
+Everything else belongs to the new start. The run count *N* starts at 0, the
+limit and ``o_iterations`` count iterations of this start, and the schedule
+restarts at cycle 0. A stop squashes whole layers, so the stored messages of
+every layer always match the contribution that layer has left in the APP
+values, even when the previous start stopped in mid-iteration. A layer that
+was never written since the last start without ``i_resume`` still has no
+kept message and uses *R*\ :sub:`old,k` = 0.
+
+You may resume only when the last decode ended with ``o_done`` and neither a
+reset nor a code store write came after it. An abort can squash part of a
+layer, and a reset clears the kept flags, so after either of them you must
+start without ``i_resume``. ``a_resume_after_done`` checks this rule in
+simulation.
+
+Hazard and stop proof
+---------------------
+
+The hazard and stop properties are concurrent assertions in ``mk_ldpc``, each
+one expression over registers and the memory ports, so they run in every
 simulation and are also what the proof checks. Ghost counters count, per
-column, the reads whose write has not yet happened, and a ghost copy of the
-APP memory holds the last value written to each column.
+column, the reads whose write has not yet happened, a ghost copy of the APP
+memory holds the last value written to each column, and a ghost copy of the
+code store holds the decoder list.
 
 .. list-table::
    :header-rows: 1
@@ -358,31 +476,45 @@ APP memory holds the last value written to each column.
    * - ``a_hazard_data``
      - The value after the bypass select equals the last value written to
        the column
+   * - ``a_stop_syndrome``
+     - At ``o_done`` with ``o_converged``, every check of the code is even
+       on the ghost copy of the APP memory
    * - ``a_fifo_depth``
      - The block FIFO holds at most ``DEG_MAX`` blocks
    * - ``a_write_phase_overlap``
      - The write phases of two layers never overlap
+   * - ``a_resume_after_done``
+     - ``i_resume`` is used only after a decode that ended with ``o_done``
+   * - ``a_port_idle``
+     - APP and hard-decision port accesses and loads happen only while the
+       decoder is idle
+
+``a_stop_syndrome`` computes the syndrome in the cycle before ``o_done``
+only, so it costs simulation time only at the end of a decode.
 
 ``make formal`` runs ``dv/formal/ldpc_hazard.sby``, a bounded proof of depth
 32 with the ``abc bmc3`` engine, at *Z* = 4 with ``NB_MAX`` = 4,
 ``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. Every assertion of
-``mk_ldpc``, ``mk_ldpc_ctrl``, ``mk_ldpc_hazard`` and ``mk_ldpc_cnu`` is
-checked, but not the address checks of the RAM wrappers. The code store contents, *MB*,
-the loads, the limit, the abort and the hard-decision reads are free inputs,
-constrained only by the port rules of this specification, by the last entry
-ending a layer and by the whole store being written before a start. The
-values written back, the flip flags and the layer parity are cut to free
-inputs, which lets the stop rule end a decode after any iteration, so the
-proof covers more schedules than the decoder can take. Writing the store
-takes four cycles, so the first read is at step 6 at the earliest, and depth
-32 covers about two iterations of a code of up to four blocks.
+``mk_ldpc`` and its submodules is checked, but not the address checks of
+the RAM wrappers. The code store contents, *MB*, the loads, the APP port
+accesses, the limit, the resume flag, the abort and the hard-decision reads
+are free inputs, constrained only by the port rules of this specification,
+by the last entry ending a layer and by the whole store being written before
+a start. The new check messages are cut to free inputs, which lets the stop
+rule end a decode at any layer, so the proof covers more schedules than the
+decoder can take. The rest of the datapath is kept, so ``a_stop_syndrome``
+is proved for every sign pattern that the free messages can produce. Free
+messages are at most 31 in magnitude, so a shortened bit still never turns
+negative. Writing the store takes four cycles, so the first read is at step
+6 at the earliest, and depth 32 covers about two iterations of a code of up
+to four blocks.
 
-``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
-a hazard stall (step 7), a bypass read (step 16), the end of a decode
-(step 17) and the end of an abort (step 4). The proof is bounded only. An
-unbounded proof with ``abc pdr`` on the same harness, with the bypass
-data also cut and ``a_hazard_data`` left out, ran for 20 minutes without an
-answer.
+``dv/formal/ldpc_hazard_cover.sby`` shows that the harness reaches a hazard
+stall, a bypass read, the end of a decode, a converged stop in the middle of
+an iteration, a resumed decode and the end of an abort. The proof is bounded
+only. An unbounded proof with ``abc pdr`` on an earlier harness, with the
+write data also cut and ``a_hazard_data`` left out, ran for 20 minutes
+without an answer.
 
 Test vectors
 ------------
@@ -412,9 +544,18 @@ Lines that begin with ``#`` are comments.
    * - ``r ITERATIONS CONVERGED CYCLES``
      - Expected result of a decode without abort, ``CYCLES`` being the cycle
        of ``o_done``
+   * - ``v HEX``
+     - Optional expected APP values of columns 0 to *NB* − 1 after the
+       decode, as a *Z* · 8-bit number in *Z* · 2 hex digits, lane 0 in the
+       least significant bits, placed after the ``d`` lines
    * - ``a CYCLES``
      - Expected cycle of ``o_abort_done`` of an aborted decode, which has no
        ``d`` lines
+   * - ``resume LIMIT``
+     - Optional continuation of the decode above with kept messages
+   * - ``p HEX``
+     - APP values written before the resume, columns 0 to *NB* − 1 in order,
+       in the format of ``v``
    * - ``end CASES``
      - The number of cases, last line of the file
 
@@ -424,29 +565,18 @@ load, and raises ``i_abort`` in cycle ``ABORT`` if it is not 0. It checks the
 result line, and reads and compares every ``d`` line. After an aborted case
 the next case loads its first column in the cycle after ``o_abort_done``.
 
+A ``resume`` line follows the ``r`` line of a decode without abort. The
+testbench writes the ``p`` columns in order at one column per cycle, raises
+``i_start`` with ``i_resume`` in the cycle after the last write, and checks
+the ``d``, ``v`` and ``r`` lines that follow as for a case, ``CYCLES``
+counting from the resume's start. A resume may follow another resume.
+
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
+A cycles-per-iteration figure is the difference in cycles between the
+converged decodes with the most and the fewest iterations of a vector file,
+divided by the difference in iterations. Cycles to convergence is the mean
+of the ``o_done`` cycle over the converged decodes of a vector file, and its
+iterations are the mean of ``o_iterations`` over the same decodes.
 
-   * - Code and order
-     - Cycles per iteration
-     - Measured by
-   * - 23 x 152, loaded order
-     - 569
-     - ``make test-ldpc_codes``
-   * - 17 x 152, loaded order
-     - 562
-     - ``make test-ldpc_codes``
-   * - 23 x 152, every layer reversed
-     - 1,287
-     - ``make test-ldpc_codes``
-
-A figure is the difference in cycles between the converged decodes with the
-most and the fewest iterations of a vector file, divided by the difference in
-iterations. In every case of ``make test-ldpc_codes`` and
-``make test-ldpc_small`` the RTL matches the C model in decisions, iteration
-count, converged flag and the cycle of ``o_done`` or ``o_abort_done``. The
-tests also reset the decoder in mid-decode and run the case again from the
-first cycle after the reset.
