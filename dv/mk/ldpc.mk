@@ -62,3 +62,13 @@ $(BUILD)/ldpc_engine/code17.vec: $(LDPC_VECTORS) $(LDPC_CODES)/code_17x152_dec.h
 	$(LDPC_VECTORS) --code $(LDPC_CODES)/code_17x152_dec.hex --out $@ --cases 12 --seed $(LDPC_SEED_ENGINE) > $@.log
 
 build-ldpc_engine: $(BUILD)/ldpc_engine/code23.vec $(BUILD)/ldpc_engine/code17.vec
+
+# Resume after a channel change and decodes of noisy codewords, checked
+# against the testbench's reference decoder and its own parity check
+$(eval $(call vtest,ldpc_resume,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_SMALL_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +resume_test=1 +replay_test=1 +model_check=0))
+
+$(BUILD)/ldpc_resume/%.vec: $(BUILD)/ldpc_small/%.vec
+	@mkdir -p $(dir $@)
+	cp $< $@
+
+build-ldpc_resume: $(BUILD)/ldpc_resume/reversed.vec $(BUILD)/ldpc_resume/ordered.vec

@@ -197,7 +197,18 @@ module mk_engine
       .i_hd_re      (hd_re),
       .i_hd_column  (hd_column_r),
       .o_hd_valid   (hd_valid),
-      .o_hd_data    (hd_data)
+      .o_hd_data    (hd_data),
+      // Global iterations not yet run
+      /* verilator lint_off PINCONNECTEMPTY */
+      .i_resume     (1'b0),
+      .i_app_re     (1'b0),
+      .i_app_column ('0),
+      .o_app_valid  (),
+      .o_app_data   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_app_we     (1'b0),
+      .i_app_wcolumn('0),
+      .i_app_wdata  ('0)
   );
 
   // Start in the cycle after the last column load

@@ -35,6 +35,7 @@ module mk_ldpc
     input  logic [Z*LLR_W-1:0] i_load_llr,
     // Decode control
     input  logic               i_start,
+    input  logic               i_resume,
     input  logic [ ITER_W-1:0] i_iter_limit,
     input  logic               i_abort,
     output logic               o_busy,
@@ -46,16 +47,23 @@ module mk_ldpc
     input  logic               i_hd_re,
     input  logic [  COL_W-1:0] i_hd_column,
     output logic               o_hd_valid,
-    output logic [      Z-1:0] o_hd_data
+    output logic [      Z-1:0] o_hd_data,
+    // APP values
+    input  logic               i_app_re,
+    input  logic [  COL_W-1:0] i_app_column,
+    output logic               o_app_valid,
+    output logic [Z*APP_W-1:0] o_app_data,
+    input  logic               i_app_we,
+    input  logic [  COL_W-1:0] i_app_wcolumn,
+    input  logic [Z*APP_W-1:0] i_app_wdata
 );
 
   localparam int SHIFT_BITS = $clog2(Z);
   localparam int COL_BITS = $clog2(NB_MAX);
-  localparam int LAYER_BITS = $clog2(MB_MAX);
   localparam int ENTRY_BITS = $clog2(NNZ_MAX);
   localparam int FIFO_BITS = $clog2(DEG_MAX);
   localparam int APP_WORD = Z * APP_W;
-  localparam int FIFO_WORD = Z * (Q_W + 1) + SHIFT_W + COL_W;
+  localparam int FIFO_WORD = Z * (Q_W + 1) + $bits(block_tag_t);
   localparam int INFO_COLUMN = INFO_BITS / Z;
   localparam int INFO_LANE = INFO_BITS % Z;
 
@@ -88,7 +96,6 @@ module mk_ldpc
   // Stages share one sideband type, so each leaves some fields unread
   /* verilator lint_off UNUSEDSIGNAL */
   read_side_t cn_side_r;
-  write_side_t wr_side_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic ready;
   logic bypass;
@@ -96,22 +103,20 @@ module mk_ldpc
   app_col_t bypass_data_r;
   app_col_t app_rdata;
   app_col_t read_select;
-  app_col_t read_rotated;
-  logic [Z-1:0][Q_W-1:0] q_nxt;
   logic [Z-1:0][Q_W-1:0] q_r;
   logic [Z-1:0] hard_r;
 
   // Check messages
-  cn_msg_t [Z-1:0] old_msg;
-  logic [Z-1:0] old_sign;
-  cn_msg_t [Z-1:0] store_msg;
   cn_msg_t [Z-1:0] new_msg;
-  logic unsatisfied;
-  logic [Z-1:0] q_sign;
   logic transfer_r;
   logic [POS_W-1:0] transfer_pos_r;
   logic transfer_end_r;
   logic [LAYER_W-1:0] transfer_layer_r;
+  logic msg_we;
+  logic [LAYER_W-1:0] msg_layer;
+  logic sign_we;
+  logic [NNZ_W-1:0] sign_entry;
+  logic [Z-1:0] sign_data;
 
   // Block FIFO between minimum search and write phase
   logic fifo_re;
@@ -120,31 +125,29 @@ module mk_ldpc
   logic [FIFO_BITS:0] fifo_count_r;
   logic [FIFO_WORD-1:0] fifo_wdata;
   logic [FIFO_WORD-1:0] fifo_rdata;
+  block_tag_t cn_tag;
+  block_tag_t w1_tag;
+  logic [Z-1:0][Q_W-1:0] w1_q;
+  logic [Z-1:0] w1_hard;
 
-  // Write pipeline
+  // Write phase
   logic [POS_W-1:0] w0_pos;
   logic w0_last;
   logic w0_end;
-  logic w1_valid_r;
-  logic [POS_W-1:0] w1_pos_r;
-  logic w1_last_r;
-  logic w1_end_r;
-  logic [Z-1:0][Q_W-1:0] w1_q;
-  logic [Z-1:0] w1_hard;
-  logic [SHIFT_W-1:0] w1_shift;
-  logic [COL_W-1:0] w1_column;
-  app_col_t w1_app;
-  logic [Z-1:0] w1_flips;
+  logic [LAYER_W-1:0] w0_layer;
+  logic w1_valid;
+  logic layer_end;
+  logic layer_iteration_end;
+  logic layer_satisfied;
+  logic layer_flipped;
   logic squash;
-  app_col_t w2_app_r;
-  write_side_t w2_side_r;
-  write_side_t w3_side_r;
-  app_col_t write_rotated;
-  app_col_t write_data;
   logic write_event;
   logic write_enable;
+  logic [COL_W-1:0] write_column;
+  app_col_t write_data;
+  logic write_busy;
 
-  // Load and hard-decision ports
+  // Load, APP and hard-decision ports
   logic load_valid_r;
   logic [COL_W-1:0] load_column_r;
   app_col_t load_data_r;
@@ -153,9 +156,10 @@ module mk_ldpc
   app_col_t app_wdata;
   logic app_re;
   logic [COL_BITS-1:0] app_raddr;
-  logic hd_valid_r;
+  logic port_read_r;
+  logic port_app_r;
   logic hd_out_valid_r;
-  logic [Z-1:0] hd_data_r;
+  logic app_out_valid_r;
 
   logic hazard_empty;
   logic pipe_empty;
@@ -181,11 +185,13 @@ module mk_ldpc
   end
 
   mk_ldpc_ctrl #(
+      .MB_MAX (MB_MAX),
       .NNZ_MAX(NNZ_MAX)
   ) u_ctrl (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_start                 (i_start),
+      .i_resume                (i_resume),
       .i_iter_limit            (i_iter_limit),
       .i_abort                 (i_abort),
       .i_code_mb               (i_code_mb),
@@ -198,15 +204,19 @@ module mk_ldpc
       .i_transfer              (transfer_r),
       .i_transfer_pos          (transfer_pos_r),
       .i_transfer_iteration_end(transfer_end_r),
+      .i_transfer_layer        (transfer_layer_r),
       .o_fifo_re               (fifo_re),
       .o_w0_pos                (w0_pos),
       .o_w0_last               (w0_last),
       .o_w0_iteration_end      (w0_end),
-      .i_w1_valid              (w1_valid_r),
-      .i_w1_last               (w1_last_r),
-      .i_w1_iteration_end      (w1_end_r),
-      .i_w1_flip               (|w1_flips),
-      .i_unsatisfied           (unsatisfied),
+      .o_w0_layer              (w0_layer),
+      .i_w1_valid              (w1_valid),
+      .i_layer_end             (layer_end),
+      .i_iteration_end         (layer_iteration_end),
+      .i_layer_satisfied       (layer_satisfied),
+      .i_layer_flipped         (layer_flipped),
+      .i_msg_we                (msg_we),
+      .i_msg_layer             (msg_layer),
       .o_squash                (squash),
       .i_pipe_empty            (pipe_empty),
       .o_busy                  (o_busy),
@@ -225,7 +235,7 @@ module mk_ldpc
       .i_read        (issue),
       .i_write       (write_event),
       .i_write_enable(write_enable),
-      .i_write_column(wr_side_r.column[COL_BITS-1:0]),
+      .i_write_column(write_column[COL_BITS-1:0]),
       .o_ready       (ready),
       .o_bypass      (bypass),
       .o_empty       (hazard_empty)
@@ -234,10 +244,11 @@ module mk_ldpc
   // APP memory ports
   // Keep every memory quiet in reset, when the pipeline registers are not yet
   // cleared and may hold any address
-  assign app_re = (issue || i_hd_re) && i_rst_n;
-  assign app_raddr = issue ? issue_side.column[COL_BITS-1:0] : i_hd_column[COL_BITS-1:0];
+  assign app_re = (issue || i_hd_re || i_app_re) && i_rst_n;
+  assign app_raddr = issue ? issue_side.column[COL_BITS-1:0] :
+      i_app_re ? i_app_column[COL_BITS-1:0] : i_hd_column[COL_BITS-1:0];
   assign app_we = (write_enable || load_valid_r) && i_rst_n;
-  assign app_waddr = load_valid_r ? load_column_r[COL_BITS-1:0] : wr_side_r.column[COL_BITS-1:0];
+  assign app_waddr = load_valid_r ? load_column_r[COL_BITS-1:0] : write_column[COL_BITS-1:0];
   assign app_wdata = load_valid_r ? load_data_r : write_data;
 
   mk_ram_1r1w #(
@@ -253,22 +264,31 @@ module mk_ldpc
       .o_rdata(app_rdata)
   );
 
-  // Register the channel LLRs with shortened bits at full confidence
+  // Register loads and APP writes with shortened bits at full confidence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_valid_r <= 1'b0;
     end else begin
-      load_valid_r <= i_load_valid;
+      load_valid_r <= i_load_valid || i_app_we;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    logic [COL_W-1:0] column;
     logic [Z-1:0] known;
-    known = shortened(i_load_column, info_columns_r);
-    load_column_r <= i_load_column;
+    column = i_app_we ? i_app_wcolumn : i_load_column;
+    known  = shortened(column, info_columns_r);
+    load_column_r <= column;
     for (int i = 0; i < Z; i++) begin
-      load_data_r[i] <= known[i] ? APP_W'(APP_MAX) :
-          {{(APP_W - LLR_W) {i_load_llr[i*LLR_W+LLR_W-1]}}, i_load_llr[i*LLR_W+:LLR_W]};
+      if (known[i]) begin
+        load_data_r[i] <= APP_W'(APP_MAX);
+      end else if (i_app_we) begin
+        load_data_r[i] <= i_app_wdata[i*APP_W+:APP_W];
+      end else begin
+        load_data_r[i] <= {
+          {(APP_W - LLR_W) {i_load_llr[i*LLR_W+LLR_W-1]}}, i_load_llr[i*LLR_W+:LLR_W]
+        };
+      end
     end
   end
 
@@ -281,9 +301,13 @@ module mk_ldpc
     end
   end
 
+  // Reuse the bypass register for port reads, which only come while no read
+  // is issued
   always_ff @(posedge i_clk) begin
     if (issue && bypass) begin
       bypass_data_r <= write_data;
+    end else if (port_read_r) begin
+      bypass_data_r <= app_rdata;
     end
   end
 
@@ -302,91 +326,47 @@ module mk_ldpc
     end
   end
 
-  // Select the read value and rotate it into check order
+  // Select the read value, rotate it and remove the old message
   assign read_select = bypass_r ? bypass_data_r : app_rdata;
 
-  mk_ldpc_rotate #(
-      .Z    (Z),
-      .WIDTH(APP_W),
-      .RIGHT(1'b0)
-  ) u_read_rotate (
-      .i_clk  (i_clk),
-      .i_data (read_select),
-      .i_shift(rd_side_r.shift[SHIFT_BITS-1:0]),
-      .o_data (read_rotated)
+  mk_ldpc_read #(
+      .Z      (Z),
+      .MB_MAX (MB_MAX),
+      .NNZ_MAX(NNZ_MAX)
+  ) u_read (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_data         (read_select),
+      .i_shift        (rd_side_r.shift[SHIFT_BITS-1:0]),
+      .i_rot_valid    (rot_side_r.valid),
+      .i_rot_first    (rot_side_r.first),
+      .i_rot_layer    (rot_side_r.layer),
+      .i_rot_entry    (rot_side_r.entry),
+      .i_qs_pos       (qs_side_r.pos),
+      .i_qs_no_message(qs_side_r.no_message),
+      .i_msg_we       (msg_we),
+      .i_msg_layer    (msg_layer),
+      .i_msg          (new_msg),
+      .i_sign_we      (sign_we),
+      .i_sign_entry   (sign_entry),
+      .i_sign         (sign_data),
+      .o_q            (q_r),
+      .o_hard         (hard_r)
   );
-
-  // Message memories, read two cycles after issue
-  mk_ram_1r1w #(
-      .WIDTH(Z * $bits(cn_msg_t)),
-      .DEPTH(MB_MAX)
-  ) u_msg (
-      .i_clk  (i_clk),
-      .i_we   (transfer_r && i_rst_n),
-      .i_waddr(transfer_layer_r[LAYER_BITS-1:0]),
-      .i_wdata(store_msg),
-      .i_re   (rot_side_r.valid && rot_side_r.first && i_rst_n),
-      .i_raddr(rot_side_r.layer[LAYER_BITS-1:0]),
-      .o_rdata(old_msg)
-  );
-
-  mk_ram_1r1w #(
-      .WIDTH(Z),
-      .DEPTH(NNZ_MAX)
-  ) u_sign (
-      .i_clk  (i_clk),
-      .i_we   (cn_side_r.valid && i_rst_n),
-      .i_waddr(cn_side_r.entry[ENTRY_BITS-1:0]),
-      .i_wdata(q_sign),
-      .i_re   (rot_side_r.valid && i_rst_n),
-      .i_raddr(rot_side_r.entry[ENTRY_BITS-1:0]),
-      .o_rdata(old_sign)
-  );
-
-  // Subtract the old check message
-  always_comb begin
-    for (int i = 0; i < Z; i++) begin
-      logic [MAG_W-1:0] magnitude;
-      logic [MSG_W-1:0] message;
-      magnitude = (old_msg[i].index == qs_side_r.pos) ? old_msg[i].min2 : old_msg[i].min1;
-      message   = (old_msg[i].sign ^ old_sign[i]) ? -{1'b0, magnitude} : {1'b0, magnitude};
-      if (qs_side_r.first_iteration) begin
-        message = '0;
-      end
-      q_nxt[i] = {read_rotated[i][APP_W-1], read_rotated[i]} -
-          {{(Q_W - MSG_W) {message[MSG_W-1]}}, message};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q_r <= q_nxt;
-    for (int i = 0; i < Z; i++) begin
-      hard_r[i] <= read_rotated[i][APP_W-1];
-    end
-  end
 
   // Minimum search
   mk_ldpc_cnu #(
       .Z(Z)
   ) u_cnu (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (cn_side_r.valid),
-      .i_first      (cn_side_r.first),
-      .i_pos        (cn_side_r.pos),
-      .i_q          (q_r),
-      .i_hard       (hard_r),
-      .i_transfer   (transfer_r),
-      .o_store      (store_msg),
-      .o_result     (new_msg),
-      .o_unsatisfied(unsatisfied)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (cn_side_r.valid),
+      .i_first   (cn_side_r.first),
+      .i_pos     (cn_side_r.pos),
+      .i_q       (q_r),
+      .i_transfer(transfer_r),
+      .o_result  (new_msg)
   );
-
-  always_comb begin
-    for (int i = 0; i < Z; i++) begin
-      q_sign[i] = q_r[i][Q_W-1];
-    end
-  end
 
   // Hand the finished layer to the write phase one cycle later
   always_ff @(posedge i_clk) begin
@@ -404,7 +384,10 @@ module mk_ldpc
   end
 
   // Block FIFO
-  assign fifo_wdata = {hard_r, q_r, cn_side_r.shift, cn_side_r.column};
+  assign cn_tag.entry = cn_side_r.entry;
+  assign cn_tag.shift = cn_side_r.shift;
+  assign cn_tag.column = cn_side_r.column;
+  assign fifo_wdata = {hard_r, q_r, cn_tag};
 
   mk_ram_1r1w #(
       .WIDTH(FIFO_WORD),
@@ -431,122 +414,86 @@ module mk_ldpc
     end
   end
 
-  // Write phase sideband
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w1_valid_r <= 1'b0;
-    end else begin
-      w1_valid_r <= fifo_re;
-    end
-  end
+  assign {w1_hard, w1_q, w1_tag} = fifo_rdata;
 
-  always_ff @(posedge i_clk) begin
-    w1_pos_r  <= w0_pos;
-    w1_last_r <= w0_last;
-    w1_end_r  <= w0_end;
-  end
-
-  // Add the new check message and saturate
-  assign {w1_hard, w1_q, w1_shift, w1_column} = fifo_rdata;
-
-  always_comb begin
-    for (int i = 0; i < Z; i++) begin
-      logic [MAG_W-1:0] magnitude;
-      logic [MSG_W-1:0] message;
-      logic [Q_W:0] sum;
-      magnitude = (new_msg[i].index == w1_pos_r) ? new_msg[i].min2 : new_msg[i].min1;
-      message = (new_msg[i].sign ^ w1_q[i][Q_W-1]) ? -{1'b0, magnitude} : {1'b0, magnitude};
-      sum = {w1_q[i][Q_W-1], w1_q[i]} + {{(Q_W + 1 - MSG_W) {message[MSG_W-1]}}, message};
-      if ($signed(sum) > $signed((Q_W + 1)'(APP_MAX))) begin
-        w1_app[i] = APP_W'(APP_MAX);
-      end else if ($signed(sum) < -$signed((Q_W + 1)'(APP_MAX))) begin
-        w1_app[i] = APP_W'(-APP_MAX);
-      end else begin
-        w1_app[i] = sum[APP_W-1:0];
-      end
-      w1_flips[i] = w1_app[i][APP_W-1] ^ w1_hard[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    w2_app_r <= w1_app;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w2_side_r <= '0;
-      w3_side_r <= '0;
-      wr_side_r <= '0;
-    end else begin
-      w2_side_r.valid <= w1_valid_r;
-      w2_side_r.squash <= squash;
-      w2_side_r.shift <= w1_shift;
-      w2_side_r.column <= w1_column;
-      w3_side_r <= w2_side_r;
-      wr_side_r <= w3_side_r;
-    end
-  end
-
-  // Rotate back into column order
-  mk_ldpc_rotate #(
-      .Z    (Z),
-      .WIDTH(APP_W),
-      .RIGHT(1'b1)
-  ) u_write_rotate (
-      .i_clk  (i_clk),
-      .i_data (w2_app_r),
-      .i_shift(w2_side_r.shift[SHIFT_BITS-1:0]),
-      .o_data (write_rotated)
+  // Write phase
+  mk_ldpc_write #(
+      .Z        (Z),
+      .INFO_BITS(INFO_BITS)
+  ) u_write (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (fifo_re),
+      .i_pos            (w0_pos),
+      .i_last           (w0_last),
+      .i_iteration_end  (w0_end),
+      .i_layer          (w0_layer),
+      .i_hard           (w1_hard),
+      .i_q              (w1_q),
+      .i_tag            (w1_tag),
+      .i_msg            (new_msg),
+      .i_squash         (squash),
+      .i_info_columns   (info_columns_r),
+      .o_w1_valid       (w1_valid),
+      .o_layer_end      (layer_end),
+      .o_iteration_end  (layer_iteration_end),
+      .o_layer_satisfied(layer_satisfied),
+      .o_layer_flipped  (layer_flipped),
+      .o_msg_we         (msg_we),
+      .o_msg_layer      (msg_layer),
+      .o_sign_we        (sign_we),
+      .o_sign_entry     (sign_entry),
+      .o_sign_data      (sign_data),
+      .o_write_event    (write_event),
+      .o_write_enable   (write_enable),
+      .o_write_column   (write_column),
+      .o_write_data     (write_data),
+      .o_busy           (write_busy)
   );
 
-  // Pin shortened bits and write back
-  always_comb begin
-    logic [Z-1:0] known;
-    known = shortened(wr_side_r.column, info_columns_r);
-    for (int i = 0; i < Z; i++) begin
-      write_data[i] = known[i] ? APP_W'(APP_MAX) : write_rotated[i];
-    end
-  end
-
-  assign write_event  = wr_side_r.valid;
-  assign write_enable = wr_side_r.valid && !wr_side_r.squash;
-
-  // Hard decisions
+  // Port reads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hd_valid_r <= 1'b0;
+      port_read_r <= 1'b0;
+      port_app_r <= 1'b0;
       hd_out_valid_r <= 1'b0;
+      app_out_valid_r <= 1'b0;
     end else begin
-      hd_valid_r <= i_hd_re && !issue;
-      hd_out_valid_r <= hd_valid_r;
+      port_read_r <= (i_hd_re || i_app_re) && !issue;
+      port_app_r <= i_app_re;
+      hd_out_valid_r <= port_read_r && !port_app_r;
+      app_out_valid_r <= port_read_r && port_app_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hd_valid_r) begin
-      for (int i = 0; i < Z; i++) begin
-        hd_data_r[i] <= app_rdata[i][APP_W-1];
-      end
+  assign o_hd_valid  = hd_out_valid_r;
+  assign o_app_valid = app_out_valid_r;
+  assign o_app_data  = bypass_data_r;
+
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      o_hd_data[i] = bypass_data_r[i][APP_W-1];
     end
   end
-
-  assign o_hd_valid = hd_out_valid_r;
-  assign o_hd_data = hd_data_r;
 
   // Nothing in flight
   assign pipe_empty = !rd_side_r.valid && !rot_side_r.valid && !qs_side_r.valid &&
-      !cn_side_r.valid && !w1_valid_r && !w2_side_r.valid && !w3_side_r.valid &&
-      !wr_side_r.valid && (fifo_count_r == '0) && hazard_empty;
+      !cn_side_r.valid && !write_busy && (fifo_count_r == '0) && hazard_empty;
 
 `ifdef MK_LDPC_CHECKS
-  // Reads still waiting for their write, per column, and the value each
-  // column holds in sequential order
+  // Reads still waiting for their write, per column, the value each column
+  // holds in sequential order, and the decoder list
   logic [NB_MAX-1:0][1:0] outstanding_r;
   app_col_t shadow_r[NB_MAX];
   logic [NB_MAX-1:0] shadow_valid_r;
+  code_entry_t code_shadow_r[NNZ_MAX];
+  logic [LAYER_W-1:0] mb_shadow_r;
   logic read_outstanding;
   logic write_unmatched;
   logic read_stale;
+  logic stop_odd_r;
+  logic resumable_r;
+  logic port_access;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -555,7 +502,7 @@ module mk_ldpc
       for (int c = 0; c < NB_MAX; c++) begin
         outstanding_r[c] <= outstanding_r[c]
             + 2'((issue && (int'(issue_side.column[COL_BITS-1:0]) == c)))
-            - 2'((write_event && (int'(wr_side_r.column[COL_BITS-1:0]) == c)));
+            - 2'((write_event && (int'(write_column[COL_BITS-1:0]) == c)));
       end
     end
   end
@@ -574,13 +521,69 @@ module mk_ldpc
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_code_we) begin
+      code_shadow_r[i_code_addr[ENTRY_BITS-1:0]] <= code_entry_t'(i_code_entry);
+    end
+    if (i_start && !o_busy) begin
+      mb_shadow_r <= i_code_mb;
+    end
+  end
+
+  // Any odd check of the decoded word, walking the list as the decoder does
+  function automatic logic odd_checks();
+    logic [Z-1:0] parity;
+    logic odd;
+    logic [LAYER_W-1:0] layers;
+    parity = '0;
+    odd = 1'b0;
+    layers = '0;
+    for (int e = 0; e < NNZ_MAX; e++) begin
+      if (layers < mb_shadow_r) begin
+        for (int i = 0; i < Z; i++) begin
+          parity[i] ^= shadow_r[code_shadow_r[e].column[COL_BITS-1:0]]
+              [(i+int'(code_shadow_r[e].shift))&(Z-1)][APP_W-1];
+        end
+        if (code_shadow_r[e].last) begin
+          odd |= |parity;
+          parity = '0;
+          layers += LAYER_W'(1);
+        end
+      end
+    end
+    return odd;
+  endfunction
+
+  // Recompute the syndrome only when a converged decode ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_odd_r <= 1'b0;
+    end else if (o_done && o_converged) begin
+      stop_odd_r <= odd_checks();
+    end else begin
+      stop_odd_r <= 1'b0;
+    end
+  end
+
+  // Resume only a decode that ended normally
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resumable_r <= 1'b0;
+    end else if (o_done) begin
+      resumable_r <= 1'b1;
+    end else if (i_start || o_abort_done || i_code_we) begin
+      resumable_r <= 1'b0;
+    end
+  end
+
   assign read_outstanding = issue &&
       !((outstanding_r[issue_side.column[COL_BITS-1:0]] == 2'd0) ||
         ((outstanding_r[issue_side.column[COL_BITS-1:0]] == 2'd1) && write_event &&
-         (wr_side_r.column[COL_BITS-1:0] == issue_side.column[COL_BITS-1:0])));
-  assign write_unmatched = write_event && (outstanding_r[wr_side_r.column[COL_BITS-1:0]] == 2'd0);
+         (write_column[COL_BITS-1:0] == issue_side.column[COL_BITS-1:0])));
+  assign write_unmatched = write_event && (outstanding_r[write_column[COL_BITS-1:0]] == 2'd0);
   assign read_stale = rd_side_r.valid && shadow_valid_r[rd_side_r.column[COL_BITS-1:0]] &&
       (read_select != shadow_r[rd_side_r.column[COL_BITS-1:0]]);
+  assign port_access = i_hd_re || i_app_re || i_app_we || i_load_valid;
 
   // No column is read while an earlier read of it waits for its write
   a_hazard_read :
@@ -591,17 +594,29 @@ module mk_ldpc
   // The value read is the latest one written to the column
   a_hazard_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_stale);
+  // A converged decode ends on a codeword
+  a_stop_syndrome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stop_odd_r);
   // The block FIFO never holds more than one layer
   a_fifo_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fifo_count_r > (FIFO_BITS + 1)'(DEG_MAX)));
+  // Resume only after a decode that ended with done
+  a_resume_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_start && i_resume && !resumable_r && !o_done));
+  // Ports and loads only while idle, one read at a time
+  a_port_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((port_access && (o_busy || i_start)) || (load_valid_r && write_event)));
+  a_port_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_hd_re && i_app_re));
+  a_port_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_app_we && i_load_valid));
   // Reach a bypass read and a hazard stall
   c_bypass :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) bypass_r);
   c_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_busy && !ready);
-  // Loads land only while the pipeline is idle
-  a_load_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_valid_r && (o_busy || write_event)));
 `endif
 
 endmodule

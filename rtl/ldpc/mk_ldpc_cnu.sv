@@ -20,18 +20,14 @@ module mk_ldpc_cnu
     input  logic                         i_first,
     input  logic    [POS_W-1:0]          i_pos,
     input  logic    [    Z-1:0][Q_W-1:0] i_q,
-    input  logic    [    Z-1:0]          i_hard,
     input  logic                         i_transfer,
-    output cn_msg_t [    Z-1:0]          o_store,
-    output cn_msg_t [    Z-1:0]          o_result,
-    output logic                         o_unsatisfied
+    output cn_msg_t [    Z-1:0]          o_result
 );
 
   cn_acc_t [Z-1:0] acc_r;
   cn_acc_t [Z-1:0] acc_nxt;
+  cn_msg_t [Z-1:0] store;
   cn_msg_t [Z-1:0] result_r;
-  logic            unsatisfied_r;
-  logic    [Z-1:0] parity;
 
   // Fold one block into every lane
   always_comb begin
@@ -45,11 +41,10 @@ module mk_ldpc_cnu
       magnitude = (absolute > Q_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : absolute[MAG_W-1:0];
       if (i_valid) begin
         if (i_first) begin
-          acc_nxt[i].min1   = magnitude;
-          acc_nxt[i].min2   = MAG_W'(MAG_MAX);
-          acc_nxt[i].index  = '0;
-          acc_nxt[i].sign   = sign;
-          acc_nxt[i].parity = i_hard[i];
+          acc_nxt[i].min1  = magnitude;
+          acc_nxt[i].min2  = MAG_W'(MAG_MAX);
+          acc_nxt[i].index = '0;
+          acc_nxt[i].sign  = sign;
         end else begin
           if (magnitude < acc_r[i].min1) begin
             acc_nxt[i].min2  = acc_r[i].min1;
@@ -58,8 +53,7 @@ module mk_ldpc_cnu
           end else if (magnitude < acc_r[i].min2) begin
             acc_nxt[i].min2 = magnitude;
           end
-          acc_nxt[i].sign   = acc_r[i].sign ^ sign;
-          acc_nxt[i].parity = acc_r[i].parity ^ i_hard[i];
+          acc_nxt[i].sign = acc_r[i].sign ^ sign;
         end
       end
     end
@@ -68,11 +62,10 @@ module mk_ldpc_cnu
   // Normalize the finished layer
   always_comb begin
     for (int i = 0; i < Z; i++) begin
-      o_store[i].min1 = normalize(acc_r[i].min1);
-      o_store[i].min2 = normalize(acc_r[i].min2);
-      o_store[i].index = acc_r[i].index;
-      o_store[i].sign = acc_r[i].sign;
-      parity[i] = acc_r[i].parity;
+      store[i].min1  = normalize(acc_r[i].min1);
+      store[i].min2  = normalize(acc_r[i].min2);
+      store[i].index = acc_r[i].index;
+      store[i].sign  = acc_r[i].sign;
     end
   end
 
@@ -84,20 +77,11 @@ module mk_ldpc_cnu
   // Hold the result for the write phase
   always_ff @(posedge i_clk) begin
     if (i_transfer) begin
-      result_r <= o_store;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unsatisfied_r <= 1'b0;
-    end else if (i_transfer) begin
-      unsatisfied_r <= |parity;
+      result_r <= store;
     end
   end
 
   assign o_result = result_r;
-  assign o_unsatisfied = unsatisfied_r;
 
 `ifdef MK_LDPC_CHECKS
   // Keep the block position within the stored index range

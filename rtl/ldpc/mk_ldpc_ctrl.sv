@@ -13,12 +13,14 @@ module mk_ldpc_ctrl
   import mk_pkg::LAYER_W, mk_pkg::NNZ_W;
   import mk_ldpc_pkg::*;
 #(
+    parameter int MB_MAX = 24,
     parameter int NNZ_MAX = 768,
     localparam int ENTRY_ADDR_W = $clog2(NNZ_MAX)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_start,
+    input  logic                           i_resume,
     input  logic        [      ITER_W-1:0] i_iter_limit,
     input  logic                           i_abort,
     input  logic        [     LAYER_W-1:0] i_code_mb,
@@ -34,16 +36,20 @@ module mk_ldpc_ctrl
     input  logic                           i_transfer,
     input  logic        [       POS_W-1:0] i_transfer_pos,
     input  logic                           i_transfer_iteration_end,
+    input  logic        [     LAYER_W-1:0] i_transfer_layer,
     output logic                           o_fifo_re,
     output logic        [       POS_W-1:0] o_w0_pos,
     output logic                           o_w0_last,
     output logic                           o_w0_iteration_end,
+    output logic        [     LAYER_W-1:0] o_w0_layer,
     // Stop decision
     input  logic                           i_w1_valid,
-    input  logic                           i_w1_last,
-    input  logic                           i_w1_iteration_end,
-    input  logic                           i_w1_flip,
-    input  logic                           i_unsatisfied,
+    input  logic                           i_layer_end,
+    input  logic                           i_iteration_end,
+    input  logic                           i_layer_satisfied,
+    input  logic                           i_layer_flipped,
+    input  logic                           i_msg_we,
+    input  logic        [     LAYER_W-1:0] i_msg_layer,
     output logic                           o_squash,
     // Drain
     input  logic                           i_pipe_empty,
@@ -87,16 +93,22 @@ module mk_ldpc_ctrl
   logic [       POS_W-1:0] wpos_nxt;
   logic                    wend_r;
   logic                    wend_nxt;
+  logic [     LAYER_W-1:0] wlayer_r;
+  logic [     LAYER_W-1:0] wlayer_nxt;
+  logic [      MB_MAX-1:0] kept_r;
+  logic [      MB_MAX-1:0] kept_nxt;
 
-  // Iteration results
-  logic                    dirty_r;
-  logic                    dirty_nxt;
+  // Stop rule state
+  logic [     LAYER_W-1:0] streak_r;
+  logic [     LAYER_W-1:0] streak_nxt;
+  logic                    streak_full;
+  logic                    single_layer;
+  logic                    at_limit;
   logic [      ITER_W-1:0] iterations_r;
   logic [      ITER_W-1:0] iterations_nxt;
   logic                    converged_r;
   logic                    converged_nxt;
   logic                    live;
-  logic                    dirty_sum;
   logic                    empty;
   logic                    done_nxt;
   logic                    done_r;
@@ -117,7 +129,7 @@ module mk_ldpc_ctrl
     o_issue_side.first = layer_start;
     o_issue_side.last = i_entry.last;
     o_issue_side.iteration_end = iteration_end;
-    o_issue_side.first_iteration = (round_r == (ITER_W + 1)'(1));
+    o_issue_side.no_message = !kept_r[layer_r];
     o_issue_side.pos = pos_r;
     o_issue_side.layer = layer_r;
     o_issue_side.entry = NNZ_W'(ptr_r);
@@ -167,18 +179,22 @@ module mk_ldpc_ctrl
     remain_nxt = remain_r;
     wpos_nxt = wpos_r;
     wend_nxt = wend_r;
+    wlayer_nxt = wlayer_r;
     o_fifo_re = 1'b0;
     o_w0_pos = wpos_r;
     o_w0_last = (remain_r == POS_W'(1));
     o_w0_iteration_end = wend_r;
+    o_w0_layer = wlayer_r;
     if (i_transfer) begin
       o_fifo_re = 1'b1;
       o_w0_pos = '0;
       o_w0_last = (i_transfer_pos == '0);
       o_w0_iteration_end = i_transfer_iteration_end;
+      o_w0_layer = i_transfer_layer;
       remain_nxt = i_transfer_pos;
       wpos_nxt = POS_W'(1);
       wend_nxt = i_transfer_iteration_end;
+      wlayer_nxt = i_transfer_layer;
     end else if (remain_r != '0) begin
       o_fifo_re  = 1'b1;
       remain_nxt = remain_r - POS_W'(1);
@@ -186,28 +202,45 @@ module mk_ldpc_ctrl
     end
   end
 
-  // Evaluate the stop rule at the last write of every iteration
+  // Track the layers that hold a kept message
+  always_comb begin
+    kept_nxt = kept_r;
+    if (start_ok && !i_resume) begin
+      kept_nxt = '0;
+    end else if (i_msg_we) begin
+      kept_nxt[i_msg_layer] = 1'b1;
+    end
+  end
+
+  // Count satisfied layers in a row at the end of every layer written
   assign o_squash = stop_r || abort_r;
   assign live = i_w1_valid && !o_squash;
-  assign dirty_sum = dirty_r || i_w1_flip || i_unsatisfied;
+  assign streak_full = (streak_r + LAYER_W'(1) == mb_r);
+  assign single_layer = (mb_r == LAYER_W'(1));
+  assign at_limit = i_iteration_end && (iterations_r + ITER_W'(1) == limit_r);
 
   always_comb begin
-    dirty_nxt = dirty_r;
+    streak_nxt = streak_r;
     iterations_nxt = iterations_r;
     converged_nxt = converged_r;
     stop_nxt = stop_r;
     if (start_ok) begin
-      dirty_nxt = 1'b0;
+      streak_nxt = '0;
       iterations_nxt = '0;
       converged_nxt = 1'b0;
       stop_nxt = 1'b0;
-    end else if (live) begin
-      dirty_nxt = dirty_sum;
-      if (i_w1_last && i_w1_iteration_end) begin
-        dirty_nxt = 1'b0;
+    end else if (live && i_layer_end) begin
+      if (!i_layer_satisfied) begin
+        streak_nxt = '0;
+      end else if (i_layer_flipped) begin
+        streak_nxt = LAYER_W'(1);
+      end else begin
+        streak_nxt = streak_r + LAYER_W'(1);
+      end
+      converged_nxt = i_layer_satisfied && (i_layer_flipped ? single_layer : streak_full);
+      stop_nxt = converged_nxt || at_limit;
+      if (i_iteration_end || stop_nxt) begin
         iterations_nxt = iterations_r + ITER_W'(1);
-        converged_nxt = !dirty_sum;
-        stop_nxt = !dirty_sum || (iterations_nxt == limit_r);
       end
     end
   end
@@ -243,7 +276,9 @@ module mk_ldpc_ctrl
       remain_r <= '0;
       wpos_r <= '0;
       wend_r <= 1'b0;
-      dirty_r <= 1'b0;
+      wlayer_r <= '0;
+      kept_r <= '0;
+      streak_r <= '0;
       iterations_r <= '0;
       converged_r <= 1'b0;
       done_r <= 1'b0;
@@ -264,7 +299,9 @@ module mk_ldpc_ctrl
       remain_r <= remain_nxt;
       wpos_r <= wpos_nxt;
       wend_r <= wend_nxt;
-      dirty_r <= dirty_nxt;
+      wlayer_r <= wlayer_nxt;
+      kept_r <= kept_nxt;
+      streak_r <= streak_nxt;
       iterations_r <= iterations_nxt;
       converged_r <= converged_nxt;
       done_r <= done_nxt;
@@ -288,6 +325,9 @@ module mk_ldpc_ctrl
   // Start only an idle decoder
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && run_r));
+  // The streak never passes the layer count
+  a_streak_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(streak_r > mb_r));
 `endif
 
 endmodule

@@ -35,7 +35,6 @@ package mk_ldpc_pkg;
 
   // Minimum search state of one lane
   typedef struct packed {
-    logic             parity;
     logic             sign;
     logic [POS_W-1:0] index;
     logic [MAG_W-1:0] min2;
@@ -48,13 +47,20 @@ package mk_ldpc_pkg;
     logic               first;
     logic               last;
     logic               iteration_end;
-    logic               first_iteration;
+    logic               no_message;
     logic [POS_W-1:0]   pos;
     logic [LAYER_W-1:0] layer;
     logic [NNZ_W-1:0]   entry;
     logic [SHIFT_W-1:0] shift;
     logic [COL_W-1:0]   column;
   } read_side_t;
+
+  // Block as the minimum search hands it to the write phase
+  typedef struct packed {
+    logic [NNZ_W-1:0]   entry;
+    logic [SHIFT_W-1:0] shift;
+    logic [COL_W-1:0]   column;
+  } block_tag_t;
 
   // Sideband of one block in the write pipeline
   typedef struct packed {

@@ -36,6 +36,8 @@ rtl/slot/mk_slot_pkg.sv
 rtl/slot/mk_slot_store.sv
 rtl/ldpc/mk_ldpc_pkg.sv
 rtl/ldpc/mk_ldpc_rotate.sv
+rtl/ldpc/mk_ldpc_read.sv
+rtl/ldpc/mk_ldpc_write.sv
 rtl/ldpc/mk_ldpc_hazard.sv
 rtl/ldpc/mk_ldpc_cnu.sv
 rtl/ldpc/mk_ldpc_ctrl.sv

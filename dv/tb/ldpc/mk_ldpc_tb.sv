@@ -13,6 +13,8 @@ module mk_ldpc_tb
     parameter int WATCHDOG = 200000
 );
 
+  typedef logic [Z*APP_W-1:0] app_word_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic code_we = 1'b0;
@@ -24,6 +26,7 @@ module mk_ldpc_tb
   logic [COL_W-1:0] load_column = '0;
   logic [Z*LLR_W-1:0] load_llr = '0;
   logic start = 1'b0;
+  logic resume = 1'b0;
   logic [ITER_W-1:0] iter_limit = '0;
   logic abort = 1'b0;
   logic busy;
@@ -35,6 +38,13 @@ module mk_ldpc_tb
   logic [COL_W-1:0] hd_column = '0;
   logic hd_valid;
   logic [Z-1:0] hd_data;
+  logic app_re = 1'b0;
+  logic [COL_W-1:0] app_column = '0;
+  logic app_valid;
+  app_word_t app_data;
+  logic app_we = 1'b0;
+  logic [COL_W-1:0] app_wcolumn = '0;
+  app_word_t app_wdata = '0;
 
   mk_ldpc #(
       .Z        (Z),
@@ -55,6 +65,7 @@ module mk_ldpc_tb
       .i_load_column(load_column),
       .i_load_llr   (load_llr),
       .i_start      (start),
+      .i_resume     (resume),
       .i_iter_limit (iter_limit),
       .i_abort      (abort),
       .o_busy       (busy),
@@ -65,7 +76,14 @@ module mk_ldpc_tb
       .i_hd_re      (hd_re),
       .i_hd_column  (hd_column),
       .o_hd_valid   (hd_valid),
-      .o_hd_data    (hd_data)
+      .o_hd_data    (hd_data),
+      .i_app_re     (app_re),
+      .i_app_column (app_column),
+      .o_app_valid  (app_valid),
+      .o_app_data   (app_data),
+      .i_app_we     (app_we),
+      .i_app_wcolumn(app_wcolumn),
+      .i_app_wdata  (app_wdata)
   );
 
   always #1 clk = ~clk;
@@ -101,19 +119,154 @@ module mk_ldpc_tb
   int file_cases;
   int reset_case = -1;
   int reset_cycle = 0;
+  int resume_test = 0;
+  int replay_test = 0;
+  int model_check = 1;
   int normal_cases;
   int aborted_cases;
-  int failures;
+  int resumed_cases;
+  int replayed_cases;
+  int model_failures;
+  int check_failures;
   longint unsigned cycles_total;
   longint unsigned iterations_total;
   int few_iterations;
   int many_iterations;
   longint unsigned few_cycles;
   longint unsigned many_cycles;
+  longint unsigned converged_cycles;
+  int converged_iterations;
+  int converged_count;
+  int unsigned seed_state = 32'd7;
+
+  // Code as loaded, in list order
+  int code_column[NNZ_MAX];
+  int code_shift[NNZ_MAX];
+  int layer_start[MB_MAX+1];
+
+  // Reference decoder state, written from the specification
+  int ref_llr[NB_MAX*Z];
+  int ref_app[NB_MAX*Z];
+  int ref_n1[MB_MAX][Z];
+  int ref_n2[MB_MAX][Z];
+  int ref_index[MB_MAX][Z];
+  bit ref_total[MB_MAX][Z];
+  bit ref_sign[NNZ_MAX][Z];
+  bit ref_kept[MB_MAX];
+
+  // Decisions and APP values read from the decoder
+  bit rtl_decision[NB_MAX*Z];
+  int rtl_app[NB_MAX*Z];
+
+  function automatic int unsigned next_random();
+    seed_state = seed_state * 32'd1664525 + 32'd1013904223;
+    return seed_state;
+  endfunction
+
+  function automatic bit is_shortened(int bit_index);
+    return bit_index >= INFO_BITS && bit_index < (nb - mb) * Z;
+  endfunction
+
+  function automatic int saturate(int value);
+    if (value > APP_MAX) return APP_MAX;
+    if (value < -APP_MAX) return -APP_MAX;
+    return value;
+  endfunction
+
+  // Run layers as the specification orders them
+  task automatic ref_decode(input int limit, input bit keep, output int ref_iterations,
+                            output bit ref_converged);
+    int streak;
+    if (limit == 0) limit = 1;
+    if (!keep) begin
+      foreach (ref_kept[r]) ref_kept[r] = 1'b0;
+    end
+    streak = 0;
+    ref_iterations = 0;
+    ref_converged = 1'b0;
+    for (int iteration = 1; iteration <= limit; iteration++) begin
+      for (int r = 0; r < mb; r++) begin
+        int first = layer_start[r];
+        int degree = layer_start[r+1] - first;
+        bit satisfied = 1'b1;
+        bit flipped = 1'b0;
+        for (int i = 0; i < Z; i++) begin
+          int bits[DEG_MAX];
+          int q[DEG_MAX];
+          bit hard[DEG_MAX];
+          bit sign[DEG_MAX];
+          int min1 = MAG_MAX;
+          int min2 = MAG_MAX;
+          int index = 0;
+          bit total = 1'b0;
+          bit parity = 1'b0;
+          int n1;
+          int n2;
+          for (int k = 0; k < degree; k++) begin
+            int old = 0;
+            int magnitude;
+            bits[k] = code_column[first+k] * Z + ((i + code_shift[first+k]) % Z);
+            hard[k] = ref_app[bits[k]] < 0;
+            if (ref_kept[r]) begin
+              magnitude = (k == ref_index[r][i]) ? ref_n2[r][i] : ref_n1[r][i];
+              old = (ref_total[r][i] ^ ref_sign[first+k][i]) ? -magnitude : magnitude;
+            end
+            q[k] = ref_app[bits[k]] - old;
+            sign[k] = q[k] < 0;
+            magnitude = sign[k] ? -q[k] : q[k];
+            if (magnitude > MAG_MAX) magnitude = MAG_MAX;
+            if (magnitude < min1) begin
+              min2  = min1;
+              min1  = magnitude;
+              index = k;
+            end else if (magnitude < min2) begin
+              min2 = magnitude;
+            end
+            total ^= sign[k];
+          end
+          n1 = (3 * min1 + 2) / 4;
+          n2 = (3 * min2 + 2) / 4;
+          for (int k = 0; k < degree; k++) begin
+            int magnitude = (k == index) ? n2 : n1;
+            int message = (total ^ sign[k]) ? -magnitude : magnitude;
+            int updated = saturate(q[k] + message);
+            if ((updated < 0) != hard[k]) flipped = 1'b1;
+            parity ^= (updated < 0);
+            ref_app[bits[k]] = is_shortened(bits[k]) ? APP_MAX : updated;
+            ref_sign[first+k][i] = sign[k];
+          end
+          if (parity) satisfied = 1'b0;
+          ref_n1[r][i] = n1;
+          ref_n2[r][i] = n2;
+          ref_index[r][i] = index;
+          ref_total[r][i] = total;
+        end
+        ref_kept[r] = 1'b1;
+
+        // Apply the stop rule after every layer
+        if (!satisfied) streak = 0;
+        else if (flipped) streak = 1;
+        else streak++;
+        if (streak == mb) begin
+          ref_iterations = iteration;
+          ref_converged  = 1'b1;
+          return;
+        end
+      end
+      ref_iterations = iteration;
+    end
+  endtask
 
   // Read the next keyword, skipping comment lines
+  string pending_keyword = "";
+
   function automatic int read_keyword();
     string rest;
+    if (pending_keyword != "") begin
+      keyword = pending_keyword;
+      pending_keyword = "";
+      return 1;
+    end
     forever begin
       if ($fscanf(fd, "%s", keyword) != 1) return 0;
       if (keyword.len() == 0 || keyword[0] != "#") return 1;
@@ -129,6 +282,7 @@ module mk_ldpc_tb
 
   task automatic load_code();
     int value;
+    int layer;
     expect_keyword("code");
     if ($fscanf(fd, "%d %d %d %d %d", z_file, mb, nb, info_bits, blocks) != 5) begin
       $fatal(1, "ldpc: bad code line in %s", path);
@@ -140,9 +294,17 @@ module mk_ldpc_tb
     $display("ldpc: code %0d x %0d, Z = %0d, %0d blocks", mb, nb, Z, blocks);
     code_mb = LAYER_W'(mb);
     code_nb = COL_W'(nb);
+    layer = 0;
+    layer_start[0] = 0;
     for (int i = 0; i < blocks; i++) begin
       expect_keyword("e");
       if ($fscanf(fd, "%h", value) != 1) $fatal(1, "ldpc: bad entry %0d", i);
+      code_column[i] = value & 'hff;
+      code_shift[i]  = (value >> 8) & 'hff;
+      if (((value >> 16) & 1) != 0) begin
+        layer++;
+        layer_start[layer] = i + 1;
+      end
       @(negedge clk);
       code_we = 1'b1;
       code_addr = NNZ_W'(i);
@@ -150,21 +312,240 @@ module mk_ldpc_tb
     end
     @(negedge clk);
     code_we = 1'b0;
+    if (layer != mb) $fatal(1, "ldpc: %0d layer ends for %0d layers", layer, mb);
   endtask
 
-  // Run one case and compare it with the model
+  // Read every column through the APP port, one column every three cycles
+  task automatic read_app();
+    for (int c = 0; c < nb; c++) begin
+      @(negedge clk);
+      app_re = 1'b1;
+      app_column = COL_W'(c);
+      @(negedge clk);
+      app_re = 1'b0;
+      @(negedge clk);
+      if (!app_valid) $fatal(1, "ldpc: no APP answer for column %0d", c);
+      for (int i = 0; i < Z; i++) begin
+        rtl_app[c*Z+i] = int'($signed(app_data[i*APP_W+:APP_W]));
+      end
+    end
+  endtask
+
+  // Read every column through the hard-decision port
+  task automatic read_decisions();
+    for (int c = 0; c < nb; c++) begin
+      @(negedge clk);
+      hd_re = 1'b1;
+      hd_column = COL_W'(c);
+      @(negedge clk);
+      hd_re = 1'b0;
+      @(negedge clk);
+      if (!hd_valid) $fatal(1, "ldpc: no hard-decision answer for column %0d", c);
+      for (int i = 0; i < Z; i++) rtl_decision[c*Z+i] = hd_data[i];
+    end
+  endtask
+
+  // Count the odd checks of the decisions read from the decoder
+  function automatic int odd_checks();
+    int odd = 0;
+    for (int r = 0; r < mb; r++) begin
+      for (int i = 0; i < Z; i++) begin
+        bit parity = 1'b0;
+        for (int b = layer_start[r]; b < layer_start[r+1]; b++) begin
+          parity ^= rtl_decision[code_column[b]*Z+((i+code_shift[b])%Z)];
+        end
+        odd += int'(parity);
+      end
+    end
+    return odd;
+  endfunction
+
+  // Compare the decoder with the reference and check the stop
+  task automatic check_decode(input string label, input int ref_iterations,
+                              input bit ref_converged);
+    int app_errors = 0;
+    int decision_errors = 0;
+    int odd;
+    read_app();
+    read_decisions();
+    for (int j = 0; j < nb * Z; j++) begin
+      if (rtl_app[j] != ref_app[j]) app_errors++;
+      if (rtl_decision[j] != (rtl_app[j] < 0)) decision_errors++;
+    end
+    odd = odd_checks();
+    if (app_errors != 0 || decision_errors != 0 || int'(iterations) != ref_iterations ||
+        converged != ref_converged || (converged && odd != 0)) begin
+      $display("ldpc: FAIL %s: %0d APP values differ from the reference, %0d decisions from the APP signs, rtl %0d iterations converged %0d, reference %0d %0d, %0d odd checks",
+               label, app_errors, decision_errors, iterations, converged, ref_iterations,
+               ref_converged, odd);
+      check_failures++;
+    end else begin
+      $display("ldpc: %s matches the reference, %0d iterations, converged %0d, %0d odd checks",
+               label, ref_iterations, ref_converged, odd);
+    end
+  endtask
+
+  // Compare d and optional v lines with what the decoder holds
+  task automatic check_model_lines(input int index);
+    logic [Z-1:0] expect_hd;
+    app_word_t expect_app;
+    for (int c = 0; c < nb - mb; c++) begin
+      expect_keyword("d");
+      if ($fscanf(fd, "%h", expect_hd) != 1) $fatal(1, "ldpc: bad decision line");
+      for (int i = 0; i < Z; i++) begin
+        if (rtl_decision[c*Z+i] != expect_hd[i]) begin
+          if (model_check != 0) begin
+            $display("ldpc: FAIL case %0d column %0d lane %0d decision differs from the model",
+                     index, c, i);
+            model_failures++;
+          end
+          break;
+        end
+      end
+    end
+    if (read_keyword() != 1) $fatal(1, "ldpc: vector file %s ends inside a case", path);
+    if (keyword == "v") begin
+      for (int c = 0; c < nb; c++) begin
+        if (c != 0) expect_keyword("v");
+        if ($fscanf(fd, "%h", expect_app) != 1) $fatal(1, "ldpc: bad APP line");
+        for (int i = 0; i < Z; i++) begin
+          if (rtl_app[c*Z+i] != int'($signed(expect_app[i*APP_W+:APP_W]))) begin
+            if (model_check != 0) begin
+              $display("ldpc: FAIL case %0d column %0d lane %0d APP differs from the model", index,
+                       c, i);
+              model_failures++;
+            end
+            break;
+          end
+        end
+      end
+      expect_keyword("r");
+    end else if (keyword != "r") begin
+      $fatal(1, "ldpc: vector file %s: expected 'v' or 'r', found '%s'", path, keyword);
+    end
+  endtask
+
+  task automatic check_model_result(input int index, input int limit, input longint unsigned cycles);
+    int expect_iterations;
+    int expect_converged;
+    int expect_cycles;
+    if ($fscanf(fd, "%d %d %d", expect_iterations, expect_converged, expect_cycles) != 3) begin
+      $fatal(1, "ldpc: bad result line");
+    end
+    if (model_check == 0) begin
+      $display("ldpc: case %0d limit %0d: %0d iterations, converged %0d, %0d cycles", index, limit,
+               iterations, converged, cycles);
+    end else if (int'(iterations) != expect_iterations || int'(converged) != expect_converged ||
+        cycles != longint'(expect_cycles)) begin
+      $display("ldpc: FAIL case %0d rtl %0d iterations converged %0d cycles %0d, model %0d %0d %0d",
+               index, iterations, converged, cycles, expect_iterations, expect_converged,
+               expect_cycles);
+      model_failures++;
+    end else begin
+      $display("ldpc: case %0d limit %0d: %0d iterations, converged %0d, %0d cycles as the model",
+               index, limit, expect_iterations, expect_converged, expect_cycles);
+    end
+  endtask
+
+  // Start a decode and wait for its end
+  task automatic run_decode(input int limit, input bit keep, output longint unsigned cycles);
+    longint unsigned start_cycle;
+    start = 1'b1;
+    resume = keep;
+    iter_limit = ITER_W'(limit);
+    start_cycle = cycle;
+    @(negedge clk);
+    start  = 1'b0;
+    resume = 1'b0;
+    while (!done) @(negedge clk);
+    cycles = cycle - start_cycle;
+  endtask
+
+  // Write APP columns through the port, one per cycle
+  task automatic write_app(input int values[NB_MAX*Z]);
+    @(negedge clk);
+    for (int c = 0; c < nb; c++) begin
+      app_we = 1'b1;
+      app_wcolumn = COL_W'(c);
+      for (int i = 0; i < Z; i++) app_wdata[i*APP_W+:APP_W] = APP_W'(values[c*Z+i]);
+      @(negedge clk);
+    end
+    app_we = 1'b0;
+  endtask
+
+  // Continue the decode with changed channel values and kept messages
+  task automatic resume_with_new_channel(input int index);
+    int values[NB_MAX*Z];
+    int ref_iterations;
+    bit ref_converged;
+    longint unsigned cycles;
+    int limit;
+    for (int j = 0; j < nb * Z; j++) begin
+      int change = int'(next_random() % 9) - 4;
+      int fresh = ref_llr[j] + change;
+      if (fresh > 31) fresh = 31;
+      if (fresh < -31) fresh = -31;
+      values[j] = is_shortened(j) ? APP_MAX : saturate(rtl_app[j] - ref_llr[j] + fresh);
+      ref_app[j] = values[j];
+      ref_llr[j] = fresh;
+    end
+    limit = 1 + int'(next_random() % 4);
+    write_app(values);
+    run_decode(limit, 1'b1, cycles);
+    ref_decode(limit, 1'b1, ref_iterations, ref_converged);
+    check_decode($sformatf("case %0d resume limit %0d (%0d cycles)", index, limit, cycles),
+                 ref_iterations, ref_converged);
+    resumed_cases++;
+  endtask
+
+  // Decode noisy channel values of a codeword the testbench has checked
+  task automatic replay_codeword(input int index);
+    bit word[NB_MAX*Z];
+    int ref_iterations;
+    bit ref_converged;
+    longint unsigned cycles;
+    int wrong = 0;
+    for (int j = 0; j < nb * Z; j++) word[j] = rtl_decision[j];
+    @(negedge clk);
+    for (int c = 0; c < nb; c++) begin
+      load_valid  = 1'b1;
+      load_column = COL_W'(c);
+      for (int i = 0; i < Z; i++) begin
+        int magnitude = 4 + int'(next_random() % 28);
+        int value = word[c*Z+i] ? -magnitude : magnitude;
+        // Flip one value in 64 to a weak wrong sign
+        if (next_random() % 64 == 0) value = word[c*Z+i] ? 2 : -2;
+        load_llr[i*LLR_W+:LLR_W] = LLR_W'(value);
+        ref_llr[c*Z+i] = value;
+        ref_app[c*Z+i] = is_shortened(c * Z + i) ? APP_MAX : value;
+      end
+      @(negedge clk);
+    end
+    load_valid = 1'b0;
+    run_decode(20, 1'b0, cycles);
+    ref_decode(20, 1'b0, ref_iterations, ref_converged);
+    check_decode($sformatf("case %0d replay (%0d cycles)", index, cycles), ref_iterations,
+                 ref_converged);
+    for (int j = 0; j < nb * Z; j++) wrong += int'(rtl_decision[j] != word[j]);
+    if (!converged || wrong != 0) begin
+      $display("ldpc: FAIL case %0d replay: converged %0d, %0d bits differ from the codeword",
+               index, converged, wrong);
+      check_failures++;
+    end
+    replayed_cases++;
+  endtask
+
+  // Run one case and compare it with the model and the reference
   task automatic run_case(output bit more);
     int index;
     int limit;
     int abort_at;
-    int expect_iterations;
-    int expect_converged;
     int expect_cycles;
+    int ref_iterations;
+    bit ref_converged;
     longint unsigned start_cycle;
     longint unsigned end_cycle;
     logic [Z*LLR_W-1:0] llr[NB_MAX];
-    logic [Z-1:0] expect_hd;
-    int k_columns;
 
     if (read_keyword() != 1) $fatal(1, "ldpc: vector file %s ends without 'end'", path);
     if (keyword == "end") begin
@@ -181,6 +562,10 @@ module mk_ldpc_tb
       expect_keyword("l");
       if ($fscanf(fd, "%h", llr[c]) != 1)
         $fatal(1, "ldpc: bad LLR line, case %0d column %0d", index, c);
+      for (int i = 0; i < Z; i++) begin
+        ref_llr[c*Z+i] = int'($signed(llr[c][i*LLR_W+:LLR_W]));
+        ref_app[c*Z+i] = is_shortened(c * Z + i) ? APP_MAX : ref_llr[c*Z+i];
+      end
     end
 
     // Load the columns and start, and after a reset in mid-decode load again
@@ -226,10 +611,10 @@ module mk_ldpc_tb
       end_cycle = cycle;
       expect_keyword("a");
       if ($fscanf(fd, "%d", expect_cycles) != 1) $fatal(1, "ldpc: bad abort line");
-      if (end_cycle - start_cycle != longint'(expect_cycles)) begin
+      if (model_check != 0 && end_cycle - start_cycle != longint'(expect_cycles)) begin
         $display("ldpc: FAIL case %0d abort-done after %0d cycles, model %0d", index,
                  end_cycle - start_cycle, expect_cycles);
-        failures++;
+        model_failures++;
       end else begin
         $display("ldpc: case %0d aborted at %0d, abort-done after %0d cycles", index, abort_at,
                  expect_cycles);
@@ -244,40 +629,11 @@ module mk_ldpc_tb
 
     while (!done) @(negedge clk);
     end_cycle = cycle;
-    k_columns = nb - mb;
-    expect_keyword("d");
-    for (int c = 0; c < k_columns; c++) begin
-      if (c != 0) expect_keyword("d");
-      if ($fscanf(fd, "%h", expect_hd) != 1) $fatal(1, "ldpc: bad decision line");
-      @(negedge clk);
-      hd_re = 1'b1;
-      hd_column = COL_W'(c);
-      @(negedge clk);
-      hd_re = 1'b0;
-      @(negedge clk);
-      if (!hd_valid) $fatal(1, "ldpc: no hard-decision answer for column %0d", c);
-      if (hd_data !== expect_hd) begin
-        $display("ldpc: FAIL case %0d column %0d decisions differ\n  rtl   %h\n  model %h", index,
-                 c, hd_data, expect_hd);
-        failures++;
-      end
-    end
-    expect_keyword("r");
-    if ($fscanf(fd, "%d %d %d", expect_iterations, expect_converged, expect_cycles) != 3) begin
-      $fatal(1, "ldpc: bad result line");
-    end
-    if (int'(iterations) != expect_iterations || int'(converged) != expect_converged ||
-        end_cycle - start_cycle != longint'(expect_cycles)) begin
-      $display("ldpc: FAIL case %0d rtl %0d iterations converged %0d cycles %0d, model %0d %0d %0d",
-               index, iterations, converged, end_cycle - start_cycle, expect_iterations,
-               expect_converged, expect_cycles);
-      failures++;
-    end else begin
-      $display(
-          "ldpc: case %0d limit %0d: %0d iterations, converged %0d, %0d cycles (%0d per iteration)",
-          index, limit, expect_iterations, expect_converged, expect_cycles,
-          expect_cycles / expect_iterations);
-    end
+    ref_decode(limit, 1'b0, ref_iterations, ref_converged);
+    check_decode($sformatf("case %0d", index), ref_iterations, ref_converged);
+    check_model_lines(index);
+    check_model_result(index, limit, end_cycle - start_cycle);
+
     // Compare converged decodes only, which all end the same way
     if (converged && (few_iterations == 0 || int'(iterations) < few_iterations)) begin
       few_iterations = int'(iterations);
@@ -287,8 +643,45 @@ module mk_ldpc_tb
       many_iterations = int'(iterations);
       many_cycles = end_cycle - start_cycle;
     end
+    if (converged) begin
+      converged_cycles += end_cycle - start_cycle;
+      converged_iterations += int'(iterations);
+      converged_count++;
+    end
     cycles_total += end_cycle - start_cycle;
     iterations_total += longint'(iterations);
+
+    // Resume cases of the vector file
+    while (1) begin
+      longint unsigned cycles;
+      app_word_t values;
+      int pvalues[NB_MAX*Z];
+      if (read_keyword() != 1) $fatal(1, "ldpc: vector file %s ends without 'end'", path);
+      if (keyword != "resume") break;
+      if ($fscanf(fd, "%d", limit) != 1) $fatal(1, "ldpc: bad resume line");
+      for (int c = 0; c < nb; c++) begin
+        expect_keyword("p");
+        if ($fscanf(fd, "%h", values) != 1) $fatal(1, "ldpc: bad APP line");
+        for (int i = 0; i < Z; i++) begin
+          pvalues[c*Z+i] = int'($signed(values[i*APP_W+:APP_W]));
+          ref_app[c*Z+i] = is_shortened(c * Z + i) ? APP_MAX : pvalues[c*Z+i];
+        end
+      end
+      write_app(pvalues);
+      run_decode(limit, 1'b1, cycles);
+      ref_decode(limit, 1'b1, ref_iterations, ref_converged);
+      check_decode($sformatf("case %0d model resume", index), ref_iterations, ref_converged);
+      check_model_lines(index);
+      check_model_result(index, limit, cycles);
+      resumed_cases++;
+    end
+    // Push back the keyword that ended the resume list
+    pending_keyword = keyword;
+
+    // Self-checked resume and codeword replay
+    if (resume_test != 0) resume_with_new_channel(index);
+    if (replay_test != 0 && converged && odd_checks() == 0) replay_codeword(index);
+
     last_progress = cycle;
     cases++;
     file_cases++;
@@ -307,11 +700,20 @@ module mk_ldpc_tb
     if (files.size() == 0) $fatal(1, "ldpc: no +vectors=<file> given");
     void'($value$plusargs("reset_case=%d", reset_case));
     void'($value$plusargs("reset_cycle=%d", reset_cycle));
+    void'($value$plusargs("resume_test=%d", resume_test));
+    void'($value$plusargs("replay_test=%d", replay_test));
+    void'($value$plusargs("model_check=%d", model_check));
+    if (model_check == 0) begin
+      $display("ldpc: model lines are read but not compared, the reference decoder checks values");
+    end
 
     cases = 0;
     normal_cases = 0;
     aborted_cases = 0;
-    failures = 0;
+    resumed_cases = 0;
+    replayed_cases = 0;
+    model_failures = 0;
+    check_failures = 0;
     cycles_total = 0;
     iterations_total = 0;
 
@@ -328,27 +730,39 @@ module mk_ldpc_tb
       file_cases = 0;
       few_iterations = 0;
       many_iterations = 0;
+      converged_cycles = 0;
+      converged_iterations = 0;
+      converged_count = 0;
       more = 1'b1;
       while (more) run_case(more);
       $fclose(fd);
 
-      // Report the cost of one more iteration for this code and order
+      // Report the cost of one more iteration and of a converged decode
       if (many_iterations > few_iterations) begin
         $display("ldpc: %s: %0d cycles per iteration (%0d iterations in %0d cycles, %0d in %0d)",
                  path, (many_cycles - few_cycles) / longint'(many_iterations - few_iterations),
                  many_iterations, many_cycles, few_iterations, few_cycles);
       end
+      if (converged_count != 0) begin
+        $display("ldpc: %s: %0d converged decodes, mean %0.1f cycles and %0.2f iterations",
+                 path, converged_count, real'(converged_cycles) / real'(converged_count),
+                 real'(converged_iterations) / real'(converged_count));
+      end
     end
 
     if (cases == 0) $fatal(1, "ldpc: no cases in %s", path);
     repeat (4) @(negedge clk);
-    if (done_pulses != normal_cases || abort_pulses != aborted_cases) begin
-      $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d cases", done_pulses,
-             abort_pulses, normal_cases, aborted_cases);
+    if (done_pulses != normal_cases + resumed_cases + replayed_cases ||
+        abort_pulses != aborted_cases) begin
+      $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d decodes", done_pulses,
+             abort_pulses, normal_cases + resumed_cases + replayed_cases, aborted_cases);
     end
-    $display("ldpc: %0d cases, %0d iterations in %0d cycles", cases, iterations_total,
-             cycles_total);
-    if (failures != 0) $fatal(1, "ldpc: %0d mismatches", failures);
+    $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d iterations in %0d cycles", cases,
+             resumed_cases, replayed_cases, iterations_total, cycles_total);
+    if (model_failures != 0 || check_failures != 0) begin
+      $fatal(1, "ldpc: %0d mismatches with the model, %0d failed checks", model_failures,
+             check_failures);
+    end
     $display("ldpc: PASS");
     $finish;
   end

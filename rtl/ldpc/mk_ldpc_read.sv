@@ -1,0 +1,104 @@
+// LDPC read rotation and old message removal
+
+module mk_ldpc_read
+  import mk_pkg::LAYER_W, mk_pkg::NNZ_W;
+  import mk_ldpc_pkg::*;
+#(
+    parameter int Z = 256,
+    parameter int MB_MAX = 24,
+    parameter int NNZ_MAX = 768,
+    localparam int SHIFT_BITS = $clog2(Z)
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // Column after the bypass select
+    input  logic    [         Z-1:0][APP_W-1:0] i_data,
+    input  logic    [SHIFT_BITS-1:0]            i_shift,
+    // Block two and three cycles after issue
+    input  logic                                i_rot_valid,
+    input  logic                                i_rot_first,
+    input  logic    [   LAYER_W-1:0]            i_rot_layer,
+    input  logic    [     NNZ_W-1:0]            i_rot_entry,
+    input  logic    [     POS_W-1:0]            i_qs_pos,
+    input  logic                                i_qs_no_message,
+    // Check message stores written by the write phase
+    input  logic                                i_msg_we,
+    input  logic    [   LAYER_W-1:0]            i_msg_layer,
+    input  cn_msg_t [         Z-1:0]            i_msg,
+    input  logic                                i_sign_we,
+    input  logic    [     NNZ_W-1:0]            i_sign_entry,
+    input  logic    [         Z-1:0]            i_sign,
+    // Variable-to-check values and hard decisions
+    output logic    [         Z-1:0][  Q_W-1:0] o_q,
+    output logic    [         Z-1:0]            o_hard
+);
+
+  localparam int LAYER_BITS = $clog2(MB_MAX);
+  localparam int ENTRY_BITS = $clog2(NNZ_MAX);
+
+  logic    [Z-1:0][APP_W-1:0] rotated;
+  cn_msg_t [Z-1:0]            old_msg;
+  logic    [Z-1:0]            old_sign;
+  logic    [Z-1:0][  Q_W-1:0] q_nxt;
+
+  // Rotate into check order
+  mk_ldpc_rotate #(
+      .Z    (Z),
+      .WIDTH(APP_W),
+      .RIGHT(1'b0)
+  ) u_read_rotate (
+      .i_clk  (i_clk),
+      .i_data (i_data),
+      .i_shift(i_shift),
+      .o_data (rotated)
+  );
+
+  // Message stores, read two cycles after issue
+  mk_ram_1r1w #(
+      .WIDTH(Z * $bits(cn_msg_t)),
+      .DEPTH(MB_MAX)
+  ) u_msg (
+      .i_clk  (i_clk),
+      .i_we   (i_msg_we && i_rst_n),
+      .i_waddr(i_msg_layer[LAYER_BITS-1:0]),
+      .i_wdata(i_msg),
+      .i_re   (i_rot_valid && i_rot_first && i_rst_n),
+      .i_raddr(i_rot_layer[LAYER_BITS-1:0]),
+      .o_rdata(old_msg)
+  );
+
+  mk_ram_1r1w #(
+      .WIDTH(Z),
+      .DEPTH(NNZ_MAX)
+  ) u_sign (
+      .i_clk  (i_clk),
+      .i_we   (i_sign_we && i_rst_n),
+      .i_waddr(i_sign_entry[ENTRY_BITS-1:0]),
+      .i_wdata(i_sign),
+      .i_re   (i_rot_valid && i_rst_n),
+      .i_raddr(i_rot_entry[ENTRY_BITS-1:0]),
+      .o_rdata(old_sign)
+  );
+
+  // Subtract the old check message
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      logic [MAG_W-1:0] magnitude;
+      logic [MSG_W-1:0] message;
+      magnitude = (old_msg[i].index == i_qs_pos) ? old_msg[i].min2 : old_msg[i].min1;
+      message   = (old_msg[i].sign ^ old_sign[i]) ? -{1'b0, magnitude} : {1'b0, magnitude};
+      if (i_qs_no_message) begin
+        message = '0;
+      end
+      q_nxt[i] = {rotated[i][APP_W-1], rotated[i]} - {{(Q_W - MSG_W) {message[MSG_W-1]}}, message};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_q <= q_nxt;
+    for (int i = 0; i < Z; i++) begin
+      o_hard[i] <= rotated[i][APP_W-1];
+    end
+  end
+
+endmodule
