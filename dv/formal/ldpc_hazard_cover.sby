@@ -6,9 +6,9 @@ depth 24
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top mk_ldpc_hazard_formal mk_pkg.sv mk_ldpc_pkg.sv mk_ram_1r1w.sv mk_ldpc_rotate.sv mk_ldpc_hazard.sv mk_ldpc_cnu.sv mk_ldpc_ctrl.sv mk_ldpc.sv mk_ldpc_hazard_formal.sv
+read_slang -DFORMAL --top mk_ldpc_hazard_formal mk_pkg.sv mk_ldpc_pkg.sv mk_ram_1r1w.sv mk_ldpc_rotate.sv mk_ldpc_read.sv mk_ldpc_write.sv mk_ldpc_hazard.sv mk_ldpc_cnu.sv mk_ldpc_ctrl.sv mk_ldpc.sv mk_ldpc_hazard_formal.sv
 prep -top mk_ldpc_hazard_formal
-cutpoint w:u_dut.write_rotated w:u_dut.w1_flips w:u_dut.unsatisfied
+cutpoint w:u_dut.new_msg
 opt_clean
 
 [files]
@@ -16,6 +16,8 @@ rtl/common/mk_pkg.sv
 rtl/ldpc/mk_ldpc_pkg.sv
 rtl/common/mk_ram_1r1w.sv
 rtl/ldpc/mk_ldpc_rotate.sv
+rtl/ldpc/mk_ldpc_read.sv
+rtl/ldpc/mk_ldpc_write.sv
 rtl/ldpc/mk_ldpc_hazard.sv
 rtl/ldpc/mk_ldpc_cnu.sv
 rtl/ldpc/mk_ldpc_ctrl.sv

@@ -15,18 +15,27 @@ module mk_ldpc_hazard_formal
     input logic               i_code_we,
     input logic [  NNZ_W-1:0] i_code_addr,
     input logic [ENTRY_W-1:0] i_code_entry,
+    input logic [LAYER_W-1:0] i_code_mb,
     input logic [  COL_W-1:0] i_code_nb,
     input logic               i_load_valid,
     input logic [  COL_W-1:0] i_load_column,
     input logic [Z*LLR_W-1:0] i_load_llr,
     input logic               i_start,
+    input logic               i_resume,
     input logic [ ITER_W-1:0] i_iter_limit,
     input logic               i_abort,
     input logic               i_hd_re,
-    input logic [  COL_W-1:0] i_hd_column
+    input logic [  COL_W-1:0] i_hd_column,
+    input logic               i_app_re,
+    input logic [  COL_W-1:0] i_app_column,
+    input logic               i_app_we,
+    input logic [  COL_W-1:0] i_app_wcolumn,
+    input logic [Z*APP_W-1:0] i_app_wdata
 );
 
-  (* anyconst *) logic [LAYER_W-1:0] code_mb;
+  logic [LAYER_W-1:0] code_mb;
+  logic [LAYER_W-1:0] code_mb_r;
+  logic [COL_W-1:0] code_nb_r;
 
   logic busy;
   logic done;
@@ -35,8 +44,15 @@ module mk_ldpc_hazard_formal
   logic abort_done;
   logic hd_valid;
   logic [Z-1:0] hd_data;
+  logic app_valid;
+  logic [Z*APP_W-1:0] app_data;
   logic started_r = 1'b0;
   logic [NNZ_MAX-1:0] written_r = '0;
+  logic [NB_MAX-1:0] loaded_r = '0;
+  logic landing_r = 1'b0;
+  logic [1:0] landing_column_r;
+  logic resumable_r = 1'b0;
+  logic [Z-1:0] wdata_low;
 
   mk_ldpc #(
       .Z        (Z),
@@ -57,6 +73,7 @@ module mk_ldpc_hazard_formal
       .i_load_column(i_load_column),
       .i_load_llr   (i_load_llr),
       .i_start      (i_start),
+      .i_resume     (i_resume),
       .i_iter_limit (i_iter_limit),
       .i_abort      (i_abort),
       .o_busy       (busy),
@@ -67,13 +84,49 @@ module mk_ldpc_hazard_formal
       .i_hd_re      (i_hd_re),
       .i_hd_column  (i_hd_column),
       .o_hd_valid   (hd_valid),
-      .o_hd_data    (hd_data)
+      .o_hd_data    (hd_data),
+      .i_app_re     (i_app_re),
+      .i_app_column (i_app_column),
+      .o_app_valid  (app_valid),
+      .o_app_data   (app_data),
+      .i_app_we     (i_app_we),
+      .i_app_wcolumn(i_app_wcolumn),
+      .i_app_wdata  (i_app_wdata)
   );
 
-  // Start from reset, and decode only once every code entry is written
+  // Start from reset, and decode only once every code entry and every column
+  // is written, counting a load only when it lands outside reset
   always @(posedge i_clk) begin
     started_r <= 1'b1;
     if (i_code_we) written_r[i_code_addr[1:0]] <= 1'b1;
+    landing_r <= i_rst_n && (i_load_valid || i_app_we);
+    landing_column_r <= i_app_we ? i_app_wcolumn[1:0] : i_load_column[1:0];
+    if (landing_r && i_rst_n) loaded_r[landing_column_r] <= 1'b1;
+  end
+
+  // Hold the shape of the one code for the whole run
+  assign code_mb = i_code_mb;
+
+  always @(posedge i_clk) begin
+    code_mb_r <= i_code_mb;
+    code_nb_r <= i_code_nb;
+  end
+
+  // Resume only after a decode that ended with done
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resumable_r <= 1'b0;
+    end else if (done) begin
+      resumable_r <= 1'b1;
+    end else if (i_start || abort_done || i_code_we) begin
+      resumable_r <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    for (int i = 0; i < Z; i++) begin
+      wdata_low[i] = (i_app_wdata[i*APP_W+:APP_W] == {1'b1, {(APP_W - 1) {1'b0}}});
+    end
   end
 
   always @(*) begin
@@ -83,13 +136,19 @@ module mk_ldpc_hazard_formal
   // Legal codes and the port rules of the decoder
   always @(*) begin
     assume ((code_mb >= LAYER_W'(1)) && (code_mb <= LAYER_W'(MB_MAX)));
+    if (started_r) assume ((code_mb == code_mb_r) && (i_code_nb == code_nb_r));
     assume (!(i_code_we && (busy || i_start)));
     assume (!(i_code_we && (i_code_entry[COL_W-1:2] != '0)));
     assume (!(i_code_we && (i_code_addr[1:0] == 2'd3) && !i_code_entry[16]));
     assume (!(i_load_valid && (busy || i_start)));
-    assume (!(i_hd_re && busy));
+    assume (!(i_load_valid && (i_load_column[COL_W-1:2] != '0)));
+    assume (!((i_hd_re || i_app_re || i_app_we) && (busy || i_start)));
+    assume (!(i_hd_re && i_app_re));
+    assume (!(i_app_we && i_load_valid));
+    assume (!(i_app_we && ((i_app_wcolumn[COL_W-1:2] != '0) || (wdata_low != '0))));
     assume (!(i_start && busy));
-    assume (!(i_start && (written_r != '1)));
+    assume (!(i_start && ((written_r != '1) || (loaded_r != '1))));
+    assume (!(i_start && i_resume && !resumable_r && !done));
   end
 
   // Reach the end of a decode and of an abort

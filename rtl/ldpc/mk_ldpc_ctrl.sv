@@ -328,6 +328,12 @@ module mk_ldpc_ctrl
   // The streak never passes the layer count
   a_streak_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(streak_r > mb_r));
+  // Reach a converged stop inside an iteration and a resumed decode
+  c_stop_inside :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      live && i_layer_end && converged_nxt && !i_iteration_end);
+  c_resume :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_ok && i_resume);
 `endif
 
 endmodule

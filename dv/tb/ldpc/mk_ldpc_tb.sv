@@ -126,6 +126,7 @@ module mk_ldpc_tb
   int aborted_cases;
   int resumed_cases;
   int replayed_cases;
+  int early_cases;
   int model_failures;
   int check_failures;
   longint unsigned cycles_total;
@@ -597,9 +598,19 @@ module mk_ldpc_tb
 
     // Abort in the requested cycle
     if (abort_at != 0) begin
-      while (cycle < start_cycle + longint'(abort_at)) begin
-        if (done) $fatal(1, "ldpc: case %0d ended before its abort cycle", index);
-        @(negedge clk);
+      while (cycle < start_cycle + longint'(abort_at) && !done) @(negedge clk);
+      if (done) begin
+        expect_keyword("a");
+        if ($fscanf(fd, "%d", expect_cycles) != 1) $fatal(1, "ldpc: bad abort line");
+        $display("ldpc: FAIL case %0d ended after %0d cycles, before its abort cycle %0d", index,
+                 cycle - start_cycle, abort_at);
+        model_failures++;
+        early_cases++;
+        last_progress = cycle;
+        cases++;
+        file_cases++;
+        more = 1'b1;
+        return;
       end
       abort = 1'b1;
       @(negedge clk);
@@ -712,6 +723,7 @@ module mk_ldpc_tb
     aborted_cases = 0;
     resumed_cases = 0;
     replayed_cases = 0;
+    early_cases = 0;
     model_failures = 0;
     check_failures = 0;
     cycles_total = 0;
@@ -752,10 +764,11 @@ module mk_ldpc_tb
 
     if (cases == 0) $fatal(1, "ldpc: no cases in %s", path);
     repeat (4) @(negedge clk);
-    if (done_pulses != normal_cases + resumed_cases + replayed_cases ||
+    if (done_pulses != normal_cases + resumed_cases + replayed_cases + early_cases ||
         abort_pulses != aborted_cases) begin
       $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d decodes", done_pulses,
-             abort_pulses, normal_cases + resumed_cases + replayed_cases, aborted_cases);
+             abort_pulses, normal_cases + resumed_cases + replayed_cases + early_cases,
+             aborted_cases);
     end
     $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d iterations in %0d cycles", cases,
              resumed_cases, replayed_cases, iterations_total, cycles_total);
