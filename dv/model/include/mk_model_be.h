@@ -1,0 +1,164 @@
+// Back-end model: scheduler, engines and commit
+
+#ifndef MK_MODEL_BE_H
+#define MK_MODEL_BE_H
+
+#include <stdint.h>
+
+#include "mk_model_ldpc.h"
+
+#define BE_SLOTS_MAX 16
+#define BE_RECOVERY_MAX 2
+#define BE_BUFFERS_MAX (BE_SLOTS_MAX + BE_RECOVERY_MAX)
+#define BE_RING_MAX (2 * BE_SLOTS_MAX)
+#define BE_ENGINES_MAX 4
+#define BE_SECTORS_MAX 4096
+#define BE_NOW_BITS 24
+#define BE_POOL_MIN (-(1L << 23))
+#define BE_POOL_MAX ((1L << 23) - 1)
+
+// Status codes of the status beat
+enum {
+  BE_OK = 0,
+  BE_ITER = 1,
+  BE_DEADLINE = 2,
+  BE_CRC = 3,
+  BE_FORCED = 4,
+  BE_NOSYNC = 5,
+  BE_TRUNC = 6
+};
+
+// Record states
+enum {
+  BE_REC_EMPTY,
+  BE_REC_WAIT,
+  BE_REC_LINE,
+  BE_REC_PARAM,
+  BE_REC_READY,
+  BE_REC_DECODE,
+  BE_REC_DECIDED,
+  BE_REC_COMMIT
+};
+
+// Buffer owners
+enum {
+  BE_OWN_FREE,
+  BE_OWN_LINE,
+  BE_OWN_PARAM,
+  BE_OWN_HELD,
+  BE_OWN_ENGINE,
+  BE_OWN_COMMIT,
+  BE_OWN_RECOVERY
+};
+
+// Zone fields of the back end (rows 24 and 25) and the pool cap register
+typedef struct {
+  int iter_limit;
+  long budget;
+  long sector_time;
+  long commit_time;
+  long global_cost;
+  int global_limit;
+  long credit_cap;
+} be_zone_t;
+
+// Engine plan of one sector. Pass 0 is the first decode and pass p > 0 follows global
+// iteration p. Offsets count from the dispatch cycle. After pass p the engine either
+// ends, with o_done at done_offset[p], or starts global iteration p + 1 at
+// decide_offset[p] when o_global_ok is high in that cycle.
+#define BE_PASSES_MAX 8
+
+typedef struct {
+  int passes;
+  long done_offset[BE_PASSES_MAX];
+  long decide_offset[BE_PASSES_MAX];
+  int converged[BE_PASSES_MAX];
+  int iterations[BE_PASSES_MAX];
+  long decoder_start[BE_PASSES_MAX];
+} be_plan_t;
+
+// One sector of a run
+typedef struct {
+  long gate_cycle;
+  long sync_cycle;     // -1 for no sync mark
+  long line_end_cycle; // cycle of i_line_end
+  long trunc_cycle;    // -1 unless the gate falls inside the codeword
+  int tag;
+  int set;
+  be_zone_t zone;
+  int crc_fail_if_converged;
+
+  // First-pass LLRs of the codeword (NB x Z), owned by the caller
+  const int *llr;
+
+  // Results of the run
+  int admitted;
+  int refused;
+  int record;
+  int buffer;
+  int forced;
+  int status;
+  int has_data;
+  int decoded;
+  int iterations;
+  int globals;
+  long cycles;
+  long deadline;
+  long dispatch_cycle;
+  int dispatch_engine;
+  long done_cycle;
+  long decided_cycle;
+  long commit_start;
+  long commit_done;
+  long busy_cycles;
+  int committed;
+  int commit_index;
+} be_sector_t;
+
+// Read stream readiness
+typedef struct {
+  int mode;        // 0 always ready, 1 random, 2 one cycle in period, 3 held off until a cycle
+  int period;
+  uint32_t seed;
+  long hold_until;
+} be_ready_t;
+
+typedef struct {
+  int slots;
+  int engines;
+  int recovery_slots;
+  int param_latency;   // cycles from the line end to i_param_done
+  int commit_lead;     // cycles from o_commit_valid to the first beat offered to the queue
+  int commit_queue;    // beats the commit queue holds
+  int recovery_hold;   // cycles a recovery slot keeps a buffer, 0 for ever
+  be_ready_t ready;
+  const ldpc_code_t *code;
+  long max_cycles;
+  int trace;
+} be_cfg_t;
+
+// Summary of a run
+typedef struct {
+  long cycles;
+  int committed;
+  int forced;
+  int refused;
+  int out_of_order;
+  long pool_min;
+  long pool_max;
+  long engine_busy;
+  int status_count[8];
+} be_result_t;
+
+// Engine timing of the first decode, as the engine specification states
+long be_engine_first_cycles(const ldpc_code_t *code, long decoder_cycles);
+long be_engine_abort_done(const ldpc_code_t *code, const int *llr, int limit, long offset);
+void be_engine_plan(const ldpc_code_t *code, const int *llr, int limit, be_plan_t *plan,
+                    uint8_t *decision);
+
+// Run the scheduler cycle by cycle over the sectors, sorted by gate cycle
+int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *result);
+
+const char *be_status_name(int status);
+
+#endif

@@ -1,0 +1,242 @@
+// Back-end model runs
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mk_model_be.h"
+
+#define LLR_SCALE 2.0
+#define LINE_MAX_CHARS 2048
+
+static ldpc_code_t code;
+static be_sector_t sectors[BE_SECTORS_MAX];
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: backend_run RUNFILE [--trace]\n"
+          "  RUNFILE lines:\n"
+          "    config SLOTS ENGINES RECOVERY_SLOTS PARAM_LATENCY COMMIT_LEAD COMMIT_QUEUE RECOVERY_HOLD\n"
+          "    code DECODER_LIST\n"
+          "    zone ITER_LIMIT BUDGET SECTOR_TIME COMMIT_TIME GLOBAL_COST GLOBAL_LIMIT CREDIT_CAP\n"
+          "    ready MODE PERIOD SEED HOLD_UNTIL\n"
+          "    sector GATE SYNC LINE_END TAG awgn EBN0 SEED\n"
+          "    sector GATE SYNC LINE_END TAG llr FILE\n"
+          "    train COUNT FIRST_GATE SPACING SYNC_DELAY LINE_DELAY EBN0 SEED\n"
+          "    expect FORCED_MAX\n");
+  exit(2);
+}
+
+// Random payload through the encoder and BPSK with white noise, as the decoder vectors
+static int *awgn_llr(double ebn0, uint64_t seed) {
+  int z = code.z;
+  int n = code.nb * z;
+  int *llr = malloc(sizeof(int) * (size_t)n);
+  double *real = malloc(sizeof(double) * (size_t)n);
+  uint8_t *info = calloc((size_t)n, 1);
+  uint8_t *codeword = malloc((size_t)n);
+  chan_rng_t rng;
+
+  chan_rng_seed(&rng, seed);
+  for (int j = 0; j < code.k * z; j++) info[j] = j < code.payload ? (uint8_t)chan_rng_bits(&rng, 1) : 0;
+  ldpc_encode(&code, info, codeword);
+  ldpc_awgn_llr(&code, &rng, ldpc_sigma_for_ebn0(&code, ebn0), codeword, real);
+  for (int j = 0; j < n; j++) llr[j] = ldpc_quantize_llr(real[j], LLR_SCALE);
+  free(real);
+  free(info);
+  free(codeword);
+  return llr;
+}
+
+// Column lines "l HEX" of 6-bit LLRs, lane 0 in the low bits, columns 0 to NB - 1
+static int *file_llr(const char *path) {
+  FILE *file = fopen(path, "r");
+  static char line[LINE_MAX_CHARS];
+  int z = code.z;
+  int *llr = NULL;
+  int column = 0;
+
+  if (!file) return NULL;
+  llr = calloc((size_t)(code.nb * z), sizeof(int));
+  while (fgets(line, sizeof line, file) && column < code.nb) {
+    if (line[0] != 'l' || line[1] != ' ') continue;
+    char *hex = line + 2;
+    int digits = (int)strcspn(hex, " \r\n");
+    if (digits != z * 6 / 4) {
+      free(llr);
+      fclose(file);
+      return NULL;
+    }
+    for (int lane = 0; lane < z; lane++) {
+      int value = 0;
+      for (int b = 5; b >= 0; b--) {
+        int position = 6 * lane + b;
+        char c = hex[digits - 1 - position / 4];
+        int nibble = c <= '9' ? c - '0' : (c | 0x20) - 'a' + 10;
+        value = (value << 1) | ((nibble >> (position % 4)) & 1);
+      }
+      llr[column * z + lane] = value >= 32 ? value - 64 : value;
+    }
+    column++;
+  }
+  fclose(file);
+  if (column != code.nb) {
+    free(llr);
+    return NULL;
+  }
+  return llr;
+}
+
+int main(int argc, char **argv) {
+  be_cfg_t cfg;
+  be_zone_t zone = {20, 10000, 5000, 600, 5000, 1, 0};
+  be_result_t result;
+  static char line[LINE_MAX_CHARS];
+  int count = 0;
+  int forced_max = -1;
+  int have_code = 0;
+
+  if (argc < 2) usage();
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.slots = 8;
+  cfg.engines = 2;
+  cfg.recovery_slots = 2;
+  cfg.param_latency = 1;
+  cfg.commit_lead = 4;
+  cfg.commit_queue = 4;
+  cfg.max_cycles = 50000000;
+  cfg.code = &code;
+  for (int i = 2; i < argc; i++) {
+    if (!strcmp(argv[i], "--trace")) cfg.trace = 1;
+    else usage();
+  }
+
+  FILE *file = fopen(argv[1], "r");
+  if (!file) {
+    fprintf(stderr, "backend_run: cannot read %s\n", argv[1]);
+    return 2;
+  }
+  while (fgets(line, sizeof line, file)) {
+    char key[32] = "";
+    char kind[16] = "";
+    char path[1024] = "";
+    long a[8] = {0};
+    double ebn0 = 0.0;
+    unsigned long long seed = 0;
+    if (sscanf(line, "%31s", key) != 1 || key[0] == '#') continue;
+    if (!strcmp(key, "config")) {
+      if (sscanf(line, "%*s %d %d %d %d %d %d %d", &cfg.slots, &cfg.engines, &cfg.recovery_slots,
+                 &cfg.param_latency, &cfg.commit_lead, &cfg.commit_queue, &cfg.recovery_hold) != 7) goto bad;
+    } else if (!strcmp(key, "code")) {
+      if (sscanf(line, "%*s %1023s", path) != 1 || ldpc_code_read(&code, 256, path) ||
+          ldpc_code_check(&code, line, sizeof line)) {
+        fprintf(stderr, "backend_run: no code in %s\n", path);
+        return 2;
+      }
+      code.payload = LDPC_PAYLOAD_BITS;
+      have_code = 1;
+    } else if (!strcmp(key, "zone")) {
+      if (sscanf(line, "%*s %d %ld %ld %ld %ld %d %ld", &zone.iter_limit, &zone.budget, &zone.sector_time,
+                 &zone.commit_time, &zone.global_cost, &zone.global_limit, &zone.credit_cap) != 7) goto bad;
+    } else if (!strcmp(key, "ready")) {
+      unsigned seed32 = 0;
+      if (sscanf(line, "%*s %d %d %u %ld", &cfg.ready.mode, &cfg.ready.period, &seed32, &cfg.ready.hold_until) != 4)
+        goto bad;
+      cfg.ready.seed = seed32;
+    } else if (!strcmp(key, "expect")) {
+      if (sscanf(line, "%*s %d", &forced_max) != 1) goto bad;
+    } else if (!strcmp(key, "sector") || !strcmp(key, "train")) {
+      int train = !strcmp(key, "train");
+      if (!have_code) goto bad;
+      if (train) {
+        if (sscanf(line, "%*s %ld %ld %ld %ld %ld %lf %llu", &a[0], &a[1], &a[2], &a[3], &a[4], &ebn0, &seed) != 7)
+          goto bad;
+      } else if (sscanf(line, "%*s %ld %ld %ld %ld %15s", &a[1], &a[3], &a[4], &a[5], kind) != 5) {
+        goto bad;
+      }
+      int total = train ? (int)a[0] : 1;
+      for (int k = 0; k < total; k++) {
+        be_sector_t *sector;
+        if (count >= BE_SECTORS_MAX) goto bad;
+        sector = &sectors[count];
+        memset(sector, 0, sizeof(*sector));
+        sector->zone = zone;
+        sector->trunc_cycle = -1;
+        if (train) {
+          sector->gate_cycle = a[1] + k * a[2];
+          sector->sync_cycle = sector->gate_cycle + a[3];
+          sector->line_end_cycle = sector->sync_cycle + a[4];
+          sector->tag = count & 0xffff;
+          sector->llr = awgn_llr(ebn0, seed + (uint64_t)k);
+        } else {
+          sector->gate_cycle = a[1];
+          sector->sync_cycle = a[3];
+          sector->line_end_cycle = a[4];
+          sector->tag = (int)a[5] & 0xffff;
+          if (!strcmp(kind, "awgn")) {
+            if (sscanf(line, "%*s %*d %*d %*d %*d %*s %lf %llu", &ebn0, &seed) != 2) goto bad;
+            sector->llr = awgn_llr(ebn0, seed);
+          } else if (!strcmp(kind, "llr")) {
+            if (sscanf(line, "%*s %*d %*d %*d %*d %*s %1023s", path) != 1) goto bad;
+            sector->llr = file_llr(path);
+            if (!sector->llr) {
+              fprintf(stderr, "backend_run: cannot read LLRs from %s\n", path);
+              return 2;
+            }
+          } else {
+            goto bad;
+          }
+        }
+        count++;
+      }
+    } else {
+      goto bad;
+    }
+    continue;
+  bad:
+    fprintf(stderr, "backend_run: cannot parse: %s", line);
+    return 2;
+  }
+  fclose(file);
+  if (count == 0) {
+    fprintf(stderr, "backend_run: no sectors\n");
+    return 2;
+  }
+
+  printf("backend_run: %d sectors, SLOTS %d, ENGINES %d, RECOVERY_SLOTS %d\n", count, cfg.slots, cfg.engines,
+         cfg.recovery_slots);
+  int status = be_run(&cfg, sectors, count, &result);
+  if (status) {
+    fprintf(stderr, "backend_run: FAIL run did not finish (%d)\n", status);
+    return 1;
+  }
+
+  // Sector table
+  printf("#   tag  gate      sync      dispatch  eng done      deadline  commit    status   iter glob "
+         "cycles busy\n");
+  for (int i = 0; i < count; i++) {
+    be_sector_t *s = &sectors[i];
+    printf("%-3d %-5d %-9ld %-9ld %-9ld %-3d %-9ld %-9ld %-9ld %-8s %-4d %-4d %-6ld %ld%s\n", i, s->tag,
+           s->gate_cycle, s->sync_cycle, s->dispatch_cycle, s->dispatch_engine, s->done_cycle, s->deadline,
+           s->commit_done, s->refused ? "REFUSED" : be_status_name(s->status), s->iterations, s->globals,
+           s->cycles, s->busy_cycles, s->forced ? " forced" : "");
+  }
+
+  long busy_per_sector = result.committed ? result.engine_busy / result.committed : 0;
+  printf("backend_run: %ld cycles, %d committed, %d forced, %d refused, OK %d, ITER %d, DEADLINE %d, "
+         "pool %ld to %ld, %ld engine cycles per sector\n",
+         result.cycles, result.committed, result.forced, result.refused, result.status_count[BE_OK],
+         result.status_count[BE_ITER], result.status_count[BE_DEADLINE], result.pool_min, result.pool_max,
+         busy_per_sector);
+  if (result.out_of_order) {
+    printf("backend_run: FAIL %d records committed out of order\n", result.out_of_order);
+    return 1;
+  }
+  if (forced_max >= 0 && result.forced > forced_max) {
+    printf("backend_run: FAIL %d force-ends, at most %d expected\n", result.forced, forced_max);
+    return 1;
+  }
+  printf("backend_run: PASS\n");
+  for (int i = 0; i < count; i++) free((void *)sectors[i].llr);
+  return 0;
+}
