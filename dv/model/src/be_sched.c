@@ -199,6 +199,52 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       commit.done_cycle = NONE;
     }
 
+    // Commit done retires the head
+    if (commit.active && commit.done_cycle == t) {
+      int r = commit.record;
+      be_sector_t *sector = &sectors[s->rec[r].sector];
+      int b = s->rec[r].buffer;
+      int crc_fail = sector->crc_fail_if_converged && s->rec[r].status == BE_OK;
+      int status = crc_fail ? BE_CRC : s->rec[r].status;
+      next.rec[r].state = BE_REC_EMPTY;
+      next.head = (s->head + 1) % ring;
+      next.count = next.count - 1;
+      next.commit_busy = 0;
+      if (s->rec[r].has_data && b != NONE) {
+        if (status != BE_OK && next.recovery_held < cfg->recovery_slots) {
+          next.buf[b].owner = BE_OWN_RECOVERY;
+          next.buf[b].release_at = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
+          next.recovery_held++;
+        } else {
+          next.buf[b].owner = BE_OWN_FREE;
+        }
+      }
+      sector->status = status;
+      sector->has_data = s->rec[r].has_data;
+      sector->commit_done = t;
+      sector->committed = 1;
+      sector->commit_index = committed++;
+      commit.active = 0;
+      result->committed++;
+      result->status_count[status]++;
+    }
+
+
+    // Truncated line ends free their buffers for a sync mark of this cycle
+    for (int i = 0; i < count; i++) {
+      be_sector_t *sector = &sectors[i];
+      int r = sector->record;
+      if (!sector->admitted || sector->sync_cycle < 0 || sector->line_end_cycle != t) continue;
+      if (s->rec[r].state != BE_REC_LINE || s->rec[r].no_buffer) continue;
+      if (s->rec[r].truncated || sector->trunc_cycle == t) {
+        int b = s->rec[r].buffer;
+        decide(&next, r, BE_TRUNC, 0);
+        next.rec[r].buffer = NONE;
+        next.buf[b].owner = BE_OWN_FREE;
+        sector->decided_cycle = t;
+      }
+    }
+
     // Sync marks, line events and parameter writes of the sectors
     for (int i = 0; i < count; i++) {
       be_sector_t *sector = &sectors[i];
@@ -209,8 +255,8 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         int held = 0;
         int free_buffer = NONE;
         for (int b = 0; b < buffers; b++) {
-          if (holds_buffer(s->buf[b].owner)) held++;
-          if (s->buf[b].owner == BE_OWN_FREE && free_buffer == NONE) free_buffer = b;
+          if (holds_buffer(next.buf[b].owner)) held++;
+          if (next.buf[b].owner == BE_OWN_FREE && free_buffer == NONE) free_buffer = b;
         }
         int take = NONE;
         if (held < cfg->slots) {
@@ -245,7 +291,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
             sectors[s->rec[victim].sector].forced = 1;
             sectors[s->rec[victim].sector].decided_cycle = t;
             result->forced++;
-            if (s->recovery_held < cfg->recovery_slots) {
+            if (next.recovery_held < cfg->recovery_slots) {
               next.buf[vb].owner = BE_OWN_RECOVERY;
               next.buf[vb].release_at = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
               next.recovery_held++;
@@ -305,11 +351,6 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         int b = s->rec[r].buffer;
         if (s->rec[r].no_buffer) {
           decide(&next, r, BE_FORCED, 0);
-          sector->decided_cycle = t;
-        } else if (s->rec[r].truncated || sector->trunc_cycle == t) {
-          decide(&next, r, BE_TRUNC, 0);
-          next.rec[r].buffer = NONE;
-          next.buf[b].owner = BE_OWN_FREE;
           sector->decided_cycle = t;
         } else if (next.rec[r].state == BE_REC_LINE) {
           next.rec[r].state = BE_REC_PARAM;
@@ -413,36 +454,6 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         engine->done_at = engine->dispatch + engine->plan.done_offset[pass + 1];
         if (engine->globals < GLOBALS_MAX) engine->globals++;
       }
-    }
-
-    // Commit done retires the head
-    if (commit.active && commit.done_cycle == t) {
-      int r = commit.record;
-      be_sector_t *sector = &sectors[s->rec[r].sector];
-      int b = s->rec[r].buffer;
-      int crc_fail = sector->crc_fail_if_converged && s->rec[r].status == BE_OK;
-      int status = crc_fail ? BE_CRC : s->rec[r].status;
-      next.rec[r].state = BE_REC_EMPTY;
-      next.head = (s->head + 1) % ring;
-      next.count = next.count - 1;
-      next.commit_busy = 0;
-      if (s->rec[r].has_data && b != NONE) {
-        if (status != BE_OK && next.recovery_held < cfg->recovery_slots) {
-          next.buf[b].owner = BE_OWN_RECOVERY;
-          next.buf[b].release_at = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
-          next.recovery_held++;
-        } else {
-          next.buf[b].owner = BE_OWN_FREE;
-        }
-      }
-      sector->status = status;
-      sector->has_data = s->rec[r].has_data;
-      sector->commit_done = t;
-      sector->committed = 1;
-      sector->commit_index = committed++;
-      commit.active = 0;
-      result->committed++;
-      result->status_count[status]++;
     }
 
     // Recovery releases its buffers
