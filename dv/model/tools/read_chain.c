@@ -1,0 +1,396 @@
+// Read chain from ADC words to committed status
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mk_model_det.h"
+#include "mk_model_front.h"
+#include "mk_model_itrx.h"
+#include "mk_model_ldpc.h"
+#include "mk_model_w.h"
+
+#define GATES_MAX 64
+#define SETS 16
+#define WORDS_MAX 800000
+#define RESET_CYCLES 4
+#define ROW_LEAD 3
+#define BEATS_MAX 6000
+#define PAYLOAD 32800
+#define LINE_CHARS 512
+
+typedef struct {
+  long first;
+  long last;
+  int set;
+  int tag;
+  int limit_override;
+
+  // Results
+  int sync;
+  int trunc;
+  int beats;
+  long slot[BEATS_MAX];
+  det_beat_t det[BEATS_MAX];
+  int energy;
+  int energy_known;
+  int status;
+  int iterations;
+  int converged;
+  long decoder_cycles;
+  int corrected;
+  int crc_ok;
+} gate_t;
+
+static front_row_t rows[SETS][FRONT_ROWS];
+static int row_seen[SETS][FRONT_ROWS];
+static uint64_t words[WORDS_MAX];
+static gate_t gates[GATES_MAX];
+static int gate_count;
+static ldpc_code_t code;
+static mkw_code_t wcode;
+
+static void fail(const char *text) {
+  printf("read_chain: FAIL %s\n", text);
+  exit(1);
+}
+
+// Rows file: SET ROW HEX with the 128-bit row, word 0 in the last eight digits
+static void read_rows(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  if (!file) fail("cannot read the rows file");
+  while (fgets(line, sizeof line, file)) {
+    int set, row;
+    char hex[64];
+    if (line[0] == '#' || sscanf(line, "%d %d %63s", &set, &row, hex) != 3) continue;
+    if (set < 0 || set >= SETS || row < 0 || row >= FRONT_ROWS || strlen(hex) > 32) fail("bad row line");
+    char padded[33];
+    snprintf(padded, sizeof padded, "%32s", hex);
+    for (int i = 0; i < 32; i++) if (padded[i] == ' ') padded[i] = '0';
+    for (int w = 0; w < 4; w++) {
+      char part[9];
+      memcpy(part, padded + 24 - 8 * w, 8);
+      part[8] = 0;
+      rows[set][row].word[w] = (uint32_t)strtoul(part, NULL, 16);
+    }
+    row_seen[set][row] = 1;
+  }
+  fclose(file);
+}
+
+// Samples file of the channel generator: one hex word per cycle, 8-bit samples of ADC code x 4
+static long read_samples(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  long count = 0;
+  if (!file) fail("cannot read the samples file");
+  while (fgets(line, sizeof line, file)) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (count >= WORDS_MAX) fail("too many sample words");
+    words[count++] = strtoull(line, NULL, 16);
+  }
+  fclose(file);
+  return count;
+}
+
+// Detector parameters of a set
+static void det_param_of(int set, det_param_t *param) {
+  const front_row_t *target = &rows[set][FRONT_ROW_TARGET];
+  uint8_t vector[1280];
+  memset(param, 0, sizeof(*param));
+  param->g1 = front_row_signed(target, 0, 8);
+  param->g2 = front_row_signed(target, 8, 8);
+  param->head_known = (int)front_row_field(&rows[set][22], 0, 1);
+  param->pad_known = (int)front_row_field(&rows[set][22], 1, 1);
+
+  // Head: the last four bits of SM1, most recent in bit 0 (SM2 and gap off)
+  front_frame_zone_t frame;
+  front_frame_zone(&frame, &rows[set][FRONT_ROW_FRAME], &rows[set][FRONT_ROW_MARKS]);
+  if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
+  for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
+  param->pad = frame.pad_pattern & 0xff;
+
+  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&rows[set][12 + b / 128], b % 128, 1);
+  for (int c = 0; c < DET_CONDITIONS; c++) {
+    int field[6] = {0};
+    const int width[6] = {7, 7, 7, 6, 8, 5};
+    int low = 40 * c;
+    for (int f = 0; f < 6; f++) {
+      for (int i = 0; i < width[f]; i++) field[f] |= vector[low + i] << i;
+      if (f < 4 && (field[f] >> (width[f] - 1))) field[f] -= 1 << width[f];
+      low += width[f];
+    }
+    param->cond[c] = (det_cond_t){field[0], field[1], field[2], field[3], field[4], field[5]};
+  }
+}
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: read_chain --code DIR NAME --rows FILE --samples FILE --gate FIRST LAST SET TAG ...\n"
+          "                  [--det-phase P] [--llr-out PREFIX]\n"
+          "  FIRST and LAST are the first and last sample words inside a read gate.\n");
+  exit(2);
+}
+
+int main(int argc, char **argv) {
+  const char *code_dir = NULL, *code_name = NULL, *rows_path = NULL, *samples_path = NULL;
+  const char *llr_prefix = NULL;
+  int det_phase = 0;
+  static char path[1024];
+
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--code") && i + 2 < argc) {
+      code_dir = argv[++i];
+      code_name = argv[++i];
+    } else if (!strcmp(argv[i], "--rows") && i + 1 < argc) {
+      rows_path = argv[++i];
+    } else if (!strcmp(argv[i], "--samples") && i + 1 < argc) {
+      samples_path = argv[++i];
+    } else if (!strcmp(argv[i], "--gate") && i + 4 < argc && gate_count < GATES_MAX) {
+      gate_t *gate = &gates[gate_count++];
+      gate->first = atol(argv[++i]);
+      gate->last = atol(argv[++i]);
+      gate->set = atoi(argv[++i]);
+      gate->tag = (int)strtol(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--det-phase") && i + 1 < argc) {
+      det_phase = atoi(argv[++i]) & 3;
+    } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
+      llr_prefix = argv[++i];
+    } else {
+      usage();
+    }
+  }
+  if (!code_dir || !rows_path || !samples_path || gate_count == 0) usage();
+
+  // Code for the decoder and for the scrambler and CRC helpers
+  snprintf(path, sizeof path, "%s/%s_dec.hex", code_dir, code_name);
+  if (ldpc_code_read(&code, 256, path)) fail("cannot read the decoder list");
+  if (ldpc_code_check(&code, path, sizeof path)) fail("decoder list rejected");
+  code.payload = PAYLOAD;
+  if (mkw_code_read(&wcode, code_dir, code_name) || mkw_code_check(&wcode)) fail("cannot read the code");
+  read_rows(rows_path);
+  long word_count = read_samples(samples_path);
+  for (int g = 0; g < gate_count; g++) {
+    if (gates[g].last >= word_count || gates[g].first > gates[g].last) fail("gate outside the samples");
+    if (g > 0 && gates[g].first <= gates[g - 1].last) fail("gates overlap");
+    for (int r = 0; r < 26; r++) {
+      if ((r <= 8 || (r >= 12 && r <= 22) || r >= 24) && !row_seen[gates[g].set][r]) fail("a row of a gate's set is missing");
+    }
+  }
+
+  static front_cond_t cond;
+  static itrx_t itr;
+  static front_eq_t eq;
+  static front_frame_t frame;
+  front_cond_reset(&cond);
+  itrx_tables_init();
+  itrx_init(&itr, 1);
+  front_eq_reset(&eq, 1);
+  front_frame_reset(&frame);
+
+  int beat_gate = -1;
+  int open_gate = -1;
+  long cycles = word_count + 400;
+  front_energy_t energy[8];
+  int energy_count = 0;
+
+  for (long c = -RESET_CYCLES; c < cycles; c++) {
+    itrx_in_t in;
+    memset(&in, 0, sizeof(in));
+    in.rst_n = c >= 0;
+
+    // Condition the word and mark the gate's first word and the first word after it
+    if (c >= 0) {
+      int adc[FRONT_LANES], out[FRONT_LANES];
+      front_mark_t mark = {0, 0, 0, 0, 0};
+      uint64_t word = c < word_count ? words[c] : 0;
+      for (int g = 0; g < gate_count; g++) {
+        if (gates[g].first == c) {
+          mark.start = 1;
+          mark.set = gates[g].set;
+          mark.tag = gates[g].tag;
+          mark.record = g;
+          for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
+        }
+        if (gates[g].last + 1 == c) mark.stop = 1;
+      }
+      for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
+      front_cond_word(&cond, adc, &mark, out);
+      for (int l = 0; l < FRONT_LANES; l++) in.data[0] |= (uint64_t)(out[l] & 0xff) << (8 * l);
+      in.start = mark.start;
+      in.stop = mark.stop;
+      in.set = (unsigned)mark.set;
+      in.tag = (unsigned)mark.tag;
+      in.record = (unsigned)mark.record;
+
+      // Row 0 of the next gate a few cycles ahead of its first word
+      for (int g = 0; g < gate_count; g++) {
+        if (gates[g].first - ROW_LEAD == c || (c == 0 && gates[g].first < ROW_LEAD)) {
+          in.zrow_valid = 1;
+          in.zrow_set = (unsigned)gates[g].set;
+          in.zrow_index = 0;
+          memcpy(in.zrow_word, rows[gates[g].set][0].word, sizeof(in.zrow_word));
+        }
+      }
+    }
+    itrx_step(&itr, &in);
+    if (c < 0 || !itr.out.valid) continue;
+
+    // Equalizer beat, with the gate's rows taken at its start marker
+    int x[FRONT_READERS][FRONT_LANES] = {{0}};
+    front_mark_t mark = {itr.out.start, itr.out.stop, (int)itr.out.set, (int)itr.out.tag, (int)itr.out.record};
+    for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
+    if (mark.start) {
+      beat_gate = mark.record;
+      for (int r = 0; r < FRONT_ROWS; r++) {
+        front_eq_row(&eq, r, &rows[gates[beat_gate].set][r]);
+        front_frame_row(&frame, r, &rows[gates[beat_gate].set][r]);
+      }
+    }
+    front_eq_beat_t eq_out;
+    energy_count = 0;
+    if (!front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count)) continue;
+    for (int e = 0; e < energy_count; e++) {
+      if (energy[e].record >= 0 && energy[e].record < gate_count) {
+        gates[energy[e].record].energy = energy[e].value;
+        gates[energy[e].record].energy_known = energy[e].known;
+      }
+    }
+
+    // Framing, codeword beats to the line detector
+    front_cw_beat_t cw[2];
+    front_event_t events[2];
+    int emitted = 0;
+    int event_count = front_frame_beat(&frame, &eq_out, code.mb, cw, &emitted, events);
+    for (int e = 0; e < event_count; e++) {
+      int g = events[e].record;
+      if (g < 0 || g >= gate_count) continue;
+      if (events[e].kind == FRONT_EVENT_SYNC) {
+        gates[g].sync = 1;
+        gates[g].beats = 0;
+        open_gate = g;
+      }
+      if (events[e].kind == FRONT_EVENT_TRUNC) gates[g].trunc = 1;
+    }
+    for (int k = 0; k < emitted; k++) {
+      if (open_gate < 0 || cw[k].closing) continue;
+      gate_t *gate = &gates[open_gate];
+      if (cw[k].first) gate->beats = 0;
+      if (gate->beats >= BEATS_MAX) fail("too many codeword beats");
+      det_beat_t *beat = &gate->det[gate->beats];
+      memset(beat, 0, sizeof(*beat));
+      beat->valid = 1;
+      beat->start = cw[k].first;
+      beat->stop = cw[k].last;
+      for (int l = 0; l < FRONT_LANES; l++) {
+        beat->y[l] = cw[k].y[l];
+        beat->erase[l] = (cw[k].erase >> l) & 1;
+      }
+      gate->slot[gate->beats] = c + det_phase;
+      gate->beats++;
+    }
+  }
+
+  // Line detector, slot store and first decode of each gate
+  int transmitted = mkw_transmitted_bits(&wcode);
+  int expected_beats = transmitted / 8 + 1;
+  int k_bits = code.k * code.z;
+  int *llr = malloc(sizeof(int) * (size_t)(code.nb * code.z));
+  uint8_t *decision = malloc((size_t)(code.nb * code.z));
+  int failures = 0;
+
+  for (int g = 0; g < gate_count; g++) {
+    gate_t *gate = &gates[g];
+    if (!gate->sync) {
+      gate->status = 5;
+      continue;
+    }
+    if (gate->trunc || gate->beats != expected_beats) {
+      gate->status = 6;
+      continue;
+    }
+
+    // Place the beats on their slots, holes in between
+    long base = gate->slot[0] - (gate->slot[0] & 3);
+    long span = gate->slot[gate->beats - 1] - base + 1;
+    det_beat_t *stream = calloc((size_t)span, sizeof(det_beat_t));
+    int *out = calloc((size_t)span * 8, sizeof(int));
+    det_param_t param;
+    det_param_of(gate->set, &param);
+    for (int b = 0; b < gate->beats; b++) stream[gate->slot[b] - base] = gate->det[b];
+    if (det_fixed_run(stream, (int)span, &param, 1, out)) fail("detector model failed");
+
+    // Slot words: beats to columns, the partly shortened column padded with known zeros
+    for (int j = 0; j < code.nb * code.z; j++) llr[j] = 31;
+    for (int b = 0; b + 1 < gate->beats; b++) {
+      for (int l = 0; l < 8; l++) {
+        int t = 8 * b + l;
+        int j = t < PAYLOAD ? t : t + k_bits - PAYLOAD;
+        llr[j] = out[8 * (gate->slot[b] - base) + l];
+      }
+    }
+
+    // First decode with the set's iteration limit
+    int limit = (int)front_row_field(&rows[gate->set][25], 0, 8);
+    ldpc_fixed_cfg_t cfg = {limit < 1 ? 1 : limit, 0, NULL, 0};
+    ldpc_fixed_result_t result = ldpc_decode_fixed(&code, &cfg, llr, decision);
+    gate->iterations = result.iterations;
+    gate->converged = result.converged;
+    gate->decoder_cycles = result.done_cycle;
+
+    // Commit: corrected bits against the first-pass signs, descramble, CRC
+    uint8_t payload[PAYLOAD];
+    uint8_t bytes[4096];
+    gate->corrected = 0;
+    for (int j = 0; j < PAYLOAD; j++) {
+      payload[j] = decision[j];
+      gate->corrected += decision[j] != (llr[j] < 0);
+    }
+    if (gate->corrected > 65535) gate->corrected = 65535;
+    mkw_scramble((uint16_t)front_row_field(&rows[gate->set][24], 0, 16), payload, PAYLOAD);
+    memset(bytes, 0, sizeof bytes);
+    for (int j = 0; j < 32768; j++) bytes[j / 8] |= (uint8_t)(payload[j] << (j % 8));
+    uint32_t crc = 0;
+    for (int j = 0; j < 32; j++) crc |= (uint32_t)payload[32768 + j] << j;
+    gate->crc_ok = mkw_crc32(bytes, sizeof bytes) == crc;
+    gate->status = !result.converged ? 1 : gate->crc_ok ? 0 : 3;
+    failures += gate->status != 0;
+
+    if (llr_prefix) {
+      snprintf(path, sizeof path, "%s%d.llr", llr_prefix, g);
+      FILE *file = fopen(path, "w");
+      if (!file) fail("cannot write an LLR file");
+      fprintf(file, "# first-pass LLRs of gate %d, tag 0x%04x, generated by read_chain\n", g, gate->tag);
+      for (int column = 0; column < code.nb; column++) {
+        fputs("l ", file);
+        for (int d = code.z * 6 / 4 - 1; d >= 0; d--) {
+          int nibble = 0;
+          for (int bit = 3; bit >= 0; bit--) {
+            int position = 4 * d + bit;
+            int value = llr[column * code.z + position / 6] & 0x3f;
+            nibble = (nibble << 1) | ((value >> (position % 6)) & 1);
+          }
+          fputc("0123456789abcdef"[nibble], file);
+        }
+        fputc('\n', file);
+      }
+      fclose(file);
+    }
+    free(stream);
+    free(out);
+  }
+
+  // One result line per gate
+  for (int g = 0; g < gate_count; g++) {
+    gate_t *gate = &gates[g];
+    printf("gate %d tag 0x%04x status %d iterations %d converged %d corrected %d energy %d energy_known %d "
+           "decoder_cycles %ld beats %d\n",
+           g, gate->tag, gate->status, gate->iterations, gate->converged, gate->corrected, gate->energy,
+           gate->energy_known, gate->decoder_cycles, gate->beats);
+  }
+  printf("read_chain: %d gates, %d not OK\n", gate_count, failures);
+  free(llr);
+  free(decision);
+  return 0;
+}
