@@ -94,8 +94,30 @@ typedef struct {
   long stall_cycles;
   long bypass_reads;
   int layer_begins;
+  int stop_layer;
 } ldpc_fixed_result_t;
 
+// Decoder memories that outlive one start: APP values and the kept check messages
+typedef struct {
+  int app[LDPC_NB_MAX * LDPC_Z_MAX];
+  int kept[LDPC_MB_MAX];
+  uint8_t n1[LDPC_MB_MAX][LDPC_Z_MAX];
+  uint8_t n2[LDPC_MB_MAX][LDPC_Z_MAX];
+  uint8_t index[LDPC_MB_MAX][LDPC_Z_MAX];
+  uint8_t total[LDPC_MB_MAX][LDPC_Z_MAX];
+  uint8_t sign[LDPC_NNZ_MAX][LDPC_Z_MAX];
+} ldpc_fixed_state_t;
+
+ldpc_fixed_state_t *ldpc_fixed_state_new(void);
+void ldpc_fixed_state_free(ldpc_fixed_state_t *state);
+void ldpc_fixed_load(const ldpc_code_t *code, ldpc_fixed_state_t *state, const int *llr);
+void ldpc_fixed_write_app(const ldpc_code_t *code, ldpc_fixed_state_t *state, const int *app);
+
+// One start of the decoder on the state's APP values, keeping the messages with resume
+ldpc_fixed_result_t ldpc_fixed_run(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg,
+                                   ldpc_fixed_state_t *state, int resume, uint8_t *decision);
+
+// Fresh start on channel LLRs
 ldpc_fixed_result_t ldpc_decode_fixed(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg,
                                       const int *llr, uint8_t *decision);
 int ldpc_quantize_llr(double llr, double scale);

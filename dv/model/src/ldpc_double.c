@@ -27,9 +27,11 @@ ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_
   double *message = calloc((size_t)code->blocks * (size_t)z, sizeof(double));
   double *q = malloc(sizeof(double) * (size_t)code->blocks * (size_t)z);
   ldpc_result_t result = {0, 0};
+  int run = 0;
 
   memcpy(app, channel, sizeof(double) * (size_t)n);
-  for (int iteration = 0; iteration < cfg->max_iterations; iteration++) {
+  for (int iteration = 0; iteration < cfg->max_iterations && !result.converged; iteration++) {
+    result.iterations = iteration + 1;
     for (int r = 0; r < code->mb; r++) {
       int first = code->layer_start[r];
       int last = code->layer_start[r + 1];
@@ -82,22 +84,30 @@ ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_
         }
       }
 
-      // Write the new sums back
-      for (int b = first; b < last; b++) {
-        double *column = app + code->column[b] * z;
-        for (int i = 0; i < z; i++) column[(i + code->shift[b]) % z] = q[b * z + i] + message[b * z + i];
+      // Write the new sums back, with the layer's checks on the new decisions
+      int satisfied = 1;
+      int flipped = 0;
+      for (int i = 0; i < z; i++) {
+        int check = 0;
+        for (int b = first; b < last; b++) {
+          double *sum = app + code->column[b] * z + (i + code->shift[b]) % z;
+          double updated = q[b * z + i] + message[b * z + i];
+          if ((updated < 0.0) != (*sum < 0.0)) flipped = 1;
+          check ^= updated < 0.0;
+          *sum = updated;
+        }
+        if (check) satisfied = 0;
+      }
+
+      // Stop once the last MB layers were satisfied and the last MB - 1 flipped nothing
+      run = !satisfied ? 0 : flipped ? 1 : run + 1;
+      if (run >= code->mb) {
+        result.converged = 1;
+        break;
       }
     }
-
-    // Stop on a zero syndrome
-    result.iterations = iteration + 1;
-    hard_decisions(code, app, decision);
-    if (ldpc_syndrome_weight(code, decision) == 0) {
-      result.converged = 1;
-      break;
-    }
   }
-  if (cfg->max_iterations == 0) hard_decisions(code, app, decision);
+  hard_decisions(code, app, decision);
   free(app);
   free(message);
   free(q);

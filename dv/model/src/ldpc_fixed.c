@@ -23,55 +23,63 @@ int ldpc_quantize_llr(double llr, double scale) {
   return (int)value;
 }
 
-// Layer state kept between iterations, per lane
-typedef struct {
-  uint8_t n1[LDPC_MB_MAX][LDPC_Z_MAX];
-  uint8_t n2[LDPC_MB_MAX][LDPC_Z_MAX];
-  uint8_t index[LDPC_MB_MAX][LDPC_Z_MAX];
-  uint8_t total[LDPC_MB_MAX][LDPC_Z_MAX];
-  uint8_t sign[LDPC_NNZ_MAX][LDPC_Z_MAX];
-} layer_store_t;
+// Load channel LLRs as APP values, shortened bits as known zeros
+void ldpc_fixed_load(const ldpc_code_t *code, ldpc_fixed_state_t *state, const int *llr) {
+  int info = ldpc_info_bits(code);
+  int payload = ldpc_payload_bits(code);
+  for (int j = 0; j < code->nb * code->z; j++) state->app[j] = (j >= payload && j < info) ? LDPC_APP_MAX : llr[j];
+}
 
-// Run the values of the sequential layered schedule
-static void decode_values(const ldpc_code_t *code, int limit, const int *llr, int *app,
+// APP write through the load path: shortened lanes are forced to +127
+void ldpc_fixed_write_app(const ldpc_code_t *code, ldpc_fixed_state_t *state, const int *app) {
+  ldpc_fixed_load(code, state, app);
+}
+
+ldpc_fixed_state_t *ldpc_fixed_state_new(void) { return calloc(1, sizeof(ldpc_fixed_state_t)); }
+
+void ldpc_fixed_state_free(ldpc_fixed_state_t *state) { free(state); }
+
+// Run the values of the sequential layered schedule up to the stopping layer
+static void decode_values(const ldpc_code_t *code, int limit, ldpc_fixed_state_t *store, int resume,
                           ldpc_fixed_result_t *result) {
-  static layer_store_t store;
   int z = code->z;
   int info = ldpc_info_bits(code);
   int payload = ldpc_payload_bits(code);
+  int *app = store->app;
+  int run = 0;
 
-  for (int j = 0; j < code->nb * z; j++) app[j] = (j >= payload && j < info) ? LDPC_APP_MAX : llr[j];
-
+  if (!resume) memset(store->kept, 0, sizeof(store->kept));
   for (int iteration = 1; iteration <= limit; iteration++) {
-    int converged = 1;
     for (int r = 0; r < code->mb; r++) {
       int first = code->layer_start[r];
       int degree = code->layer_start[r + 1] - first;
+      int satisfied = 1;
+      int flipped = 0;
       for (int i = 0; i < z; i++) {
         int q[LDPC_NNZ_MAX];
         int hard[LDPC_NNZ_MAX];
         int bit[LDPC_NNZ_MAX];
+        int sign[LDPC_NNZ_MAX];
         int min1 = LDPC_MAGNITUDE_MAX;
         int min2 = LDPC_MAGNITUDE_MAX;
         int index = 0;
         int total = 0;
-        int parity = 0;
+        int check = 0;
 
-        // Subtract the old message and search the minima
+        // Subtract the kept message and search the minima
         for (int k = 0; k < degree; k++) {
           int b = first + k;
           int old = 0;
           bit[k] = code->column[b] * z + (i + code->shift[b]) % z;
           int p = app[bit[k]];
           hard[k] = p < 0;
-          if (iteration > 1) {
-            int magnitude = k == store.index[r][i] ? store.n2[r][i] : store.n1[r][i];
-            old = (store.total[r][i] ^ store.sign[b][i]) ? -magnitude : magnitude;
+          if (store->kept[r]) {
+            int magnitude = k == store->index[r][i] ? store->n2[r][i] : store->n1[r][i];
+            old = (store->total[r][i] ^ store->sign[b][i]) ? -magnitude : magnitude;
           }
           q[k] = p - old;
-          int negative = q[k] < 0;
+          sign[k] = q[k] < 0;
           int magnitude = abs(q[k]) < LDPC_MAGNITUDE_MAX ? abs(q[k]) : LDPC_MAGNITUDE_MAX;
-          store.sign[b][i] = (uint8_t)negative;
           if (magnitude < min1) {
             min2 = min1;
             min1 = magnitude;
@@ -79,33 +87,40 @@ static void decode_values(const ldpc_code_t *code, int limit, const int *llr, in
           } else if (magnitude < min2) {
             min2 = magnitude;
           }
-          total ^= negative;
-          parity ^= hard[k];
+          total ^= sign[k];
         }
 
-        // Normalize by 0.75
+        // Normalize by 0.75, add the new message, write back and check
         int n1 = (3 * min1 + 2) >> 2;
         int n2 = (3 * min2 + 2) >> 2;
-        store.n1[r][i] = (uint8_t)n1;
-        store.n2[r][i] = (uint8_t)n2;
-        store.index[r][i] = (uint8_t)index;
-        store.total[r][i] = (uint8_t)total;
-
-        // Add the new message and write back
         for (int k = 0; k < degree; k++) {
           int b = first + k;
           int magnitude = k == index ? n2 : n1;
-          int message = (total ^ store.sign[b][i]) ? -magnitude : magnitude;
+          int message = (total ^ sign[k]) ? -magnitude : magnitude;
           int updated = saturate(q[k] + message, LDPC_APP_MAX);
-          if ((updated < 0) != hard[k]) converged = 0;
-          app[bit[k]] = (bit[k] >= payload && bit[k] < info) ? LDPC_APP_MAX : updated;
+          if (bit[k] >= payload && bit[k] < info) updated = LDPC_APP_MAX;
+          if ((updated < 0) != hard[k]) flipped = 1;
+          check ^= updated < 0;
+          app[bit[k]] = updated;
+          store->sign[b][i] = (uint8_t)sign[k];
         }
-        if (parity) converged = 0;
+        if (check) satisfied = 0;
+
+        // Keep the layer's messages
+        store->n1[r][i] = (uint8_t)n1;
+        store->n2[r][i] = (uint8_t)n2;
+        store->index[r][i] = (uint8_t)index;
+        store->total[r][i] = (uint8_t)total;
       }
+      store->kept[r] = 1;
+
+      // Run count of satisfied layers
+      run = !satisfied ? 0 : flipped ? 1 : run + 1;
+      result->iterations = iteration;
+      result->stop_layer = r;
+      result->converged = run >= code->mb;
+      if (result->converged) return;
     }
-    result->iterations = iteration;
-    result->converged = converged;
-    if (converged) break;
   }
 }
 
@@ -154,12 +169,12 @@ static void schedule(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg, int l
       previous_layer_last = layer_last;
       previous_layer_degree = degree;
 
-      // Take the stop decision at the end of the stopping iteration
+      // Take the stop decision at the stopping layer
+      if (iteration == result->iterations && r == result->stop_layer) {
+        long decide = layer_last + LDPC_PIPE_DECIDE + degree;
+        if (decide < cutoff) cutoff = decide;
+      }
       if (r == code->mb - 1) {
-        if (iteration == result->iterations) {
-          long decide = layer_last + LDPC_PIPE_DECIDE + degree;
-          if (decide < cutoff) cutoff = decide;
-        }
         if (iteration == 1) {
           first_end = layer_last;
         } else {
@@ -182,18 +197,27 @@ finished:
   }
 }
 
-ldpc_fixed_result_t ldpc_decode_fixed(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg,
-                                      const int *llr, uint8_t *decision) {
+ldpc_fixed_result_t ldpc_fixed_run(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg,
+                                   ldpc_fixed_state_t *state, int resume, uint8_t *decision) {
   ldpc_fixed_result_t result;
   int limit = cfg->limit < 1 ? 1 : cfg->limit;
-  int *app = malloc(sizeof(int) * (size_t)(code->nb * code->z));
 
   memset(&result, 0, sizeof(result));
-  decode_values(code, limit, llr, app, &result);
+  decode_values(code, limit, state, resume, &result);
   schedule(code, cfg, limit, &result);
   if (decision) {
-    for (int j = 0; j < code->nb * code->z; j++) decision[j] = app[j] < 0;
+    for (int j = 0; j < code->nb * code->z; j++) decision[j] = state->app[j] < 0;
   }
-  free(app);
+  return result;
+}
+
+ldpc_fixed_result_t ldpc_decode_fixed(const ldpc_code_t *code, const ldpc_fixed_cfg_t *cfg,
+                                      const int *llr, uint8_t *decision) {
+  ldpc_fixed_state_t *state = ldpc_fixed_state_new();
+  ldpc_fixed_result_t result;
+
+  ldpc_fixed_load(code, state, llr);
+  result = ldpc_fixed_run(code, cfg, state, 0, decision);
+  ldpc_fixed_state_free(state);
   return result;
 }

@@ -94,12 +94,32 @@ static void print_packed(FILE *file, const char *key, const int *values, int cou
   fputc('\n', file);
 }
 
+// APP values of every column, 8 bits per lane
+static void print_app(FILE *file, const char *key, const ldpc_code_t *code, const int *app) {
+  int values[LDPC_Z_MAX];
+  for (int col = 0; col < code->nb; col++) {
+    for (int i = 0; i < code->z; i++) values[i] = app[col * code->z + i] & 0xff;
+    print_packed(file, key, values, code->z, 8);
+  }
+}
+
+// A converged stop must leave a codeword
+static int check_stop(const ldpc_code_t *code, const ldpc_fixed_result_t *result, const uint8_t *decision) {
+  if (result->converged && ldpc_syndrome_weight(code, decision) != 0) {
+    fprintf(stderr, "ldpc_vectors: FAIL converged stop with a non-zero syndrome\n");
+    return 1;
+  }
+  return 0;
+}
+
 int main(int argc, char **argv) {
   options_t opt;
   static ldpc_code_t code;
   char message[128];
   const double ebn0_db[] = {4.2, 3.7, 3.5, 2.8, 3.6, 3.7, 3.9, 0.0};
   const int limits[] = {20, 20, 20, 6, 20, 1, 0, 3};
+  const int resumes[12] = {0, 0, 0, 1, 0, 2, 0, 0, 0, 0, 0, 0};
+  ldpc_fixed_state_t *state = ldpc_fixed_state_new();
 
   parse(argc, argv, &opt);
   if (opt.code_path ? ldpc_code_read(&code, opt.z, opt.code_path)
@@ -122,6 +142,7 @@ int main(int argc, char **argv) {
   int z = code.z;
   int n = code.nb * z;
   int *llr = malloc(sizeof(int) * (size_t)n);
+  int *app = malloc(sizeof(int) * (size_t)n);
   double *real = malloc(sizeof(double) * (size_t)n);
   uint8_t *info = calloc((size_t)n, 1);
   uint8_t *codeword = malloc((size_t)n);
@@ -165,14 +186,16 @@ int main(int argc, char **argv) {
     for (int j = code.payload; j < code.k * z; j++) llr[j] = (int)chan_rng_bits(&rng, 6) - 32;
 
     // Abort inside the busy window, on a layer's first read, just before one, or at once
-    ldpc_fixed_result_t result = ldpc_decode_fixed(&code, &cfg, llr, decision);
+    ldpc_fixed_load(&code, state, llr);
+    ldpc_fixed_result_t result = ldpc_fixed_run(&code, &cfg, state, 0, decision);
     if (kind >= 8) {
       int pick = 1 + (int)(chan_rng_next(&rng) % (uint64_t)(result.layer_begins - 1));
       if (kind == 8) cfg.abort_cycle = 1 + (long)(chan_rng_next(&rng) % (uint64_t)(result.done_cycle - 3));
       if (kind == 9) cfg.abort_cycle = layer_begin[pick];
       if (kind == 10) cfg.abort_cycle = layer_begin[pick] - 1;
       if (kind == 11) cfg.abort_cycle = 1;
-      result = ldpc_decode_fixed(&code, &cfg, llr, decision);
+      ldpc_fixed_load(&code, state, llr);
+      result = ldpc_fixed_run(&code, &cfg, state, 0, decision);
     }
 
     fprintf(file, "case %d %d %ld\n", c, limit, cfg.abort_cycle);
@@ -182,24 +205,56 @@ int main(int argc, char **argv) {
     }
     if (result.aborted) {
       fprintf(file, "a %ld\n", result.abort_done_cycle);
+      printf("ldpc_vectors: case %d limit %d abort %ld: abort-done %ld\n", c, limit, cfg.abort_cycle,
+             result.abort_done_cycle);
     } else {
       for (int col = 0; col < code.k; col++) {
         for (int i = 0; i < z; i++) column_values[i] = decision[col * z + i];
         print_packed(file, "d", column_values, z, 1);
       }
+      if (resumes[kind]) print_app(file, "v", &code, state->app);
       fprintf(file, "r %d %d %ld\n", result.iterations, result.converged, result.done_cycle);
+      if (check_stop(&code, &result, decision)) return 1;
+
+      int errors = 0;
+      for (int j = 0; j < code.payload; j++) errors += decision[j] != codeword[j];
+      printf("ldpc_vectors: case %d limit %d abort %ld: iterations %d converged %d %s %ld, "
+             "%.1f cycles per iteration, %ld stall cycles, %ld bypass reads, %d bit errors\n",
+             c, limit, cfg.abort_cycle, result.iterations, result.converged,
+             result.aborted ? "abort-done" : "done", result.aborted ? result.abort_done_cycle : result.done_cycle,
+             result.iteration_cycles, result.stall_cycles, result.bypass_reads, errors);
+
+      // Resume with kept messages after a new channel pass: APP - old + new, clamped
+      for (int pass = 0; pass < resumes[kind]; pass++) {
+        ldpc_fixed_cfg_t resume_cfg = {20, 0, layer_begin, MAX_LAYER_BEGINS};
+        ldpc_awgn_llr(&code, &rng, ldpc_sigma_for_ebn0(&code, 3.3 + 0.3 * pass), codeword, real);
+        for (int j = 0; j < n; j++) {
+          int fresh = ldpc_quantize_llr(real[j], LLR_SCALE);
+          int value = state->app[j] - llr[j] + fresh;
+          app[j] = value > LDPC_APP_MAX ? LDPC_APP_MAX : value < -LDPC_APP_MAX ? -LDPC_APP_MAX : value;
+          llr[j] = fresh;
+        }
+        ldpc_fixed_write_app(&code, state, app);
+        fprintf(file, "resume %d\n", resume_cfg.limit);
+        print_app(file, "p", &code, state->app);
+        result = ldpc_fixed_run(&code, &resume_cfg, state, 1, decision);
+        for (int col = 0; col < code.k; col++) {
+          for (int i = 0; i < z; i++) column_values[i] = decision[col * z + i];
+          print_packed(file, "d", column_values, z, 1);
+        }
+        print_app(file, "v", &code, state->app);
+        fprintf(file, "r %d %d %ld\n", result.iterations, result.converged, result.done_cycle);
+        if (check_stop(&code, &result, decision)) return 1;
+        printf("ldpc_vectors: case %d resume %d: iterations %d converged %d done %ld\n", c, pass + 1,
+               result.iterations, result.converged, result.done_cycle);
+      }
     }
-    int errors = 0;
-    for (int j = 0; j < code.payload; j++) errors += decision[j] != codeword[j];
-    printf("ldpc_vectors: case %d limit %d abort %ld: iterations %d converged %d %s %ld, "
-           "%.1f cycles per iteration, %ld stall cycles, %ld bypass reads, %d bit errors\n",
-           c, limit, cfg.abort_cycle, result.iterations, result.converged,
-           result.aborted ? "abort-done" : "done", result.aborted ? result.abort_done_cycle : result.done_cycle,
-           result.iteration_cycles, result.stall_cycles, result.bypass_reads, errors);
   }
   fprintf(file, "end %d\n", opt.cases);
   fclose(file);
   free(llr);
+  free(app);
+  ldpc_fixed_state_free(state);
   free(real);
   free(info);
   free(codeword);
