@@ -5,6 +5,7 @@
 
 #include <stdint.h>
 
+#include "mk_model_eng.h"
 #include "mk_model_ldpc.h"
 
 #define BE_SLOTS_MAX 16
@@ -88,8 +89,12 @@ typedef struct {
   be_zone_t zone;
   int crc_fail_if_converged;
 
-  // First-pass LLRs of the codeword (NB x Z), owned by the caller
+  // First-pass LLRs of the codeword (NB x Z), kept samples and parameter area, owned by the
+  // caller. Without samples the engine makes no global iteration.
   const int *llr;
+  const eng_samples_t *samples;
+  eng_area_t area;
+  int from_samples;
 
   // Results of the run
   int admitted;
@@ -150,11 +155,9 @@ typedef struct {
   int status_count[8];
 } be_result_t;
 
-// Engine timing of the first decode, as the engine specification states
-long be_engine_first_cycles(const ldpc_code_t *code, long decoder_cycles);
-long be_engine_abort_done(const ldpc_code_t *code, const int *llr, int limit, long offset);
-void be_engine_plan(const ldpc_code_t *code, const int *llr, int limit, be_plan_t *plan,
-                    uint8_t *decision);
+// Engine runs and abort timing of a sector, from the engine model
+long be_engine_abort_done(const ldpc_code_t *code, const be_sector_t *sector, int pass, long offset);
+void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_t *plan);
 
 // Run the scheduler cycle by cycle over the sectors, sorted by gate cycle
 int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *result);

@@ -283,8 +283,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
               engine->state = ENG_ABORTING;
               engine->abort_done_at =
                   engine->dispatch +
-                  be_engine_abort_done(code, sectors[engine->sector].llr, sectors[engine->sector].zone.iter_limit,
-                                       t + 1 - engine->dispatch);
+                  be_engine_abort_done(code, &sectors[engine->sector], engine->pass, t + 1 - engine->dispatch);
             }
             decide(&next, victim, BE_FORCED, 0);
             next.rec[victim].buffer = NONE;
@@ -381,6 +380,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
           sector->decoded = 1;
           sector->iterations = 0;
           for (int p = 0; p <= pass; p++) sector->iterations += engine->plan.iterations[p];
+          if (sector->iterations > 255) sector->iterations = 255;
           sector->globals = engine->globals;
           sector->cycles = t - engine->dispatch;
           sector->done_cycle = t;
@@ -405,8 +405,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         next.buf[b].owner = BE_OWN_HELD;
         engine->state = ENG_ABORTING;
         engine->abort_done_at =
-            engine->dispatch + be_engine_abort_done(code, sectors[engine->sector].llr,
-                                                    sectors[engine->sector].zone.iter_limit,
+            engine->dispatch + be_engine_abort_done(code, &sectors[engine->sector], engine->pass,
                                                     t + 1 - engine->dispatch);
         sectors[s->rec[r].sector].decided_cycle = t;
       }
@@ -435,7 +434,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         engine->sector = s->rec[r].sector;
         engine->dispatch = t + 1;
         engine->pass = 0;
-        be_engine_plan(code, sector->llr, sector->zone.iter_limit, &engine->plan, NULL);
+        be_engine_plan(code, sector, &engine->plan);
         engine->done_at = engine->dispatch + engine->plan.done_offset[0];
         sector->dispatch_cycle = t + 1;
         sector->dispatch_engine = engine_index;

@@ -161,6 +161,9 @@ int main(int argc, char **argv) {
         sector = &sectors[count];
         memset(sector, 0, sizeof(*sector));
         sector->zone = zone;
+        sector->area.iter_limit = zone.iter_limit;
+        sector->area.global_limit = zone.global_limit;
+        sector->area.tag = count & 0xffff;
         sector->trunc_cycle = -1;
         if (train) {
           sector->gate_cycle = a[1] + k * a[2];
