@@ -25,6 +25,7 @@
 // specification does not state them, so these are estimates: conditioning, the ADC delay,
 // the equalizer and framing ahead of the sync, and the line detector ahead of the line end.
 #define SYNC_DELAY 60
+#define ENGINE_ABORT_SEED 4102
 #define LINE_DELAY 200
 
 typedef struct {
@@ -180,11 +181,76 @@ static void write_llr(const char *prefix, int index, const gate_t *gate) {
   fclose(file);
 }
 
+// Hex of count fields of width bits, field 0 in the low bits
+static void put_hex(FILE *file, const char *key, const int *values, int count, int width) {
+  int digits = (count * width + 3) / 4;
+  fprintf(file, "%s ", key);
+  for (int d = digits - 1; d >= 0; d--) {
+    int nibble = 0;
+    for (int b = 3; b >= 0; b--) {
+      int position = 4 * d + b;
+      int field = position / width;
+      int bit = field < count ? (values[field] >> (position % width)) & 1 : 0;
+      nibble = (nibble << 1) | bit;
+    }
+    fputc("0123456789abcdef"[nibble], file);
+  }
+  fputc('\n', file);
+}
+
+// One engine case: slot contents in, engine outputs expected
+static void engine_case(FILE *file, int index, const gate_t *gate, int from_samples, int grant, long abort_offset) {
+  static int values[ENG_BEATS_MAX];
+  static uint8_t decision[LDPC_NB_MAX * LDPC_Z_MAX];
+  uint32_t area[ENG_AREA_WORDS][8];
+  eng_result_t run;
+  int words = 129 + code.mb;
+
+  if (eng_run(&code, gate->llr, &gate->samples, &gate->area, from_samples, grant, abort_offset, &run, decision)) {
+    fail("engine model failed");
+  }
+  fprintf(file, "case %d %d %d %ld\n", index, from_samples, grant, abort_offset);
+  eng_area_pack(&gate->area, area);
+  for (int w = 0; w < ENG_AREA_WORDS; w++) {
+    fputs("a ", file);
+    for (int k = 7; k >= 0; k--) fprintf(file, "%08x", area[w][k]);
+    fputc('\n', file);
+  }
+  for (int w = 0; w < words; w++) {
+    int column = w <= 128 ? w : code.k + w - 129;
+    for (int i = 0; i < code.z; i++) values[i] = gate->llr[column * code.z + i] & 0x3f;
+    put_hex(file, "l", values, code.z, 6);
+  }
+  for (int b = 0; b < gate->samples.beats; b++) {
+    for (int l = 0; l < 8; l++) values[l] = (uint8_t)gate->samples.x[b][0][l];
+    values[8] = gate->samples.erase[b];
+    put_hex(file, "s", values, 9, 8);
+  }
+  if (abort_offset > 0) {
+    fprintf(file, "x %ld\n", run.abort_done);
+    return;
+  }
+  int iterations = 0;
+  for (int r = 0; r < run.runs; r++) {
+    iterations += run.iterations[r];
+    fprintf(file, "# run %d: start %ld, decoder cycles %ld, iterations %d, converged %d\n", r, run.start[r],
+            run.cycles[r], run.iterations[r], run.converged[r]);
+  }
+  for (int c = 0; c <= 128; c++) {
+    for (int i = 0; i < code.z; i++) values[i] = decision[c * code.z + i];
+    put_hex(file, "d", values, code.z, 1);
+  }
+  long cycles = run.done[run.runs - 1];
+  fprintf(file, "r %d %d %d %ld\n", run.converged[run.runs - 1] ? 0 : 1, iterations > 255 ? 255 : iterations,
+          run.runs - 1, cycles > 65535 ? 65535 : cycles);
+}
+
 static void usage(void) {
   fprintf(stderr,
-          "usage: read_chain --code DIR NAME --rows FILE --samples FILE --gate FIRST LAST SET TAG ...\n"
+          "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
           "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
           "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
+          "                  [--engine-vectors FILE CASES]\n"
           "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
           "  --backend every engine run may take GLOBAL_LIMIT global iterations.\n");
   exit(2);
@@ -193,6 +259,8 @@ static void usage(void) {
 int main(int argc, char **argv) {
   const char *code_dir = NULL, *code_name = NULL, *rows_path = NULL, *samples_path = NULL;
   const char *llr_prefix = NULL;
+  const char *engine_path = NULL;
+  int engine_cases = 0;
   int det_phase = 0;
   int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2;
   int ready_mode = 0, ready_period = 0;
@@ -214,6 +282,23 @@ int main(int argc, char **argv) {
       gate->last = atol(argv[++i]);
       gate->set = atoi(argv[++i]);
       gate->tag = (int)strtol(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--gates") && i + 1 < argc) {
+      FILE *file = fopen(argv[++i], "r");
+      char line[LINE_CHARS];
+      if (!file) fail("cannot read the gates file");
+      while (fgets(line, sizeof line, file)) {
+        long first, last;
+        int set;
+        unsigned tag;
+        if (line[0] == '#' || sscanf(line, "%ld %ld %d %x", &first, &last, &set, &tag) != 4) continue;
+        if (gate_count >= GATES_MAX) fail("too many gates");
+        gates[gate_count].first = first;
+        gates[gate_count].last = last;
+        gates[gate_count].set = set;
+        gates[gate_count].tag = (int)tag;
+        gate_count++;
+      }
+      fclose(file);
     } else if (!strcmp(argv[i], "--det-phase") && i + 1 < argc) {
       det_phase = atoi(argv[++i]) & 3;
     } else if (!strcmp(argv[i], "--backend") && i + 3 < argc) {
@@ -230,6 +315,9 @@ int main(int argc, char **argv) {
       ready_hold = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--credit-cap") && i + 1 < argc) {
       credit_cap = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--engine-vectors") && i + 2 < argc) {
+      engine_path = argv[++i];
+      engine_cases = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
       llr_prefix = argv[++i];
     } else {
@@ -423,6 +511,42 @@ int main(int argc, char **argv) {
     gate->samples.beats = gate->beats;
 
     if (llr_prefix) write_llr(llr_prefix, g, gate);
+  }
+
+  // Engine vectors: every granted global, none granted, a dispatch from samples and aborts
+  if (engine_path) {
+    FILE *file = fopen(engine_path, "w");
+    chan_rng_t rng;
+    int written = 0;
+    if (!file) fail("cannot write the engine vectors");
+    chan_rng_seed(&rng, ENGINE_ABORT_SEED);
+    fprintf(file, "# engine vectors generated by read_chain, do not edit\n");
+    fprintf(file, "code %d %d %d %d %d\n", code.z, code.mb, code.nb, PAYLOAD, code.blocks);
+    for (int b = 0; b < code.blocks; b++) {
+      int last = b + 1 == code.blocks || code.layer[b + 1] != code.layer[b];
+      fprintf(file, "e %05x\n", (unsigned)(code.column[b] | (code.shift[b] << 8) | (last << 16)));
+    }
+    for (int g = 0; g < gate_count && written < engine_cases; g++) {
+      gate_t *gate = &gates[g];
+      eng_result_t probe;
+      if (!gate->llr) continue;
+      eng_run(&code, gate->llr, &gate->samples, &gate->area, 0, gate->area.global_limit, 0, &probe, NULL);
+      int kind = written % 4;
+      if (kind == 0 || probe.runs == 1) {
+        engine_case(file, written++, gate, 0, gate->area.global_limit, 0);
+      } else if (kind == 1) {
+        engine_case(file, written++, gate, 0, 0, 0);
+      } else if (kind == 2) {
+        engine_case(file, written++, gate, 1, gate->area.global_limit, 0);
+      } else {
+        long total = probe.done[probe.runs - 1];
+        long abort_offset = 1 + (long)(chan_rng_next(&rng) % (uint64_t)(total - 1));
+        engine_case(file, written++, gate, 0, gate->area.global_limit, abort_offset);
+      }
+      printf("read_chain: engine case %d from gate %d\n", written - 1, g);
+    }
+    fprintf(file, "end %d\n", written);
+    fclose(file);
   }
 
   // Back end: every gate through the scheduler and the engines, or each engine run alone
