@@ -596,8 +596,11 @@ You build them with ``make model``. The sources are
    * - ``ldpc_encode``, ``ldpc_syndrome_weight``
      - Own encoder by back-substitution down the dual diagonal, and *H* · *c*
    * - ``ldpc_decode_fixed``
-     - Bit-exact decoder: values, iterations, stop rule and the cycle of
-       ``o_done`` or ``o_abort_done``
+     - Bit-exact decoder from channel LLRs: values, iterations, stop rule
+       and the cycle of ``o_done`` or ``o_abort_done``
+   * - ``ldpc_fixed_load``, ``ldpc_fixed_write_app``, ``ldpc_fixed_run``
+     - The same decoder on a kept state (APP values and check messages), so
+       that you can write the APP values and start again with ``i_resume``
    * - ``ldpc_decode_double``
      - Layered normalized min-sum or layered sum-product in double precision
    * - ``det_fixed_run``
@@ -635,11 +638,16 @@ Fixed-point decoder
 ~~~~~~~~~~~~~~~~~~~
 
 The model first runs the values of the sequential layered schedule, which is
-what the hazard logic guarantees, until the stop rule or the limit. It then
+what the hazard logic guarantees, up to the layer at which the stop rule or
+the limit ends the decode. The run count of satisfied layers is updated after
+every layer, so a decode can end in the middle of an iteration. It then
 places every read at its earliest cycle under the pipeline rules of the
-decoder specification, with the number of iterations now known, and takes
-``o_done`` or ``o_abort_done`` from the last write. Where the specification
-leaves a case open, the model reads it as follows.
+decoder specification, with the stopping layer now known, and takes
+``o_done`` or ``o_abort_done`` from the last write. The state keeps the
+messages of every written layer and a kept flag per layer, which a start
+without resume clears. The vector tool fails when a converged stop leaves a
+non-zero syndrome, which ``ldpc_syndrome_weight`` checks on its own. Where
+the specification leaves a case open, the model reads it as follows.
 
 .. list-table::
    :header-rows: 1
@@ -677,8 +685,10 @@ Double-precision paths
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The double-precision decoder uses the same layered schedule and the same
-normalization of 0.75 as the fixed-point one, and stops on a zero syndrome of
-the hard decisions after each iteration. Its sum-product variant replaces the
+normalization of 0.75 as the fixed-point one, and the same stop rule: it
+counts the satisfied layers since the last unsatisfied one, and stops when
+*MB* layers in a row are satisfied and all but the first of them flipped no
+decision. Its sum-product variant replaces the
 minimum by Gallager's φ function and serves as the reference for the
 min-sum loss.
 
@@ -709,6 +719,13 @@ Vector tools
      - Output folder
      - ``cases.txt`` and the ``.par``, ``.in`` and ``.out`` files of the
        detector specification
+
+The third and sixth case of every group of twelve (limits 6 and 1) continue
+with a resume: the tool draws new channel LLRs of the same codeword at 3.3 dB
+(3.6 dB for a second resume), writes APP − old LLR + new LLR, clamped to
+±127, as ``p`` lines and expects the ``d``, ``v`` and ``r`` lines of a resumed
+decode with a limit of 20. The case with a limit of 1 resumes twice. These
+cases also carry the ``v`` lines of their first decode.
 
 ``--reverse`` reverses the order of the blocks inside every layer, which
 forces stalls and bypass reads. The decoder cases repeat in groups of
@@ -922,10 +939,12 @@ failure enters the interpolation as one tenth of the target rate, which
 matters only for the fixed-point 17 x 152 chain row at 7.05 dB. Global
 iterations and equalized read path samples were not run.
 
-The fixed-point decoder runs one to three more iterations on average than
-the double-precision one in these sweeps. About one of them comes from the
-stop rule, which waits for a whole iteration without a flipped decision,
-while the double-precision decoder checks the syndrome after each iteration.
+The figures in the table were measured with the earlier stop rule, which
+waited for a whole iteration without a flipped decision. The present rule
+ends a decode earlier but never on a word that is not a codeword, so it can
+change the iteration counts but not which frames fail within a limit of 20
+iterations, except for frames that converge in the last iteration. The gap
+with the present rule is given below where it was run again.
 
 Model against RTL
 ~~~~~~~~~~~~~~~~~
@@ -934,3 +953,101 @@ Model against RTL
 run the vectors of ``ldpc_vectors`` and ``det_vectors`` through the unit
 testbenches, which compare every decision, iteration count, ``o_done`` and
 ``o_abort_done`` cycle, and every detector LLR.
+
+Engine and back-end model
+-------------------------
+
+The engine and back-end model follows the engine, slot store and scheduler
+specifications and shares no code with the RTL. You build it with
+``make model``. The sources are ``dv/model/src/eng_model.c`` and
+``dv/model/src/be_*.c`` with the headers ``mk_model_eng.h`` and
+``mk_model_be.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function or tool
+     - Purpose
+   * - ``eng_run``
+     - One dispatch of an engine, bit-exact and cycle-counted: load or
+       dispatch from samples, decoder runs, global passes, write-back, the
+       offsets of every decoder start, grant decision and ``o_done``, and the
+       ``o_abort_done`` offset of an abort
+   * - ``eng_area_pack``
+     - The eight parameter area words of a sector
+   * - ``be_run``
+     - The scheduler's rules cycle by cycle over a run of sectors, with the
+       engines of ``eng_run`` and a commit unit, giving each sector's status,
+       counts, dispatch, completion, deadline and commit cycles
+   * - ``backend_run``
+     - ``be_run`` on a run file of sectors with AWGN or stored LLRs
+   * - ``read_chain``
+     - ADC words through conditioning, timing recovery, equalizer, framing,
+       line detector, slot store, engines and commit, with or without the
+       scheduler
+   * - ``dv/gen/rt_run.py``
+     - Back-to-back sectors written by the write path model and rendered by
+       the channel generator, with their gate list and payloads
+   * - ``dv/gen/rt_rows.py``
+     - The zone rows of a round-trip set, as the top-level tests program them
+
+A global pass equalizes the kept samples with the area's taps, taking the
+samples before the codeword and after the pad beat as zero. The detector runs
+the sector as one case from slot 0, with the a priori clamp(*P* − *L*, −32,
+31) of the APP and channel values at the end of the previous decoder run and
+0 on the pad beat. Every transmitted column then takes clamp(*P* − *L* +
+*L'*, −127, 127), lanes that no beat covers take +31, and the decoder resumes
+with the area's iteration limit.
+
+``be_run`` advances one cycle at a time. Each decision reads the registered
+state of the cycle and writes the state of the next, as the scheduler's
+timing convention states. An engine's plan holds every decoder run it can
+make, and in the cycle of each decoder ``o_done`` the engine reads the grant
+that the scheduler computed in the cycle before. The commit unit offers beat
+*k* of a record four cycles plus *k* after ``o_commit_valid`` into a queue of
+four beats and reports ``i_commit_done`` when it queues the status beat.
+
+Where the specifications leave a case open, the model takes the following
+reading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Grant cycle of a global iteration
+     - The engine samples the grant in the cycle of the decoder's ``o_done``
+       and raises ``o_global_start`` one cycle later, as the engine
+       specification states
+   * - Restarted sync mark
+     - Re-arms the deadline and the global fields but adds no budget
+   * - Commit timing
+     - Not stated. The commit unit above stands for it, so commit cycles
+       are estimates
+   * - Cycles from the read path to ``i_sync`` and ``i_line_end``
+     - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
+       and 200 to the stop beat, and ``--delays`` changes them
+   * - Slot phase of the line detector at the top level
+     - Not stated. ``read_chain`` places the first codeword beat of the run
+       at phase 0 of a four-slot segment, and ``--det-phase`` changes it
+   * - Recovery
+     - A buffer passed to recovery comes back after a fixed hold (no
+       recovery jobs)
+
+Because the last three readings are estimates, ``read_chain`` gives exact
+values for a sector's engine runs (status, iterations, global iterations,
+cycles) only when its first-pass LLRs match, and the cycles of the back end
+to within the unstated latencies.
+
+Engine vectors
+~~~~~~~~~~~~~~
+
+``make engine-vectors`` writes ``build/engine_vectors/engine.vec`` from 16
+sectors at 19 dB through ``read_chain``, with an iteration limit of 4 and a
+global limit of 2. Each case holds the area words (``a``), the slot's LLR
+words (``l``), the sample words (``s``), and then the decoded words (``d``)
+and ``r STATUS ITERATIONS GLOBALS CYCLES``, or ``x CYCLES`` for an abort. The
+case line ``case INDEX FROM_SAMPLES GRANT ABORT`` tells the testbench to
+dispatch from samples or not, to allow ``GRANT`` global iterations and to
+abort in cycle ``ABORT`` after the dispatch. Cases cycle through all grants,
+no grant, a dispatch from samples and an abort.

@@ -101,7 +101,7 @@ int main(int argc, char **argv) {
   cfg.slots = 8;
   cfg.engines = 2;
   cfg.recovery_slots = 2;
-  cfg.param_latency = 1;
+  cfg.param_latency = 8;
   cfg.commit_lead = 4;
   cfg.commit_queue = 4;
   cfg.max_cycles = 50000000;
