@@ -509,9 +509,14 @@ negative. Writing the store takes four cycles, so the first read is at step
 6 at the earliest, and depth 32 covers about two iterations of a code of up
 to four blocks.
 
-``dv/formal/ldpc_hazard_cover.sby`` shows that the harness reaches a hazard
-stall, a bypass read, the end of a decode, a converged stop in the middle of
-an iteration, a resumed decode and the end of an abort. The proof is bounded
+The proof takes about seven minutes on one core. The RAM contents and the
+code shape are held by the harness, so a column counts as loaded only when
+its load lands outside reset, and *MB* and *NB* stay fixed for the whole run.
+
+``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
+the end of an abort (step 4), a hazard stall (step 9), a bypass read
+(step 18), the end of a decode (step 19), a resumed decode (step 19) and a
+converged stop in the middle of an iteration (step 23). The proof is bounded
 only. An unbounded proof with ``abc pdr`` on an earlier harness, with the
 write data also cut and ``a_hazard_data`` left out, ran for 20 minutes
 without an answer.
@@ -574,9 +579,71 @@ counting from the resume's start. A resume may follow another resume.
 Results
 -------
 
+The testbench compares the decoder with the C model's vectors and, for every
+decode, with a reference decoder of its own that follows the layered update
+and the stop rule of this specification. It reads every column through both
+ports after every decode and checks the APP values, the iteration count and
+the converged flag against the reference, the decisions against the APP
+signs, and, for a converged decode, every check of the code on the decisions
+it read. With ``+resume_test=1`` each decode is followed by a resume, in which
+the testbench changes every channel LLR by −4 to 4, writes
+APP − old LLR + new LLR through the APP port and resumes with a limit of 1 to
+4. With ``+replay_test=1`` each converged decode whose decisions pass the
+parity check is followed by a fresh decode of that codeword, sent with
+magnitudes 4 to 31 and one value in 64 replaced by a weak wrong sign, which
+must converge to the same word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``make test-ldpc_codes``
+     - Both target codes in loaded order and the 23 x 152 code with reversed
+       layers, with model resumes, self-checked resumes, replays and a reset
+       in mid-decode
+   * - ``make test-ldpc_small``
+     - Two random codes at *Z* = 16 against the model, with a reset in
+       mid-decode
+   * - ``make test-ldpc_resume``
+     - The codes of ``test-ldpc_small`` with self-checked resumes and replays
+
 A cycles-per-iteration figure is the difference in cycles between the
 converged decodes with the most and the fewest iterations of a vector file,
 divided by the difference in iterations. Cycles to convergence is the mean
 of the ``o_done`` cycle over the converged decodes of a vector file, and its
-iterations are the mean of ``o_iterations`` over the same decodes.
+iterations are the mean of ``o_iterations`` over the same decodes. Resumed
+decodes are not counted. A stop inside an iteration counts that iteration as
+a whole one, so the cycles-per-iteration figure now also depends on where in
+their last iterations the two decodes stopped.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Code and order
+     - Cycles per iteration
+     - Cycles to convergence
+     - Iterations
+     - Measured by
+   * - 23 x 152, loaded order
+     - 478
+     - 2,981
+     - 5.62
+     - ``make test-ldpc_codes``
+   * - 17 x 152, loaded order
+     - 558
+     - 4,204
+     - 7.62
+     - ``make test-ldpc_codes``
+   * - 23 x 152, every layer reversed
+     - 932
+     - 6,676
+     - 5.75
+     - ``make test-ldpc_codes``
+
+In every decode that the vectors of these tests describe, the RTL matches
+the C model in decisions, APP values where the vectors carry them, iteration
+count, converged flag and the cycle of ``o_done`` or ``o_abort_done``. In
+every decode, including the self-checked resumes and replays, it matches the
+testbench's reference decoder in every APP value, iteration count and
+converged flag.

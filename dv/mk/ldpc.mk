@@ -16,8 +16,9 @@ LDPC_SEED_SMALL := 1601
 LDPC_SEED_SMALL_CODE := 1602
 
 # Both target codes in their loaded order, then the 23 x 152 code with every
-# layer reversed so that bypass and stalls occur, and a reset in mid-decode
-$(eval $(call vtest,ldpc_codes,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,,+vectors=code23.vec +vectors2=code17.vec +vectors3=reversed.vec +reset_case=3 +reset_cycle=777))
+# layer reversed so that bypass and stalls occur, a reset in mid-decode, and
+# after every decode a resume and a decode of a noisy codeword
+$(eval $(call vtest,ldpc_codes,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,,+vectors=code23.vec +vectors2=code17.vec +vectors3=reversed.vec +reset_case=3 +reset_cycle=777 +resume_test=1 +replay_test=1))
 
 $(BUILD)/ldpc_codes/code23.vec: $(LDPC_VECTORS) $(LDPC_CODES)/code_23x152_dec.hex
 	@mkdir -p $(dir $@)
@@ -63,9 +64,9 @@ $(BUILD)/ldpc_engine/code17.vec: $(LDPC_VECTORS) $(LDPC_CODES)/code_17x152_dec.h
 
 build-ldpc_engine: $(BUILD)/ldpc_engine/code23.vec $(BUILD)/ldpc_engine/code17.vec
 
-# Resume after a channel change and decodes of noisy codewords, checked
-# against the testbench's reference decoder and its own parity check
-$(eval $(call vtest,ldpc_resume,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_SMALL_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +resume_test=1 +replay_test=1 +model_check=0))
+# The small codes again, each decode followed by a resume after a channel
+# change and by a decode of a noisy copy of a checked codeword
+$(eval $(call vtest,ldpc_resume,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_SMALL_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +resume_test=1 +replay_test=1))
 
 $(BUILD)/ldpc_resume/%.vec: $(BUILD)/ldpc_small/%.vec
 	@mkdir -p $(dir $@)

@@ -159,9 +159,11 @@ module mk_ldpc_tb
   bit rtl_decision[NB_MAX*Z];
   int rtl_app[NB_MAX*Z];
 
+  // Return the upper half of the state, because the low bits of this
+  // generator repeat with short periods
   function automatic int unsigned next_random();
     seed_state = seed_state * 32'd1664525 + 32'd1013904223;
-    return seed_state;
+    return seed_state >> 16;
   endfunction
 
   function automatic bit is_shortened(int bit_index);
