@@ -10,11 +10,11 @@
 `endif
 
 module mk_ldpc_write
-  import mk_pkg::COL_W, mk_pkg::LAYER_W, mk_pkg::NNZ_W;
+  import mk_pkg::COL_W, mk_pkg::LAYER_W, mk_pkg::NNZ_W, mk_pkg::PAYLOAD_BITS;
   import mk_ldpc_pkg::*;
 #(
     parameter int Z = 256,
-    parameter int INFO_BITS = 32800,
+    parameter int INFO_BITS = PAYLOAD_BITS,
     localparam int SHIFT_BITS = $clog2(Z)
 ) (
     input  logic                                i_clk,
