@@ -591,7 +591,13 @@ APP − old LLR + new LLR through the APP port and resumes with a limit of 1 to
 4. With ``+replay_test=1`` each converged decode whose decisions pass the
 parity check is followed by a fresh decode of that codeword, sent with
 magnitudes 4 to 31 and one value in 64 replaced by a weak wrong sign, which
-must converge to the same word.
+must converge to the same word. With ``+stuck_test=1`` the testbench writes
+two words through the APP port after each vector file and decodes them
+with a limit of 3: the zero codeword at +127, which must converge in one
+iteration, and the same word with one information bit at −127. No check can
+flip that bit, so the decisions never change, and the decode must run to
+its limit unconverged. It is the case in which a stop rule that skipped the
+layer checks would end on a word that is not a codeword.
 
 .. list-table::
    :header-rows: 1
@@ -600,13 +606,14 @@ must converge to the same word.
      - Content
    * - ``make test-ldpc_codes``
      - Both target codes in loaded order and the 23 x 152 code with reversed
-       layers, with model resumes, self-checked resumes, replays and a reset
-       in mid-decode
+       layers, with model resumes, self-checked resumes, replays,
+       full-confidence words and a reset in mid-decode
    * - ``make test-ldpc_small``
      - Two random codes at *Z* = 16 against the model, with a reset in
        mid-decode
    * - ``make test-ldpc_resume``
-     - The codes of ``test-ldpc_small`` with self-checked resumes and replays
+     - The codes of ``test-ldpc_small`` with self-checked resumes, replays
+       and full-confidence words
 
 A cycles-per-iteration figure is the difference in cycles between the
 converged decodes with the most and the fewest iterations of a vector file,

@@ -18,7 +18,7 @@ LDPC_SEED_SMALL_CODE := 1602
 # Both target codes in their loaded order, then the 23 x 152 code with every
 # layer reversed so that bypass and stalls occur, a reset in mid-decode, and
 # after every decode a resume and a decode of a noisy codeword
-$(eval $(call vtest,ldpc_codes,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,,+vectors=code23.vec +vectors2=code17.vec +vectors3=reversed.vec +reset_case=3 +reset_cycle=777 +resume_test=1 +replay_test=1))
+$(eval $(call vtest,ldpc_codes,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,,+vectors=code23.vec +vectors2=code17.vec +vectors3=reversed.vec +reset_case=3 +reset_cycle=777 +resume_test=1 +replay_test=1 +stuck_test=1))
 
 $(BUILD)/ldpc_codes/code23.vec: $(LDPC_VECTORS) $(LDPC_CODES)/code_23x152_dec.hex
 	@mkdir -p $(dir $@)
@@ -66,7 +66,7 @@ build-ldpc_engine: $(BUILD)/ldpc_engine/code23.vec $(BUILD)/ldpc_engine/code17.v
 
 # The small codes again, each decode followed by a resume after a channel
 # change and by a decode of a noisy copy of a checked codeword
-$(eval $(call vtest,ldpc_resume,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_SMALL_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +resume_test=1 +replay_test=1))
+$(eval $(call vtest,ldpc_resume,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_SMALL_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +resume_test=1 +replay_test=1 +stuck_test=1))
 
 $(BUILD)/ldpc_resume/%.vec: $(BUILD)/ldpc_small/%.vec
 	@mkdir -p $(dir $@)

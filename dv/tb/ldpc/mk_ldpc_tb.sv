@@ -127,6 +127,8 @@ module mk_ldpc_tb
   int resumed_cases;
   int replayed_cases;
   int early_cases;
+  int stuck_cases;
+  int stuck_test = 0;
   int model_failures;
   int check_failures;
   longint unsigned cycles_total;
@@ -538,6 +540,33 @@ module mk_ldpc_tb
     replayed_cases++;
   endtask
 
+  // Decode a word written at full confidence, either the zero codeword or
+  // the zero codeword with one bit held wrong, which no check can flip
+  task automatic stuck_word(input bit wrong);
+    int values[NB_MAX*Z];
+    int ref_iterations;
+    bit ref_converged;
+    longint unsigned cycles;
+    int position;
+    string name;
+    name = wrong ? "stuck" : "zero";
+    position = int'(next_random() % ((nb - mb) * Z));
+    if (is_shortened(position)) position = position % INFO_BITS;
+    for (int j = 0; j < nb * Z; j++) begin
+      values[j] = (wrong && j == position) ? -APP_MAX : APP_MAX;
+      ref_app[j] = values[j];
+    end
+    write_app(values);
+    run_decode(3, 1'b0, cycles);
+    ref_decode(3, 1'b0, ref_iterations, ref_converged);
+    check_decode($sformatf("%s word (%0d cycles)", name, cycles), ref_iterations, ref_converged);
+    if (wrong ? (converged || int'(iterations) != 3) : (!converged || int'(iterations) != 1)) begin
+      $display("ldpc: FAIL %s word: %0d iterations, converged %0d", name, iterations, converged);
+      check_failures++;
+    end
+    stuck_cases++;
+  endtask
+
   // Run one case and compare it with the model and the reference
   task automatic run_case(output bit more);
     int index;
@@ -716,6 +745,7 @@ module mk_ldpc_tb
     void'($value$plusargs("resume_test=%d", resume_test));
     void'($value$plusargs("replay_test=%d", replay_test));
     void'($value$plusargs("model_check=%d", model_check));
+    void'($value$plusargs("stuck_test=%d", stuck_test));
     if (model_check == 0) begin
       $display("ldpc: model lines are read but not compared, the reference decoder checks values");
     end
@@ -726,6 +756,7 @@ module mk_ldpc_tb
     resumed_cases = 0;
     replayed_cases = 0;
     early_cases = 0;
+    stuck_cases = 0;
     model_failures = 0;
     check_failures = 0;
     cycles_total = 0;
@@ -750,6 +781,10 @@ module mk_ldpc_tb
       more = 1'b1;
       while (more) run_case(more);
       $fclose(fd);
+      if (stuck_test != 0) begin
+        stuck_word(1'b0);
+        stuck_word(1'b1);
+      end
 
       // Report the cost of one more iteration and of a converged decode
       if (many_iterations > few_iterations) begin
@@ -766,14 +801,15 @@ module mk_ldpc_tb
 
     if (cases == 0) $fatal(1, "ldpc: no cases in %s", path);
     repeat (4) @(negedge clk);
-    if (done_pulses != normal_cases + resumed_cases + replayed_cases + early_cases ||
+    if (done_pulses != normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases ||
         abort_pulses != aborted_cases) begin
       $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d decodes", done_pulses,
-             abort_pulses, normal_cases + resumed_cases + replayed_cases + early_cases,
+             abort_pulses,
+             normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases,
              aborted_cases);
     end
-    $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d iterations in %0d cycles", cases,
-             resumed_cases, replayed_cases, iterations_total, cycles_total);
+    $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d full-confidence words, %0d iterations in %0d cycles",
+             cases, resumed_cases, replayed_cases, stuck_cases, iterations_total, cycles_total);
     if (model_failures != 0 || check_failures != 0) begin
       $fatal(1, "ldpc: %0d mismatches with the model, %0d failed checks", model_failures,
              check_failures);
