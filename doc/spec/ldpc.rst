@@ -591,13 +591,17 @@ APP − old LLR + new LLR through the APP port and resumes with a limit of 1 to
 4. With ``+replay_test=1`` each converged decode whose decisions pass the
 parity check is followed by a fresh decode of that codeword, sent with
 magnitudes 4 to 31 and one value in 64 replaced by a weak wrong sign, which
-must converge to the same word. With ``+stuck_test=1`` the testbench writes
-two words through the APP port after each vector file and decodes them
-with a limit of 3: the zero codeword at +127, which must converge in one
-iteration, and the same word with one information bit at −127. No check can
-flip that bit, so the decisions never change, and the decode must run to
-its limit unconverged. It is the case in which a stop rule that skipped the
-layer checks would end on a word that is not a codeword.
+must converge to the same word.
+
+With ``+stuck_test=1``, after each vector file, the testbench writes column 0
+through the APP port and reads it one and two cycles later, expecting the old
+and the new values. It then writes two words through the APP port and
+decodes them with a limit of 3: the zero codeword at +127, which must
+converge in one iteration, and the same word with one information bit at
+−127. No check can flip that bit, so the decisions never change, and the
+decode must run to its limit unconverged. It is the case in which a stop
+rule that skipped the layer checks would end on a word that is not a
+codeword.
 
 .. list-table::
    :header-rows: 1

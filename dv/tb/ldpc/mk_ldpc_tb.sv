@@ -540,6 +540,45 @@ module mk_ldpc_tb
     replayed_cases++;
   endtask
 
+  // Write column 0 and read it back one and two cycles later, which must
+  // return the old and the new values
+  task automatic check_port_timing();
+    app_word_t old_word;
+    app_word_t new_word;
+    app_word_t seen_old;
+    app_word_t seen_new;
+    @(negedge clk);
+    app_re = 1'b1;
+    app_column = '0;
+    @(negedge clk);
+    app_re = 1'b0;
+    @(negedge clk);
+    old_word = app_data;
+    for (int i = 0; i < Z; i++) begin
+      new_word[i*APP_W+:APP_W] = is_shortened(i) ? APP_W'(APP_MAX) : APP_W'(int'(next_random() % 255) - 127);
+    end
+    app_we = 1'b1;
+    app_wcolumn = '0;
+    app_wdata = new_word;
+    @(negedge clk);
+    app_we = 1'b0;
+    app_re = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    app_re = 1'b0;
+    seen_old = app_data;
+    if (!app_valid) $fatal(1, "ldpc: no APP answer in the port timing check");
+    @(negedge clk);
+    seen_new = app_data;
+    if (!app_valid) $fatal(1, "ldpc: no APP answer in the port timing check");
+    if (seen_old !== old_word || seen_new !== new_word) begin
+      $display("ldpc: FAIL APP port: a read one cycle after a write must return the old values and a read two cycles after it the new ones");
+      check_failures++;
+    end else begin
+      $display("ldpc: APP port returns the old column one cycle after a write and the new one two cycles after it");
+    end
+  endtask
+
   // Decode a word written at full confidence, either the zero codeword or
   // the zero codeword with one bit held wrong, which no check can flip
   task automatic stuck_word(input bit wrong);
@@ -782,6 +821,7 @@ module mk_ldpc_tb
       while (more) run_case(more);
       $fclose(fd);
       if (stuck_test != 0) begin
+        check_port_timing();
         stuck_word(1'b0);
         stuck_word(1'b1);
       end
