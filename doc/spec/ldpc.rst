@@ -499,8 +499,8 @@ only, so it costs simulation time only at the end of a decode.
 the RAM wrappers. The code store contents, *MB*, the loads, the APP port
 accesses, the limit, the resume flag, the abort and the hard-decision reads
 are free inputs, constrained only by the port rules of this specification,
-by the last entry ending a layer and by the whole store being written before
-a start. The new check messages are cut to free inputs, which lets the stop
+by the last entry ending a layer and by the whole store and every column of
+the APP memory being written before the first start. The new check messages are cut to free inputs, which lets the stop
 rule end a decode at any layer, so the proof covers more schedules than the
 decoder can take. The rest of the datapath is kept, so ``a_stop_syndrome``
 is proved for every sign pattern that the free messages can produce. Free
