@@ -509,7 +509,7 @@ negative. Writing the store takes four cycles, so the first read is at step
 6 at the earliest, and depth 32 covers about two iterations of a code of up
 to four blocks.
 
-The proof takes about seven minutes on one core. The RAM contents and the
+The proof takes about eight minutes on one core. The RAM contents and the
 code shape are held by the harness, so a column counts as loaded only when
 its load lands outside reset, and *MB* and *NB* stay fixed for the whole run.
 
