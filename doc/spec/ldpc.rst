@@ -519,7 +519,10 @@ the end of an abort (step 4), a hazard stall (step 9), a bypass read
 converged stop in the middle of an iteration (step 23). The proof is bounded
 only. An unbounded proof with ``abc pdr`` on an earlier harness, with the
 write data also cut and ``a_hazard_data`` left out, ran for 20 minutes
-without an answer.
+without an answer. k-induction with ``smtbmc yices`` at depth 12 on the
+present harness fails its induction step at ``a_hazard_read``, because the
+design carries no helper invariants that tie the scoreboard, the ghost
+counters, the FIFO contents and the memories together.
 
 Test vectors
 ------------
