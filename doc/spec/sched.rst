@@ -10,7 +10,7 @@ in that paper, the scheduler can never stall its input, because the media
 keeps turning. A full ring therefore refuses the gate, and a sync mark that
 finds every slot held ends an older sector instead of waiting.
 
-The unit is built from four modules.
+The unit is built from six modules.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +18,14 @@ The unit is built from four modules.
    * - Module
      - Contents
    * - ``mk_sched``
-     - Record ring, buffer owner map, victim choice, dispatch, completions,
-       commit sequencing and the ghost state of the proofs
+     - Record ring, victim choice, dispatch choice, commit sequencing, the
+       registered outputs and the ghost state of the proofs
+   * - ``mk_sched_owner``
+     - Buffer owner map, buffer counts and the choice of a free buffer
+   * - ``mk_sched_engines``
+     - Engine table (state, record, buffer, generation bit, global
+       iteration count) and the matching of completions, deadlines and
+       force-ends to engines
    * - ``mk_sched_credit``
      - Cycle count, per-buffer deadlines, credit pool and the global
        iteration decision
@@ -58,8 +64,15 @@ Timing convention
 Every decision is taken in the cycle *t* in which its input is presented,
 from the registered state at *t* and the inputs of *t*. The new state and
 every output pulse appear in cycle *t* + 1. All outputs are registers. A
-buffer, record or engine freed in cycle *t* is therefore first seen free
-by a decision in cycle *t* + 1.
+record or engine freed in cycle *t* is therefore first seen free by a
+decision in cycle *t* + 1.
+
+Buffers have one exception. A buffer that leaves its record in cycle *t*
+by ``i_commit_done`` or by a truncated line end is already free for a sync
+mark of cycle *t*, so a sector is never force-ended while a buffer is being
+freed. Every other release (``i_recovery_release``) is seen from *t* + 1.
+The victim choice and the commit start still come only from the registered
+head state of cycle *t*.
 
 Ports
 -----
@@ -254,7 +267,10 @@ number follow in *t* + 1. The line path must carry that number with the
 gate and with every event and write of the sector.
 
 A sync mark for a waiting record takes the lowest-numbered free buffer,
-provided fewer than ``SLOTS`` buffers are held by records. The record
+provided fewer than ``SLOTS`` buffers are held by records. Both the count
+and the free set of cycle *t* include the buffer that a commit done or a
+truncated line end of cycle *t* returns to the free list, and the count
+leaves out the buffer that a commit done hands to recovery. The record
 enters its line pass, the buffer's owner becomes the line writer and the
 deadline is armed. ``o_line_valid`` names the buffer in the next cycle.
 
@@ -264,15 +280,21 @@ ready. If your parameter writer finishes in the cycle of the request, tie
 ``i_param_done`` to the write strobe.
 
 In every cycle without a force-end, the oldest ready record whose deadline
-has not expired is dispatched to the lowest-numbered idle engine. The
+has not expired is dispatched to the lowest-numbered idle engine. At most
+one record is dispatched per cycle, so with two idle engines and two ready
+records the second dispatch follows one cycle after the first. The
 engine's generation bit toggles at each dispatch (it is 0 after reset, so
 the first dispatch carries 1). The buffer's owner becomes that engine.
 
-A completion from engine *e* is applied when *e* is busy, its record and
+Engines work on different records at once and finish in any order. A
+completion from engine *e* is applied when *e* is busy, its record and
 generation bit match the dispatch, and the record is not force-ended in the
-same cycle. The record takes the reported status, iterations and cycles and
-the engine's global iteration count, and is marked as having decoded data.
-The engine is idle from the next cycle and can be dispatched then.
+same cycle. Completions of several engines in one cycle are all applied.
+The record takes the reported status, iterations and cycles and the
+engine's global iteration count, and is marked as having decoded data.
+The engine is idle from the next cycle and can be dispatched then. A
+record decided out of order waits in ``REC_DECIDED`` until every older
+record has committed.
 
 When the head record is decided and no commit is in progress, its commit
 starts. ``o_commit_valid`` follows in the next cycle and the buffer's owner
@@ -373,8 +395,10 @@ The pool is a signed 24-bit register, 0 after reset. In every cycle
   *pool*\ (*t* + 1) = min(*cap*\ (*t*), max(-2\ :sup:`23`, *pool*\ (*t*)
   + *budget* x [new sync mark at *t*] - *busy*\ (*t*)))
 
-where *busy* counts the engines running a record (an aborting engine does
-not count). The pool gains the budget at the sync mark rather than at the
+where *busy*\ (*t*) counts the engines that are busy in cycle *t* (an
+aborting engine does not count). An engine is busy from the cycle after
+its dispatch decision through the cycle in which its completion, deadline
+or force-end is taken. The pool gains the budget at the sync mark rather than at the
 gate edge, because the zone fields of a gate reach the back end only after
 its edge. A gate without a sync mark adds nothing. *cap*\ (*t*) is
 ``i_credit_cap`` of cycle *t* - 1 when that is not zero, and otherwise
@@ -387,6 +411,16 @@ global cost, *D* - *now* is below 2\ :sup:`23` and at least the global cost,
 and the engine has started fewer global iterations than the limit. Cost and
 limit are latched per buffer at the sync mark. The engine's count of
 ``i_global_start`` pulses restarts at each dispatch and saturates at 7.
+Pulses from an engine that is not busy are ignored.
+
+An engine starts a global iteration only in a cycle in which its
+``o_global_ok`` is high, and it raises ``i_global_start`` in that cycle. The
+pulse is counted in the next cycle and first reaches ``o_global_ok`` one
+cycle later, so the grant can stay high for two cycles after a start. The
+engine must therefore leave at least two cycles between two starts, which
+any real global iteration does. The grant reserves no credit. Engines spend
+the pool only through their busy cycles, so two engines may be granted on
+the same pool in the same cycle.
 
 Events in one cycle
 -------------------
@@ -410,11 +444,15 @@ Events in one cycle
      - Sync mark wins
    * - Truncation and line end for one record
      - Truncated
-   * - Commit done and a sync mark with every slot held
-     - The buffer freed by the commit is not seen, so a victim is ended
-   * - Force-end and commit done that both need a recovery slot
-     - The force-ended buffer takes it first, the committed buffer is freed
-       if none is left
+   * - Commit done of a record with data and a sync mark with every slot
+       held
+     - No victim is ended. The sector takes the committed buffer when it
+       returns to the free list, or the lowest free buffer when it passes
+       to recovery
+   * - Truncated line end and a sync mark with every slot held
+     - No victim is ended, and the sector may take the freed buffer
+   * - Completions of two engines
+     - Both are applied
    * - Gate edge and commit done with a full ring
      - The gate is refused
    * - Abort-done and a ready record
@@ -515,8 +553,9 @@ inputs. Both runs are complete proofs, not bounded checks.
        ``SLOTS`` buffers are held by records and ``RECOVERY_SLOTS`` by
        recovery
    * - ``slot_alloc_from_free``, ``slot_free_exists``
-     - A new sector takes a free buffer, or the buffer of the victim ended
-       in the same cycle
+     - A new sector takes a free buffer, a buffer that a commit done or a
+       truncated line end frees in the same cycle, or the buffer of the
+       victim ended in the same cycle
    * - ``slot_victim_line_ended``
      - A victim has finished its line pass
    * - ``slot_engines``
