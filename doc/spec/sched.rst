@@ -592,7 +592,11 @@ fields carry random values.
        and tag), sync mark with every slot held with the victim's completion
        in the same cycle, dispatch in the cycle after abort-done, deadline
        while decoding and while waiting, completion in the deadline cycle,
-       completion with a stale generation bit
+       completion with a stale generation bit, two engines finishing out of
+       order and then in the same cycle (with the two dispatches that follow
+       one cycle apart), and a sync mark with every slot held that meets a
+       commit done (buffer freed, and buffer to recovery) or a truncated
+       line end
    * - ``make test-sched_random``
      - defaults
      - 400,000 cycles of random gates, sync marks, no-sync gates,
@@ -604,12 +608,20 @@ fields carry random values.
      - 150,000 cycles of the same traffic on a ring of ten records, which
        also ends sectors at their own sync mark
 
-A random run fails when it does not reach each of these at least once:
-a refused gate, a force-end of a decided, a decoding and a waiting sector,
-a deadline while decoding and while waiting, a recovery handover, a
-dispatch in the cycle after abort-done, a sync mark in a commit-start
-cycle, a truncation, a gate without sync and a sync restart. The run of
-``test-sched_odd`` must also end a sector at its own sync mark.
+In the random runs the engines start global iterations only on
+``o_global_ok``, the parameter writer stalls now and then, and some
+completions and commit ends are moved onto the cycle of another engine's
+completion or of a pending sync mark. A random run fails when it does not
+reach each of these at least once: a refused gate, a force-end of a
+decided, a decoding and a waiting sector, a deadline while decoding and
+while waiting, a recovery handover, a dispatch in the cycle after
+abort-done, a sync mark in a commit-start cycle, a truncation, a gate
+without sync, a sync restart, a sync mark that takes a buffer freed in its
+own cycle, two engines busy at once, a completion ahead of an older
+decode, completions of two engines in one cycle, a granted global
+iteration, and a global iteration held back by each of the pool, the
+deadline and the limit alone. The run of ``test-sched_odd`` must also end
+a sector at its own sync mark.
 
 Not built
 ---------
@@ -618,5 +630,8 @@ Not built
   back, but it does not dispatch recovery re-decodes to engines, so the
   rule that a running recovery job yields to a ready normal sector is not
   implemented.
-* The engine side of global iterations. ``o_global_ok`` is computed, but no
-  engine uses it yet.
+* The engine side of global iterations. ``o_global_ok`` is computed and
+  checked here, but the engine in this tree does not yet start global
+  iterations, so the read path ties ``i_global_start`` low.
+* The ``CREDIT_CAP`` register. The read path ties ``i_credit_cap`` to zero,
+  so the pool always uses the default cap.

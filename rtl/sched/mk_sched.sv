@@ -112,45 +112,47 @@ module mk_sched
     output logic signed [CREDIT_W-1:0] o_credit
 );
 
-  // Records
-  rec_state_e [RECORDS-1:0] state_r, state_nxt;
-  logic [RECORDS-1:0][TAG_W-1:0] tag_r, tag_nxt;
-  logic [RECORDS-1:0][SET_W-1:0] set_r, set_nxt;
-  logic [RECORDS-1:0] has_slot_r, has_slot_nxt;
-  logic [RECORDS-1:0][BUF_W-1:0] slot_r, slot_nxt;
-  status_e [RECORDS-1:0] status_r, status_nxt;
-  logic [RECORDS-1:0] has_data_r, has_data_nxt;
-  logic [RECORDS-1:0] decoded_r, decoded_nxt;
-  logic [RECORDS-1:0] trunc_r, trunc_nxt;
-  logic [RECORDS-1:0][ENG_W-1:0] engine_r, engine_nxt;
-  logic [RECORDS-1:0][ITER_W-1:0] iterations_r, iterations_nxt;
-  logic [RECORDS-1:0][GLOBAL_W-1:0] globals_r, globals_nxt;
-  logic [RECORDS-1:0][CYCLES_W-1:0] cycles_r, cycles_nxt;
+  // Record ring
+  rec_state_e [RECORDS-1:0] state;
+  logic [RECORDS-1:0][TAG_W-1:0] tag;
+  logic [RECORDS-1:0][SET_W-1:0] set;
+  logic [RECORDS-1:0] has_slot;
+  logic [RECORDS-1:0][BUF_W-1:0] slot;
+  status_e [RECORDS-1:0] status;
+  logic [RECORDS-1:0] has_data;
+  logic [RECORDS-1:0] decoded;
+  logic [RECORDS-1:0] trunc;
+  logic [RECORDS-1:0][ENG_W-1:0] engine;
+  logic [RECORDS-1:0][ITER_W-1:0] iterations;
+  logic [RECORDS-1:0][GLOBAL_W-1:0] globals;
+  logic [RECORDS-1:0][CYCLES_W-1:0] cycles;
+  logic [REC_W-1:0] head;
+  logic [REC_W-1:0] tail;
+  logic [FILL_W-1:0] count;
+  logic commit_busy;
+  logic open_nxt;
 
-  // Ring pointers
-  logic [REC_W-1:0] head_r, head_nxt;
-  logic [REC_W-1:0] tail_r, tail_nxt;
-  logic [FILL_W-1:0] count_r, count_nxt;
-  logic commit_busy_r, commit_busy_nxt;
-
-  // Buffers
-  owner_e [BUFFERS-1:0] owner_r, owner_nxt;
-  logic [BUFFERS-1:0][REC_W-1:0] owner_record_r, owner_record_nxt;
-  logic [BUFFERS-1:0][ENG_W-1:0] owner_engine_r, owner_engine_nxt;
-
-  // Engines
-  engine_state_e [ENGINES-1:0] eng_state_r, eng_state_nxt;
-  logic [ENGINES-1:0][REC_W-1:0] eng_record_r, eng_record_nxt;
-  logic [ENGINES-1:0][BUF_W-1:0] eng_buffer_r, eng_buffer_nxt;
-  logic [ENGINES-1:0] eng_gen_r, eng_gen_nxt;
-  logic [ENGINES-1:0][GLOBAL_W-1:0] eng_globals_r, eng_globals_nxt;
+  // Owner map and engine table
+  owner_e [BUFFERS-1:0] owner;
+  logic [BUFFERS-1:0][REC_W-1:0] owner_record;
+  logic [BUFFERS-1:0][ENG_W-1:0] owner_engine;
+  engine_state_e [ENGINES-1:0] eng_state;
+  logic [ENGINES-1:0][REC_W-1:0] eng_record;
+  logic [ENGINES-1:0][BUF_W-1:0] eng_buffer;
+  logic [ENGINES-1:0] eng_gen;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] eng_globals;
+  logic owner_idle_nxt;
+  logic engines_idle_nxt;
 
   // Decisions of this cycle
   logic admit;
   logic refuse;
   logic [HELD_W-1:0] normal_held;
   logic [HELD_W-1:0] recovery_held;
-  logic [BUFFERS-1:0] free_vec;
+  logic [HELD_W:0] leaving;
+  logic [BUFFERS-1:0] freeing;
+  logic commit_frees;
+  logic trunc_frees;
   logic free_valid;
   logic [BUF_W-1:0] free_buffer;
   logic slots_full;
@@ -190,7 +192,6 @@ module mk_sched
   logic [ENGINES-1:0] eng_forced;
   logic [ENGINES-1:0] engine_busy;
   logic [BUFFERS-1:0] expired;
-  logic release_hit;
 
   // Registered outputs
   logic gate_admit_r, gate_refuse_r;
@@ -225,66 +226,40 @@ module mk_sched
   logic forced_r;
   logic busy_r;
 
-  function automatic logic [REC_W-1:0] ring_next(input logic [REC_W-1:0] index);
-    if (index == REC_W'(RECORDS - 1)) return '0;
-    return index + 1'b1;
+  function automatic logic holds_record(input owner_e kind);
+    return kind inside {OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
   endfunction
-
-  function automatic logic holds_record(input owner_e owner);
-    return owner inside {OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
-  endfunction
-
-  // Count buffer owners and find the lowest free buffer
-  always_comb begin
-    normal_held = '0;
-    recovery_held = '0;
-    free_valid = 1'b0;
-    free_buffer = '0;
-    for (int b = 0; b < BUFFERS; b++) begin
-      free_vec[b] = owner_r[b] == OWN_FREE;
-      if (holds_record(owner_r[b])) normal_held = normal_held + 1'b1;
-      if (owner_r[b] == OWN_RECOVERY) recovery_held = recovery_held + 1'b1;
-    end
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (free_vec[b]) begin
-        free_valid  = 1'b1;
-        free_buffer = BUF_W'(b);
-      end
-    end
-    slots_full = normal_held >= HELD_W'(SLOTS);
-  end
 
   // Admit or refuse a gate on the ring count
-  assign admit = i_gate_start && count_r < FILL_W'(RECORDS);
+  assign admit = i_gate_start && count < FILL_W'(RECORDS);
   assign refuse = i_gate_start && !admit;
 
   // Start commit of a decided head
-  assign commit_start = count_r != '0 && state_r[head_r] == REC_DECIDED && !commit_busy_r;
-  assign commit_finish = i_commit_done && commit_busy_r;
-  assign commit_failed = status_r[head_r] != ST_OK || i_commit_crc_fail;
+  assign commit_start = count != '0 && state[head] == REC_DECIDED && !commit_busy;
+  assign commit_finish = i_commit_done && commit_busy;
+  assign commit_failed = status[head] != ST_OK || i_commit_crc_fail;
 
   // Match framing and line events to records
-  assign sync_new = i_sync && 32'(i_sync_record) < RECORDS && state_r[i_sync_record] == REC_WAIT;
-  assign sync_again = i_sync && 32'(i_sync_record) < RECORDS && state_r[i_sync_record] == REC_LINE
-      && has_slot_r[i_sync_record];
+  assign sync_new = i_sync && 32'(i_sync_record) < RECORDS && state[i_sync_record] == REC_WAIT;
+  assign sync_again = i_sync && 32'(i_sync_record) < RECORDS && state[i_sync_record] == REC_LINE
+      && has_slot[i_sync_record];
   assign nosync_hit = i_nosync && 32'(i_nosync_record) < RECORDS
-      && state_r[i_nosync_record] == REC_WAIT && !(sync_new && i_sync_record == i_nosync_record);
-  assign trunc_hit = i_trunc && 32'(i_trunc_record) < RECORDS
-      && state_r[i_trunc_record] == REC_LINE;
+      && state[i_nosync_record] == REC_WAIT && !(sync_new && i_sync_record == i_nosync_record);
+  assign trunc_hit = i_trunc && 32'(i_trunc_record) < RECORDS && state[i_trunc_record] == REC_LINE;
   assign line_end_hit = i_line_end && 32'(i_line_end_record) < RECORDS
-      && state_r[i_line_end_record] == REC_LINE;
-  assign line_end_drop = !has_slot_r[i_line_end_record] || trunc_r[i_line_end_record]
+      && state[i_line_end_record] == REC_LINE;
+  assign line_end_drop = !has_slot[i_line_end_record] || trunc[i_line_end_record]
       || (trunc_hit && i_trunc_record == i_line_end_record);
   assign param_hit = i_param_done && 32'(i_param_done_record) < RECORDS
-      && state_r[i_param_done_record] == REC_PARAM
+      && state[i_param_done_record] == REC_PARAM
       && !(force_end && victim_onehot[i_param_done_record]);
 
   // Victim is the oldest slot holder past its line pass and before commit
   always_comb begin
     for (int i = 0; i < RECORDS; i++) begin
-      victim_request[i] = has_slot_r[i]
-          && state_r[i] inside {REC_PARAM, REC_READY, REC_DECODE, REC_DECIDED}
-          && !(commit_start && head_r == REC_W'(i));
+      victim_request[i] = has_slot[i]
+          && state[i] inside {REC_PARAM, REC_READY, REC_DECODE, REC_DECIDED}
+          && !(commit_start && head == REC_W'(i));
     end
   end
 
@@ -292,11 +267,28 @@ module mk_sched
       .WIDTH(RECORDS)
   ) u_victim (
       .i_request(victim_request),
-      .i_head   (head_r),
+      .i_head   (head),
       .o_valid  (victim_valid),
       .o_onehot (victim_onehot),
       .o_index  (victim)
   );
+
+  // Hand a failed sector to recovery at commit while a recovery slot is free
+  assign handover_commit = commit_finish && has_data[head] && commit_failed
+      && recovery_held < HELD_W'(RECOVERY_SLOTS);
+
+  // Free the buffers that a commit or a truncated line end gives back this cycle.
+  // A sync mark of the same cycle sees them, so no sector is ended while one is freed.
+  always_comb begin
+    commit_frees = commit_finish && has_slot[head] && !handover_commit;
+    trunc_frees  = line_end_hit && line_end_drop && has_slot[i_line_end_record];
+    for (int b = 0; b < BUFFERS; b++) begin
+      freeing[b] = (commit_frees && slot[head] == BUF_W'(b))
+          || (trunc_frees && slot[i_line_end_record] == BUF_W'(b));
+    end
+    leaving = (HELD_W + 1)'(commit_finish && has_slot[head]) + (HELD_W + 1)'(trunc_frees);
+    slots_full = (HELD_W + 1)'(normal_held) >= (HELD_W + 1)'(SLOTS) + leaving;
+  end
 
   // Take a buffer at a new sync mark, ending the victim when every slot is held.
   // With no victim, the new sector runs its line pass without a buffer and ends as forced.
@@ -307,28 +299,13 @@ module mk_sched
     alloc = sync_new && !self_forced;
     alloc_buffer = (force_end && !handover_force) ? victim_slot : free_buffer;
     arm = alloc || sync_again;
-    arm_buffer = alloc ? alloc_buffer : slot_r[i_sync_record];
+    arm_buffer = alloc ? alloc_buffer : slot[i_sync_record];
   end
-
-  // Hand a failed sector to recovery at commit when no force-end took the slot
-  assign handover_commit = commit_finish && has_data_r[head_r] && commit_failed
-      && (recovery_held + HELD_W'(handover_force)) < HELD_W'(RECOVERY_SLOTS);
-
-  assign release_hit = i_recovery_release && 32'(i_recovery_release_buffer) < BUFFERS
-      && owner_r[i_recovery_release_buffer] == OWN_RECOVERY;
 
   // Dispatch the oldest ready record to the lowest free engine
   always_comb begin
     for (int i = 0; i < RECORDS; i++) begin
-      ready_request[i] = state_r[i] == REC_READY && !expired[slot_r[i]];
-    end
-    engine_free_valid = 1'b0;
-    engine_free = '0;
-    for (int e = ENGINES - 1; e >= 0; e--) begin
-      if (eng_state_r[e] == ENG_IDLE) begin
-        engine_free_valid = 1'b1;
-        engine_free = ENG_W'(e);
-      end
+      ready_request[i] = state[i] == REC_READY && !expired[slot[i]];
     end
   end
 
@@ -336,7 +313,7 @@ module mk_sched
       .WIDTH(RECORDS)
   ) u_ready (
       .i_request(ready_request),
-      .i_head   (head_r),
+      .i_head   (head),
       .o_valid  (ready_valid),
       .o_onehot (ready_onehot),
       .o_index  (ready_record)
@@ -349,268 +326,142 @@ module mk_sched
     victim_slot = '0;
     ready_slot  = '0;
     for (int i = 0; i < RECORDS; i++) begin
-      if (victim_onehot[i]) victim_slot = victim_slot | slot_r[i];
-      if (ready_onehot[i]) ready_slot = ready_slot | slot_r[i];
+      if (victim_onehot[i]) victim_slot = victim_slot | slot[i];
+      if (ready_onehot[i]) ready_slot = ready_slot | slot[i];
     end
   end
 
-  // Apply completions, deadlines and force-ends per engine
-  always_comb begin
-    for (int e = 0; e < ENGINES; e++) begin
-      logic forced_here;
-      forced_here = force_end && victim_onehot[eng_record_r[e]];
-      engine_busy[e] = eng_state_r[e] == ENG_BUSY;
-      done_hit[e] = i_done[e] && engine_busy[e] && i_done_record[e] == eng_record_r[e]
-          && i_done_gen[e] == eng_gen_r[e] && !forced_here;
-      eng_deadline[e] = engine_busy[e] && expired[eng_buffer_r[e]] && !done_hit[e] && !forced_here;
-      eng_forced[e] = engine_busy[e] && forced_here;
-    end
-  end
+  // Engine table
+  mk_sched_engines #(
+      .ENGINES(ENGINES),
+      .RECORDS(RECORDS),
+      .BUFFERS(BUFFERS)
+  ) u_engines (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_dispatch       (dispatch),
+      .i_dispatch_record(ready_record),
+      .i_dispatch_buffer(ready_slot),
+      .i_force_end      (force_end),
+      .i_victim_onehot  (victim_onehot),
+      .i_expired        (expired),
+      .i_done           (i_done),
+      .i_done_record    (i_done_record),
+      .i_done_gen       (i_done_gen),
+      .i_abort_done     (i_abort_done),
+      .i_global_start   (i_global_start),
+      .o_free_valid     (engine_free_valid),
+      .o_free           (engine_free),
+      .o_busy           (engine_busy),
+      .o_done_hit       (done_hit),
+      .o_deadline       (eng_deadline),
+      .o_forced         (eng_forced),
+      .o_state          (eng_state),
+      .o_record         (eng_record),
+      .o_buffer         (eng_buffer),
+      .o_gen            (eng_gen),
+      .o_globals        (eng_globals),
+      .o_idle_nxt       (engines_idle_nxt)
+  );
 
-  // Record next state
-  always_comb begin
-    state_nxt = state_r;
-    tag_nxt = tag_r;
-    set_nxt = set_r;
-    has_slot_nxt = has_slot_r;
-    slot_nxt = slot_r;
-    status_nxt = status_r;
-    has_data_nxt = has_data_r;
-    decoded_nxt = decoded_r;
-    trunc_nxt = trunc_r;
-    engine_nxt = engine_r;
-    iterations_nxt = iterations_r;
-    globals_nxt = globals_r;
-    cycles_nxt = cycles_r;
+  // Record ring
+  mk_sched_records #(
+      .ENGINES(ENGINES),
+      .RECORDS(RECORDS),
+      .BUFFERS(BUFFERS)
+  ) u_records (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_admit          (admit),
+      .i_gate_set       (i_gate_set),
+      .i_gate_tag       (i_gate_tag),
+      .i_sync_new       (sync_new),
+      .i_sync_record    (i_sync_record),
+      .i_self_forced    (self_forced),
+      .i_alloc_buffer   (alloc_buffer),
+      .i_nosync         (nosync_hit),
+      .i_nosync_record  (i_nosync_record),
+      .i_trunc          (trunc_hit),
+      .i_trunc_record   (i_trunc_record),
+      .i_line_end       (line_end_hit),
+      .i_line_end_record(i_line_end_record),
+      .i_line_end_drop  (line_end_drop),
+      .i_param          (param_hit),
+      .i_param_record   (i_param_done_record),
+      .i_dispatch       (dispatch),
+      .i_dispatch_onehot(ready_onehot),
+      .i_dispatch_engine(engine_free),
+      .i_done_hit       (done_hit),
+      .i_engine_deadline(eng_deadline),
+      .i_done_status    (i_done_status),
+      .i_done_iterations(i_done_iterations),
+      .i_done_cycles    (i_done_cycles),
+      .i_engine_globals (eng_globals),
+      .i_expired        (expired),
+      .i_force_end      (force_end),
+      .i_victim_onehot  (victim_onehot),
+      .i_commit_start   (commit_start),
+      .i_commit_finish  (commit_finish),
+      .o_state          (state),
+      .o_tag            (tag),
+      .o_set            (set),
+      .o_has_slot       (has_slot),
+      .o_slot           (slot),
+      .o_status         (status),
+      .o_has_data       (has_data),
+      .o_decoded        (decoded),
+      .o_trunc          (trunc),
+      .o_engine         (engine),
+      .o_iterations     (iterations),
+      .o_globals        (globals),
+      .o_cycles         (cycles),
+      .o_head           (head),
+      .o_tail           (tail),
+      .o_count          (count),
+      .o_commit_busy    (commit_busy),
+      .o_open_nxt       (open_nxt)
+  );
 
-    for (int i = 0; i < RECORDS; i++) begin
-      // Open a record at the tail
-      if (admit && tail_r == REC_W'(i)) begin
-        state_nxt[i] = REC_WAIT;
-        tag_nxt[i] = i_gate_tag;
-        set_nxt[i] = i_gate_set;
-        has_slot_nxt[i] = 1'b0;
-        status_nxt[i] = ST_OK;
-        has_data_nxt[i] = 1'b0;
-        decoded_nxt[i] = 1'b0;
-        trunc_nxt[i] = 1'b0;
-        iterations_nxt[i] = '0;
-        globals_nxt[i] = '0;
-        cycles_nxt[i] = '0;
-      end
-
-      // Start the line pass, with or without a buffer
-      if (sync_new && i_sync_record == REC_W'(i)) begin
-        state_nxt[i] = REC_LINE;
-        if (self_forced) begin
-          status_nxt[i]   = ST_FORCED;
-          has_data_nxt[i] = 1'b0;
-        end else begin
-          has_slot_nxt[i] = 1'b1;
-          slot_nxt[i] = alloc_buffer;
-        end
-      end
-
-      // Close a gate without sync
-      if (nosync_hit && i_nosync_record == REC_W'(i)) begin
-        state_nxt[i] = REC_DECIDED;
-        status_nxt[i] = ST_NOSYNC;
-        has_data_nxt[i] = 1'b0;
-      end
-
-      // Note a truncated gate
-      if (trunc_hit && i_trunc_record == REC_W'(i)) trunc_nxt[i] = 1'b1;
-
-      // End the line pass
-      if (line_end_hit && i_line_end_record == REC_W'(i)) begin
-        if (line_end_drop) begin
-          state_nxt[i] = REC_DECIDED;
-          if (has_slot_r[i]) status_nxt[i] = ST_TRUNC;
-          has_slot_nxt[i] = 1'b0;
-          has_data_nxt[i] = 1'b0;
-        end else begin
-          state_nxt[i] = REC_PARAM;
-        end
-      end
-
-      // Mark the parameter area written
-      if (param_hit && i_param_done_record == REC_W'(i)) state_nxt[i] = REC_READY;
-
-      // Dispatch
-      if (dispatch && ready_onehot[i]) begin
-        state_nxt[i]  = REC_DECODE;
-        engine_nxt[i] = engine_free;
-      end
-
-      // Take a completion or end at the deadline
-      if (state_r[i] == REC_DECODE) begin
-        if (done_hit[engine_r[i]]) begin
-          state_nxt[i] = REC_DECIDED;
-          status_nxt[i] = i_done_status[engine_r[i]];
-          has_data_nxt[i] = 1'b1;
-          decoded_nxt[i] = 1'b1;
-          iterations_nxt[i] = i_done_iterations[engine_r[i]];
-          globals_nxt[i] = eng_globals_r[engine_r[i]];
-          cycles_nxt[i] = i_done_cycles[engine_r[i]];
-        end else if (eng_deadline[engine_r[i]]) begin
-          state_nxt[i] = REC_DECIDED;
-          status_nxt[i] = ST_DEADLINE;
-          has_data_nxt[i] = 1'b1;
-          globals_nxt[i] = eng_globals_r[engine_r[i]];
-        end
-      end
-
-      // Decide a waiting record at its deadline
-      if (state_r[i] == REC_READY && expired[slot_r[i]]) begin
-        state_nxt[i] = REC_DECIDED;
-        status_nxt[i] = ST_DEADLINE;
-        has_data_nxt[i] = 1'b1;
-      end
-
-      // Force-end the victim, which wins over every other event
-      if (force_end && victim_onehot[i]) begin
-        state_nxt[i] = REC_DECIDED;
-        status_nxt[i] = ST_FORCED;
-        has_data_nxt[i] = 1'b0;
-        decoded_nxt[i] = 1'b0;
-        has_slot_nxt[i] = 1'b0;
-      end
-
-      // Commit start and retire at the head
-      if (commit_start && head_r == REC_W'(i)) state_nxt[i] = REC_COMMIT;
-      if (commit_finish && head_r == REC_W'(i)) begin
-        state_nxt[i] = REC_EMPTY;
-        has_slot_nxt[i] = 1'b0;
-      end
-    end
-  end
-
-  // Ring pointers
-  always_comb begin
-    tail_nxt = admit ? ring_next(tail_r) : tail_r;
-    head_nxt = commit_finish ? ring_next(head_r) : head_r;
-    count_nxt = count_r + FILL_W'(admit) - FILL_W'(commit_finish);
-    commit_busy_nxt = commit_start || (commit_busy_r && !commit_finish);
-  end
-
-  // Owner map next state
-  always_comb begin
-    owner_nxt = owner_r;
-    owner_record_nxt = owner_record_r;
-    owner_engine_nxt = owner_engine_r;
-
-    for (int b = 0; b < BUFFERS; b++) begin
-      // Line pass end
-      if (line_end_hit && has_slot_r[i_line_end_record] && slot_r[i_line_end_record] == BUF_W'(b))
-        owner_nxt[b] = line_end_drop ? OWN_FREE : OWN_PARAM;
-
-      // Parameter area written
-      if (param_hit && slot_r[i_param_done_record] == BUF_W'(b)) owner_nxt[b] = OWN_HELD;
-
-      // Dispatch
-      if (dispatch && ready_slot == BUF_W'(b)) begin
-        owner_nxt[b] = OWN_ENGINE;
-        owner_engine_nxt[b] = engine_free;
-      end
-
-      // Engine finished or ended at the deadline
-      for (int e = 0; e < ENGINES; e++) begin
-        if ((done_hit[e] || eng_deadline[e]) && eng_buffer_r[e] == BUF_W'(b))
-          owner_nxt[b] = OWN_HELD;
-      end
-
-      // Commit start and end
-      if (commit_start && has_slot_r[head_r] && slot_r[head_r] == BUF_W'(b))
-        owner_nxt[b] = OWN_COMMIT;
-      if (commit_finish && has_slot_r[head_r] && slot_r[head_r] == BUF_W'(b))
-        owner_nxt[b] = handover_commit ? OWN_RECOVERY : OWN_FREE;
-
-      // Recovery release
-      if (release_hit && i_recovery_release_buffer == BUF_W'(b)) owner_nxt[b] = OWN_FREE;
-
-      // Victim buffer to recovery
-      if (handover_force && victim_slot == BUF_W'(b)) owner_nxt[b] = OWN_RECOVERY;
-
-      // New sector takes its buffer
-      if (alloc && alloc_buffer == BUF_W'(b)) begin
-        owner_nxt[b] = OWN_LINE;
-        owner_record_nxt[b] = i_sync_record;
-      end
-    end
-  end
-
-  // Engine next state
-  always_comb begin
-    eng_state_nxt = eng_state_r;
-    eng_record_nxt = eng_record_r;
-    eng_buffer_nxt = eng_buffer_r;
-    eng_gen_nxt = eng_gen_r;
-    eng_globals_nxt = eng_globals_r;
-
-    for (int e = 0; e < ENGINES; e++) begin
-      // Count global iterations of the running sector
-      if (engine_busy[e] && i_global_start[e] && eng_globals_r[e] != '1)
-        eng_globals_nxt[e] = eng_globals_r[e] + 1'b1;
-
-      if (dispatch && engine_free == ENG_W'(e)) begin
-        eng_state_nxt[e] = ENG_BUSY;
-        eng_record_nxt[e] = ready_record;
-        eng_buffer_nxt[e] = ready_slot;
-        eng_gen_nxt[e] = !eng_gen_r[e];
-        eng_globals_nxt[e] = '0;
-      end
-
-      if (done_hit[e]) eng_state_nxt[e] = ENG_IDLE;
-      if (eng_deadline[e] || eng_forced[e]) eng_state_nxt[e] = ENG_ABORT;
-      if (eng_state_r[e] == ENG_ABORT && i_abort_done[e]) eng_state_nxt[e] = ENG_IDLE;
-    end
-  end
-
-  // Control state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= {RECORDS{REC_EMPTY}};
-      has_slot_r <= '0;
-      trunc_r <= '0;
-      head_r <= '0;
-      tail_r <= '0;
-      count_r <= '0;
-      commit_busy_r <= 1'b0;
-      owner_r <= {BUFFERS{OWN_FREE}};
-      eng_state_r <= {ENGINES{ENG_IDLE}};
-      eng_gen_r <= '0;
-    end else begin
-      state_r <= state_nxt;
-      has_slot_r <= has_slot_nxt;
-      trunc_r <= trunc_nxt;
-      head_r <= head_nxt;
-      tail_r <= tail_nxt;
-      count_r <= count_nxt;
-      commit_busy_r <= commit_busy_nxt;
-      owner_r <= owner_nxt;
-      eng_state_r <= eng_state_nxt;
-      eng_gen_r <= eng_gen_nxt;
-    end
-  end
-
-  // Record fields, meaningful only in the states that set them
-  always_ff @(posedge i_clk) begin
-    tag_r <= tag_nxt;
-    set_r <= set_nxt;
-    slot_r <= slot_nxt;
-    status_r <= status_nxt;
-    has_data_r <= has_data_nxt;
-    decoded_r <= decoded_nxt;
-    engine_r <= engine_nxt;
-    iterations_r <= iterations_nxt;
-    globals_r <= globals_nxt;
-    cycles_r <= cycles_nxt;
-    owner_record_r <= owner_record_nxt;
-    owner_engine_r <= owner_engine_nxt;
-    eng_record_r <= eng_record_nxt;
-    eng_buffer_r <= eng_buffer_nxt;
-    eng_globals_r <= eng_globals_nxt;
-  end
+  // Owner map
+  mk_sched_owner #(
+      .ENGINES(ENGINES),
+      .RECORDS(RECORDS),
+      .BUFFERS(BUFFERS)
+  ) u_owner (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_line_end            (line_end_hit && has_slot[i_line_end_record]),
+      .i_line_end_buffer     (slot[i_line_end_record]),
+      .i_line_end_drop       (line_end_drop),
+      .i_param               (param_hit),
+      .i_param_buffer        (slot[i_param_done_record]),
+      .i_dispatch            (dispatch),
+      .i_dispatch_buffer     (ready_slot),
+      .i_dispatch_engine     (engine_free),
+      .i_engine_return       (done_hit | eng_deadline),
+      .i_engine_buffer       (eng_buffer),
+      .i_commit_start        (commit_start && has_slot[head]),
+      .i_commit_start_buffer (slot[head]),
+      .i_commit_finish       (commit_finish && has_slot[head]),
+      .i_commit_finish_buffer(slot[head]),
+      .i_commit_to_recovery  (handover_commit),
+      .i_release             (i_recovery_release),
+      .i_release_buffer      (i_recovery_release_buffer),
+      .i_victim_to_recovery  (handover_force),
+      .i_victim_buffer       (victim_slot),
+      .i_alloc               (alloc),
+      .i_alloc_buffer        (alloc_buffer),
+      .i_alloc_record        (i_sync_record),
+      .i_freeing             (freeing),
+      .o_normal_held         (normal_held),
+      .o_recovery_held       (recovery_held),
+      .o_free_valid          (free_valid),
+      .o_free_buffer         (free_buffer),
+      .o_owner               (owner),
+      .o_owner_record        (owner_record),
+      .o_owner_engine        (owner_engine),
+      .o_idle_nxt            (owner_idle_nxt)
+  );
 
   // Credit pool and deadlines
   mk_sched_credit #(
@@ -630,8 +481,8 @@ module mk_sched
       .i_arm_buffer    (arm_buffer),
       .i_credit_add    (sync_new),
       .i_engine_busy   (engine_busy),
-      .i_engine_buffer (eng_buffer_r),
-      .i_engine_globals(eng_globals_r),
+      .i_engine_buffer (eng_buffer),
+      .i_engine_globals(eng_globals),
       .o_expired       (expired),
       .o_global_ok     (o_global_ok),
       .o_pool          (o_credit)
@@ -654,7 +505,7 @@ module mk_sched
     end
   end
 
-  always_ff @(posedge i_clk) gate_record_r <= tail_r;
+  always_ff @(posedge i_clk) gate_record_r <= tail;
 
   // Pulses to the line writer, slot store, engines, commit and recovery
   always_ff @(posedge i_clk) begin
@@ -675,8 +526,7 @@ module mk_sched
       commit_valid_r <= commit_start;
       recovery_valid_r <= handover_force || handover_commit;
       forced_r <= force_end || self_forced;
-      busy_r <= count_nxt != '0 || owner_nxt != {BUFFERS{OWN_FREE}}
-          || eng_state_nxt != {ENGINES{ENG_IDLE}};
+      busy_r <= open_nxt || !owner_idle_nxt || !engines_idle_nxt;
     end
   end
 
@@ -685,28 +535,28 @@ module mk_sched
     line_has_buffer_r <= alloc;
     line_buffer_r <= alloc_buffer;
     param_record_r <= i_line_end_record;
-    param_buffer_r <= slot_r[i_line_end_record];
-    param_set_r <= set_r[i_line_end_record];
+    param_buffer_r <= slot[i_line_end_record];
+    param_set_r <= set[i_line_end_record];
     dispatch_record_r <= ready_record;
     dispatch_buffer_r <= ready_slot;
-    commit_record_r <= head_r;
-    commit_buffer_r <= slot_r[head_r];
-    commit_status_r <= status_r[head_r];
-    commit_has_data_r <= has_data_r[head_r];
-    commit_decoded_r <= decoded_r[head_r];
-    commit_tag_r <= tag_r[head_r];
-    commit_set_r <= set_r[head_r];
-    commit_iterations_r <= iterations_r[head_r];
-    commit_globals_r <= globals_r[head_r];
-    commit_cycles_r <= cycles_r[head_r];
+    commit_record_r <= head;
+    commit_buffer_r <= slot[head];
+    commit_status_r <= status[head];
+    commit_has_data_r <= has_data[head];
+    commit_decoded_r <= decoded[head];
+    commit_tag_r <= tag[head];
+    commit_set_r <= set[head];
+    commit_iterations_r <= iterations[head];
+    commit_globals_r <= globals[head];
+    commit_cycles_r <= cycles[head];
     if (handover_force) begin
       recovery_buffer_r <= victim_slot;
-      recovery_tag_r <= tag_r[victim];
+      recovery_tag_r <= tag[victim];
       recovery_status_r <= ST_FORCED;
     end else begin
-      recovery_buffer_r <= slot_r[head_r];
-      recovery_tag_r <= tag_r[head_r];
-      recovery_status_r <= i_commit_crc_fail ? ST_CRC : status_r[head_r];
+      recovery_buffer_r <= slot[head];
+      recovery_tag_r <= tag[head];
+      recovery_status_r <= i_commit_crc_fail ? ST_CRC : status[head];
     end
   end
 
@@ -726,7 +576,7 @@ module mk_sched
   assign o_dispatch_valid = dispatch_valid_r;
   assign o_dispatch_record = dispatch_record_r;
   assign o_dispatch_buffer = dispatch_buffer_r;
-  assign o_dispatch_gen = eng_gen_r;
+  assign o_dispatch_gen = eng_gen;
   assign o_abort = abort_r;
   assign o_commit_valid = commit_valid_r;
   assign o_commit_record = commit_record_r;
@@ -743,13 +593,18 @@ module mk_sched
   assign o_recovery_buffer = recovery_buffer_r;
   assign o_recovery_tag = recovery_tag_r;
   assign o_recovery_status = recovery_status_r;
-  assign o_owner = owner_r;
-  assign o_owner_record = owner_record_r;
-  assign o_owner_engine = owner_engine_r;
+  assign o_owner = owner;
+  assign o_owner_record = owner_record;
+  assign o_owner_engine = owner_engine;
   assign o_forced = forced_r;
   assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
+  function automatic logic [REC_W-1:0] ring_next(input logic [REC_W-1:0] index);
+    if (index == REC_W'(RECORDS - 1)) return '0;
+    return index + 1'b1;
+  endfunction
+
   // Ghost admission serials, used only by the assertions below
   logic [SERIAL_W-1:0] admits_r;
   logic [SERIAL_W-1:0] commits_r;
@@ -764,8 +619,8 @@ module mk_sched
       if (admit) admits_r <= admits_r + 1'b1;
       if (commit_start) commits_r <= commits_r + 1'b1;
     end
-    if (admit) serial_r[tail_r] <= admits_r;
-    commit_serial_r <= serial_r[head_r];
+    if (admit) serial_r[tail] <= admits_r;
+    commit_serial_r <= serial_r[head];
   end
 
   // Ring and serial invariants
@@ -775,20 +630,19 @@ module mk_sched
 
   always_comb begin
     logic [REC_W-1:0] index;
-    ring_ok = count_r <= FILL_W'(RECORDS) && 32'(head_r) < RECORDS && 32'(tail_r) < RECORDS;
-    ring_ok = ring_ok && commit_busy_r == (count_r != '0 && state_r[head_r] == REC_COMMIT);
-    first_serial = commits_r - SERIAL_W'(commit_busy_r);
-    order_ok = admits_r == first_serial + SERIAL_W'(count_r);
-    index = head_r;
+    ring_ok = count <= FILL_W'(RECORDS) && 32'(head) < RECORDS && 32'(tail) < RECORDS;
+    ring_ok = ring_ok && commit_busy == (count != '0 && state[head] == REC_COMMIT);
+    first_serial = commits_r - SERIAL_W'(commit_busy);
+    order_ok = admits_r == first_serial + SERIAL_W'(count);
+    index = head;
     for (int k = 0; k < RECORDS; k++) begin
-      if (k < 32'(count_r)) begin
-        ring_ok = ring_ok && state_r[index] != REC_EMPTY
-            && (k == 0 || state_r[index] != REC_COMMIT);
+      if (k < 32'(count)) begin
+        ring_ok  = ring_ok && state[index] != REC_EMPTY && (k == 0 || state[index] != REC_COMMIT);
         order_ok = order_ok && serial_r[index] == first_serial + SERIAL_W'(k);
       end else begin
-        ring_ok = ring_ok && state_r[index] == REC_EMPTY;
+        ring_ok = ring_ok && state[index] == REC_EMPTY;
       end
-      if (k == 32'(count_r) % RECORDS) ring_ok = ring_ok && index == tail_r;
+      if (k == 32'(count) % RECORDS) ring_ok = ring_ok && index == tail;
       index = ring_next(index);
     end
   end
@@ -805,53 +659,52 @@ module mk_sched
 
     // Each record's buffer names it back
     for (int i = 0; i < RECORDS; i++) begin
-      case (state_r[i])
-        REC_EMPTY, REC_WAIT: slots_ok = slots_ok && !has_slot_r[i];
-        REC_LINE: slots_ok = slots_ok && (has_slot_r[i] || status_r[i] == ST_FORCED);
-        REC_PARAM, REC_READY, REC_DECODE: slots_ok = slots_ok && has_slot_r[i];
-        default: slots_ok = slots_ok && has_slot_r[i] == has_data_r[i];
+      case (state[i])
+        REC_EMPTY, REC_WAIT: slots_ok = slots_ok && !has_slot[i];
+        REC_LINE: slots_ok = slots_ok && (has_slot[i] || status[i] == ST_FORCED);
+        REC_PARAM, REC_READY, REC_DECODE: slots_ok = slots_ok && has_slot[i];
+        default: slots_ok = slots_ok && has_slot[i] == has_data[i];
       endcase
-      if (has_slot_r[i]) begin
-        slots_ok = slots_ok && 32'(slot_r[i]) < BUFFERS && holds_record(owner_r[slot_r[i]]) &&
-            owner_record_r[slot_r[i]] == REC_W'(i);
+      if (has_slot[i]) begin
+        slots_ok = slots_ok && 32'(slot[i]) < BUFFERS && holds_record(owner[slot[i]]) &&
+            owner_record[slot[i]] == REC_W'(i);
         for (int b = 0; b < BUFFERS; b++) begin
-          if (slot_r[i] == BUF_W'(b)) claims[b] = claims[b] + 1'b1;
+          if (slot[i] == BUF_W'(b)) claims[b] = claims[b] + 1'b1;
         end
       end
-      if (state_r[i] == REC_DECODE) begin
-        engines_ok = engines_ok && 32'(engine_r[i]) < ENGINES
-            && eng_state_r[engine_r[i]] == ENG_BUSY
-            && eng_record_r[engine_r[i]] == REC_W'(i);
+      if (state[i] == REC_DECODE) begin
+        engines_ok = engines_ok && 32'(engine[i]) < ENGINES
+            && eng_state[engine[i]] == ENG_BUSY
+            && eng_record[engine[i]] == REC_W'(i);
       end
     end
 
     // Each buffer has one owner, and a record owner matches its state
     for (int b = 0; b < BUFFERS; b++) begin
       logic [REC_W-1:0] r;
-      r = owner_record_r[b];
-      slots_ok = slots_ok && claims[b] == HELD_W'(holds_record(owner_r[b])) && owner_r[b]
+      r = owner_record[b];
+      slots_ok = slots_ok && claims[b] == HELD_W'(holds_record(owner[b])) && owner[b]
           inside {OWN_FREE, OWN_RECOVERY, OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
-      if (holds_record(owner_r[b])) begin
-        slots_ok = slots_ok && 32'(r) < RECORDS && has_slot_r[r] && slot_r[r] == BUF_W'(b);
-        case (owner_r[b])
-          OWN_LINE: slots_ok = slots_ok && state_r[r] == REC_LINE;
-          OWN_PARAM: slots_ok = slots_ok && state_r[r] == REC_PARAM;
-          OWN_HELD: slots_ok = slots_ok && state_r[r] inside {REC_READY, REC_DECIDED};
-          OWN_ENGINE:
-          slots_ok = slots_ok && state_r[r] == REC_DECODE && engine_r[r] == owner_engine_r[b];
-          default: slots_ok = slots_ok && state_r[r] == REC_COMMIT;
+      if (holds_record(owner[b])) begin
+        slots_ok = slots_ok && 32'(r) < RECORDS && has_slot[r] && slot[r] == BUF_W'(b);
+        case (owner[b])
+          OWN_LINE: slots_ok = slots_ok && state[r] == REC_LINE;
+          OWN_PARAM: slots_ok = slots_ok && state[r] == REC_PARAM;
+          OWN_HELD: slots_ok = slots_ok && state[r] inside {REC_READY, REC_DECIDED};
+          OWN_ENGINE: slots_ok = slots_ok && state[r] == REC_DECODE && engine[r] == owner_engine[b];
+          default: slots_ok = slots_ok && state[r] == REC_COMMIT;
         endcase
       end
     end
 
     // A busy engine decodes exactly the record that names it
     for (int e = 0; e < ENGINES; e++) begin
-      if (eng_state_r[e] == ENG_BUSY) begin
-        engines_ok = engines_ok && 32'(eng_record_r[e]) < RECORDS
-            && state_r[eng_record_r[e]] == REC_DECODE && engine_r[eng_record_r[e]] == ENG_W'(e)
-            && slot_r[eng_record_r[e]] == eng_buffer_r[e];
+      if (eng_state[e] == ENG_BUSY) begin
+        engines_ok = engines_ok && 32'(eng_record[e]) < RECORDS
+            && state[eng_record[e]] == REC_DECODE && engine[eng_record[e]] == ENG_W'(e)
+            && slot[eng_record[e]] == eng_buffer[e];
       end
-      engines_ok = engines_ok && eng_state_r[e] != 2'd3;
+      engines_ok = engines_ok && eng_state[e] != 2'd3;
     end
   end
 
@@ -868,10 +721,10 @@ module mk_sched
   slot_owners :
   assert property (@(posedge i_clk) !i_rst_n || slots_ok);
   slot_alloc_from_free :
-  assert property (@(posedge i_clk) !i_rst_n || !alloc || owner_r[alloc_buffer] == OWN_FREE
-      || (force_end && !handover_force && alloc_buffer == slot_r[victim]));
+  assert property (@(posedge i_clk) !i_rst_n || !alloc || owner[alloc_buffer] == OWN_FREE
+      || freeing[alloc_buffer] || (force_end && !handover_force && alloc_buffer == slot[victim]));
   slot_victim_line_ended :
-  assert property (@(posedge i_clk) !i_rst_n || !force_end || state_r[victim] != REC_LINE);
+  assert property (@(posedge i_clk) !i_rst_n || !force_end || state[victim] != REC_LINE);
   slot_free_exists :
   assert property (@(posedge i_clk) !i_rst_n || !alloc || (force_end && !handover_force)
       || free_valid);
@@ -879,22 +732,16 @@ module mk_sched
   assert property (@(posedge i_clk) !i_rst_n || engines_ok);
   slot_commit_owned :
   assert property (@(posedge i_clk) !i_rst_n || !commit_valid_r || !commit_has_data_r
-      || owner_r[commit_buffer_r] == OWN_COMMIT);
+      || owner[commit_buffer_r] == OWN_COMMIT);
   slot_dispatch_owned :
   assert property (@(posedge i_clk) !i_rst_n || o_dispatch_valid == '0
-      || (owner_r[dispatch_buffer_r] == OWN_ENGINE
+      || (owner[dispatch_buffer_r] == OWN_ENGINE
       && (o_dispatch_valid & (o_dispatch_valid - 1'b1)) == '0));
 
 `ifndef FORMAL
-  // Inputs keep to the engine and commit handshakes
-  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
-    engine_done_while_busy :
-    assert property (@(posedge i_clk) !i_rst_n || !i_done[e] || eng_state_r[e] != ENG_IDLE);
-    engine_abort_done_after_abort :
-    assert property (@(posedge i_clk) !i_rst_n || !i_abort_done[e] || eng_state_r[e] == ENG_ABORT);
-  end
+  // Inputs keep to the commit handshake
   commit_done_while_busy :
-  assert property (@(posedge i_clk) !i_rst_n || !i_commit_done || commit_busy_r);
+  assert property (@(posedge i_clk) !i_rst_n || !i_commit_done || commit_busy);
 `endif
 `endif
 

@@ -30,6 +30,9 @@ rtl/det/mk_det_sched.sv
 rtl/det/mk_det.sv
 rtl/sched/mk_sched_pkg.sv
 rtl/sched/mk_sched_pick.sv
+rtl/sched/mk_sched_records.sv
+rtl/sched/mk_sched_owner.sv
+rtl/sched/mk_sched_engines.sv
 rtl/sched/mk_sched_credit.sv
 rtl/sched/mk_sched.sv
 rtl/slot/mk_slot_pkg.sv

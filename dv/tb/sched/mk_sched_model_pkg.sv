@@ -133,6 +133,14 @@ package mk_sched_model_pkg;
     int nosyncs;
     int restarts;
     int stale_done;
+    int sync_with_free;
+    int two_busy;
+    int out_of_order;
+    int global_granted;
+    int global_pool_block;
+    int global_time_block;
+    int global_limit_block;
+    int done_pair;
   } hits_t;
 
   class sched_model #(
@@ -255,6 +263,8 @@ package mk_sched_model_pkg;
       bit dispatch;
       bit done_hit[ENGINES], eng_deadline[ENGINES], eng_forced[ENGINES];
       bit release_hit;
+      int leaving = 0;
+      bit freed_now[BUFFERS];
       int busy_engines = 0;
       expect_t nx;
       mrec_t prior[RECORDS];
@@ -279,9 +289,6 @@ package mk_sched_model_pkg;
       count_before = count;
 
       // Buffer counts from the owner map
-      for (int b = BUFFERS - 1; b >= 0; b--) begin
-        if (owner[b] == OWN_FREE) free_buffer = b;
-      end
       foreach (owner[b]) begin
         if (holds_record(owner[b])) normal_held++;
         if (owner[b] == OWN_RECOVERY) recovery_held++;
@@ -306,8 +313,26 @@ package mk_sched_model_pkg;
             || (trunc_hit && in.trunc_record == in.line_end_record);
       end
 
+      // Buffers that a commit or a truncated line end frees this cycle count as free
+      foreach (freed_now[b]) freed_now[b] = 0;
+      failed = rec[head].status != ST_OK || in.commit_crc_fail;
+      handover_commit = commit_finish && rec[head].has_data && failed
+          && recovery_held < RECOVERY_SLOTS;
+      if (commit_finish && rec[head].has_slot) begin
+        leaving++;
+        if (!handover_commit) freed_now[rec[head].slot] = 1;
+      end
+      if (line_end_hit && drop && rec[in.line_end_record].has_slot) begin
+        leaving++;
+        freed_now[rec[in.line_end_record].slot] = 1;
+      end
+      for (int b = BUFFERS - 1; b >= 0; b--) begin
+        if (owner[b] == OWN_FREE || freed_now[b]) free_buffer = b;
+      end
+      if (sync_new && leaving > 0 && normal_held >= SLOTS) hits.sync_with_free++;
+
       // Victim search from the oldest record
-      if (sync_new && normal_held >= SLOTS) begin
+      if (sync_new && normal_held - leaving >= SLOTS) begin
         for (int k = 0; k < count; k++) begin
           int i = (head + k) % RECORDS;
           if (k == 0 && commit_start) continue;
@@ -358,10 +383,20 @@ package mk_sched_model_pkg;
         if (busy && expired[eng_buffer[e]] && done_hit[e]) hits.deadline_with_done++;
         if (busy) busy_engines++;
       end
+      if (busy_engines >= 2) hits.two_busy++;
+      begin
+        int finishing = 0;
+        foreach (done_hit[e]) finishing += int'(done_hit[e]);
+        if (finishing >= 2) hits.done_pair++;
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        for (int o = 0; o < ENGINES; o++) begin
+          if (done_hit[e] && o != e && eng_state[o] == ENG_BUSY
+              && ring_age(eng_record[o]) < ring_age(eng_record[e]))
+            hits.out_of_order++;
+        end
+      end
 
-      failed = rec[head].status != ST_OK || in.commit_crc_fail;
-      handover_commit = commit_finish && rec[head].has_data && failed
-          && recovery_held + int'(handover_force) < RECOVERY_SLOTS;
       release_hit = in.release_valid && in.release_buffer >= 0 && in.release_buffer < BUFFERS
           && owner[in.release_buffer] == OWN_RECOVERY;
 
@@ -581,9 +616,15 @@ package mk_sched_model_pkg;
         for (int e = 0; e < ENGINES; e++) begin
           int b = eng_buffer_before[e];
           longint remaining = (deadline[b] - now + TIME_MOD) % TIME_MOD;
-          ok[e] = eng_state_before[e] == ENG_BUSY
-              && !expired[b] && pool >= cost[b] && remaining < TIME_MOD / 2
-              && remaining >= cost[b] && eng_globals_before[e] < limit[b];
+          bit pool_ok = pool >= cost[b];
+          bit time_ok = remaining < TIME_MOD / 2 && remaining >= cost[b];
+          bit limit_ok = eng_globals_before[e] < limit[b];
+          ok[e] = eng_state_before[e] == ENG_BUSY && !expired[b] && pool_ok && time_ok && limit_ok;
+          if (eng_state_before[e] == ENG_BUSY && !expired[b]) begin
+            if (!pool_ok && time_ok && limit_ok) hits.global_pool_block++;
+            if (pool_ok && !time_ok && limit_ok) hits.global_time_block++;
+            if (pool_ok && time_ok && !limit_ok) hits.global_limit_block++;
+          end
         end
         for (int b = 0; b < BUFFERS; b++) begin
           longint elapsed = (now - deadline[b] + TIME_MOD) % TIME_MOD;
@@ -598,7 +639,10 @@ package mk_sched_model_pkg;
         if (sum > cap) pool = cap;
         else if (sum < POOL_MIN) pool = POOL_MIN;
         else pool = sum;
-        foreach (ok[e]) nx.global_ok[e] = ok[e];
+        foreach (ok[e]) begin
+          nx.global_ok[e] = ok[e];
+          if (ok[e]) hits.global_granted++;
+        end
       end
       step_fields(in);
       now = (now + 1) % TIME_MOD;

@@ -203,7 +203,10 @@ module mk_sched_tb;
   int abort_min, abort_max;
   int commit_min, commit_max;
   int nosync_pct, trunc_pct, restart_pct, crc_pct;
+  int param_stall_pct, align_pct;
   longint next_gate_at;
+  longint last_global[ENGINES];
+  longint last_dispatch[ENGINES];
   longint trace_from = -1;
   int zone_sector_time, zone_commit_time, zone_budget, zone_cap, zone_cost, zone_limit;
 
@@ -311,6 +314,18 @@ module mk_sched_tb;
     expect_eq("credit", o_credit, x.credit);
   endtask
 
+  // Time of the earliest pending event of a kind within a window, else the window end
+  function automatic longint pending_at(ev_kind_e kind, longint earliest, longint latest,
+                                        int skip_engine);
+    longint best = latest;
+    foreach (events[k]) begin
+      if (events[k].kind == kind && events[k].at >= earliest && events[k].at < best
+          && !(kind == EV_DONE && events[k].a == skip_engine))
+        best = events[k].at;
+    end
+    return best;
+  endfunction
+
   // Respond to the scheduler as framing, engines, commit and recovery would
   task automatic react();
     if (o_gate_admit) admitted.push_back(gate_tags[0]);
@@ -338,12 +353,20 @@ module mk_sched_tb;
       end
     end
 
-    if (auto_param && o_param_valid) push(cycle + pick(0, 6), EV_PARAM, int'(o_param_record));
+    // Let the parameter writer stall now and then
+    if (auto_param && o_param_valid)
+      push(cycle + (chance(param_stall_pct) ? pick(7, 300) : pick(0, 6)), EV_PARAM, int'(o_param_record));
 
+    if ((o_dispatch_valid & (o_dispatch_valid - 1'b1)) != '0)
+      $fatal(1, "two dispatches in one cycle");
     for (int e = 0; e < ENGINES; e++) begin
+      if (o_dispatch_valid[e]) last_dispatch[e] = cycle;
       if (auto_engine && o_dispatch_valid[e]) begin
         longint done_at = cycle + pick(engine_min, engine_max);
         int globals = pick(0, 2);
+
+        // Sometimes finish together with another engine's pending completion
+        if (chance(align_pct)) done_at = pending_at(EV_DONE, cycle + engine_min, done_at, e);
         for (int g = 0; g < globals; g++) push(cycle + pick(1, engine_min), EV_GLOBAL, e);
         push(done_at, EV_DONE, e, int'(o_dispatch_record), int'(o_dispatch_gen[e]), chance(80
              ) ? int'(ST_OK) : int'(ST_ITER), pick(1, 40));
@@ -356,9 +379,15 @@ module mk_sched_tb;
       end
     end
 
-    if (auto_commit && o_commit_valid)
-      push(cycle + pick(commit_min, commit_max), EV_COMMIT_DONE, (o_commit_has_data && chance(
-           crc_pct)) ? 1 : 0);
+    // Sometimes finish a commit in the cycle of a pending sync mark
+    if (auto_commit && o_commit_valid) begin
+      longint done_at = cycle + pick(commit_min, commit_max);
+      if (chance(align_pct)) begin
+        longint sync_at = pending_at(EV_SYNC, cycle + 1, done_at + 200, -1);
+        if (sync_at < done_at + 200) done_at = sync_at;
+      end
+      push(done_at, EV_COMMIT_DONE, (o_commit_has_data && chance(crc_pct)) ? 1 : 0);
+    end
 
     if (auto_recovery && o_recovery_valid)
       push(cycle + pick(20, 400), EV_RELEASE, int'(o_recovery_buffer));
@@ -470,7 +499,13 @@ module mk_sched_tb;
           i_done_cycles[ev.a] = CYCLES_W'(cycle);
         end
         EV_ABORT_DONE: i_abort_done[ev.a] = 1'b1;
-        EV_GLOBAL: i_global_start[ev.a] = 1'b1;
+        // Start a global iteration only on the grant, at least three cycles apart
+        EV_GLOBAL: begin
+          if (o_global_ok[ev.a] && cycle - last_global[ev.a] >= 3) begin
+            i_global_start[ev.a] = 1'b1;
+            last_global[ev.a] = cycle;
+          end
+        end
         EV_COMMIT_DONE: begin
           i_commit_done = 1'b1;
           i_commit_crc_fail = ev.a[0];
@@ -611,6 +646,8 @@ module mk_sched_tb;
     trunc_pct = 8;
     restart_pct = 8;
     crc_pct = 5;
+    param_stall_pct = 0;
+    align_pct = 0;
     set_zone(150, 100, 300, 0, 200, 3);
   endtask
 
@@ -712,13 +749,13 @@ module mk_sched_tb;
     if (victim < 0) $fatal(1, "no decoding record to end");
     engine = model.rec[victim].engine;
     before_tie = model.hits.force_with_done;
+    auto_framing = 0;
     push(cycle + 1, EV_GATE, 16'h0cff, 2);
     ticks(10);
 
     // Sync mark and completion meet in one cycle
     push(cycle + 1, EV_SYNC, (model.tail - 1 + RECORDS) % RECORDS);
     push(cycle + 1, EV_DONE, engine, victim, int'(model.eng_gen[engine]), int'(ST_OK), 5);
-    auto_framing = 0;
     ticks(1);
     require("force-end beating a completion", model.hits.force_with_done - before_tie);
     if (model.rec[victim].status != ST_FORCED) $fatal(1, "victim not force-ended");
@@ -821,13 +858,154 @@ module mk_sched_tb;
     check_drained("stale completion");
   endtask
 
+  // Two engines finish out of order and commit stays in gate order
+  task automatic case_two_engines();
+    int younger, older, prior_pair;
+    longint both_done_at;
+    $display("directed: two engines, completions out of order");
+    defaults();
+    auto_engine = 0;
+    nosync_pct = 0;
+    trunc_pct = 0;
+    restart_pct = 0;
+    line_min = 60;
+    line_max = 60;
+    set_zone(4000, 0, 300, 0, 200, 3);
+    if (ENGINES < 2) $fatal(1, "case needs two engines");
+    for (int g = 0; g < 5; g++) begin
+      push(cycle + 1, EV_GATE, 16'h0f00 + g, 6);
+      ticks(64);
+    end
+    wait_records(int'(M_READY), 3, 2000);
+    if (model.eng_state[0] != ENG_BUSY || model.eng_state[1] != ENG_BUSY)
+      $fatal(1, "both engines should run");
+
+    // The younger record finishes first and waits for the older one
+    older = model.eng_record[0];
+    younger = model.eng_record[1];
+    if (model.ring_age(younger) < model.ring_age(older)) begin
+      int t = older;
+      older = younger;
+      younger = t;
+    end
+    push(cycle + 1, EV_DONE, model.rec[younger].engine, younger,
+         int'(model.eng_gen[model.rec[younger].engine]), int'(ST_OK), 4);
+    ticks(3);
+    if (model.rec[younger].state != M_DECIDED || model.rec[older].state != M_DECODE)
+      $fatal(1, "younger completion not applied ahead of the older decode");
+    if (committed.size() != admitted.size() - 5) $fatal(1, "a record committed ahead of its turn");
+    if (model.eng_state[0] != ENG_BUSY || model.eng_state[1] != ENG_BUSY)
+      $fatal(1, "freed engine did not take the next ready record");
+    $display("  younger record %0d decided while record %0d decodes", younger, older);
+
+    // Both engines finish in one cycle, then take one dispatch per cycle
+    prior_pair = model.hits.done_pair;
+    for (int e = 0; e < 2; e++) begin
+      push(cycle + 1, EV_DONE, e, model.eng_record[e], int'(model.eng_gen[e]), int'(ST_OK), 6);
+    end
+    ticks(1);
+    require("completions of two engines in one cycle", model.hits.done_pair - prior_pair);
+    both_done_at = cycle;
+    ticks(4);
+    if (last_dispatch[0] <= both_done_at || last_dispatch[1] != last_dispatch[0] + 1)
+      $fatal(1, "dispatches of the two freed engines not in consecutive cycles");
+    $display("  engines 0 and 1 dispatched in consecutive cycles");
+
+    auto_engine = 1;
+    engine_min  = 10;
+    engine_max  = 60;
+    foreach (model.eng_state[e]) begin
+      if (model.eng_state[e] == ENG_BUSY)
+        push(cycle + 2 + e, EV_DONE, e, model.eng_record[e], int'(model.eng_gen[e]), int'(ST_OK),
+             3);
+    end
+    settle(20000);
+    check_drained("two engines");
+  endtask
+
+  // A sync mark with every slot held takes a buffer freed in its own cycle
+  task automatic case_sync_meets_free(bit crc_fail, bit by_trunc);
+    int head_slot, trunc_record, new_record, forced_before, free_before, want_slot;
+    bit to_recovery;
+    string source = by_trunc ? "a truncated line end" : "commit done";
+    string where = crc_fail ? ", CRC failed" : "";
+    $display("directed: sync mark meets a buffer freed by %s%s", source, where);
+    defaults();
+    auto_commit = 0;
+    nosync_pct = 0;
+    trunc_pct = 0;
+    restart_pct = 0;
+    line_min = 60;
+    line_max = 60;
+    engine_min = 10;
+    engine_max = 20;
+    set_zone(4000, 0, 300, 0, 200, 3);
+
+    // Fill every slot, the last one still in its line pass when truncating
+    for (int g = 0; g < SLOTS; g++) begin
+      if (by_trunc && g == SLOTS - 1) auto_framing = 0;
+      push(cycle + 1, EV_GATE, 16'h1000 + g, 7);
+      ticks(64);
+    end
+    if (by_trunc) begin
+      trunc_record = (model.tail - 1 + RECORDS) % RECORDS;
+      push(cycle + 1, EV_SYNC, trunc_record);
+      ticks(3);
+      push(cycle + 1, EV_TRUNC, trunc_record);
+      ticks(3);
+    end
+    ticks(200);
+    if (model.count != SLOTS) $fatal(1, "expected %0d open records", SLOTS);
+
+    // Open one more record and wait for its sync mark
+    auto_framing = 0;
+    push(cycle + 1, EV_GATE, 16'h10ff, 8);
+    ticks(4);
+    new_record = (model.tail - 1 + RECORDS) % RECORDS;
+    head_slot = model.rec[model.head].slot;
+    to_recovery = crc_fail || model.rec[model.head].status != ST_OK;
+
+    // Expect the lowest buffer that is free or freed in the sync cycle
+    want_slot = -1;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (model.owner[b] == OWN_FREE) want_slot = b;
+      if (by_trunc && b == model.rec[trunc_record].slot) want_slot = b;
+      if (!by_trunc && !to_recovery && b == head_slot) want_slot = b;
+    end
+    forced_before = model.hits.force_ends + model.hits.self_forced;
+    free_before = model.hits.sync_with_free;
+    push(cycle + 1, EV_SYNC, new_record);
+    if (by_trunc) push(cycle + 1, EV_LINE_END, trunc_record);
+    else push(cycle + 1, EV_COMMIT_DONE, int'(crc_fail));
+    ticks(1);
+    require("sync mark with a buffer freed in its cycle", model.hits.sync_with_free - free_before);
+    ticks(1);
+
+    // Check against the rule itself as well as the model
+    if (o_forced || model.hits.force_ends + model.hits.self_forced != forced_before)
+      $fatal(1, "sector force-ended although a buffer was freed");
+    if (!o_line_valid || !o_line_has_buffer || int'(o_line_buffer) != want_slot)
+      $fatal(1, "new sector did not take buffer %0d", want_slot);
+    $display("  record %0d took buffer %0d without a force-end", new_record,
+             model.rec[new_record].slot);
+
+    auto_framing = 1;
+    auto_commit = 1;
+    push(cycle + 1, EV_LINE_END, new_record);
+    if (by_trunc) push(cycle + 1, EV_COMMIT_DONE, 0);
+    settle(40000);
+    check_drained("sync meets free");
+  endtask
+
   // Random traffic with stalls on the read stream
   task automatic random_run(int run_cycles, bit mid_reset);
     longint phase_end = 0;
     bit stalled = 0;
     defaults();
-    auto_gates   = 1;
+    auto_gates = 1;
     next_gate_at = cycle + 1;
+    param_stall_pct = 10;
+    align_pct = 25;
     for (int n = 0; n < run_cycles; n++) begin
       if (cycle >= phase_end) begin
         stalled = chance(20);
@@ -880,6 +1058,10 @@ module mk_sched_tb;
       case_force_end_tie();
       case_deadlines();
       case_stale_done();
+      case_two_engines();
+      case_sync_meets_free(1'b0, 1'b0);
+      case_sync_meets_free(1'b1, 1'b0);
+      case_sync_meets_free(1'b0, 1'b1);
     end else begin
       random_run(run_cycles, 1'b1);
 
@@ -896,6 +1078,14 @@ module mk_sched_tb;
       require("truncations", model.hits.truncations);
       require("gates without sync", model.hits.nosyncs);
       require("sync restarts", model.hits.restarts);
+      require("sync mark with a buffer freed in its cycle", model.hits.sync_with_free);
+      require("two engines busy at once", model.hits.two_busy);
+      require("completion ahead of an older decode", model.hits.out_of_order);
+      require("global iteration granted", model.hits.global_granted);
+      require("global iteration held back by the pool", model.hits.global_pool_block);
+      require("global iteration held back by the deadline", model.hits.global_time_block);
+      require("global iteration held back by the limit", model.hits.global_limit_block);
+      if (ENGINES >= 2) require("completions of two engines in one cycle", model.hits.done_pair);
       if (SLOTS <= 5) require("sector ended at its own sync", model.hits.self_forced);
     end
 
@@ -910,6 +1100,9 @@ module mk_sched_tb;
              model.hits.truncations);
     $display("hits: nosyncs %0d restarts %0d stale_done %0d", model.hits.nosyncs,
              model.hits.restarts, model.hits.stale_done);
+    $display("hits: sync_with_free %0d two_busy %0d out_of_order %0d global_granted %0d",
+             model.hits.sync_with_free, model.hits.two_busy, model.hits.out_of_order,
+             model.hits.global_granted);
     $display("PASS: scheduler %s test, %0d cycles", mode, cycle);
     $finish;
   end
