@@ -413,14 +413,15 @@ limit are latched per buffer at the sync mark. The engine's count of
 ``i_global_start`` pulses restarts at each dispatch and saturates at 7.
 Pulses from an engine that is not busy are ignored.
 
-An engine starts a global iteration only in a cycle in which its
-``o_global_ok`` is high, and it raises ``i_global_start`` in that cycle. The
-pulse is counted in the next cycle and first reaches ``o_global_ok`` one
-cycle later, so the grant can stay high for two cycles after a start. The
-engine must therefore leave at least two cycles between two starts, which
-any real global iteration does. The grant reserves no credit. Engines spend
-the pool only through their busy cycles, so two engines may be granted on
-the same pool in the same cycle.
+An engine decides to start a global iteration in a cycle *D* in which its
+``o_global_ok`` is high, and it raises ``i_global_start`` in cycle *D* + 1,
+whatever the grant is in that cycle (the engine's specification, "Global
+iterations"). The pulse is counted from cycle *D* + 2 and first reaches
+``o_global_ok`` in cycle *D* + 3, so the grant can stay high for three
+cycles after a decision. The engine must therefore leave at least three
+cycles between two decisions, which any real global iteration does. The
+grant reserves no credit. Engines spend the pool only through their busy
+cycles, so two engines may be granted on the same pool in the same cycle.
 
 Events in one cycle
 -------------------
@@ -608,8 +609,8 @@ fields carry random values.
      - 150,000 cycles of the same traffic on a ring of ten records, which
        also ends sectors at their own sync mark
 
-In the random runs the engines start global iterations only on
-``o_global_ok``, the parameter writer stalls now and then, and some
+In the random runs the engines decide on global iterations only on
+``o_global_ok`` and raise the start one cycle later, the parameter writer stalls now and then, and some
 completions and commit ends are moved onto the cycle of another engine's
 completion or of a pending sync mark. A random run fails when it does not
 reach each of these at least once: a refused gate, a force-end of a
@@ -619,8 +620,8 @@ abort-done, a sync mark in a commit-start cycle, a truncation, a gate
 without sync, a sync restart, a sync mark that takes a buffer freed in its
 own cycle, two engines busy at once, a completion ahead of an older
 decode, completions of two engines in one cycle, a granted global
-iteration, and a global iteration held back by each of the pool, the
-deadline and the limit alone. The run of ``test-sched_odd`` must also end
+iteration, a completion after granted global iterations, and a global
+iteration held back by each of the pool, the deadline and the limit alone. The run of ``test-sched_odd`` must also end
 a sector at its own sync mark.
 
 Not built

@@ -141,6 +141,7 @@ package mk_sched_model_pkg;
     int global_time_block;
     int global_limit_block;
     int done_pair;
+    int done_with_globals;
   } hits_t;
 
   class sched_model #(
@@ -472,6 +473,7 @@ package mk_sched_model_pkg;
           rec[i].iterations = in.done_iterations[e];
           rec[i].globals = eng_globals[e];
           rec[i].cycles = in.done_cycles[e];
+          if (eng_globals[e] != 0) hits.done_with_globals++;
           owner[eng_buffer[e]] = OWN_HELD;
         end else if (eng_deadline[e]) begin
           int i = eng_record[e];

@@ -207,6 +207,7 @@ module mk_sched_tb;
   longint next_gate_at;
   longint last_global[ENGINES];
   longint last_dispatch[ENGINES];
+  bit start_next[ENGINES];
   longint trace_from = -1;
   int zone_sector_time, zone_commit_time, zone_budget, zone_cap, zone_cost, zone_limit;
 
@@ -372,6 +373,7 @@ module mk_sched_tb;
              ) ? int'(ST_OK) : int'(ST_ITER), pick(1, 40));
       end
       if (o_abort[e]) begin
+        start_next[e] = 1'b0;
         foreach (events[k]) begin
           if (events[k].kind inside {EV_DONE, EV_GLOBAL} && events[k].a == e) events[k].at = -1;
         end
@@ -445,6 +447,12 @@ module mk_sched_tb;
 
     if (reset_left > 0) reset_left--;
 
+    // Raise the start pulses decided in the previous cycle
+    for (int e = 0; e < ENGINES; e++) begin
+      i_global_start[e] = start_next[e];
+      start_next[e] = 1'b0;
+    end
+
     foreach (events[k]) begin
       ev_t ev = events[k];
       if (ev.at < 0) continue;
@@ -499,11 +507,11 @@ module mk_sched_tb;
           i_done_cycles[ev.a] = CYCLES_W'(cycle);
         end
         EV_ABORT_DONE: i_abort_done[ev.a] = 1'b1;
-        // Start a global iteration only on the grant, at least three cycles apart
+        // Decide on the grant, at least three cycles apart, and start in the next cycle
         EV_GLOBAL: begin
           if (o_global_ok[ev.a] && cycle - last_global[ev.a] >= 3) begin
-            i_global_start[ev.a] = 1'b1;
             last_global[ev.a] = cycle;
+            start_next[ev.a] = 1'b1;
           end
         end
         EV_COMMIT_DONE: begin
@@ -1082,6 +1090,7 @@ module mk_sched_tb;
       require("two engines busy at once", model.hits.two_busy);
       require("completion ahead of an older decode", model.hits.out_of_order);
       require("global iteration granted", model.hits.global_granted);
+      require("completion after granted global iterations", model.hits.done_with_globals);
       require("global iteration held back by the pool", model.hits.global_pool_block);
       require("global iteration held back by the deadline", model.hits.global_time_block);
       require("global iteration held back by the limit", model.hits.global_limit_block);
