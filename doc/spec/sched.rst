@@ -400,7 +400,8 @@ aborting engine does not count). An engine is busy from the cycle after
 its dispatch decision through the cycle in which its completion, deadline
 or force-end is taken. The pool gains the budget at the sync mark rather than at the
 gate edge, because the zone fields of a gate reach the back end only after
-its edge. A gate without a sync mark adds nothing. *cap*\ (*t*) is
+its edge. A gate without a sync mark adds nothing, and neither does a
+restarted sync mark of a record already in its line pass. *cap*\ (*t*) is
 ``i_credit_cap`` of cycle *t* - 1 when that is not zero, and otherwise
 (``SLOTS`` - ``ENGINES`` - 2) x ``i_budget`` of cycle *t* - 1, limited to
 2\ :sup:`23` - 1 (zero when ``SLOTS`` ≤ ``ENGINES`` + 2).
