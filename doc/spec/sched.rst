@@ -10,7 +10,7 @@ in that paper, the scheduler can never stall its input, because the media
 keeps turning. A full ring therefore refuses the gate, and a sync mark that
 finds every slot held ends an older sector instead of waiting.
 
-The unit is built from six modules.
+The unit is built from seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -18,14 +18,17 @@ The unit is built from six modules.
    * - Module
      - Contents
    * - ``mk_sched``
-     - Record ring, victim choice, dispatch choice, commit sequencing, the
+     - Victim choice, dispatch and job choice, commit sequencing, the
        registered outputs and the ghost state of the proofs
+   * - ``mk_sched_records``
+     - Record ring, its pointers and the record next-state rules
    * - ``mk_sched_owner``
-     - Buffer owner map, buffer counts and the choice of a free buffer
+     - Buffer owner map, pending recovery jobs, buffer counts and the
+       choice of a free buffer and of the next job
    * - ``mk_sched_engines``
-     - Engine table (state, record, buffer, generation bit, global
-       iteration count) and the matching of completions, deadlines and
-       force-ends to engines
+     - Engine table (state, record or job, buffer, generation bit, global
+       iteration count) and the matching of completions, deadlines,
+       force-ends and job aborts to engines
    * - ``mk_sched_credit``
      - Cycle count, per-buffer deadlines, credit pool and the global
        iteration decision
@@ -168,9 +171,10 @@ some 30 cycles after its edge and the sync mark follows at least the
      - Dir
      - Function
    * - ``o_dispatch_valid[e]``, ``o_dispatch_record``, ``o_dispatch_buffer``,
-       ``o_dispatch_gen[e]``
+       ``o_dispatch_gen[e]``, ``o_dispatch_recovery``
      - out
-     - Start engine *e* on a record, with its generation bit
+     - Start engine *e* on a record, with its generation bit, or on a
+       recovery job (``o_dispatch_recovery`` high, record 0)
    * - ``o_abort[e]``
      - out
      - Stop engine *e* without writing
@@ -203,6 +207,13 @@ some 30 cycles after its edge and the sync mark follows at least the
    * - ``i_recovery_release``, ``i_recovery_release_buffer``
      - in
      - Recovery gives a buffer back
+   * - ``i_rjob_request``, ``i_rjob_buffer``
+     - in
+     - Recovery asks for a re-decode of a buffer it holds
+   * - ``o_rjob_done[e]``, ``o_rjob_buffer[e]``, ``o_rjob_status[e]``,
+       ``o_rjob_iterations[e]``, ``o_rjob_globals[e]``, ``o_rjob_cycles[e]``
+     - out
+     - Engine *e* finished a recovery job on that buffer, with its results
    * - ``o_owner[b]``, ``o_owner_record[b]``, ``o_owner_engine[b]``
      - out
      - Owner map, one entry per buffer
@@ -395,8 +406,8 @@ The pool is a signed 24-bit register, 0 after reset. In every cycle
   *pool*\ (*t* + 1) = min(*cap*\ (*t*), max(-2\ :sup:`23`, *pool*\ (*t*)
   + *budget* x [new sync mark at *t*] - *busy*\ (*t*)))
 
-where *busy*\ (*t*) counts the engines that are busy in cycle *t* (an
-aborting engine does not count). An engine is busy from the cycle after
+where *busy*\ (*t*) counts the engines that are busy on a record in cycle
+*t* (an aborting engine and an engine on a recovery job do not count). An engine is busy from the cycle after
 its dispatch decision through the cycle in which its completion, deadline
 or force-end is taken. The pool gains the budget at the sync mark rather than at the
 gate edge, because the zone fields of a gate reach the back end only after
@@ -407,7 +418,7 @@ restarted sync mark of a record already in its line pass. *cap*\ (*t*) is
 2\ :sup:`23` - 1 (zero when ``SLOTS`` ≤ ``ENGINES`` + 2).
 
 ``o_global_ok[e]`` in cycle *t* + 1 is high when, in cycle *t*, engine *e*
-is busy, its buffer's deadline has not expired, the pool is at least the
+runs a recovery job, or when engine *e* is busy on a record, its buffer's deadline has not expired, the pool is at least the
 global cost, *D* - *now* is below 2\ :sup:`23` and at least the global cost,
 and the engine has started fewer global iterations than the limit. Cost and
 limit are latched per buffer at the sync mark. The engine's count of
@@ -423,6 +434,51 @@ cycles after a decision. The engine must therefore leave at least three
 cycles between two decisions, which any real global iteration does. The
 grant reserves no credit. Engines spend the pool only through their busy
 cycles, so two engines may be granted on the same pool in the same cycle.
+
+Recovery jobs
+-------------
+
+Recovery re-decodes a buffer it holds by pulsing ``i_rjob_request`` with
+the buffer. The request is taken when the buffer's owner is
+``OWN_RECOVERY`` and is kept as a pending job until the job finishes or
+the buffer is released. Requests for other buffers are ignored, and so is
+a repeated request.
+
+A job is dispatched in a cycle in which no ready record is waiting (see
+`Normal operation`_), an engine is idle and no force-end takes place.
+The lowest-numbered buffer with a pending job whose owner is
+``OWN_RECOVERY`` goes to the lowest-numbered idle engine. The buffer's
+owner becomes ``OWN_RJOB`` with that engine, the engine's generation bit
+toggles as for a record, and ``o_dispatch_valid`` follows in the next cycle
+with ``o_dispatch_recovery`` high, ``o_dispatch_record`` 0 and the buffer.
+The engine takes its settings from the buffer's parameter area, which
+recovery rewrites before it requests the job, and it starts from the kept
+samples.
+
+A completion from an engine on a job is applied when its generation bit
+matches, whatever its record number. The buffer returns to
+``OWN_RECOVERY``, the pending job is cleared, and ``o_rjob_done[e]`` follows
+in the next cycle with the buffer, the reported status, iterations and
+cycles, and the engine's count of ``i_global_start`` pulses. The engine is
+idle from the next cycle.
+
+In a cycle in which a ready record is waiting, no engine is idle and no
+engine is aborting, the lowest-numbered engine that runs a job is aborted
+(``o_abort``). Its buffer returns to ``OWN_RECOVERY`` with the job still
+pending, so the job starts again from the kept samples once no normal
+sector waits. The engine drains as after any abort, and the ready record
+takes it after ``i_abort_done``. At most one job is aborted for each engine
+that frees up, because an aborting engine holds back further aborts.
+
+Jobs are outside the budget. An engine on a job is not counted in
+*busy* of the credit pool, its buffer has no deadline and is never a
+victim, and its ``o_global_ok`` is high for the whole job, so the job's
+own global iteration limit in the parameter area decides.
+
+``i_recovery_release`` takes effect only on a buffer whose owner is
+``OWN_RECOVERY`` and whose job is not dispatched in the same cycle. A
+release of a buffer whose job runs or starts is ignored, and recovery
+must release it again after ``o_rjob_done``.
 
 Events in one cycle
 -------------------
@@ -459,6 +515,15 @@ Events in one cycle
      - The gate is refused
    * - Abort-done and a ready record
      - The engine is idle in the next cycle and is dispatched then
+   * - Job request and release of the same buffer
+     - The release wins and no job is pending
+   * - Job dispatch and release of its buffer
+     - The job starts and the release is ignored
+   * - Job completion and an abort of that job for a ready record
+     - The abort wins, the completion is discarded and the job stays
+       pending
+   * - Ready record and a pending job with one idle engine
+     - The record is dispatched
 
 Owner map
 ---------
@@ -492,7 +557,11 @@ Each buffer has exactly one owner.
    * - ``OWN_RECOVERY``
      - Recovery
      - recovery
+   * - ``OWN_RJOB``
+     - Engine ``o_owner_engine`` running a recovery job
+     - that engine's writes
 
+``o_owner_record`` is meaningful only for the owners that name a record.
 A buffer leaves a record only at its commit done, at a truncated line end,
 or when the record is force-ended. It leaves recovery only at
 ``i_recovery_release``.
@@ -553,7 +622,7 @@ inputs. Both runs are complete proofs, not bounded checks.
      - Each buffer has one owner, at most one record claims it, the claim
        and the owner agree in record, state and engine, and at most
        ``SLOTS`` buffers are held by records and ``RECOVERY_SLOTS`` by
-       recovery
+       recovery (its running jobs included)
    * - ``slot_alloc_from_free``, ``slot_free_exists``
      - A new sector takes a free buffer, a buffer that a commit done or a
        truncated line end frees in the same cycle, or the buffer of the
@@ -561,7 +630,8 @@ inputs. Both runs are complete proofs, not bounded checks.
    * - ``slot_victim_line_ended``
      - A victim has finished its line pass
    * - ``slot_engines``
-     - A busy engine runs exactly the record that names it
+     - A busy engine runs exactly the record that names it, or the
+       recovery job whose buffer names it
    * - ``slot_commit_owned``, ``slot_dispatch_owned``
      - A commit or dispatch pulse names a buffer owned by its receiver
    * - ``credit_cap_held``
@@ -596,9 +666,12 @@ fields carry random values.
        while decoding and while waiting, completion in the deadline cycle,
        completion with a stale generation bit, two engines finishing out of
        order and then in the same cycle (with the two dispatches that follow
-       one cycle apart), and a sync mark with every slot held that meets a
+       one cycle apart), a sync mark with every slot held that meets a
        commit done (buffer freed, and buffer to recovery) or a truncated
-       line end
+       line end, and two recovery jobs on both engines with a release in
+       the cycle of a job's dispatch, a release of a running job, an abort
+       of the lower engine's job for a ready record and the job's second
+       run
    * - ``make test-sched_random``
      - defaults
      - 400,000 cycles of random gates, sync marks, no-sync gates,
@@ -610,7 +683,8 @@ fields carry random values.
      - 150,000 cycles of the same traffic on a ring of ten records, which
        also ends sectors at their own sync mark
 
-In the random runs the engines decide on global iterations only on
+In the random runs recovery asks for a re-decode of four in ten of the
+buffers it receives and releases every buffer later, the engines decide on global iterations only on
 ``o_global_ok`` and raise the start one cycle later, the parameter writer stalls now and then, and some
 completions and commit ends are moved onto the cycle of another engine's
 completion or of a pending sync mark. A random run fails when it does not
@@ -619,7 +693,8 @@ decided, a decoding and a waiting sector, a deadline while decoding and
 while waiting, a recovery handover, a dispatch in the cycle after
 abort-done, a sync mark in a commit-start cycle, a truncation, a gate
 without sync, a sync restart, a sync mark that takes a buffer freed in its
-own cycle, two engines busy at once, a completion ahead of an older
+own cycle, a recovery job dispatched, aborted for a normal sector, run
+again and finished, a grant on a recovery job, a release of a running job, two engines busy at once, a completion ahead of an older
 decode, completions of two engines in one cycle, a granted global
 iteration, a completion after granted global iterations, and a global
 iteration held back by each of the pool, the deadline and the limit alone. The run of ``test-sched_odd`` must also end
@@ -628,10 +703,10 @@ a sector at its own sync mark.
 Not built
 ---------
 
-* Recovery jobs. The scheduler hands buffers to recovery and takes them
-  back, but it does not dispatch recovery re-decodes to engines, so the
-  rule that a running recovery job yields to a ready normal sector is not
-  implemented.
+* The recovery unit. The scheduler runs recovery jobs as specified above,
+  but no unit requests them yet. The read path ties ``i_rjob_request``
+  low and releases every recovery buffer at once, and the slot store does
+  not yet route ``OWN_RJOB`` buffers to their engine.
 * The engine side of global iterations. ``o_global_ok`` is computed and
   checked here, but the engine in this tree does not yet start global
   iterations, so the read path ties ``i_global_start`` low.

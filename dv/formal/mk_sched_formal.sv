@@ -45,7 +45,9 @@ module mk_sched_formal
     input logic                                      i_commit_done,
     input logic                                      i_commit_crc_fail,
     input logic                                      i_recovery_release,
-    input logic    [        BUF_W-1:0]               i_recovery_release_buffer
+    input logic    [        BUF_W-1:0]               i_recovery_release_buffer,
+    input logic                                      i_rjob_request,
+    input logic    [        BUF_W-1:0]               i_rjob_buffer
 );
 
   // Start every trace in reset
@@ -96,6 +98,14 @@ module mk_sched_formal
       .i_commit_crc_fail(i_commit_crc_fail),
       .i_recovery_release(i_recovery_release),
       .i_recovery_release_buffer(i_recovery_release_buffer),
+      .i_rjob_request(i_rjob_request),
+      .i_rjob_buffer(i_rjob_buffer),
+      .o_rjob_done(),
+      .o_rjob_buffer(),
+      .o_rjob_status(),
+      .o_rjob_iterations(),
+      .o_rjob_globals(),
+      .o_rjob_cycles(),
       .o_gate_admit(),
       .o_gate_refuse(),
       .o_gate_record(),
@@ -113,6 +123,7 @@ module mk_sched_formal
       .o_dispatch_record(),
       .o_dispatch_buffer(),
       .o_dispatch_gen(),
+      .o_dispatch_recovery(),
       .o_abort(),
       .o_global_ok(),
       .o_commit_valid(),

@@ -67,6 +67,7 @@ module mk_sched
     output logic    [  REC_W-1:0]               o_dispatch_record,
     output logic    [  BUF_W-1:0]               o_dispatch_buffer,
     output logic    [ENGINES-1:0]               o_dispatch_gen,
+    output logic                                o_dispatch_recovery,
     output logic    [ENGINES-1:0]               o_abort,
     input  logic    [ENGINES-1:0]               i_abort_done,
     input  logic    [ENGINES-1:0]               i_done,
@@ -100,6 +101,16 @@ module mk_sched
     output status_e             o_recovery_status,
     input  logic                i_recovery_release,
     input  logic    [BUF_W-1:0] i_recovery_release_buffer,
+
+    // Recovery jobs on engines
+    input logic i_rjob_request,
+    input logic [BUF_W-1:0] i_rjob_buffer,
+    output logic [ENGINES-1:0] o_rjob_done,
+    output logic [ENGINES-1:0][BUF_W-1:0] o_rjob_buffer,
+    output status_e [ENGINES-1:0] o_rjob_status,
+    output logic [ENGINES-1:0][ITER_W-1:0] o_rjob_iterations,
+    output logic [ENGINES-1:0][GLOBAL_W-1:0] o_rjob_globals,
+    output logic [ENGINES-1:0][CYCLES_W-1:0] o_rjob_cycles,
 
     // Buffer owner map
     output owner_e [BUFFERS-1:0]            o_owner,
@@ -187,6 +198,16 @@ module mk_sched
   logic engine_free_valid;
   logic [ENG_W-1:0] engine_free;
   logic dispatch;
+  logic rjob_valid;
+  logic [BUF_W-1:0] rjob_buffer;
+  logic rjob_dispatch;
+  logic dispatch_any;
+  logic [BUF_W-1:0] dispatch_buffer;
+  logic [ENGINES-1:0] rjob_busy;
+  logic [ENGINES-1:0] rjob_done;
+  logic [ENGINES-1:0] aborting;
+  logic [ENGINES-1:0] eng_recovery;
+  logic [ENGINES-1:0] preempt;
   logic [ENGINES-1:0] done_hit;
   logic [ENGINES-1:0] eng_deadline;
   logic [ENGINES-1:0] eng_forced;
@@ -224,6 +245,13 @@ module mk_sched
   logic [TAG_W-1:0] recovery_tag_r;
   status_e recovery_status_r;
   logic forced_r;
+  logic dispatch_recovery_r;
+  logic [ENGINES-1:0] rjob_done_r;
+  logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer_r;
+  status_e [ENGINES-1:0] rjob_status_r;
+  logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations_r;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals_r;
+  logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles_r;
   logic busy_r;
 
   function automatic logic holds_record(input owner_e kind);
@@ -321,6 +349,25 @@ module mk_sched
 
   assign dispatch = ready_valid && engine_free_valid && !force_end;
 
+  // Run a recovery job on a free engine only while no normal sector waits
+  assign rjob_dispatch = !ready_valid && rjob_valid && engine_free_valid && !force_end;
+  assign dispatch_any = dispatch || rjob_dispatch;
+  assign dispatch_buffer = dispatch ? ready_slot : rjob_buffer;
+
+  // Abort the lowest recovery job when a normal sector waits and no engine is idle or draining.
+  // Only one job yields per engine that frees up, so jobs are not aborted in bulk.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      preempt[e] = 1'b0;
+      if (ready_valid && !engine_free_valid && aborting == '0 && rjob_busy[e] && !found) begin
+        preempt[e] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
   // Look up the buffers of both winners from their one-hot vectors
   always_comb begin
     victim_slot = '0;
@@ -337,31 +384,37 @@ module mk_sched
       .RECORDS(RECORDS),
       .BUFFERS(BUFFERS)
   ) u_engines (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_dispatch       (dispatch),
-      .i_dispatch_record(ready_record),
-      .i_dispatch_buffer(ready_slot),
-      .i_force_end      (force_end),
-      .i_victim_onehot  (victim_onehot),
-      .i_expired        (expired),
-      .i_done           (i_done),
-      .i_done_record    (i_done_record),
-      .i_done_gen       (i_done_gen),
-      .i_abort_done     (i_abort_done),
-      .i_global_start   (i_global_start),
-      .o_free_valid     (engine_free_valid),
-      .o_free           (engine_free),
-      .o_busy           (engine_busy),
-      .o_done_hit       (done_hit),
-      .o_deadline       (eng_deadline),
-      .o_forced         (eng_forced),
-      .o_state          (eng_state),
-      .o_record         (eng_record),
-      .o_buffer         (eng_buffer),
-      .o_gen            (eng_gen),
-      .o_globals        (eng_globals),
-      .o_idle_nxt       (engines_idle_nxt)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dispatch         (dispatch_any),
+      .i_dispatch_recovery(rjob_dispatch),
+      .i_dispatch_record  (ready_record),
+      .i_dispatch_buffer  (dispatch_buffer),
+      .i_preempt          (preempt),
+      .i_force_end        (force_end),
+      .i_victim_onehot    (victim_onehot),
+      .i_expired          (expired),
+      .i_done             (i_done),
+      .i_done_record      (i_done_record),
+      .i_done_gen         (i_done_gen),
+      .i_abort_done       (i_abort_done),
+      .i_global_start     (i_global_start),
+      .o_free_valid       (engine_free_valid),
+      .o_free             (engine_free),
+      .o_busy             (engine_busy),
+      .o_rjob_busy        (rjob_busy),
+      .o_aborting         (aborting),
+      .o_done_hit         (done_hit),
+      .o_rjob_done        (rjob_done),
+      .o_deadline         (eng_deadline),
+      .o_forced           (eng_forced),
+      .o_state            (eng_state),
+      .o_record           (eng_record),
+      .o_buffer           (eng_buffer),
+      .o_gen              (eng_gen),
+      .o_recovery         (eng_recovery),
+      .o_globals          (eng_globals),
+      .o_idle_nxt         (engines_idle_nxt)
   );
 
   // Record ring
@@ -435,11 +488,16 @@ module mk_sched
       .i_line_end_drop       (line_end_drop),
       .i_param               (param_hit),
       .i_param_buffer        (slot[i_param_done_record]),
-      .i_dispatch            (dispatch),
-      .i_dispatch_buffer     (ready_slot),
+      .i_dispatch            (dispatch_any),
+      .i_dispatch_recovery   (rjob_dispatch),
+      .i_dispatch_buffer     (dispatch_buffer),
       .i_dispatch_engine     (engine_free),
       .i_engine_return       (done_hit | eng_deadline),
       .i_engine_buffer       (eng_buffer),
+      .i_rjob_return         (rjob_done | preempt),
+      .i_rjob_finish         (rjob_done),
+      .i_rjob_request        (i_rjob_request),
+      .i_rjob_buffer         (i_rjob_buffer),
       .i_commit_start        (commit_start && has_slot[head]),
       .i_commit_start_buffer (slot[head]),
       .i_commit_finish       (commit_finish && has_slot[head]),
@@ -457,6 +515,8 @@ module mk_sched
       .o_recovery_held       (recovery_held),
       .o_free_valid          (free_valid),
       .o_free_buffer         (free_buffer),
+      .o_rjob_valid          (rjob_valid),
+      .o_rjob_buffer         (rjob_buffer),
       .o_owner               (owner),
       .o_owner_record        (owner_record),
       .o_owner_engine        (owner_engine),
@@ -481,6 +541,7 @@ module mk_sched
       .i_arm_buffer    (arm_buffer),
       .i_credit_add    (sync_new),
       .i_engine_busy   (engine_busy),
+      .i_engine_rjob   (rjob_busy),
       .i_engine_buffer (eng_buffer),
       .i_engine_globals(eng_globals),
       .o_expired       (expired),
@@ -517,12 +578,15 @@ module mk_sched
       commit_valid_r <= 1'b0;
       recovery_valid_r <= 1'b0;
       forced_r <= 1'b0;
+      rjob_done_r <= '0;
       busy_r <= 1'b0;
     end else begin
       line_valid_r  <= sync_new;
       param_valid_r <= line_end_hit && !line_end_drop;
-      for (int e = 0; e < ENGINES; e++) dispatch_valid_r[e] <= dispatch && engine_free == ENG_W'(e);
-      abort_r <= eng_deadline | eng_forced;
+      for (int e = 0; e < ENGINES; e++)
+      dispatch_valid_r[e] <= dispatch_any && engine_free == ENG_W'(e);
+      abort_r <= eng_deadline | eng_forced | preempt;
+      rjob_done_r <= rjob_done;
       commit_valid_r <= commit_start;
       recovery_valid_r <= handover_force || handover_commit;
       forced_r <= force_end || self_forced;
@@ -537,8 +601,14 @@ module mk_sched
     param_record_r <= i_line_end_record;
     param_buffer_r <= slot[i_line_end_record];
     param_set_r <= set[i_line_end_record];
-    dispatch_record_r <= ready_record;
-    dispatch_buffer_r <= ready_slot;
+    dispatch_record_r <= rjob_dispatch ? '0 : ready_record;
+    dispatch_buffer_r <= dispatch_buffer;
+    dispatch_recovery_r <= rjob_dispatch;
+    rjob_buffer_r <= eng_buffer;
+    rjob_status_r <= i_done_status;
+    rjob_iterations_r <= i_done_iterations;
+    rjob_globals_r <= eng_globals;
+    rjob_cycles_r <= i_done_cycles;
     commit_record_r <= head;
     commit_buffer_r <= slot[head];
     commit_status_r <= status[head];
@@ -577,6 +647,13 @@ module mk_sched
   assign o_dispatch_record = dispatch_record_r;
   assign o_dispatch_buffer = dispatch_buffer_r;
   assign o_dispatch_gen = eng_gen;
+  assign o_dispatch_recovery = dispatch_recovery_r;
+  assign o_rjob_done = rjob_done_r;
+  assign o_rjob_buffer = rjob_buffer_r;
+  assign o_rjob_status = rjob_status_r;
+  assign o_rjob_iterations = rjob_iterations_r;
+  assign o_rjob_globals = rjob_globals_r;
+  assign o_rjob_cycles = rjob_cycles_r;
   assign o_abort = abort_r;
   assign o_commit_valid = commit_valid_r;
   assign o_commit_record = commit_record_r;
@@ -674,7 +751,7 @@ module mk_sched
       end
       if (state[i] == REC_DECODE) begin
         engines_ok = engines_ok && 32'(engine[i]) < ENGINES
-            && eng_state[engine[i]] == ENG_BUSY
+            && eng_state[engine[i]] == ENG_BUSY && !eng_recovery[engine[i]]
             && eng_record[engine[i]] == REC_W'(i);
       end
     end
@@ -683,8 +760,13 @@ module mk_sched
     for (int b = 0; b < BUFFERS; b++) begin
       logic [REC_W-1:0] r;
       r = owner_record[b];
-      slots_ok = slots_ok && claims[b] == HELD_W'(holds_record(owner[b])) && owner[b]
-          inside {OWN_FREE, OWN_RECOVERY, OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
+      slots_ok = slots_ok && claims[b] == HELD_W'(holds_record(owner[b])) && owner[b] inside {
+          OWN_FREE, OWN_RECOVERY, OWN_RJOB, OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
+      if (owner[b] == OWN_RJOB) begin
+        slots_ok = slots_ok && 32'(owner_engine[b]) < ENGINES
+            && eng_state[owner_engine[b]] == ENG_BUSY && eng_recovery[owner_engine[b]]
+            && eng_buffer[owner_engine[b]] == BUF_W'(b);
+      end
       if (holds_record(owner[b])) begin
         slots_ok = slots_ok && 32'(r) < RECORDS && has_slot[r] && slot[r] == BUF_W'(b);
         case (owner[b])
@@ -697,9 +779,13 @@ module mk_sched
       end
     end
 
-    // A busy engine decodes exactly the record that names it
+    // A busy engine decodes exactly the record or recovery buffer that names it
     for (int e = 0; e < ENGINES; e++) begin
-      if (eng_state[e] == ENG_BUSY) begin
+      if (eng_state[e] == ENG_BUSY && eng_recovery[e]) begin
+        engines_ok = engines_ok && 32'(eng_buffer[e]) < BUFFERS
+            && owner[eng_buffer[e]] == OWN_RJOB && owner_engine[eng_buffer[e]] == ENG_W'(e);
+      end
+      if (eng_state[e] == ENG_BUSY && !eng_recovery[e]) begin
         engines_ok = engines_ok && 32'(eng_record[e]) < RECORDS
             && state[eng_record[e]] == REC_DECODE && engine[eng_record[e]] == ENG_W'(e)
             && slot[eng_record[e]] == eng_buffer[e];
@@ -735,8 +821,9 @@ module mk_sched
       || owner[commit_buffer_r] == OWN_COMMIT);
   slot_dispatch_owned :
   assert property (@(posedge i_clk) !i_rst_n || o_dispatch_valid == '0
-      || (owner[dispatch_buffer_r] == OWN_ENGINE
+      || (owner[dispatch_buffer_r] == (dispatch_recovery_r ? OWN_RJOB : OWN_ENGINE)
       && (o_dispatch_valid & (o_dispatch_valid - 1'b1)) == '0));
+
 
 `ifndef FORMAL
   // Inputs keep to the commit handshake

@@ -27,7 +27,8 @@ module mk_sched_credit
     input logic             i_credit_add,
 
     // Engines
-    input logic [ENGINES-1:0]               i_engine_busy,
+    input logic [ENGINES-1:0] i_engine_busy,
+    input logic [ENGINES-1:0] i_engine_rjob,
     input logic [ENGINES-1:0][   BUF_W-1:0] i_engine_buffer,
     input logic [ENGINES-1:0][GLOBAL_W-1:0] i_engine_globals,
 
@@ -137,7 +138,7 @@ module mk_sched_credit
       logic [COST_W-1:0] cost;
       remaining = deadline_r[i_engine_buffer[e]] - now_r;
       cost = cost_r[i_engine_buffer[e]];
-      global_ok_nxt[e] = i_engine_busy[e] && !expired_r[i_engine_buffer[e]] &&
+      global_ok_nxt[e] = i_engine_rjob[e] || i_engine_busy[e] && !expired_r[i_engine_buffer[e]] &&
           pool_r >= $signed({{(CREDIT_W - COST_W) {1'b0}}, cost}) && !remaining[TIME_W-1] &&
           remaining >= TIME_W'(cost) && i_engine_globals[e] < limit_r[i_engine_buffer[e]];
     end

@@ -15,8 +15,12 @@ module mk_sched_engines
 
     // Dispatch decided this cycle
     input logic             i_dispatch,
+    input logic             i_dispatch_recovery,
     input logic [REC_W-1:0] i_dispatch_record,
     input logic [BUF_W-1:0] i_dispatch_buffer,
+
+    // Recovery job aborted for a normal sector
+    input logic [ENGINES-1:0] i_preempt,
 
     // Victim ended this cycle
     input logic               i_force_end,
@@ -38,7 +42,10 @@ module mk_sched_engines
 
     // Outcomes of this cycle
     output logic [ENGINES-1:0] o_busy,
+    output logic [ENGINES-1:0] o_rjob_busy,
+    output logic [ENGINES-1:0] o_aborting,
     output logic [ENGINES-1:0] o_done_hit,
+    output logic [ENGINES-1:0] o_rjob_done,
     output logic [ENGINES-1:0] o_deadline,
     output logic [ENGINES-1:0] o_forced,
 
@@ -47,6 +54,7 @@ module mk_sched_engines
     output logic          [ENGINES-1:0][   REC_W-1:0] o_record,
     output logic          [ENGINES-1:0][   BUF_W-1:0] o_buffer,
     output logic          [ENGINES-1:0]               o_gen,
+    output logic          [ENGINES-1:0]               o_recovery,
     output logic          [ENGINES-1:0][GLOBAL_W-1:0] o_globals,
     output logic                                      o_idle_nxt
 );
@@ -55,6 +63,7 @@ module mk_sched_engines
   logic [ENGINES-1:0][REC_W-1:0] record_r, record_nxt;
   logic [ENGINES-1:0][BUF_W-1:0] buffer_r, buffer_nxt;
   logic [ENGINES-1:0] gen_r, gen_nxt;
+  logic [ENGINES-1:0] recovery_r, recovery_nxt;
   logic [ENGINES-1:0][GLOBAL_W-1:0] globals_r, globals_nxt;
 
   // Find the lowest idle engine
@@ -69,14 +78,18 @@ module mk_sched_engines
     end
   end
 
-  // Match completions, deadlines and force-ends to engines
+  // Match completions, deadlines and force-ends to engines.
+  // A recovery job has no record, so its completion matches on the generation bit alone.
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
       logic forced_here;
+      o_busy[e] = state_r[e] == ENG_BUSY && !recovery_r[e];
+      o_rjob_busy[e] = state_r[e] == ENG_BUSY && recovery_r[e];
+      o_aborting[e] = state_r[e] == ENG_ABORT;
       forced_here = i_force_end && i_victim_onehot[record_r[e]];
-      o_busy[e] = state_r[e] == ENG_BUSY;
       o_done_hit[e] = i_done[e] && o_busy[e] && i_done_record[e] == record_r[e]
           && i_done_gen[e] == gen_r[e] && !forced_here;
+      o_rjob_done[e] = i_done[e] && o_rjob_busy[e] && i_done_gen[e] == gen_r[e] && !i_preempt[e];
       o_deadline[e] = o_busy[e] && i_expired[buffer_r[e]] && !o_done_hit[e] && !forced_here;
       o_forced[e] = o_busy[e] && forced_here;
     end
@@ -88,11 +101,12 @@ module mk_sched_engines
     record_nxt = record_r;
     buffer_nxt = buffer_r;
     gen_nxt = gen_r;
+    recovery_nxt = recovery_r;
     globals_nxt = globals_r;
 
     for (int e = 0; e < ENGINES; e++) begin
-      // Count global iterations of the running sector
-      if (o_busy[e] && i_global_start[e] && globals_r[e] != '1)
+      // Count global iterations of the running sector or job
+      if (state_r[e] == ENG_BUSY && i_global_start[e] && globals_r[e] != '1)
         globals_nxt[e] = globals_r[e] + 1'b1;
 
       // Take a dispatch
@@ -101,12 +115,13 @@ module mk_sched_engines
         record_nxt[e] = i_dispatch_record;
         buffer_nxt[e] = i_dispatch_buffer;
         gen_nxt[e] = !gen_r[e];
+        recovery_nxt[e] = i_dispatch_recovery;
         globals_nxt[e] = '0;
       end
 
       // Finish, abort or drain
-      if (o_done_hit[e]) state_nxt[e] = ENG_IDLE;
-      if (o_deadline[e] || o_forced[e]) state_nxt[e] = ENG_ABORT;
+      if (o_done_hit[e] || o_rjob_done[e]) state_nxt[e] = ENG_IDLE;
+      if (o_deadline[e] || o_forced[e] || i_preempt[e]) state_nxt[e] = ENG_ABORT;
       if (state_r[e] == ENG_ABORT && i_abort_done[e]) state_nxt[e] = ENG_IDLE;
     end
   end
@@ -123,9 +138,10 @@ module mk_sched_engines
 
   // Record, buffer and count, meaningful only while busy
   always_ff @(posedge i_clk) begin
-    record_r  <= record_nxt;
-    buffer_r  <= buffer_nxt;
-    globals_r <= globals_nxt;
+    record_r   <= record_nxt;
+    buffer_r   <= buffer_nxt;
+    recovery_r <= recovery_nxt;
+    globals_r  <= globals_nxt;
   end
 
   assign o_idle_nxt = state_nxt == {ENGINES{ENG_IDLE}};
@@ -133,12 +149,15 @@ module mk_sched_engines
   assign o_record   = record_r;
   assign o_buffer   = buffer_r;
   assign o_gen      = gen_r;
+  assign o_recovery = recovery_r;
   assign o_globals  = globals_r;
 
 `ifndef SYNTHESIS
   // One dispatch goes to an idle engine
   engine_dispatch_idle :
   assert property (@(posedge i_clk) !i_rst_n || !i_dispatch || o_free_valid);
+  engine_preempt_recovery :
+  assert property (@(posedge i_clk) !i_rst_n || (i_preempt & ~o_rjob_busy) == '0);
 
 `ifndef FORMAL
   // Engines answer only in the states that expect it

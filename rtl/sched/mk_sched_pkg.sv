@@ -36,7 +36,8 @@ package mk_sched_pkg;
     OWN_HELD     = 3'd3,
     OWN_ENGINE   = 3'd4,
     OWN_COMMIT   = 3'd5,
-    OWN_RECOVERY = 3'd6
+    OWN_RECOVERY = 3'd6,
+    OWN_RJOB     = 3'd7
   } owner_e;
 
   // Engine states

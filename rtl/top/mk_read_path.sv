@@ -534,6 +534,18 @@ module mk_read_path
     end
   end
 
+  // Recovery job results, unused until the recovery unit joins
+  logic dispatch_recovery;
+  logic [ENGINES-1:0] rjob_done;
+  logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer;
+  status_e [ENGINES-1:0] rjob_status;
+  logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals;
+  logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles;
+  logic unused_rjob;
+  assign unused_rjob = ^{dispatch_recovery, rjob_done, rjob_buffer, rjob_status, rjob_iterations,
+                         rjob_globals, rjob_cycles};
+
   mk_sched #(
       .SLOTS         (SLOTS),
       .RECOVERY_SLOTS(RECOVERY_SLOTS),
@@ -611,7 +623,17 @@ module mk_read_path
       .o_owner_engine           (owner_engine),
       .o_forced                 (o_forced),
       .o_busy                   (sched_busy),
-      .o_credit                 (credit)
+      .o_credit                 (credit),
+      // Recovery jobs, idle until the recovery unit joins the read path
+      .o_dispatch_recovery      (dispatch_recovery),
+      .i_rjob_request           (1'b0),
+      .i_rjob_buffer            ('0),
+      .o_rjob_done              (rjob_done),
+      .o_rjob_buffer            (rjob_buffer),
+      .o_rjob_status            (rjob_status),
+      .o_rjob_iterations        (rjob_iterations),
+      .o_rjob_globals           (rjob_globals),
+      .o_rjob_cycles            (rjob_cycles)
   );
 
   // Give recovery buffers back at once, because recovery is not built

@@ -39,6 +39,8 @@ package mk_sched_model_pkg;
     bit commit_crc_fail;
     bit release_valid;
     int release_buffer;
+    bit rjob_request;
+    int rjob_buffer;
   } stim_t;
 
   // Registered outputs after one cycle
@@ -60,6 +62,13 @@ package mk_sched_model_pkg;
     int dispatch_record;
     int dispatch_buffer;
     bit dispatch_gen[4];
+    bit dispatch_recovery;
+    bit rjob_done[4];
+    int rjob_buffer[4];
+    int rjob_status[4];
+    int rjob_iterations[4];
+    int rjob_globals[4];
+    int rjob_cycles[4];
     bit abort[4];
     bit global_ok[4];
     bit commit_valid;
@@ -142,6 +151,12 @@ package mk_sched_model_pkg;
     int global_limit_block;
     int done_pair;
     int done_with_globals;
+    int rjob_dispatches;
+    int rjob_requeues;
+    int rjob_preempts;
+    int rjob_done;
+    int rjob_global_ok;
+    int release_at_dispatch;
   } hits_t;
 
   class sched_model #(
@@ -165,6 +180,9 @@ package mk_sched_model_pkg;
     int eng_record[ENGINES];
     int eng_buffer[ENGINES];
     bit eng_gen[ENGINES];
+    bit eng_recovery[ENGINES];
+    bit pending[BUFFERS];
+    bit preempted[BUFFERS];
     int eng_globals[ENGINES];
     longint abort_done_at[ENGINES];
 
@@ -198,7 +216,11 @@ package mk_sched_model_pkg;
       tail = 0;
       count = 0;
       commit_busy = 0;
-      foreach (owner[b]) owner[b] = OWN_FREE;
+      foreach (owner[b]) begin
+        owner[b] = OWN_FREE;
+        pending[b] = 0;
+        preempted[b] = 0;
+      end
       foreach (eng_state[e]) begin
         eng_state[e] = ENG_IDLE;
         eng_gen[e] = 0;
@@ -221,6 +243,7 @@ package mk_sched_model_pkg;
         exp.abort[e] = 0;
         exp.global_ok[e] = 0;
         exp.dispatch_gen[e] = 0;
+        exp.rjob_done[e] = 0;
       end
       exp.commit_valid = 0;
       exp.recovery_valid = 0;
@@ -264,6 +287,11 @@ package mk_sched_model_pkg;
       bit dispatch;
       bit done_hit[ENGINES], eng_deadline[ENGINES], eng_forced[ENGINES];
       bit release_hit;
+      int rjob = -1;
+      bit rjob_dispatch = 0;
+      bit preempt[ENGINES], rjob_done[ENGINES];
+      bit any_aborting = 0;
+      bit preempt_found = 0;
       int leaving = 0;
       bit freed_now[BUFFERS];
       int busy_engines = 0;
@@ -272,6 +300,7 @@ package mk_sched_model_pkg;
       owner_e owner_before[BUFFERS];
       engine_state_e eng_state_before[ENGINES];
       int eng_globals_before[ENGINES];
+      bit eng_recovery_before[ENGINES];
       int eng_buffer_before[ENGINES];
       int count_before;
 
@@ -286,13 +315,14 @@ package mk_sched_model_pkg;
       owner_before = owner;
       eng_state_before = eng_state;
       eng_globals_before = eng_globals;
+      eng_recovery_before = eng_recovery;
       eng_buffer_before = eng_buffer;
       count_before = count;
 
       // Buffer counts from the owner map
       foreach (owner[b]) begin
         if (holds_record(owner[b])) normal_held++;
-        if (owner[b] == OWN_RECOVERY) recovery_held++;
+        if (owner[b] inside {OWN_RECOVERY, OWN_RJOB}) recovery_held++;
       end
 
       commit_start  = count > 0 && rec[head].state == M_DECIDED && !commit_busy;
@@ -371,10 +401,27 @@ package mk_sched_model_pkg;
       for (int e = ENGINES - 1; e >= 0; e--) if (eng_state[e] == ENG_IDLE) free_engine = e;
       dispatch = ready >= 0 && free_engine >= 0 && !force_end;
 
+      // Recovery jobs take a free engine only while no normal sector waits
+      for (int b = BUFFERS - 1; b >= 0; b--) if (owner[b] == OWN_RECOVERY && pending[b]) rjob = b;
+      rjob_dispatch = ready < 0 && rjob >= 0 && free_engine >= 0 && !force_end;
+      foreach (eng_state[e]) if (eng_state[e] == ENG_ABORT) any_aborting = 1;
+      for (int e = 0; e < ENGINES; e++) begin
+        preempt[e] = 0;
+        if (ready >= 0 && free_engine < 0 && !any_aborting && eng_state[e] == ENG_BUSY
+            && eng_recovery[e] && !preempt_found) begin
+          preempt[e] = 1;
+          preempt_found = 1;
+          hits.rjob_preempts++;
+        end
+      end
+
       // Engine outcomes, the force-end first
       for (int e = 0; e < ENGINES; e++) begin
-        bit hit_victim = force_end && eng_state[e] == ENG_BUSY && eng_record[e] == victim;
-        bit busy = eng_state[e] == ENG_BUSY;
+        bit busy = eng_state[e] == ENG_BUSY && !eng_recovery[e];
+        bit hit_victim = force_end && busy && eng_record[e] == victim;
+        rjob_done[e] = eng_state[e] == ENG_BUSY && eng_recovery[e] && in.done[e]
+            && in.done_gen[e] == eng_gen[e] && !preempt[e];
+        if (rjob_done[e]) hits.rjob_done++;
         eng_forced[e] = hit_victim;
         done_hit[e] = busy && in.done[e] && in.done_record[e] == eng_record[e]
             && in.done_gen[e] == eng_gen[e] && !hit_victim;
@@ -392,14 +439,20 @@ package mk_sched_model_pkg;
       end
       for (int e = 0; e < ENGINES; e++) begin
         for (int o = 0; o < ENGINES; o++) begin
-          if (done_hit[e] && o != e && eng_state[o] == ENG_BUSY
-              && ring_age(eng_record[o]) < ring_age(eng_record[e]))
+          if (done_hit[e] && o != e && eng_state[o] == ENG_BUSY && !eng_recovery[o] && ring_age(
+                  eng_record[o]
+              ) < ring_age(
+                  eng_record[e]
+              ))
             hits.out_of_order++;
         end
       end
 
       release_hit = in.release_valid && in.release_buffer >= 0 && in.release_buffer < BUFFERS
-          && owner[in.release_buffer] == OWN_RECOVERY;
+          && owner[in.release_buffer] == OWN_RECOVERY
+          && !(rjob_dispatch && rjob == in.release_buffer);
+      if (in.release_valid && rjob_dispatch && rjob == in.release_buffer)
+        hits.release_at_dispatch++;
 
       // Records
       if (in.gate_start && count < RECORDS) begin
@@ -463,6 +516,31 @@ package mk_sched_model_pkg;
         owner_engine[prior[ready].slot] = free_engine;
         if (abort_done_at[free_engine] == now - 1) hits.dispatch_after_abort++;
       end
+      if (rjob_dispatch) begin
+        owner[rjob] = OWN_RJOB;
+        owner_engine[rjob] = free_engine;
+        hits.rjob_dispatches++;
+        if (preempted[rjob]) hits.rjob_requeues++;
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (rjob_done[e] || preempt[e]) owner[eng_buffer[e]] = OWN_RECOVERY;
+        if (preempt[e]) preempted[eng_buffer[e]] = 1;
+      end
+
+      // Job requests stay until the job finishes or the buffer is released
+      if (in.rjob_request && in.rjob_buffer >= 0 && in.rjob_buffer < BUFFERS
+          && owner_before[in.rjob_buffer] == OWN_RECOVERY)
+        pending[in.rjob_buffer] = 1;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (rjob_done[e]) begin
+          pending[eng_buffer[e]]   = 0;
+          preempted[eng_buffer[e]] = 0;
+        end
+      end
+      if (release_hit) begin
+        pending[in.release_buffer]   = 0;
+        preempted[in.release_buffer] = 0;
+      end
       for (int e = 0; e < ENGINES; e++) begin
         if (done_hit[e]) begin
           int i = eng_record[e];
@@ -523,6 +601,15 @@ package mk_sched_model_pkg;
       for (int e = 0; e < ENGINES; e++) begin
         bit busy = eng_state[e] == ENG_BUSY;
         if (busy && in.global_start[e] && eng_globals[e] != 7) eng_globals[e]++;
+        if (rjob_dispatch && free_engine == e) begin
+          eng_state[e] = ENG_BUSY;
+          eng_buffer[e] = rjob;
+          eng_gen[e] = !eng_gen[e];
+          eng_recovery[e] = 1;
+          eng_globals[e] = 0;
+        end
+        if (rjob_done[e]) eng_state[e] = ENG_IDLE;
+        if (preempt[e]) eng_state[e] = ENG_ABORT;
         if (eng_state[e] == ENG_ABORT && in.abort_done[e]) begin
           eng_state[e] = ENG_IDLE;
           abort_done_at[e] = now;
@@ -532,6 +619,7 @@ package mk_sched_model_pkg;
           eng_record[e] = ready;
           eng_buffer[e] = prior[ready].slot;
           eng_gen[e] = !eng_gen[e];
+          eng_recovery[e] = 0;
           eng_globals[e] = 0;
         end
         if (done_hit[e]) eng_state[e] = ENG_IDLE;
@@ -570,12 +658,20 @@ package mk_sched_model_pkg;
         nx.param_set = prior[in.line_end_record].set;
       end
       for (int e = 0; e < ENGINES; e++) begin
-        nx.dispatch_valid[e] = dispatch && free_engine == e;
+        nx.dispatch_valid[e] = (dispatch || rjob_dispatch) && free_engine == e;
         nx.dispatch_gen[e] = eng_gen[e];
-        nx.abort[e] = eng_deadline[e] || eng_forced[e];
+        nx.abort[e] = eng_deadline[e] || eng_forced[e] || preempt[e];
+        nx.rjob_done[e] = rjob_done[e];
+        nx.rjob_buffer[e] = eng_buffer_before[e];
+        nx.rjob_status[e] = in.done_status[e];
+        nx.rjob_iterations[e] = in.done_iterations[e];
+        nx.rjob_globals[e] = eng_globals_before[e];
+        nx.rjob_cycles[e] = in.done_cycles[e];
       end
-      nx.dispatch_record = ready;
+      nx.dispatch_record   = rjob_dispatch ? 0 : ready;
+      nx.dispatch_recovery = rjob_dispatch;
       if (dispatch) nx.dispatch_buffer = prior[ready].slot;
+      if (rjob_dispatch) nx.dispatch_buffer = rjob;
       nx.commit_valid = commit_start;
       if (commit_start) begin
         nx.commit_record = head_before(commit_finish);
@@ -621,8 +717,13 @@ package mk_sched_model_pkg;
           bit pool_ok = pool >= cost[b];
           bit time_ok = remaining < TIME_MOD / 2 && remaining >= cost[b];
           bit limit_ok = eng_globals_before[e] < limit[b];
-          ok[e] = eng_state_before[e] == ENG_BUSY && !expired[b] && pool_ok && time_ok && limit_ok;
-          if (eng_state_before[e] == ENG_BUSY && !expired[b]) begin
+          bit normal = eng_state_before[e] == ENG_BUSY && !eng_recovery_before[e];
+          ok[e] = normal && !expired[b] && pool_ok && time_ok && limit_ok;
+          if (eng_state_before[e] == ENG_BUSY && eng_recovery_before[e]) begin
+            ok[e] = 1;
+            hits.rjob_global_ok++;
+          end
+          if (normal && !expired[b]) begin
             if (!pool_ok && time_ok && limit_ok) hits.global_pool_block++;
             if (pool_ok && !time_ok && limit_ok) hits.global_time_block++;
             if (pool_ok && time_ok && !limit_ok) hits.global_limit_block++;

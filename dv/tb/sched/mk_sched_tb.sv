@@ -29,6 +29,7 @@ module mk_sched_tb;
     EV_GLOBAL,
     EV_COMMIT_DONE,
     EV_RELEASE,
+    EV_RJOB,
     EV_RESET
   } ev_kind_e;
 
@@ -67,6 +68,8 @@ module mk_sched_tb;
   logic i_commit_done, i_commit_crc_fail;
   logic i_recovery_release;
   logic [BUF_W-1:0] i_recovery_release_buffer;
+  logic i_rjob_request;
+  logic [BUF_W-1:0] i_rjob_buffer;
 
   // Responses
   logic o_gate_admit, o_gate_refuse;
@@ -100,6 +103,13 @@ module mk_sched_tb;
   logic [BUFFERS-1:0][REC_W-1:0] o_owner_record;
   logic [BUFFERS-1:0][ENG_W-1:0] o_owner_engine;
   logic o_forced, o_busy;
+  logic o_dispatch_recovery;
+  logic [ENGINES-1:0] o_rjob_done;
+  logic [ENGINES-1:0][BUF_W-1:0] o_rjob_buffer;
+  status_e [ENGINES-1:0] o_rjob_status;
+  logic [ENGINES-1:0][ITER_W-1:0] o_rjob_iterations;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] o_rjob_globals;
+  logic [ENGINES-1:0][CYCLES_W-1:0] o_rjob_cycles;
   logic signed [CREDIT_W-1:0] o_credit;
 
   mk_sched #(
@@ -179,7 +189,16 @@ module mk_sched_tb;
       .o_owner_engine           (o_owner_engine),
       .o_forced                 (o_forced),
       .o_busy                   (o_busy),
-      .o_credit                 (o_credit)
+      .o_credit                 (o_credit),
+      .o_dispatch_recovery      (o_dispatch_recovery),
+      .i_rjob_request           (i_rjob_request),
+      .i_rjob_buffer            (i_rjob_buffer),
+      .o_rjob_done              (o_rjob_done),
+      .o_rjob_buffer            (o_rjob_buffer),
+      .o_rjob_status            (o_rjob_status),
+      .o_rjob_iterations        (o_rjob_iterations),
+      .o_rjob_globals           (o_rjob_globals),
+      .o_rjob_cycles            (o_rjob_cycles)
   );
 
   sched_model #(
@@ -197,6 +216,9 @@ module mk_sched_tb;
 
   // Environment settings
   bit auto_gates, auto_framing, auto_param, auto_engine, auto_commit, auto_recovery;
+  int rjob_pct;
+  int recovery_seen[$];
+  int release_retries;
   int gate_gap_min, gate_gap_max;
   int line_min, line_max;
   int engine_min, engine_max;
@@ -278,9 +300,18 @@ module mk_sched_tb;
         expect_eq("dispatch_record", o_dispatch_record, x.dispatch_record);
         expect_eq("dispatch_buffer", o_dispatch_buffer, x.dispatch_buffer);
         expect_eq("dispatch_gen", o_dispatch_gen[e], x.dispatch_gen[e]);
+        expect_eq("dispatch_recovery", o_dispatch_recovery, x.dispatch_recovery);
       end
       expect_eq($sformatf("abort[%0d]", e), o_abort[e], x.abort[e]);
       expect_eq($sformatf("global_ok[%0d]", e), o_global_ok[e], x.global_ok[e]);
+      expect_eq($sformatf("rjob_done[%0d]", e), o_rjob_done[e], x.rjob_done[e]);
+      if (x.rjob_done[e]) begin
+        expect_eq("rjob_buffer", o_rjob_buffer[e], x.rjob_buffer[e]);
+        expect_eq("rjob_status", o_rjob_status[e], x.rjob_status[e]);
+        expect_eq("rjob_iterations", o_rjob_iterations[e], x.rjob_iterations[e]);
+        expect_eq("rjob_globals", o_rjob_globals[e], x.rjob_globals[e]);
+        expect_eq("rjob_cycles", o_rjob_cycles[e], x.rjob_cycles[e]);
+      end
     end
     expect_eq("commit_valid", o_commit_valid, x.commit_valid);
     if (x.commit_valid) begin
@@ -305,9 +336,9 @@ module mk_sched_tb;
     end
     for (int b = 0; b < BUFFERS; b++) begin
       expect_eq($sformatf("owner[%0d]", b), o_owner[b], x.owner[b]);
-      if (!(x.owner[b] inside {OWN_FREE, OWN_RECOVERY}))
+      if (!(x.owner[b] inside {OWN_FREE, OWN_RECOVERY, OWN_RJOB}))
         expect_eq($sformatf("owner_record[%0d]", b), o_owner_record[b], x.owner_record[b]);
-      if (x.owner[b] == OWN_ENGINE)
+      if (x.owner[b] inside {OWN_ENGINE, OWN_RJOB})
         expect_eq($sformatf("owner_engine[%0d]", b), o_owner_engine[b], x.owner_engine[b]);
     end
     expect_eq("forced", o_forced, x.forced);
@@ -356,7 +387,8 @@ module mk_sched_tb;
 
     // Let the parameter writer stall now and then
     if (auto_param && o_param_valid)
-      push(cycle + (chance(param_stall_pct) ? pick(7, 300) : pick(0, 6)), EV_PARAM, int'(o_param_record));
+      push(cycle + (chance(param_stall_pct) ? pick(7, 300) : pick(0, 6)), EV_PARAM,
+           int'(o_param_record));
 
     if ((o_dispatch_valid & (o_dispatch_valid - 1'b1)) != '0)
       $fatal(1, "two dispatches in one cycle");
@@ -391,8 +423,19 @@ module mk_sched_tb;
       push(done_at, EV_COMMIT_DONE, (o_commit_has_data && chance(crc_pct)) ? 1 : 0);
     end
 
-    if (auto_recovery && o_recovery_valid)
+    if (o_recovery_valid) recovery_seen.push_back(int'(o_recovery_buffer));
+
+    // Release a buffer again once its job has finished
+    for (int e = 0; e < ENGINES; e++) begin
+      if (auto_recovery && o_rjob_done[e])
+        push(cycle + pick(1, 50), EV_RELEASE, int'(o_rjob_buffer[e]));
+    end
+
+    // Recovery re-decodes some buffers, and releases each one later
+    if (auto_recovery && o_recovery_valid) begin
+      if (chance(rjob_pct)) push(cycle + pick(1, 100), EV_RJOB, int'(o_recovery_buffer));
       push(cycle + pick(20, 400), EV_RELEASE, int'(o_recovery_buffer));
+    end
 
     if (auto_gates && cycle >= next_gate_at) begin
       push(cycle, EV_GATE, next_tag, pick(0, SETS - 1));
@@ -419,6 +462,7 @@ module mk_sched_tb;
     i_commit_done = 1'b0;
     i_commit_crc_fail = 1'b0;
     i_recovery_release = 1'b0;
+    i_rjob_request = 1'b0;
 
     // Zone fields change only on the falling edge
     i_sector_time = SECTOR_TIME_W'(zone_sector_time);
@@ -437,6 +481,7 @@ module mk_sched_tb;
     i_line_end_record = REC_W'(draw());
     i_param_done_record = REC_W'(draw());
     i_recovery_release_buffer = BUF_W'(draw());
+    i_rjob_buffer = BUF_W'(draw());
     for (int e = 0; e < ENGINES; e++) begin
       i_done_record[e] = REC_W'(draw());
       i_done_gen[e] = draw() % 2 == 1;
@@ -511,16 +556,24 @@ module mk_sched_tb;
         EV_GLOBAL: begin
           if (o_global_ok[ev.a] && cycle - last_global[ev.a] >= 3) begin
             last_global[ev.a] = cycle;
-            start_next[ev.a] = 1'b1;
+            start_next[ev.a]  = 1'b1;
           end
         end
         EV_COMMIT_DONE: begin
           i_commit_done = 1'b1;
           i_commit_crc_fail = ev.a[0];
         end
+        // A release meets a running job, which ignores it, so try again later
         EV_RELEASE: begin
           i_recovery_release = 1'b1;
           i_recovery_release_buffer = BUF_W'(ev.a);
+          if (model.owner[ev.a] == OWN_RJOB) release_retries++;
+          if (model.owner[ev.a] == OWN_RJOB)
+            keep.push_back('{cycle + pick(50, 300), EV_RELEASE, ev.a, 0, 0, 0, 0});
+        end
+        EV_RJOB: begin
+          i_rjob_request = 1'b1;
+          i_rjob_buffer  = BUF_W'(ev.a);
         end
         EV_RESET: reset_left = ev.a;
         default: ;
@@ -572,6 +625,8 @@ module mk_sched_tb;
     st.commit_crc_fail = i_commit_crc_fail;
     st.release_valid = i_recovery_release;
     st.release_buffer = int'(i_recovery_release_buffer);
+    st.rjob_request = i_rjob_request;
+    st.rjob_buffer = int'(i_rjob_buffer);
   endtask
 
   // Check, respond and drive once per cycle, ahead of the rising edge
@@ -640,6 +695,7 @@ module mk_sched_tb;
     auto_engine = 1;
     auto_commit = 1;
     auto_recovery = 1;
+    rjob_pct = 0;
     gate_gap_min = 64;
     gate_gap_max = 400;
     line_min = 100;
@@ -889,11 +945,11 @@ module mk_sched_tb;
       $fatal(1, "both engines should run");
 
     // The younger record finishes first and waits for the older one
-    older = model.eng_record[0];
+    older   = model.eng_record[0];
     younger = model.eng_record[1];
     if (model.ring_age(younger) < model.ring_age(older)) begin
       int t = older;
-      older = younger;
+      older   = younger;
       younger = t;
     end
     push(cycle + 1, EV_DONE, model.rec[younger].engine, younger,
@@ -969,19 +1025,19 @@ module mk_sched_tb;
     auto_framing = 0;
     push(cycle + 1, EV_GATE, 16'h10ff, 8);
     ticks(4);
-    new_record = (model.tail - 1 + RECORDS) % RECORDS;
-    head_slot = model.rec[model.head].slot;
+    new_record  = (model.tail - 1 + RECORDS) % RECORDS;
+    head_slot   = model.rec[model.head].slot;
     to_recovery = crc_fail || model.rec[model.head].status != ST_OK;
 
     // Expect the lowest buffer that is free or freed in the sync cycle
-    want_slot = -1;
+    want_slot   = -1;
     for (int b = BUFFERS - 1; b >= 0; b--) begin
       if (model.owner[b] == OWN_FREE) want_slot = b;
       if (by_trunc && b == model.rec[trunc_record].slot) want_slot = b;
       if (!by_trunc && !to_recovery && b == head_slot) want_slot = b;
     end
     forced_before = model.hits.force_ends + model.hits.self_forced;
-    free_before = model.hits.sync_with_free;
+    free_before   = model.hits.sync_with_free;
     push(cycle + 1, EV_SYNC, new_record);
     if (by_trunc) push(cycle + 1, EV_LINE_END, trunc_record);
     else push(cycle + 1, EV_COMMIT_DONE, int'(crc_fail));
@@ -998,11 +1054,101 @@ module mk_sched_tb;
              model.rec[new_record].slot);
 
     auto_framing = 1;
-    auto_commit = 1;
+    auto_commit  = 1;
     push(cycle + 1, EV_LINE_END, new_record);
     if (by_trunc) push(cycle + 1, EV_COMMIT_DONE, 0);
     settle(40000);
     check_drained("sync meets free");
+  endtask
+
+  // Recovery jobs use idle engines and yield to a normal sector
+  task automatic case_recovery_jobs();
+    int job[2], before_preempt, before_requeue, before_done, before_retry;
+    $display("directed: recovery jobs on idle engines, abort and requeue for a normal sector");
+    defaults();
+    auto_recovery = 0;
+    nosync_pct = 0;
+    trunc_pct = 0;
+    restart_pct = 0;
+    line_min = 60;
+    line_max = 60;
+    engine_min = 30;
+    engine_max = 40;
+    crc_pct = 100;
+    set_zone(4000, 0, 300, 0, 200, 3);
+    if (ENGINES < 2 || RECOVERY_SLOTS < 2) $fatal(1, "case needs two engines and two slots");
+
+    // Two sectors fail their CRC and pass to recovery
+    recovery_seen.delete();
+    for (int g = 0; g < 2; g++) begin
+      push(cycle + 1, EV_GATE, 16'h1100 + g, 9);
+      ticks(64);
+    end
+    for (int n = 0; recovery_seen.size() < 2 || model.count != 0; n++) begin
+      if (n > 5000) $fatal(1, "expected two recovery buffers");
+      tick();
+    end
+    job[0] = recovery_seen[0];
+    job[1] = recovery_seen[1];
+    crc_pct = 0;
+
+    // Both jobs start on idle engines, one dispatch per cycle
+    auto_engine = 0;
+    before_retry = model.hits.release_at_dispatch;
+    push(cycle + 1, EV_RJOB, job[0]);
+    push(cycle + 2, EV_RELEASE, job[0]);
+    push(cycle + 3, EV_RJOB, job[1]);
+    ticks(8);
+    require("release in the cycle of the job's dispatch ignored",
+            model.hits.release_at_dispatch - before_retry);
+    if (model.owner[job[0]] != OWN_RJOB || model.owner[job[1]] != OWN_RJOB
+        || !model.eng_recovery[0] || !model.eng_recovery[1])
+      $fatal(1, "recovery jobs did not start on both engines");
+    $display("  jobs on buffers %0d and %0d run on engines 0 and 1", job[0], job[1]);
+
+    // A release of a running job is ignored
+    before_retry = release_retries;
+    push(cycle + 1, EV_RELEASE, job[1]);
+    ticks(2);
+    if (model.owner[job[1]] != OWN_RJOB) $fatal(1, "release took a running job's buffer");
+    require("release of a running job ignored", release_retries - before_retry);
+
+    // A normal sector becomes ready, so engine 0 drops its job and takes the sector
+    before_preempt = model.hits.rjob_preempts;
+    before_requeue = model.hits.rjob_requeues;
+    before_done = model.hits.rjob_done;
+    auto_engine = 1;
+    engine_min = 200;
+    engine_max = 300;
+    abort_min = 2;
+    abort_max = 5;
+    push(cycle + 1, EV_GATE, 16'h11ff, 9);
+    wait_records(int'(M_DECODE), 1, 3000);
+    require("recovery job aborted for a normal sector", model.hits.rjob_preempts - before_preempt);
+    if (model.eng_recovery[0] || !model.eng_recovery[1])
+      $fatal(1, "the lowest engine's job should have yielded");
+    $display("  engine 0 yielded its job to record %0d", oldest_in(int'(M_DECODE)));
+
+    // The job runs again once no normal sector waits, and both finish
+    settle_until_requeue(before_requeue, 3000);
+    push(cycle + 1, EV_DONE, 1, 0, int'(model.eng_gen[1]), int'(ST_OK), 4);
+    for (int n = 0; model.hits.rjob_done - before_done < 2; n++) begin
+      if (n > 10000) $fatal(1, "both recovery jobs should finish");
+      tick();
+    end
+    require("requeued recovery job", model.hits.rjob_requeues - before_requeue);
+    $display("  both jobs finished, %0d results", model.hits.rjob_done - before_done);
+    for (int j = 0; j < 2; j++) push(cycle + 1 + j, EV_RELEASE, job[j]);
+    settle(2000);
+    check_drained("recovery jobs");
+  endtask
+
+  task automatic settle_until_requeue(int prior, int limit);
+    int n = 0;
+    while (model.hits.rjob_requeues == prior) begin
+      if (n++ >= limit) $fatal(1, "preempted job did not run again");
+      tick();
+    end
   endtask
 
   // Random traffic with stalls on the read stream
@@ -1014,6 +1160,7 @@ module mk_sched_tb;
     next_gate_at = cycle + 1;
     param_stall_pct = 10;
     align_pct = 25;
+    rjob_pct = 40;
     for (int n = 0; n < run_cycles; n++) begin
       if (cycle >= phase_end) begin
         stalled = chance(20);
@@ -1021,8 +1168,9 @@ module mk_sched_tb;
         commit_min = stalled ? 500 : 1;
         commit_max = stalled ? 3000 : 150;
         gate_gap_max = chance(50) ? 120 : 600;
+        // Favour small global limits, so that the limit also holds back iterations
         set_zone(pick(60, 220), pick(0, 150), pick(100, 600), chance(50) ? 0 : pick(1, 4000), pick(
-                 50, 500), pick(0, 7));
+                 50, 500), chance(50) ? pick(0, 2) : pick(0, 7));
       end
       if (mid_reset && n == run_cycles / 2) begin
         $display("cycle %0d: reset in mid-traffic", cycle);
@@ -1070,6 +1218,7 @@ module mk_sched_tb;
       case_sync_meets_free(1'b0, 1'b0);
       case_sync_meets_free(1'b1, 1'b0);
       case_sync_meets_free(1'b0, 1'b1);
+      case_recovery_jobs();
     end else begin
       random_run(run_cycles, 1'b1);
 
@@ -1095,6 +1244,12 @@ module mk_sched_tb;
       require("global iteration held back by the deadline", model.hits.global_time_block);
       require("global iteration held back by the limit", model.hits.global_limit_block);
       if (ENGINES >= 2) require("completions of two engines in one cycle", model.hits.done_pair);
+      require("recovery jobs dispatched", model.hits.rjob_dispatches);
+      require("recovery jobs aborted for a normal sector", model.hits.rjob_preempts);
+      require("recovery jobs run again", model.hits.rjob_requeues);
+      require("recovery jobs finished", model.hits.rjob_done);
+      require("global grant on a recovery job", model.hits.rjob_global_ok);
+      require("release of a running job ignored", release_retries);
       if (SLOTS <= 5) require("sector ended at its own sync", model.hits.self_forced);
     end
 
@@ -1112,6 +1267,11 @@ module mk_sched_tb;
     $display("hits: sync_with_free %0d two_busy %0d out_of_order %0d global_granted %0d",
              model.hits.sync_with_free, model.hits.two_busy, model.hits.out_of_order,
              model.hits.global_granted);
+    $display("hits: rjob_dispatches %0d rjob_preempts %0d rjob_requeues %0d rjob_done %0d",
+             model.hits.rjob_dispatches, model.hits.rjob_preempts, model.hits.rjob_requeues,
+             model.hits.rjob_done);
+    $display("hits: release_retries %0d release_at_dispatch %0d", release_retries,
+             model.hits.release_at_dispatch);
     $display("PASS: scheduler %s test, %0d cycles", mode, cycle);
     $finish;
   end
