@@ -1,0 +1,264 @@
+Recovery
+========
+
+``mk_recovery`` keeps the buffers of failed and force-ended sectors in two
+recovery slots, so that software can decode them again with other settings.
+The scheduler hands a buffer over when a sector fails at commit or is
+force-ended (its ``o_recovery_valid``), and the unit places it in the
+lowest empty slot. Software reads the slot's tag and first status, writes
+the settings it wants, and commands a re-decode. The unit rewrites the
+buffer's parameter area with the selected settings, asks the scheduler for
+a job, and keeps the job's result in the slot. The buffer stays in the slot
+until software releases it, and a slot can be re-decoded any number of
+times.
+
+The scheduler runs a job only on an engine that no normal sector needs,
+and it aborts and later restarts a job when a normal sector waits (see the
+scheduler's specification, "Recovery jobs"). A job therefore never delays
+a normal sector, and its result can come many sector times after the
+command.
+
+Slot states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``STATE``
+     - Value
+     - Meaning
+   * - ``EMPTY``
+     - 0
+     - No buffer
+   * - ``HELD``
+     - 1
+     - A buffer is held and no command runs
+   * - ``SETUP``
+     - 2
+     - The parameter area is being rewritten
+   * - ``JOB``
+     - 3
+     - The job is requested, waiting for an engine or running
+   * - ``RESULT``
+     - 4
+     - The job finished and its result waits for the read stream
+
+Registers
+---------
+
+Slot *s* (0 or 1) occupies ``0x1000 + 0x100*s`` to ``0x10FF + 0x100*s`` of
+the register map. The offsets below are relative to the slot's base. Every
+other address of the region is unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x00``
+     - ``RSTATUS``
+     - RO
+     - ``STATE`` [2:0], ``TAG`` [31:16] of the held sector
+   * - ``0x04``
+     - ``RFIRST``
+     - RO
+     - ``FIRST`` [3:0], the sector's status at the handover; ``LAST``
+       [7:4], ``LAST_ITERATIONS`` [15:8] and ``LAST_GLOBALS`` [18:16] of
+       the latest finished job; ``HAS_RESULT`` [19], a job finished since
+       the handover
+   * - ``0x08``
+     - ``RCMD``
+     - WO
+     - ``OP`` [1:0] (1 re-decode, 2 release); ``SET_FIR`` [8],
+       ``SET_TARGET`` [9], ``SET_ERASE`` [10], ``SET_LIMITS`` [11]
+   * - ``0x0C``
+     - ``RERROR``
+     - RO
+     - ``CODE`` [2:0], outcome of the latest write to ``RCMD``
+   * - ``0x10``
+     - ``RLIMITS``
+     - RW
+     - ``ITER_LIMIT`` [7:0], ``GLOBAL_LIMIT`` [10:8]
+   * - ``0x14``
+     - ``RERASE``
+     - RW
+     - ``ERASE_MODE`` [1:0] (0 normal, 1 ignore flags, 2 forced window)
+   * - ``0x18``
+     - ``RWINDOW``
+     - RW
+     - ``ERASE_START`` [15:0], ``ERASE_LENGTH`` [31:16], in codeword bits
+   * - ``0x1C``
+     - ``RTARGET``
+     - RW
+     - ``G1`` [7:0], ``G2`` [15:8], Q1.6
+   * - ``0x40 + 4*(16r + j)``
+     - ``RTAP``
+     - RW
+     - FIR tap *j* of reader *r* [11:0], as in zone rows 4 to 6
+
+The settings registers are reset to zero and keep their values across
+commands, so software writes only what changes. A read returns zeros in
+the bits that no field uses.
+
+Commands
+--------
+
+A write to ``RCMD`` is a command for its slot. It is decided in the cycle
+of the write and its outcome is in ``RERROR`` from the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CODE``
+     - Name
+     - Cause
+   * - 0
+     - ``NONE``
+     - The command was accepted
+   * - 1
+     - ``EMPTY``
+     - The slot holds no buffer
+   * - 2
+     - ``BUSY``
+     - The slot is in ``SETUP``, ``JOB`` or ``RESULT``, so a re-decode or a
+       release must wait
+   * - 3
+     - ``CODE``
+     - A re-decode while the loaded code is not valid
+   * - 4
+     - ``OP``
+     - ``OP`` is 0 or 3
+
+The checks are made in this order and the first that applies decides. A
+refused command changes nothing else, and the register write itself
+always completes without ``PSLVERR``. A release is accepted in ``HELD``
+also while the code is invalid.
+
+An accepted release empties the slot and gives the buffer back to the
+scheduler (``o_release``) in the next cycle.
+
+An accepted re-decode enters ``SETUP``. The parameter area of the buffer
+keeps every field whose ``SET_*`` bit is clear. A set bit replaces these
+fields with the slot's registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Area fields
+   * - ``SET_FIR``
+     - FIR taps of both readers (area bits 256 to 639)
+   * - ``SET_TARGET``
+     - ``G1``, ``G2``
+   * - ``SET_ERASE``
+     - ``ERASE_MODE``, ``ERASE_START``, ``ERASE_LENGTH``
+   * - ``SET_LIMITS``
+     - ``ITER_LIMIT``, ``GLOBAL_LIMIT``
+
+With the command in cycle *c*, the unit reads area word 0 in cycle *c* + 1
+when ``SET_TARGET``, ``SET_ERASE`` or ``SET_LIMITS`` is set, and writes the
+merged word 0 in cycle *c* + 3, the read data returning two cycles after the
+request. Then it writes words 1 and 2 in consecutive cycles when ``SET_FIR``
+is set (bits of word 2 above area bit 639 are written as zeros). In the
+cycle after the last write, or in cycle *c* + 1 when no bit is set, it
+raises ``o_rjob_request`` for the buffer and enters ``JOB``. The engine
+starts from the buffer's kept samples, so a re-decode never depends on the
+buffer's old LLRs or decoded bits.
+
+The scheduler's ``o_rjob_done`` for the slot's buffer moves the slot to
+``RESULT`` and sets ``LAST``, ``LAST_ITERATIONS``, ``LAST_GLOBALS`` and
+``HAS_RESULT``. The unit then offers the result to the read stream
+(``o_result_valid`` with the buffer, tag, status, iteration counts and
+whether data beats follow, which is when the status is ``OK``), and the slot
+returns to ``HELD`` in the cycle after ``i_result_taken``.
+
+Handover
+--------
+
+``i_hand_valid`` places the buffer, tag and status in the lowest empty
+slot, which enters ``HELD`` in the next cycle with ``HAS_RESULT`` clear.
+The scheduler hands over a buffer only while fewer than
+``RECOVERY_SLOTS`` buffers are in recovery, counting a buffer released in
+the same cycle as still held, so an empty slot always exists.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``i_reg_valid``, ``i_reg_write``, ``i_reg_addr`` [11:0],
+       ``i_reg_wdata`` [31:0]
+     - in
+     - One register access of the region, as an offset from ``0x1000``
+   * - ``o_reg_ready``, ``o_reg_rdata``, ``o_reg_error``
+     - out
+     - Response in the cycle after the access. ``o_reg_error`` is high for
+       an unmapped offset, a write to a read-only register or a read of
+       ``RCMD``, which change nothing
+   * - ``i_code_valid``
+     - in
+     - The loaded code is valid
+   * - ``i_hand_valid``, ``i_hand_buffer``, ``i_hand_tag``,
+       ``i_hand_status``
+     - in
+     - A buffer passes to recovery (the scheduler's ``o_recovery_*``)
+   * - ``o_release``, ``o_release_buffer``
+     - out
+     - A buffer goes back to the scheduler
+   * - ``o_area_rd_valid``, ``o_area_rd_buffer``, ``o_area_rd_word``,
+       ``i_area_rd_data``
+     - out, in
+     - Parameter area read, data two cycles after the request
+   * - ``o_area_wr_valid``, ``o_area_wr_buffer``, ``o_area_wr_word``,
+       ``o_area_wr_data``
+     - out
+     - Parameter area write of a whole 256-bit word
+   * - ``o_rjob_request``, ``o_rjob_buffer``
+     - out
+     - Job request (the scheduler's ``i_rjob_*``)
+   * - ``i_rjob_done[e]``, ``i_rjob_buffer[e]``, ``i_rjob_status[e]``,
+       ``i_rjob_iterations[e]``, ``i_rjob_globals[e]``
+     - in
+     - Job results (the scheduler's ``o_rjob_*``)
+   * - ``o_result_valid``, ``o_result_buffer``, ``o_result_beat``,
+       ``o_result_has_data``
+     - out
+     - Result offered to the read stream, held until taken
+   * - ``i_result_taken``
+     - in
+     - The read stream took the result
+   * - ``o_slot_state[s]``
+     - out
+     - Slot states, for status and tests
+
+Reset
+-----
+
+Reset empties both slots, clears ``RERROR``, the settings registers and the
+results, and drops every output pulse. The scheduler must be reset with the
+unit, because a buffer that recovery held before the reset is free again
+in the scheduler's owner map after it.
+
+Tests
+-----
+
+``make test-recovery`` drives the unit alone against a reference model of
+the rules above: handovers, register reads and writes, every command
+outcome, the area read, merge and writes of each ``SET_*`` combination,
+job results, result hand-off and releases, with random access timing and a
+reset in mid-traffic.
+
+Not built
+---------
+
+The unit is not yet part of the read path. The register hook in
+``mk_regs`` (the region still answers every access with ``PSLVERR``), the
+slot store's area port for ``OWN_RECOVERY`` and ``OWN_RJOB`` buffers, the
+engine's start from samples for a job, and the insertion of results
+between normal sectors in ``mk_commit`` are not built.
