@@ -99,8 +99,9 @@ other address of the region is unmapped.
      - FIR tap *j* of reader *r* [11:0], as in zone rows 4 to 6
 
 The settings registers are reset to zero and keep their values across
-commands, so software writes only what changes. A read returns zeros in
-the bits that no field uses.
+commands, so you write only what changes. A read returns zeros in the bits
+that no field uses, and an empty slot reads zero in ``TAG`` and in every
+field of ``RFIRST``.
 
 Commands
 --------
@@ -157,15 +158,24 @@ fields with the slot's registers:
    * - ``SET_LIMITS``
      - ``ITER_LIMIT``, ``GLOBAL_LIMIT``
 
-With the command in cycle *c*, the unit reads area word 0 in cycle *c* + 1
-when ``SET_TARGET``, ``SET_ERASE`` or ``SET_LIMITS`` is set, and writes the
-merged word 0 in cycle *c* + 3, the read data returning two cycles after the
-request. Then it writes words 1 and 2 in consecutive cycles when ``SET_FIR``
-is set (bits of word 2 above area bit 639 are written as zeros). In the
-cycle after the last write, or in cycle *c* + 1 when no bit is set, it
-raises ``o_rjob_request`` for the buffer and enters ``JOB``. The engine
-starts from the buffer's kept samples, so a re-decode never depends on the
-buffer's old LLRs or decoded bits.
+One sequence at a time rewrites an area. A sequence starts in the cycle
+after its command, or, while the other slot's sequence runs, in the cycle in
+which that sequence raises its job request. The lower slot starts first
+when both wait. With the sequence starting in cycle *q*:
+
+* when ``SET_TARGET``, ``SET_ERASE`` or ``SET_LIMITS`` is set, area word 0
+  is read in cycle *q* + 1, its data returns in *q* + 3, and the merged
+  word is written in *q* + 4,
+* when ``SET_FIR`` is set, words 1 and 2 are written in the two cycles
+  after word 0, or in *q* + 1 and *q* + 2 when word 0 is not rewritten
+  (bits of word 2 above area bit 639 are written as zeros), and
+* ``o_rjob_request`` is raised in the cycle after the last write, or in
+  *q* + 1 when no bit is set, and the slot shows ``JOB`` from that cycle.
+
+Each word takes the settings registers as they are in the cycle before
+its write, so you should not write a slot's settings while it is in
+``SETUP``. The engine starts from the buffer's kept samples, so a re-decode
+never depends on the buffer's old LLRs or decoded bits.
 
 The scheduler's ``o_rjob_done`` for the slot's buffer moves the slot to
 ``RESULT`` and sets ``LAST``, ``LAST_ITERATIONS``, ``LAST_GLOBALS`` and

@@ -135,19 +135,22 @@ module mk_recovery
   // Read the addressed register
   always_comb begin
     rsettings_t set;
+    logic held;
     set = settings_r[acc_slot];
+    held = state_r[acc_slot] != RS_EMPTY;
     acc_rdata = '0;
     case (acc_offset)
-      OFF_STATUS: acc_rdata = {tag_r[acc_slot], 13'd0, state_r[acc_slot]};
+      OFF_STATUS: acc_rdata = {held ? tag_r[acc_slot] : 16'd0, 13'd0, state_r[acc_slot]};
       OFF_FIRST:
-      acc_rdata = {
-        12'd0,
-        has_result_r[acc_slot],
-        last_globals_r[acc_slot],
-        last_iterations_r[acc_slot],
-        last_r[acc_slot],
-        first_r[acc_slot]
-      };
+      if (held)
+        acc_rdata = {
+          12'd0,
+          has_result_r[acc_slot],
+          last_globals_r[acc_slot],
+          last_iterations_r[acc_slot],
+          last_r[acc_slot],
+          first_r[acc_slot]
+        };
       OFF_ERROR: acc_rdata = {29'd0, error_r[acc_slot]};
       OFF_LIMITS: acc_rdata = {21'd0, set.global_limit, set.iter_limit};
       OFF_ERASE: acc_rdata = {30'd0, set.erase_mode};
@@ -319,7 +322,7 @@ module mk_recovery
         last_iterations_r[s] <= '0;
         last_globals_r[s] <= '0;
       end
-      if (command && acc_slot == SLOT_W'(s)) begin
+      if (command && acc_slot == SLOT_W'(s) && command_code == RE_NONE) begin
         mask_r[s] <= '{
             limits: i_reg_wdata[11],
             erase: i_reg_wdata[10],
