@@ -55,5 +55,41 @@ Stream
 
 Beats leave through a four-entry queue, so the unit holds its data under any
 pattern of ``i_rs_tready``, and a beat once valid stays valid and unchanged
-until it is taken. Without backpressure a sector of 513 beats takes about 520
-cycles.
+until it is taken.
+
+Timing
+------
+
+The unit takes a job in a cycle *J* in which ``i_job_valid`` is high and it
+is idle. Word requests start in *J* + 1, and at most four words are
+requested or waiting at a time. When the slot store answers every request
+two cycles later and ``i_rs_tready`` is high in every cycle, the cycles are
+fixed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - With data
+     - Status only
+   * - Chunk *k* (0 to 512) descrambled
+     - *J* + 4 + *k*
+     - none
+   * - Data beat *k* (0 to 511) first valid on the stream
+     - *J* + 6 + *k*
+     - none
+   * - ``o_done``, the scheduler's ``i_commit_done``
+     - *J* + 518
+     - *J* + 1
+   * - Status beat first valid on the stream
+     - *J* + 519
+     - *J* + 2
+   * - Next job taken, at the earliest
+     - *J* + 519
+     - *J* + 2
+
+Because the scheduler starts the next commit one cycle after
+``i_commit_done`` and raises ``o_commit_valid`` one cycle later, consecutive
+sectors with data reach the stream 520 cycles apart. A cycle with
+``i_rs_tready`` low while the queue is full holds the unit back by one
+cycle. ``make test-commit_timing`` checks the cycles of this table.

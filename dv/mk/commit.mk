@@ -1,2 +1,4 @@
-# Commit: lint only until the read path runs at the top level
+# Commit: lint and the timing test
 UNIT_LINT += mk_commit:rtl/commit/mk_commit.f
+
+$(eval $(call vtest,commit_timing,mk_commit_timing_tb,dv/tb/commit/mk_commit_timing_tb.f,,))
