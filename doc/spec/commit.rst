@@ -90,6 +90,7 @@ fixed:
 
 Because the scheduler starts the next commit one cycle after
 ``i_commit_done`` and raises ``o_commit_valid`` one cycle later, consecutive
-sectors with data reach the stream 520 cycles apart. A cycle with
-``i_rs_tready`` low while the queue is full holds the unit back by one
-cycle. ``make test-commit_timing`` checks the cycles of this table.
+sectors with data reach the stream 520 cycles apart. Under backpressure
+every event comes later, by an amount that depends on the pattern of
+``i_rs_tready``. ``make test-commit_timing`` checks the cycles of this
+table.
