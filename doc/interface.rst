@@ -309,7 +309,8 @@ outside the map.
    * - ``0x0000`` to ``0x00FF``
      - Control and status registers
    * - ``0x1000`` to ``0x1FFF``
-     - Recovery commands (not built, every access errors)
+     - Recovery slots and commands, laid out in the recovery specification
+       (the recovery unit is not yet connected, so every access errors)
    * - ``0x2000`` to ``0x3FFF``
      - Zone sets, programmed copy, set *s* row *r* word *w* at
        ``0x2000 + 0x200*s + 0x10*r + 4*w``

@@ -703,10 +703,11 @@ a sector at its own sync mark.
 Not built
 ---------
 
-* The recovery unit. The scheduler runs recovery jobs as specified above,
-  but no unit requests them yet. The read path ties ``i_rjob_request``
-  low and releases every recovery buffer at once, and the slot store does
-  not yet route ``OWN_RJOB`` buffers to their engine.
+* Recovery in the read path. The scheduler runs recovery jobs as
+  specified above, and ``mk_recovery`` is built and tested alone, but the
+  read path does not instantiate it yet. It ties ``i_rjob_request`` low and
+  releases every recovery buffer at once, and the slot store does not yet
+  route ``OWN_RJOB`` buffers to their engine.
 * The engine side of global iterations. ``o_global_ok`` is computed and
   checked here, but the engine in this tree does not yet start global
   iterations, so the read path ties ``i_global_start`` low.
