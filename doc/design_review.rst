@@ -87,7 +87,10 @@ result, the fix now in the design, and the test or run that covers it.
      - A per-record deadline, a global iteration only when it can end before
        it, and a pool cap of SLOTS − ENGINES − 2 budgets by default.
      - ``test-sched_directed`` (deadline expiry while decoding and while
-       waiting). The 48-sector throughput run does not exist yet.
+       waiting), ``test-sched_random`` (global iterations held back by the
+       pool, the deadline and the limit, each alone). The 48-sector
+       throughput run and the run of hard sectors without force-ends do not
+       exist yet.
    * - R8
      - The encoder must find each arriving column's blocks in a layer-ordered
        list, which is a RAM search, or wait for all data.
@@ -118,7 +121,11 @@ result, the fix now in the design, and the test or run that covers it.
      - high
      - A running recovery job is aborted and requeued whenever a normal
        sector is ready and no engine is free.
-     - Not built yet (recovery).
+     - ``test-sched_directed`` (a job yields its engine to a ready sector and
+       runs again), ``test-sched_random``, and the job ownership in
+       ``make formal``. The top-level test that commands recovery during
+       back-to-back reads does not exist yet, because recovery is not in the
+       read path.
    * - S1
      - After a late write word, the intake shifts every later word and every
        later sector by one word, with good parity, CRC and status. An
