@@ -570,8 +570,9 @@ Reset
 -----
 
 Reset clears every record, the ring pointers, the owner map (every buffer
-free), the engine states and generation bits, the pool, the cycle count,
-the expired flags and the overrun fields. Deadlines, record fields and the
+free), the pending recovery jobs, the engine states and generation bits,
+the pool, the cycle count, the expired flags and the overrun fields.
+Deadlines, record fields, the engines' record, buffer and job flags and the
 cap register are not reset. They are written before they are used. The
 units around the scheduler must be reset with it, because events and
 completions that refer to records from before the reset are ignored only
