@@ -637,9 +637,23 @@ inputs. Both runs are complete proofs, not bounded checks.
      - A commit or dispatch pulse names a buffer owned by its receiver
    * - ``credit_cap_held``
      - The pool never exceeds the cap it was last clamped to
+   * - ``owner_freeing_held``
+     - A buffer freed for a sync mark of the same cycle is one that a
+       record holds
+   * - ``owner_pending_recovery``
+     - Only recovery buffers carry a pending job, and a running job has one
+   * - ``engine_dispatch_idle``, ``engine_preempt_recovery``
+     - A dispatch finds an idle engine, and only an engine on a job is
+       aborted for a ready record
+   * - ``records_admit_room``, ``records_finish_open``
+     - A gate is admitted only into a free ring entry, and only an open
+       record retires
 
 Each property is a concurrent assertion in the RTL, so it also runs in
-every simulation. The serial numbers are ghost state that exists only
+every simulation. The assertions that check the engines' and the commit
+unit's handshakes (a completion only from a busy engine, abort-done only
+after an abort, commit done only during a commit) are left out of the
+proofs, which leave those inputs free, and run in simulation only. The serial numbers are ghost state that exists only
 outside synthesis. The proofs show safety only. That every admitted record
 is eventually committed depends on the environment delivering its events
 and is checked by the testbench at the end of every run.
