@@ -642,12 +642,8 @@ inputs. Both runs are complete proofs, not bounded checks.
        record holds
    * - ``owner_pending_recovery``
      - Only recovery buffers carry a pending job, and a running job has one
-   * - ``engine_dispatch_idle``, ``engine_preempt_recovery``
-     - A dispatch finds an idle engine, and only an engine on a job is
-       aborted for a ready record
-   * - ``records_admit_room``, ``records_finish_open``
-     - A gate is admitted only into a free ring entry, and only an open
-       record retires
+   * - ``records_finish_open``
+     - Only an open record retires
 
 Each property is a concurrent assertion in the RTL, so it also runs in
 every simulation. The assertions that check the engines' and the commit

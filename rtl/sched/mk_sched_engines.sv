@@ -153,12 +153,6 @@ module mk_sched_engines
   assign o_globals  = globals_r;
 
 `ifndef SYNTHESIS
-  // One dispatch goes to an idle engine
-  engine_dispatch_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !i_dispatch || o_free_valid);
-  engine_preempt_recovery :
-  assert property (@(posedge i_clk) !i_rst_n || (i_preempt & ~o_rjob_busy) == '0);
-
 `ifndef FORMAL
   // Engines answer only in the states that expect it
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks

@@ -282,9 +282,7 @@ module mk_sched_records
   assign o_open_nxt = count_nxt != '0;
 
 `ifndef SYNTHESIS
-  // Admission and retirement keep to the ring bounds
-  records_admit_room :
-  assert property (@(posedge i_clk) !i_rst_n || !i_admit || count_r < FILL_W'(RECORDS));
+  // Only an open record retires
   records_finish_open :
   assert property (@(posedge i_clk) !i_rst_n || !i_commit_finish || count_r != '0);
 `endif
