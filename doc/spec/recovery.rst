@@ -2,15 +2,14 @@ Recovery
 ========
 
 ``mk_recovery`` keeps the buffers of failed and force-ended sectors in two
-recovery slots, so that software can decode them again with other settings.
+recovery slots, so that you can decode them again with other settings.
 The scheduler hands a buffer over when a sector fails at commit or is
 force-ended (its ``o_recovery_valid``), and the unit places it in the
-lowest empty slot. Software reads the slot's tag and first status, writes
-the settings it wants, and commands a re-decode. The unit rewrites the
+lowest empty slot. You read the slot's tag and first status, write the
+settings you want, and command a re-decode. The unit rewrites the
 buffer's parameter area with the selected settings, asks the scheduler for
 a job, and keeps the job's result in the slot. The buffer stays in the slot
-until software releases it, and a slot can be re-decoded any number of
-times.
+until you release it, and a slot can be re-decoded any number of times.
 
 The scheduler runs a job only on an engine that no normal sector needs,
 and it aborts and later restarts a job when a normal sector waits (see the
