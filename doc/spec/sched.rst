@@ -682,7 +682,8 @@ fields carry random values.
        line end, and two recovery jobs on both engines with a release in
        the cycle of a job's dispatch, a release of a running job, an abort
        of the lower engine's job for a ready record and the job's second
-       run
+       run, and the grant around a global start at a limit of one (high in
+       the decision cycle and the two after it, low from the third)
    * - ``make test-sched_random``
      - defaults
      - 400,000 cycles of random gates, sync marks, no-sync gates,

@@ -230,6 +230,7 @@ module mk_sched_tb;
   longint last_global[ENGINES];
   longint last_dispatch[ENGINES];
   bit start_next[ENGINES];
+  bit [ENGINES-1:0] grant_seen[longint];
   longint trace_from = -1;
   int zone_sector_time, zone_commit_time, zone_budget, zone_cap, zone_cost, zone_limit;
 
@@ -390,6 +391,8 @@ module mk_sched_tb;
       push(cycle + (chance(param_stall_pct) ? pick(7, 300) : pick(0, 6)), EV_PARAM,
            int'(o_param_record));
 
+    grant_seen[cycle] = o_global_ok;
+    if (grant_seen.exists(cycle - 64)) grant_seen.delete(cycle - 64);
     if ((o_dispatch_valid & (o_dispatch_valid - 1'b1)) != '0)
       $fatal(1, "two dispatches in one cycle");
     for (int e = 0; e < ENGINES; e++) begin
@@ -1151,6 +1154,49 @@ module mk_sched_tb;
     end
   endtask
 
+  // A start decided on the grant is counted two cycles later and ends the grant at the limit
+  task automatic case_global_handshake();
+    int r, e, n;
+    longint decided;
+    $display("directed: global iteration grant, start and count");
+    defaults();
+    auto_engine = 0;
+    nosync_pct  = 0;
+    trunc_pct   = 0;
+    restart_pct = 0;
+    set_zone(4000, 0, 3000, 0, 200, 1);
+    push(cycle + 1, EV_GATE, 16'h1200, 10);
+    wait_records(int'(M_DECODE), 1, 2000);
+    r = oldest_in(int'(M_DECODE));
+    e = model.rec[r].engine;
+    n = 0;
+    while (!o_global_ok[e]) begin
+      if (n++ > 200) $fatal(1, "no grant for a sector below its limit");
+      tick();
+    end
+    push(cycle + 1, EV_GLOBAL, e);
+    ticks(6);
+    decided = last_global[e];
+    if (!grant_seen[decided][e] || !grant_seen[decided+1][e] || !grant_seen[decided+2][e]
+        || grant_seen[decided+3][e])
+      $fatal(
+          1,
+          "grant around a start decided in cycle %0d: %b %b %b %b",
+          decided,
+          grant_seen[decided][e],
+          grant_seen[decided+1][e],
+          grant_seen[decided+2][e],
+          grant_seen[decided+3][e]
+      );
+    $display("  grant high in D to D + 2 and low from D + 3 at the limit of one");
+    push(cycle + 1, EV_DONE, e, r, int'(model.eng_gen[e]), int'(ST_OK), 3);
+    ticks(4);
+    if (model.rec[r].globals != 1) $fatal(1, "record did not take one global iteration");
+    auto_engine = 1;
+    settle(5000);
+    check_drained("global handshake");
+  endtask
+
   // Random traffic with stalls on the read stream
   task automatic random_run(int run_cycles, bit mid_reset);
     longint phase_end = 0;
@@ -1219,6 +1265,7 @@ module mk_sched_tb;
       case_sync_meets_free(1'b1, 1'b0);
       case_sync_meets_free(1'b0, 1'b1);
       case_recovery_jobs();
+      case_global_handshake();
     end else begin
       random_run(run_cycles, 1'b1);
 
