@@ -198,6 +198,19 @@ module mk_read_path
   status_e recovery_status;
   logic recovery_release_r;
   logic [BUF_W-1:0] recovery_release_buffer_r;
+
+  // Recovery job results, unused until the recovery unit joins
+  logic dispatch_recovery;
+  logic [ENGINES-1:0] rjob_done;
+  logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer;
+  status_e [ENGINES-1:0] rjob_status;
+  logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals;
+  logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles;
+  logic unused_rjob;
+  assign unused_rjob = ^{dispatch_recovery, rjob_done, rjob_buffer, rjob_status, rjob_iterations,
+                         rjob_globals, rjob_cycles};
+
   owner_e [BUFFERS-1:0] owner;
   logic [BUFFERS-1:0][REC_W-1:0] owner_record;
   logic [BUFFERS-1:0][ENG_W-1:0] owner_engine;
@@ -533,18 +546,6 @@ module mk_read_path
       record_energy_r[REC_W'(energy_record)] <= energy;
     end
   end
-
-  // Recovery job results, unused until the recovery unit joins
-  logic dispatch_recovery;
-  logic [ENGINES-1:0] rjob_done;
-  logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer;
-  status_e [ENGINES-1:0] rjob_status;
-  logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations;
-  logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals;
-  logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles;
-  logic unused_rjob;
-  assign unused_rjob = ^{dispatch_recovery, rjob_done, rjob_buffer, rjob_status, rjob_iterations,
-                         rjob_globals, rjob_cycles};
 
   mk_sched #(
       .SLOTS         (SLOTS),
