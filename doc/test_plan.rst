@@ -74,6 +74,23 @@ is written with the unit.
    * - Completion and force-end in one cycle, deadline expiry, ring full
      - ``test-sched_directed``
      - R2, R7
+   * - Two engines finishing out of order and in one cycle, a sync mark that
+       meets a buffer freed by commit or truncation, the global iteration
+       grant by pool, deadline and limit
+     - ``test-sched_directed``, ``test-sched_random``, ``test-sched_odd``
+     - R1, R7
+   * - Recovery jobs on idle engines, aborted and run again for a ready
+       sector, releases that meet a running job
+     - ``test-sched_directed``, ``test-sched_random``, ``make formal``
+       (``sched_e1``, ``sched_e2``)
+     - R11
+   * - Recovery slots, registers, every command outcome, area rewrite and
+       results, with a reset in mid-traffic
+     - ``test-recovery``
+     - R11, unit only
+   * - Commit cycle timing without backpressure
+     - ``test-commit_timing``
+     - throughput model
    * - Write-read round trip for both codes
      - ``test-rt_write_read``, ``test-rt_offset``, ``test-rt_noisy``
      - round trip
