@@ -1,0 +1,264 @@
+// Model-checked read runs
+
+module rt_model_env;
+  import mk_pkg::*;
+
+  localparam logic [APB_ADDR_W-1:0] OVERRUN = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] FORCED = 16'h0034;
+  localparam int STATUS_OK = 0;
+  localparam int STATUS_ITER = 1;
+  localparam int STATUS_DEADLINE = 2;
+  localparam int STATUS_CRC = 3;
+  localparam int STATUS_FORCED = 4;
+  localparam int SECTORS_MAX = 64;
+
+  // One sector of the run and what the model expects of it
+  typedef struct {
+    int first;
+    int last;
+    int set;
+    logic [TAG_W-1:0] tag;
+    int status;
+    int iterations;
+    int globals;
+    int corrected;
+    int energy;
+    bit energy_known;
+  } sector_t;
+
+  string model_dir = "";
+  sector_t sectors[$];
+  logic [DATA_W-1:0] payload[$];
+  int rows_written = 0;
+
+  // Counts of the last check
+  int delivered_ok = 0;
+  int model_ok = 0;
+  int status_mismatches = 0;
+  int field_mismatches = 0;
+  int rtl_globals = 0;
+  int model_globals = 0;
+  int forced_count = 0;
+
+  // Program every row of a rows file (SET ROW HEX)
+  task automatic program_rows(input string path);
+    int fd;
+    string line;
+    int set;
+    int row;
+    logic [127:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open zone rows %s", path));
+    rows_written = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %h", set, row, value) != 3) h.fail($sformatf("unparsed row: %s", line));
+      rt.zone_write(set, row, value);
+      rows_written++;
+    end
+    $fclose(fd);
+    h.note($sformatf("model: %0d zone rows programmed from %s", rows_written, path));
+  endtask
+
+  // Read the gates, the payloads and the model's expectations of a run folder
+  task automatic load_run(input string dir);
+    int fd;
+    string line;
+    sector_t sector;
+    logic [DATA_W-1:0] word;
+    int index;
+    int got;
+    model_dir = dir;
+    sectors = {};
+    payload = {};
+
+    fd = $fopen({dir, "/run.gates"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/run.gates", dir));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      sector = '{default: 0};
+      if ($sscanf(line, "%d %d %d %h", sector.first, sector.last, sector.set, sector.tag) != 4)
+        h.fail($sformatf("unparsed gate: %s", line));
+      sectors.push_back(sector);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/run.payload"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/run.payload", dir));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed payload word: %s", line));
+      payload.push_back(word);
+    end
+    $fclose(fd);
+    if (payload.size() != DATA_BEATS * sectors.size())
+      h.fail($sformatf("%0d payload words for %0d sectors", payload.size(), sectors.size()));
+
+    // Model results, one line per gate in order
+    fd = $fopen({dir, "/expect.txt"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/expect.txt", dir));
+    index = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      int gate;
+      logic [15:0] tag;
+      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
+      got = $sscanf(
+          line,
+          "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
+          gate,
+          tag,
+          sectors[index].status,
+          sectors[index].iterations,
+          sectors[index].globals,
+          sectors[index].corrected,
+          sectors[index].energy,
+          sectors[index].energy_known
+      );
+      if (got != 8 || gate != index || tag != sectors[index].tag)
+        h.fail($sformatf("unparsed model line: %s", line));
+      index++;
+    end
+    $fclose(fd);
+    if (index != sectors.size())
+      h.fail($sformatf("model gives %0d gates, the run has %0d", index, sectors.size()));
+    h.note($sformatf("model: run %s with %0d sectors loaded", dir, sectors.size()));
+  endtask
+
+  // Queue the run's words and drive a read gate over every sector
+  task automatic play_run();
+    int fd;
+    string line;
+    logic [63:0] word;
+    logic [7:0] sample;
+    logic [0:0][LANES-1:0][ADC_W-1:0] adc;
+    logic [0:0][LANES-1:0][ADC_W-1:0] words[$];
+    int edges;
+
+    @(negedge h.clk);
+    if (h.adc_words.size() != 0) h.fail("ADC queue was not empty before the run");
+    fd = $fopen({model_dir, "/run.samples"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/run.samples", model_dir));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed sample line: %s", line));
+      for (int l = 0; l < LANES; l++) begin
+        sample = word[8*l+:8];
+        if (sample[1:0] != 2'b00) h.fail($sformatf("sample 0x%02x is not an ADC code", sample));
+        adc[0][l] = sample[7:2];
+      end
+      words.push_back(adc);
+    end
+    $fclose(fd);
+    h.note($sformatf("model: %0d ADC words queued", words.size()));
+
+    foreach (words[i]) h.adc_words.push_back(words[i]);
+    edges = 0;
+    foreach (sectors[i]) begin
+      rt.gate_words_of(sectors[i].first, sectors[i].last, sectors[i].set, sectors[i].tag,
+                       words[sectors[i].first], edges);
+    end
+    while (h.adc_words.size() != 0) @(posedge h.clk);
+  endtask
+
+  // Take one record per gate and compare it with the model
+  task automatic check_records(input string name, input int limit);
+    int taken;
+    int waited;
+    int end_index;
+    int beats;
+    logic [DATA_W-1:0] status;
+    int seen_status;
+    taken = rt.rs_taken;
+    delivered_ok = 0;
+    model_ok = 0;
+    status_mismatches = 0;
+    field_mismatches = 0;
+    rtl_globals = 0;
+    model_globals = 0;
+
+    foreach (sectors[i]) begin
+      waited = 0;
+      end_index = -1;
+      while (end_index < 0) begin
+        for (int k = taken; k < h.rs_log.size(); k++) begin
+          if (h.rs_log[k].user || h.rs_log[k].last) begin
+            end_index = k;
+            break;
+          end
+        end
+        if (end_index >= 0) break;
+        @(negedge h.clk);
+        waited++;
+        if (waited > limit) h.fail($sformatf("%s: record %0d did not arrive in %0d cycles", name, i, limit));
+      end
+      beats = end_index - taken;
+      status = h.rs_log[end_index].data;
+      seen_status = int'(status[19:16]);
+      if (!(h.rs_log[end_index].user && h.rs_log[end_index].last))
+        h.fail($sformatf("%s: record %0d status beat without TUSER and TLAST", name, i));
+      if (status[15:0] !== sectors[i].tag)
+        h.fail($sformatf("%s: record %0d has tag 0x%04x, expected 0x%04x (order)", name, i,
+                         status[15:0], sectors[i].tag));
+      if (sectors[i].status == STATUS_OK) model_ok++;
+      model_globals += sectors[i].globals;
+      rtl_globals += int'(status[23:21]);
+
+      // Status code, then data and the status fields of a decoded sector
+      if (seen_status != sectors[i].status) begin
+        status_mismatches++;
+        h.note($sformatf("%s: MISMATCH record %0d tag 0x%04x status %0d, model %0d", name, i,
+                         sectors[i].tag, seen_status, sectors[i].status));
+      end
+      if (seen_status == STATUS_OK) begin
+        if (beats != DATA_BEATS) h.fail($sformatf("%s: record %0d has %0d data beats", name, i, beats));
+        for (int k = 0; k < DATA_BEATS; k++) begin
+          if (h.rs_log[taken+k].data !== payload[DATA_BEATS*i+k])
+            h.fail($sformatf("%s: record %0d data beat %0d is 0x%016x, expected 0x%016x", name, i, k,
+                             h.rs_log[taken+k].data, payload[DATA_BEATS*i+k]));
+        end
+        delivered_ok += sectors[i].status == STATUS_OK;
+      end
+      if (seen_status == sectors[i].status &&
+          (seen_status == STATUS_OK || seen_status == STATUS_ITER || seen_status == STATUS_CRC)) begin
+        if (int'(status[31:24]) != sectors[i].iterations || int'(status[23:21]) != sectors[i].globals ||
+            int'(status[47:32]) != sectors[i].corrected) begin
+          field_mismatches++;
+          h.note($sformatf(
+                 "%s: MISMATCH record %0d fields iterations %0d globals %0d corrected %0d, model %0d %0d %0d",
+                 name, i, status[31:24], status[23:21], status[47:32], sectors[i].iterations,
+                 sectors[i].globals, sectors[i].corrected));
+        end
+        if (sectors[i].energy_known && int'(status[63:48]) != sectors[i].energy) begin
+          field_mismatches++;
+          h.note($sformatf("%s: MISMATCH record %0d energy %0d, model %0d", name, i, status[63:48],
+                           sectors[i].energy));
+        end
+      end
+      h.note($sformatf("%s: record %0d tag 0x%04x status %0d (model %0d), %0d beats, iterations %0d, globals %0d, corrected %0d",
+                       name, i, status[15:0], seen_status, sectors[i].status, beats, status[31:24],
+                       status[23:21], status[47:32]));
+      taken = end_index + 1;
+    end
+    rt.rs_taken = taken;
+  endtask
+
+  // Read the force-end counter
+  task automatic read_forced();
+    logic [31:0] value;
+    h.read_ok(FORCED, value);
+    forced_count = int'(value[15:0]);
+  endtask
+
+endmodule
+
+bind mk_tb_top rt_model_env model ();

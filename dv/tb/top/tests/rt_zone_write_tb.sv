@@ -1,0 +1,102 @@
+// Zone writes while sectors of the set are in flight
+
+module rt_zone_write_tb;
+  import mk_pkg::*;
+
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("rt_zone_write");
+    if (active) rt.active = 1'b1;
+  end
+
+  localparam int BROADCAST_CYCLES = 48;
+  localparam int RESTORE_MARGIN = 400;
+
+  string run_dir = "";
+  logic [127:0] good_rows[int];
+  int overwrites = 0;
+
+  // Keep the programmed rows of set 0 that the overwrite touches
+  task automatic keep_rows(input string path);
+    int fd;
+    string line;
+    int set;
+    int row;
+    logic [127:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %h", set, row, value) == 3 && set == 0) good_rows[row] = value;
+    end
+    $fclose(fd);
+  endtask
+
+  // Rewrite the back-end, equalizer and detector rows with other values
+  task automatic overwrite(input int index);
+    logic [127:0] value;
+    foreach (good_rows[row]) begin
+      if (row < 4 || row == 8) continue;
+      value = ~good_rows[row] ^ {4{32'(index * 32'h9E37_79B9)}};
+      if (row == 25) value[7:0] = 8'd1;
+      rt.zone_write(0, row, value);
+    end
+    overwrites++;
+  endtask
+
+  task automatic restore();
+    foreach (good_rows[row]) begin
+      if (row < 4 || row == 8) continue;
+      rt.zone_write(0, row, good_rows[row]);
+    end
+  endtask
+
+  // After each gate's broadcast, overwrite the set, and put it back before the next gate
+  task automatic disturb();
+    int next_first;
+    foreach (model.sectors[i]) begin
+      while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
+      repeat (BROADCAST_CYCLES) @(negedge h.clk);
+      overwrite(i);
+      next_first = (i + 1 < model.sectors.size()) ? model.sectors[i+1].first : -1;
+      if (next_first >= 0) begin
+        repeat (next_first - model.sectors[i].first - BROADCAST_CYCLES - RESTORE_MARGIN) @(negedge h.clk);
+      end
+      restore();
+      while (h.rd_gate === 1'b1) @(negedge h.clk);
+    end
+  endtask
+
+  initial begin
+    wait (active);
+    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
+    h.watchdog_limit = 300000;
+    h.reset(8);
+    model.program_rows({run_dir, "/rows.txt"});
+    keep_rows({run_dir, "/rows.txt"});
+    rt.load("code_23x152");
+    model.load_run(run_dir);
+
+    fork
+      model.play_run();
+      disturb();
+      model.check_records("rt_zone_write", 60000);
+    join
+    model.read_forced();
+    h.note($sformatf(
+           "rt_zone_write: %0d sectors, %0d set overwrites, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, force-ends %0d",
+           model.sectors.size(), overwrites, model.model_ok, model.delivered_ok,
+           model.status_mismatches, model.field_mismatches, model.forced_count));
+    if (model.status_mismatches != 0 || model.field_mismatches != 0) h.fail("records differ from the model");
+    if (model.forced_count != 0) h.fail("force-ends during the run");
+    rt.expect_quiet(2000);
+    h.note("rt_zone_write: PASS");
+    $finish;
+  end
+
+endmodule
+
+bind mk_tb_top rt_zone_write_tb test_rt_zone_write ();
