@@ -1051,3 +1051,60 @@ case line ``case INDEX FROM_SAMPLES GRANT ABORT`` tells the testbench to
 dispatch from samples or not, to allow ``GRANT`` global iterations and to
 abort in cycle ``ABORT`` after the dispatch. Cases cycle through all grants,
 no grant, a dispatch from samples and an abort.
+
+Design SNR
+~~~~~~~~~~
+
+The throughput target runs 48 back-to-back sectors at the design SNR. The
+design SNR is 19 dB in the channel generator's definition (transition peak
+over noise rms). It was chosen from the model before any top-level run of
+the target, because at it at least a quarter of the sectors need a global
+iteration, so the run borrows engine time between sectors. A sector needs a
+global iteration when its first decode does not converge within the zone's
+iteration limit.
+
+The study ran ``read_chain`` on 24 sectors per point (``dv/gen/rt_run.py``
+with seed 1000, the 23 x 152 code, ratio 1.02 with +0.3%, equalizer and
+detector rows from ``dv/gen/rt_eq_fit.py`` at each SNR) with the zone of the
+throughput target: an iteration limit of 4, a global limit of 2,
+``BUDGET`` 9,902, ``SECTOR_TIME`` 4,951, ``COMMIT_TIME`` 600 and
+``GLOBAL_COST`` 7,300, with two engines and eight slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - Sectors with a sync mark
+     - Need a global iteration
+     - Decoded in the budget
+   * - 22
+     - 24
+     - 0
+     - 24
+   * - 20
+     - 23
+     - 0
+     - 23
+   * - 19.5
+     - 23
+     - 2
+     - 21
+   * - 19
+     - 23
+     - 14
+     - 22
+   * - 18
+     - 22
+     - 22
+     - 3
+   * - 17
+     - 20
+     - 20
+     - 0
+
+The target's own 48 sectors (seed 4800) at 19 dB give 45 sync marks, 34 of
+them need a global iteration, and the model decodes 35 within the budget
+with 8,440 engine cycles per sector on average. The iteration limit of 4 and
+the global cost are zone settings of the test, chosen from the budget
+figures of the architecture (about one global iteration per sector beyond
+the first pass), not from results.
