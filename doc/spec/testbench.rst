@@ -173,3 +173,59 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
 
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
+
+Read runs checked against the model
+-----------------------------------
+
+These tests read runs of back-to-back sectors that the model has already
+evaluated, and compare every record with the model. Before the simulation,
+``make build-<test>`` writes the run into the test's build folder:
+``dv/gen/rt_run.py`` writes each sector with the write path model, renders it
+with the channel generator at the test's SNR and joins the sample words, with
+one read gate per sector from its gate word to 24 words after its last
+written bit. ``dv/gen/rt_rows.py`` writes the zone rows of set 0, and
+``read_chain`` runs the read chain, the scheduler and the engines on the
+same words and writes ``expect.txt``, one line per gate. The test programs
+the rows, loads the 23 x 152 code, plays the words with the read stream
+always ready, and checks each record against its line.
+
+* Records arrive in gate order, one per gate, with ``TUSER`` and ``TLAST``
+  on the status beat and the gate's tag.
+* The status code equals the model's. A difference is listed with the
+  record and counted.
+* A record with status ``OK`` carries the sector's payload in its 512 data
+  beats.
+* When the status codes agree on a decoded record (``OK``, ``ITER`` or
+  ``CRC``), the LDPC iterations, global iterations and corrected bits equal
+  the model's, and so does the error energy when the model knows it.
+* ``FORCED`` reads 0 at the end.
+
+The model's cycles of the sync mark and the line end depend on read path
+latencies that no specification states, so ``read_chain`` estimates them
+(see the reference model). A sector that the model decides within a few
+hundred cycles of its deadline can therefore differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+     - Checks beyond the list above
+   * - ``make test-rt_throughput``
+     - 48 sectors at the design SNR (19 dB), ratio 1.02 with +0.3%,
+       iteration limit 4, global limit 2, seed 4800
+     - Every sector that the model decodes is delivered ``OK``. The test
+       prints the sectors decoded and the global iterations of the RTL and
+       the model, and fails on a force-end
+   * - ``make test-rt_deadline``
+     - 32 sectors at 17.5 dB with an iteration limit of 20, seed 7000, so
+       the engines cannot keep up
+     - The model must end at least one sector at its deadline, and the RTL
+       must show no force-end
+   * - ``make test-rt_zone_write``
+     - 12 sectors at the design SNR, seed 3300. After each gate's broadcast
+       the test rewrites the set's equalizer, detector and back-end rows with
+       other values, and writes the programmed values back 400 cycles before
+       the next gate
+     - Every record equals the model, which uses the programmed values
+       throughout, so no sector in flight may see a rewritten field
