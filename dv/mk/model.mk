@@ -19,3 +19,18 @@ $(BUILD)/model/libmk.a: $(MODEL_OBJ)
 $(BUILD)/model/bin/%: dv/model/tools/%.c $(BUILD)/model/libmk.a
 	@mkdir -p $(dir $@)
 	$(MODEL_CC) $(MODEL_CFLAGS) $< $(BUILD)/model/libmk.a -lm -o $@
+
+# Back-end model self-test: ordering and force-end bounds of three runs
+TESTS += model_be
+.PHONY: build-model_be run-model_be test-model_be
+build-model_be: $(BUILD)/model/bin/backend_run
+run-model_be:
+	@set -e; for r in ready held slow; do \
+	  echo "model_be: $$r"; \
+	  $(BUILD)/model/bin/backend_run dv/tests/cases/backend/$$r.run | tail -n 2; \
+	done
+	@$(BUILD)/model/bin/backend_run dv/tests/cases/backend/slow.run | grep -q "DEADLINE [1-9]" \
+	  || { echo "model_be: FAIL the slow run ends no sector at its deadline"; exit 1; }
+	@echo "model_be: PASS"
+test-model_be: build-model_be
+	@$(MAKE) --no-print-directory run-model_be

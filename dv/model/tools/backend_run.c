@@ -23,7 +23,7 @@ static void usage(void) {
           "    sector GATE SYNC LINE_END TAG awgn EBN0 SEED\n"
           "    sector GATE SYNC LINE_END TAG llr FILE\n"
           "    train COUNT FIRST_GATE SPACING SYNC_DELAY LINE_DELAY EBN0 SEED\n"
-          "    expect FORCED_MAX\n");
+          "    expect FORCED_MIN FORCED_MAX\n");
   exit(2);
 }
 
@@ -93,6 +93,7 @@ int main(int argc, char **argv) {
   be_result_t result;
   static char line[LINE_MAX_CHARS];
   int count = 0;
+  int forced_min = 0;
   int forced_max = -1;
   int have_code = 0;
 
@@ -144,7 +145,7 @@ int main(int argc, char **argv) {
         goto bad;
       cfg.ready.seed = seed32;
     } else if (!strcmp(key, "expect")) {
-      if (sscanf(line, "%*s %d", &forced_max) != 1) goto bad;
+      if (sscanf(line, "%*s %d %d", &forced_min, &forced_max) != 2) goto bad;
     } else if (!strcmp(key, "sector") || !strcmp(key, "train")) {
       int train = !strcmp(key, "train");
       if (!have_code) goto bad;
@@ -235,8 +236,12 @@ int main(int argc, char **argv) {
     printf("backend_run: FAIL %d records committed out of order\n", result.out_of_order);
     return 1;
   }
-  if (forced_max >= 0 && result.forced > forced_max) {
-    printf("backend_run: FAIL %d force-ends, at most %d expected\n", result.forced, forced_max);
+  if ((forced_max >= 0 && result.forced > forced_max) || result.forced < forced_min) {
+    printf("backend_run: FAIL %d force-ends, %d to %d expected\n", result.forced, forced_min, forced_max);
+    return 1;
+  }
+  if (result.committed + result.refused != count) {
+    printf("backend_run: FAIL %d of %d gates committed or refused\n", result.committed + result.refused, count);
     return 1;
   }
   printf("backend_run: PASS\n");
