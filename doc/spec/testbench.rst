@@ -218,8 +218,9 @@ hundred cycles of its deadline can therefore differ.
        prints the sectors decoded and the global iterations of the RTL and
        the model, and fails on a force-end
    * - ``make test-rt_deadline``
-     - 32 sectors at 17.5 dB with an iteration limit of 20, seed 7000, so
-       the engines cannot keep up
+     - 32 sectors at 18 dB with an iteration limit of 40, seed 7000, so
+       the engines cannot keep up. The model ends 23 of them at their
+       deadline, and 7 have no sync mark
      - The model must end at least one sector at its deadline, and the RTL
        must show no force-end
    * - ``make test-rt_zone_write``

@@ -34,5 +34,5 @@ build-$(1): $(BUILD)/$(1)/expect.txt
 endef
 
 $(eval $(call model_top,rt_throughput,$(DESIGN_SNR),48,$(MTOP_SEED_THROUGHPUT),0x4800,4,2))
-$(eval $(call model_top,rt_deadline,17.5,32,$(MTOP_SEED_DEADLINE),0x7000,20,2))
+$(eval $(call model_top,rt_deadline,18,32,$(MTOP_SEED_DEADLINE),0x7000,40,2))
 $(eval $(call model_top,rt_zone_write,$(DESIGN_SNR),12,$(MTOP_SEED_ZONE_WRITE),0x3300,4,2))
