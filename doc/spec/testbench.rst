@@ -230,3 +230,8 @@ hundred cycles of its deadline can therefore differ.
        the next gate
      - Every record equals the model, which uses the programmed values
        throughout, so no sector in flight may see a rewritten field
+   * - ``make test-rt_held``
+     - 16 sectors at 22 dB, seed 1100, with ``TREADY`` low from the run's
+       first word for nine and a half sector times (47,443 words)
+     - The model force-ends the two oldest sectors past their line pass
+       (the second and third), and ``FORCED`` must equal the model's count
