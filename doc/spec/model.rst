@@ -711,7 +711,7 @@ Vector tools
      - Output
    * - ``ldpc_vectors``
      - ``--code FILE`` or ``--random MB NB --z Z``, ``--out FILE``,
-       optional ``--cases N``, ``--seed S``, ``--reverse``
+       optional ``--cases N``, ``--seed S``, ``--reverse``, ``--no-resume``
      - One vector file in the format of the decoder specification, and one
        progress line per case with the model's iterations, cycles, stalls
        and bypass reads

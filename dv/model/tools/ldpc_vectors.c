@@ -18,13 +18,14 @@ typedef struct {
   int info_bits;
   int cases;
   int reverse;
+  int no_resume;
   uint64_t seed;
 } options_t;
 
 static void usage(void) {
   fprintf(stderr,
           "usage: ldpc_vectors (--code FILE | --random MB NB) --out FILE [--z Z] [--info-bits N]\n"
-          "                    [--cases N] [--seed S] [--reverse]\n");
+          "                    [--cases N] [--seed S] [--reverse] [--no-resume]\n");
   exit(2);
 }
 
@@ -52,6 +53,8 @@ static void parse(int argc, char **argv, options_t *opt) {
       opt->seed = strtoull(argv[++i], NULL, 0);
     } else if (!strcmp(argv[i], "--reverse")) {
       opt->reverse = 1;
+    } else if (!strcmp(argv[i], "--no-resume")) {
+      opt->no_resume = 1;
     } else {
       usage();
     }
@@ -118,10 +121,11 @@ int main(int argc, char **argv) {
   char message[128];
   const double ebn0_db[] = {4.2, 3.7, 3.5, 2.8, 3.6, 3.7, 3.9, 0.0};
   const int limits[] = {20, 20, 20, 6, 20, 1, 0, 3};
-  const int resumes[12] = {0, 0, 0, 1, 0, 2, 0, 0, 0, 0, 0, 0};
+  int resumes[12] = {0, 0, 0, 1, 0, 2, 0, 0, 0, 0, 0, 0};
   ldpc_fixed_state_t *state = ldpc_fixed_state_new();
 
   parse(argc, argv, &opt);
+  if (opt.no_resume) memset(resumes, 0, sizeof(resumes));
   if (opt.code_path ? ldpc_code_read(&code, opt.z, opt.code_path)
                     : ldpc_code_random(&code, opt.z, opt.random_mb, opt.random_nb, 3, 5, opt.seed)) {
     fprintf(stderr, "ldpc_vectors: no code\n");
