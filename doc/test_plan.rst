@@ -86,14 +86,14 @@ is written with the unit.
      -
      - round trip
    * - Read stream held off for nine sector times during back-to-back reads
-     -
+     - ``test-rt_held``
      - R1
    * - A sync mark with every slot busy at the top level
-     -
+     - ``test-rt_held``
      - requirements
    * - Zone write after each gate with both engines busy, compared sector by
        sector
-     -
+     - ``test-rt_zone_write``
      - R3
    * - Back-to-back gates on one set with restore and a software write in
        mid-gate
@@ -104,8 +104,12 @@ is written with the unit.
      -
      - S4, needs global iterations
    * - 48 back-to-back sectors at the design SNR with two engines
-     -
+     - ``test-rt_throughput``
      - R7, R10, throughput target
+   * - Hard sectors at low SNR with the controller reading: deadlines, no
+       force-end
+     - ``test-rt_deadline``
+     - R7
    * - Recovery commanded during back-to-back reads, no force-end
      -
      - R11, needs recovery
