@@ -82,7 +82,13 @@ is written with the unit.
      - ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_backpressure``,
        ``test-rt_b2b``, ``test-rt_reset``
      - round trip
-   * - Round trip compared with the C model sector by sector
+   * - Read runs compared with the C model sector by sector (written by the
+       write path model, not through the RTL write path)
+     - ``test-rt_throughput``, ``test-rt_zone_write``, ``test-rt_deadline``,
+       ``test-rt_held``
+     - round trip
+   * - Round trip through the RTL write path compared with the C model
+       sector by sector
      -
      - round trip
    * - Read stream held off for nine sector times during back-to-back reads
