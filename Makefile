@@ -22,7 +22,10 @@ BUILD_sr_P :=
 BUILD_tdmr_F := $(TDMR_F)
 BUILD_tdmr_P := -GREADERS=2
 
-VTB_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+# Threads of one Verilator build (0 takes every core); make test passes a small number
+VJOBS ?= 0
+
+VTB_FLAGS := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
 
 # Registries filled by the unit fragments
@@ -40,6 +43,50 @@ build-$(1):
 	$(VERILATOR) $(VTB_FLAGS) --top-module $(2) -f $(3) $(4) --Mdir $(BUILD)/$(1)/obj -o ../sim > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
 run-$(1):
 	cd $(BUILD)/$(1) && ./sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(5)
+test-$(1): build-$(1)
+	@$(MAKE) --no-print-directory run-$(1)
+endef
+
+# Top-level testbench: one build per configuration, holding every file in dv/tb/top/tests
+TOP_F := dv/tb/top/mk_tb_top.f
+TOP_TESTS_SV := $(sort $(wildcard dv/tb/top/tests/*.sv))
+TOP_DPI := -CFLAGS -I$(CURDIR)/dv/model/include $(CURDIR)/dv/tb/top/write_model_dpi.cpp \
+	$(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
+TOP_DEPS := Makefile $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
+
+# Configurations: parameter overrides of mk_tb_top
+TOP_CONFIGS := sr tdmr
+TOP_P_sr :=
+TOP_P_tdmr := -GREADERS=2
+TOP_USED :=
+
+# Build one configuration; the lock keeps two makes from building the same one at once
+define topconfig
+.PHONY: build-top-$(1)
+build-top-$(1): $(BUILD)/top_$(1)/sim
+$(BUILD)/top_$(1)/sim: $(TOP_DEPS)
+	@mkdir -p $(BUILD)/top_$(1)
+	@echo "build: top-level configuration $(1)"
+	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) --timescale 1ns/1ps \
+	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) \
+	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
+endef
+
+$(foreach c,$(TOP_CONFIGS),$(eval $(call topconfig,$(c))))
+
+# Top-level test: name, configuration, run arguments. It runs in its own folder from the
+# configuration's shared simulator; add prerequisites of its folder to build-NAME.
+define toptest
+TESTS += $(1)
+TOP_USED += $(2)
+.PHONY: build-$(1) run-$(1) test-$(1)
+build-$(1): build-top-$(2)
+	@mkdir -p $(BUILD)/$(1)
+run-$(1):
+	@mkdir -p $(BUILD)/$(1)
+	cd $(BUILD)/$(1) && $(abspath $(BUILD))/top_$(2)/sim +test=$(1) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3)
 test-$(1): build-$(1)
 	@$(MAKE) --no-print-directory run-$(1)
 endef
@@ -93,11 +140,14 @@ elab-%:
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" \
 	  || { echo "elab: FAIL $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
-# Run every test, keep going, and summarize
+# Run every test, keep going, and summarize. The shared top-level builds come first, so that
+# the tests that use them only run.
+TEST_VJOBS ?= 2
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix result-,$(TESTS)) || true
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) $(addprefix build-top-,$(sort $(TOP_USED))) || true
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) $(addprefix result-,$(TESTS)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 result-%:

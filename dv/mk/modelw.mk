@@ -1,10 +1,8 @@
 # Write path model, target codes and top-level write tests
 
-# Every test builds its own copies, so tests run in parallel share no outputs
+# Every test builds its own parity tool, so tests run in parallel share no outputs
 MODELW_CODES := $(CURDIR)/dv/tests/cases/codes
 MODELW_SRC := $(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
-MODELW_VFLAGS := --timescale 1ns/1ps -CFLAGS -I$(CURDIR)/dv/model/include \
-	$(CURDIR)/dv/tb/top/write_model_dpi.cpp $(MODELW_SRC)
 
 # Regenerate the target codes
 .PHONY: codes
@@ -36,7 +34,7 @@ test-model_w: build-model_w
 
 # Top-level write tests against the model, each with its own parity tool
 define modelw_test
-$(eval $(call vtest,$(1),$(1)_tb,dv/tb/top/$(1)_tb.f,$(MODELW_VFLAGS),+codes=$(MODELW_CODES) +parity=$(abspath $(BUILD)/$(1)/parity_check)))
+$(eval $(call toptest,$(1),sr,+codes=$(MODELW_CODES) +parity=$(abspath $(BUILD)/$(1)/parity_check)))
 build-$(1): $(BUILD)/$(1)/parity_check
 $(BUILD)/$(1)/parity_check: dv/model/tools/parity_check.c
 	@mkdir -p $$(dir $$@)

@@ -12,9 +12,9 @@ $(BUILD)/top_regs/regs.txt: dv/tb/top/regs_header_dump.c sw/mk_regs.h
 	$(REGS_CC) -O2 -std=c11 -Wall -Wextra -Werror -Isw $< -o $(BUILD)/top_regs/regs_header_dump
 	$(BUILD)/top_regs/regs_header_dump > $@
 
-$(eval $(call vtest,top_regs,tb_top_regs,dv/tb/top/tb_top_regs.f,--timescale 1ns/1ps,))
+$(eval $(call toptest,top_regs,sr,))
 build-top_regs: $(BUILD)/top_regs/regs.txt
 
-$(eval $(call vtest,top_gates,tb_top_gates,dv/tb/top/tb_top_gates.f,--timescale 1ns/1ps,+codes=$(REGS_CODES)))
+$(eval $(call toptest,top_gates,sr,+codes=$(REGS_CODES)))
 
-$(eval $(call vtest,top_loader,tb_top_loader,dv/tb/top/tb_top_loader.f,--timescale 1ns/1ps,+codes=$(REGS_CODES)))
+$(eval $(call toptest,top_loader,sr,+codes=$(REGS_CODES)))

@@ -12,7 +12,7 @@ $(BUILD)/%/rt_eq.txt: dv/gen/rt_eq_fit.py
 	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(call rt_snr,$*) --out $@
 
 define rt_test
-$(eval $(call vtest,$(1),$(1)_tb,dv/tb/top/$(1).f,--timescale 1ns/1ps,\
+$(eval $(call toptest,$(1),sr,\
 	+root=$(CURDIR) +python=$(PYTHON) +snr=$(call rt_snr,$(1)) +outdir=$(abspath $(BUILD)/$(1)) \
 	+eq=$(abspath $(BUILD)/$(1)/rt_eq.txt)))
 build-$(1): $(BUILD)/$(1)/rt_eq.txt

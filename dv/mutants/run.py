@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each active mutant to a copy of the tree and run the test that must catch it."""
+"""Apply each active mutant to a copy of the tree and run the tests that must catch it."""
 import argparse
 import concurrent.futures
 import pathlib
@@ -10,6 +10,7 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 RUN_SECONDS = 600
+VJOBS = 2
 
 
 def rows():
@@ -17,7 +18,8 @@ def rows():
         if line.startswith("#") or not line.strip():
             continue
         ident, unit, kind, path, number, test, old, new = line.split("\t")
-        yield dict(id=ident, unit=unit, kind=kind, path=path, line=int(number), test=test, old=old, new=new)
+        yield dict(id=ident, unit=unit, kind=kind, path=path, line=int(number), tests=test.split(","),
+                   old=old, new=new)
 
 
 def listed(name):
@@ -45,17 +47,26 @@ def run_one(row, build):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
+    # Build once for every test of the row; top-level tests of one configuration share a build
     log = open(copy / "mutant.log", "w")
-    built = subprocess.run(["make", "--no-print-directory", f"build-{row['test']}"], cwd=copy,
+    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}"]
+    built = subprocess.run(make + [f"build-{test}" for test in row["tests"]], cwd=copy,
                            stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return row, "does not build"
-    try:
-        ran = subprocess.run(["make", "--no-print-directory", f"run-{row['test']}"], cwd=copy,
-                             stdout=log, stderr=subprocess.STDOUT, timeout=RUN_SECONDS)
-    except subprocess.TimeoutExpired:
-        return row, "timed out"
-    return row, "killed" if ran.returncode != 0 else "survived"
+
+    # Run the tests in turn until one fails
+    for test in row["tests"]:
+        log.write(f"mutant: running {test}\n")
+        log.flush()
+        try:
+            ran = subprocess.run(make + [f"run-{test}"], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                 timeout=RUN_SECONDS)
+        except subprocess.TimeoutExpired:
+            return row, f"timed out in {test}"
+        if ran.returncode != 0:
+            return row, f"killed by {test}"
+    return row, "survived"
 
 
 def main():
@@ -69,17 +80,17 @@ def main():
     waived = listed("waived.txt") | listed("equivalent.txt")
     known = listed("known.txt")
     selected = [r for r in rows() if r["unit"] in active]
-    print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}")
+    print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(lambda r: run_one(r, build), selected):
             accepted = outcome == "survived" and row["id"] in waived
             listed_known = outcome == "survived" and row["id"] in known
-            ok = outcome == "killed" or accepted or listed_known
+            ok = outcome.startswith("killed") or accepted or listed_known
             bad += not ok
             note = " (waived or proved equivalent)" if accepted else ""
             note += " (known issue)" if listed_known else ""
-            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}")
+            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}", flush=True)
     killed = len(selected) - bad
     print(f"mutants: {killed} passed, {bad} failed")
     sys.exit(1 if bad else 0)

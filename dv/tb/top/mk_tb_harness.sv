@@ -158,6 +158,36 @@ module mk_tb_harness
     end
   end
 
+  // Test selection by +test=NAME
+  string test_name = "";
+  string test_names[$];
+
+  // Register a test and tell whether it is the selected one
+  function automatic bit selected(input string name);
+    foreach (test_names[i]) begin
+      if (test_names[i] == name) $fatal(1, "harness: test %s is bound twice", name);
+    end
+    test_names.push_back(name);
+    void'($value$plusargs("test=%s", test_name));
+    return test_name == name;
+  endfunction
+
+  // Fail unless exactly one bound test answers to +test
+  initial begin
+    bit found;
+    #1;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      $fatal(1, "harness: no +test=<name>, this build holds %0d tests", test_names.size());
+    end
+    found = 1'b0;
+    foreach (test_names[i]) found |= (test_names[i] == test_name);
+    if (!found) begin
+      $fatal(1, "harness: no test %s in this build (READERS %0d)", test_name, READERS);
+    end
+    $display("harness: running %s, one of %0d tests in this build (READERS %0d)", test_name,
+             test_names.size(), READERS);
+  end
+
   // Report progress
   function automatic void note(input string text);
     $display("[%0d] %s", cycle, text);

@@ -1,3 +1,7 @@
 -f rtl/mk_channel_sr.f
 dv/tb/top/mk_tb_pkg.sv
+dv/tb/top/write_tb_pkg.sv
 dv/tb/top/mk_tb_harness.sv
+dv/tb/top/rt_env.sv
+dv/tb/top/write_env.sv
+dv/tb/top/mk_tb_top.sv

@@ -3,7 +3,8 @@
 module rt_env;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Set by the selected round-trip test
+  bit active = 1'b0;
 
   localparam logic [APB_ADDR_W-1:0] ERRORS = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] WSTAT = 16'h0050;
@@ -48,6 +49,7 @@ module rt_env;
   logic [DATA_W-1:0] last_status;
 
   initial begin
+    wait (active);
     if (!$value$plusargs("root=%s", root)) h.fail("missing +root=<repository>");
     if (!$value$plusargs("outdir=%s", outdir)) h.fail("missing +outdir=<folder>");
     if (!$value$plusargs("eq=%s", eq_rows)) h.fail("missing +eq=<zone rows file>");

@@ -71,7 +71,8 @@ module write_env;
   localparam int STATUS_BITS = 21;
   localparam int DEFAULT_LEAD = -48;
 
-  mk_tb_harness h ();
+  // Set by the selected write test
+  bit active = 1'b0;
 
   // Test settings
   string codes_dir = "dv/tests/cases/codes";
@@ -100,7 +101,7 @@ module write_env;
 
   // Record pins, transfers and gate edges for the model. Gates are ignored in the cycle in which
   // reset rises, so a gate held through reset rises in the cycle after it.
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n && record_q) begin
       mkw_dpi_pins(h.cycle, int'(h.wr_enable), int'(h.wr_count), int'(h.wr_bits),
                    int'(h.wr_precomp), int'(h.ws_tready));
@@ -129,7 +130,7 @@ module write_env;
 
   // Writer and stream outputs stay idle in every cycle after one with reset low. The first cycle
   // with reset low still shows the registers of the cycle before, because reset is synchronous.
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (!reset_q) begin
       if (h.wr_enable || h.wr_count != '0 || h.ws_tready) begin
         fail($sformatf(

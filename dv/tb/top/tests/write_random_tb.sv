@@ -4,10 +4,15 @@ module write_random_tb;
   import mk_pkg::*;
   import write_tb_pkg::*;
 
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("write_random");
+    if (active) wr.active = 1'b1;
+  end
+
   localparam logic [63:0] SEED_RANDOM_TRAFFIC = 64'h4A4D_0001_7EAF_F1C0;
   localparam int SECTORS = 16;
-
-  write_env e ();
 
   // Gates, packets and status reads in three threads, so packets queue behind earlier gates
   task automatic queued_traffic(input write_rng rng, input int gates);
@@ -17,7 +22,7 @@ module write_random_tb;
     int next_status;
     bit gates_done;
     int first;
-    first = e.gates_seen;
+    first = wr.gates_seen;
 
     // Plan every gate: 0 full sector, 1 early fall, 2 short pulse then a gate inside 64 cycles
     for (int n = 0; n < gates; n++) begin
@@ -33,7 +38,7 @@ module write_random_tb;
         n++;
       end
     end
-    e.note($sformatf("queued: %0d gates planned", kind.size()));
+    wr.note($sformatf("queued: %0d gates planned", kind.size()));
 
     gates_done  = 1'b0;
     next_status = 0;
@@ -45,16 +50,16 @@ module write_random_tb;
           int status, header;
           logic [63:0] draw;
           draw = rng.next();
-          e.gate_rise(set[n], TAG_W'(16'h8000 + n), kind[n] != 3);
-          void'(e.mkw_dpi_outcome(first + n, t0, t_last, push, status, header));
+          wr.gate_rise(set[n], TAG_W'(16'h8000 + n), kind[n] != 3);
+          void'(wr.mkw_dpi_outcome(first + n, t0, t_last, push, status, header));
           case (kind[n])
-            0: e.gate_fall_at(t_last + 1 + longint'(draw[4:0]));
-            1: e.gate_fall_at(t0 + 3 + longint'(draw[27:16] % 3000));
-            2: e.gate_fall_at(e.h.cycle + 12);
-            default: e.gate_fall_at(e.h.cycle + 200);
+            0: wr.gate_fall_at(t_last + 1 + longint'(draw[4:0]));
+            1: wr.gate_fall_at(t0 + 3 + longint'(draw[27:16] % 3000));
+            2: wr.gate_fall_at(h.cycle + 12);
+            default: wr.gate_fall_at(h.cycle + 200);
           endcase
-          if (kind[n] == 2) e.idle(10);
-          else e.idle(70 + int'(draw[39:32] % 40));
+          if (kind[n] == 2) wr.idle(10);
+          else wr.idle(70 + int'(draw[39:32] % 40));
         end
         gates_done = 1'b1;
       end
@@ -64,9 +69,9 @@ module write_random_tb;
         for (int n = 0; n < kind.size(); n++) begin
           logic [63:0] data[$];
           int none[$];
-          e.make_payload(rng.next(), data);
-          e.send_packet(TAG_W'(16'h8000 + n), data, pace_e'(pace[n]), first + n, none,
-                        32'(rng.next()), 2);
+          wr.make_payload(rng.next(), data);
+          wr.send_packet(TAG_W'(16'h8000 + n), data, pace_e'(pace[n]), first + n, none,
+                         32'(rng.next()), 2);
         end
       end
 
@@ -76,23 +81,23 @@ module write_random_tb;
           longint t0, t_last, push;
           int status, header;
           logic [31:0] value;
-          e.idle(300);
-          if (e.gates_seen <= first + next_status) continue;
-          void'(e.mkw_dpi_outcome(first + next_status, t0, t_last, push, status, header));
-          if (push < 0 || push + 4 > e.h.cycle) continue;
-          e.h.read_ok(e.WSTAT, value);
+          wr.idle(300);
+          if (wr.gates_seen <= first + next_status) continue;
+          void'(wr.mkw_dpi_outcome(first + next_status, t0, t_last, push, status, header));
+          if (push < 0 || push + 4 > h.cycle) continue;
+          h.read_ok(wr.WSTAT, value);
           if (!value[31] || value[20:0] !== 21'(status)) begin
-            e.fail($sformatf(
-                   "queued: gate %0d status 0x%08x, expected 0x%06x", next_status, value, status));
+            wr.fail($sformatf(
+                    "queued: gate %0d status 0x%08x, expected 0x%06x", next_status, value, status));
           end
-          e.note($sformatf("queued: gate %0d write status 0x%06x as expected", next_status, status
-                 ));
+          wr.note($sformatf("queued: gate %0d write status 0x%06x as expected", next_status, status
+                  ));
           next_status++;
         end
-        e.note($sformatf("queued: %0d write statuses as expected", next_status));
+        wr.note($sformatf("queued: %0d write statuses as expected", next_status));
       end
     join
-    e.check_model("queued");
+    wr.check_model("queued");
   endtask
 
   initial begin
@@ -107,20 +112,22 @@ module write_random_tb;
     int sectors;
     int queued;
 
+    wait (active);
+
     // Take another seed or length from the command line when exploring
     seed = SEED_RANDOM_TRAFFIC;
     sectors = SECTORS;
     void'($value$plusargs("random_seed=%h", seed));
     void'($value$plusargs("random_sectors=%d", sectors));
     queued = sectors;
-    e.note($sformatf("write_random: seed 0x%016x, %0d sectors", seed, sectors));
+    wr.note($sformatf("write_random: seed 0x%016x, %0d sectors", seed, sectors));
     rng  = new(seed);
     sets = '{SET_FAST, SET_SLOW, SET_MID};
-    e.start(64'(sectors) * 40000 + 20000);
-    e.program_zone(SET_FAST, ZONE_FAST);
-    e.program_zone(SET_SLOW, ZONE_SLOW);
-    e.program_zone(SET_MID, ZONE_MID);
-    e.load_code("code_23x152");
+    wr.start(64'(sectors) * 40000 + 20000);
+    wr.program_zone(SET_FAST, ZONE_FAST);
+    wr.program_zone(SET_SLOW, ZONE_SLOW);
+    wr.program_zone(SET_MID, ZONE_MID);
+    wr.load_code("code_23x152");
 
     for (int n = 0; n < sectors; n++) begin
       logic [63:0] draw;
@@ -134,7 +141,7 @@ module write_random_tb;
       logic [TAG_W-1:0] user;
 
       // Change code halfway
-      if (n == sectors / 2) e.load_code("code_17x152");
+      if (n == sectors / 2) wr.load_code("code_17x152");
 
       // Draw the sector's shape
       draw = rng.next();
@@ -143,7 +150,7 @@ module write_random_tb;
       tag = draw[31:16];
       user = (draw[35:32] == 0) ? ~tag : tag;
       period = 2 + int'(draw[37:36]);
-      e.make_payload(rng.next(), data);
+      wr.make_payload(rng.next(), data);
       case (draw[41:40])
         2'd0: pace = PACE_FAST;
         2'd1: pace = PACE_RANDOM;
@@ -170,12 +177,14 @@ module write_random_tb;
         offset = -1 - int'(shape[31:24] % 400);
       end
       label = $sformatf("random_%0d", n);
-      e.write_sector(label, set, tag, user, data, pace, lead, 32'(draw[63:48]), period, fall,
-                     offset, fall == FALL_LATE || (fall == FALL_TLAST && offset == -1));
+      wr.write_sector(label, set, tag, user, data, pace, lead, 32'(draw[63:48]), period, fall,
+                      offset, fall == FALL_LATE || (fall == FALL_TLAST && offset == -1));
     end
 
     queued_traffic(rng, queued);
-    e.finish("write_random");
+    wr.finish("write_random");
   end
 
 endmodule
+
+bind mk_tb_top write_random_tb test_write_random ();

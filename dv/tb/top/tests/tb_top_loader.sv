@@ -3,7 +3,11 @@
 module tb_top_loader;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("top_loader");
+  end
 
   string codes_dir;
   logic [31:0] dec_seen[$];
@@ -15,7 +19,7 @@ module tb_top_loader;
   logic valid_q = 1'b0;
 
   // Capture the code store writes and the commit timing
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n) begin
       if (h.dut.dec_we) begin
         if (int'(h.dut.dec_addr) != dec_seen.size()) h.fail("decoder store address out of order");
@@ -199,6 +203,8 @@ module tb_top_loader;
     mk_tb_pkg::mk_tb_code bad;
     logic [31:0] value;
 
+    wait (active);
+
     h.note("tb_top_loader: start");
     if (!$value$plusargs("codes=%s", codes_dir)) h.fail("missing +codes=<folder>");
     h.reset(4);
@@ -343,3 +349,5 @@ module tb_top_loader;
   end
 
 endmodule
+
+bind mk_tb_top tb_top_loader test_top_loader ();

@@ -3,7 +3,11 @@
 module tb_top_regs;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("top_regs");
+  end
 
   typedef struct {
     int unsigned   offset;
@@ -195,7 +199,7 @@ module tb_top_regs;
 
   // Count zone reads that had to wait for the broadcast's RAM cycle
   int late_reads = 0;
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.dut.u_regs.zone_read_late) late_reads++;
   end
 
@@ -227,7 +231,7 @@ module tb_top_regs;
 
   // Watch the row broadcast after every accepted edge
   int broadcasts = 0;
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n && (h.dut.rd_start || h.dut.wr_start || h.dut.sv_start)) begin
       automatic int set = int'(h.dut.gate_set);
       automatic logic [127:0] rows[ZROWS];
@@ -328,6 +332,8 @@ module tb_top_regs;
     int count;
     logic [31:0] value;
     logic err;
+
+    wait (active);
 
     h.note("tb_top_regs: start");
     read_header_dump();
@@ -655,3 +661,5 @@ module tb_top_regs;
   end
 
 endmodule
+
+bind mk_tb_top tb_top_regs test_top_regs ();

@@ -3,13 +3,17 @@
 module tb_top_gates;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("top_gates");
+  end
 
   string events[$];
   string codes_dir;
 
   // Log gate events as "cycle name set tag"
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n) begin
       if (h.dut.rd_start) events.push_back(event_text("rd_start", 1'b1));
       if (h.dut.wr_start) events.push_back(event_text("wr_start", 1'b1));
@@ -60,7 +64,7 @@ module tb_top_gates;
   endtask
 
   // Every start is followed by the row broadcast from the next cycle
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n && (h.dut.rd_start || h.dut.wr_start || h.dut.sv_start)) begin
       automatic int set = int'(h.dut.gate_set);
       fork
@@ -80,6 +84,8 @@ module tb_top_gates;
     longint rise;
     longint edge_cycle;
     string expected[$];
+
+    wait (active);
 
     h.note("tb_top_gates: start");
     h.ws_auto = 1'b1;
@@ -241,3 +247,5 @@ module tb_top_gates;
   end
 
 endmodule
+
+bind mk_tb_top tb_top_gates test_top_gates ();

@@ -3,6 +3,13 @@
 module rt_write_read_tb;
   import mk_pkg::*;
 
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("rt_write_read");
+    if (active) rt.active = 1'b1;
+  end
+
   localparam int SET_MID = 6;
   localparam int SET_FAST = 11;
   localparam logic [15:0] SCRAMBLER_MID = 16'h1D2C;
@@ -14,33 +21,32 @@ module rt_write_read_tb;
   localparam int SEED_CHANNEL_NARROW = 1701;
   localparam int SEED_CHANNEL_FAST = 10201;
 
-  rt_env e ();
-
   // Write one sector, render it and read it back
   task automatic round_trip(input string name, input string code, input int set, input real ratio,
                             input logic [15:0] tag, input logic [63:0] payload_seed,
                             input int channel_seed);
     logic [DATA_W-1:0] data[$];
-    e.h.wait_cycles(50);
-    e.load(code);
-    e.make_payload(payload_seed, data);
-    e.write_sector(name, set, tag, data);
-    e.render(name, $sformatf(
-             "--bits-file %s/%s.bits --ratio %0.4f --seed %0d --tail 200",
-             e.outdir,
-             name,
-             ratio,
-             channel_seed
-             ));
-    e.play(name, set, tag, 0);
-    e.expect_record(name, tag, e.STATUS_OK, data);
+    h.wait_cycles(50);
+    rt.load(code);
+    rt.make_payload(payload_seed, data);
+    rt.write_sector(name, set, tag, data);
+    rt.render(name, $sformatf(
+              "--bits-file %s/%s.bits --ratio %0.4f --seed %0d --tail 200",
+              rt.outdir,
+              name,
+              ratio,
+              channel_seed
+              ));
+    rt.play(name, set, tag, 0);
+    rt.expect_record(name, tag, rt.STATUS_OK, data);
   endtask
 
   initial begin
-    e.h.watchdog_limit = 600000;
-    e.h.reset(8);
-    e.program_set(SET_MID, 1.5, SCRAMBLER_MID);
-    e.program_set(SET_FAST, 1.02, SCRAMBLER_FAST);
+    wait (active);
+    h.watchdog_limit = 600000;
+    h.reset(8);
+    rt.program_set(SET_MID, 1.5, SCRAMBLER_MID);
+    rt.program_set(SET_FAST, 1.02, SCRAMBLER_FAST);
 
     // Both codes at a ratio of 1.5, then the wide code at 1.02
     round_trip("wide_r150", "code_23x152", SET_MID, 1.5, 16'h2301, SEED_PAYLOAD_WIDE,
@@ -50,9 +56,11 @@ module rt_write_read_tb;
     round_trip("wide_r102", "code_23x152", SET_FAST, 1.02, 16'h2303, SEED_PAYLOAD_FAST,
                SEED_CHANNEL_FAST);
 
-    e.expect_quiet(2000);
-    e.h.note("rt_write_read: PASS");
+    rt.expect_quiet(2000);
+    h.note("rt_write_read: PASS");
     $finish;
   end
 
 endmodule
+
+bind mk_tb_top rt_write_read_tb test_rt_write_read ();

@@ -1,3 +1,0 @@
--f dv/tb/top/mk_tb_top.f
-dv/tb/top/rt_env.sv
-dv/tb/top/rt_false_sync_tb.sv

@@ -1,2 +1,0 @@
--f dv/tb/top/mk_tb_top.f
-dv/tb/top/tb_top_loader.sv
