@@ -188,7 +188,9 @@ rises while the loaded code is not valid is refused and sets
 ``GATE_REFUSED``. An edge that breaks several rules sets only the first of
 ``GATE_OVERLAP``, ``GATE_CLOSE`` and ``GATE_REFUSED``. An ignored or refused
 write gate still consumes its packet from the write stream (see
-`Write stream`_).
+`Write stream`_). A write gate that rises while the write path already holds
+eight write gates is dropped. It writes nothing, sets ``WGATE_DROPPED`` and
+still consumes its packet.
 
 The ADC word of the rising-edge cycle is the gate's first sample. The ADC
 word of the cycle in which the gate is seen low again is the first sample
@@ -561,6 +563,10 @@ Errors
      - Zeros written, write status ``UNDERRUN``
    * - Gate rises while another gate is high
      - Later gate ignored, ``GATE_OVERLAP`` set
+   * - Write gate rises while eight write gates wait for their packets or
+       statuses
+     - Gate dropped, ``WGATE_DROPPED`` set, packet consumed, write status
+       ``REFUSED`` and ``DROPPED``
    * - Code fails the loader's checks
      - Code invalid, read and write gates refused until a valid code is loaded
    * - APB access outside the map

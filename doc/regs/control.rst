@@ -64,12 +64,12 @@ with ``o_pslverr``. Access types are:
      - 0
      - 0 ``GATE_OVERLAP``, 1 ``GATE_CLOSE``, 2 ``GATE_REFUSED``, 3
        ``CODE_LOAD_REFUSED``, 4 ``OVERRUN``, 5 ``STATS_OVERFLOW``, 6
-       ``WSTAT_OVERFLOW``
+       ``WSTAT_OVERFLOW``, 7 ``WGATE_DROPPED``
    * - ``0x24``
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - 6:0 one enable per ``ERRORS`` bit, 8 ``STATS_READY``, 9
+     - 7:0 one enable per ``ERRORS`` bit, 8 ``STATS_READY``, 9
        ``WSTAT_READY``
    * - ``0x28``
      - ``IRQ_STATUS``
@@ -102,7 +102,7 @@ with ``o_pslverr``. Access types are:
      - ``WSTAT``
      - RC
      - 0
-     - 20:0 the oldest write status entry (see `Write status`_), 31 ``VALID``
+     - 21:0 the oldest write status entry (see `Write status`_), 31 ``VALID``
    * - ``0x54``
      - ``WSTAT_LEVEL``
      - RO

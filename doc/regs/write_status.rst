@@ -32,8 +32,15 @@ path specification.
    * - 20
      - ``REFUSED``
      - The gate was ignored or refused, and its whole packet was discarded
+   * - 21
+     - ``DROPPED``
+     - The gate arrived while the write path held eight gates, so it was
+       dropped (see the write path specification, "Limits and reset").
+       ``REFUSED`` is set as well
 
-An entry with none of bits 20:16 set is a sector written completely from its
+An entry with none of bits 21:16 set is a sector written completely from its
 own packet. ``LENGTH`` and ``TAG_MISMATCH`` are checked on every packet,
 including the packet of a refused gate. The data of a sector with
-``TAG_MISMATCH`` alone is written normally.
+``TAG_MISMATCH`` alone is written normally. The entry of a dropped gate
+carries in ``TAG`` the ``i_ws_tuser`` value of its packet's first beat,
+because the gate's own tag is not kept, and never has ``TAG_MISMATCH``.

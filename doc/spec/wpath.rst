@@ -68,6 +68,10 @@ Ports
      - out
      - 1
      - A write gate is still being served
+   * - ``o_dropped``
+     - out
+     - 1
+     - A write gate event was dropped, high in cycle *t* + 2
 
 Every output comes from a register.
 
@@ -304,18 +308,43 @@ cycle. A gate that stays high past *T*\ :sub:`last` writes nothing more.
 Busy
 ~~~~
 
-``o_busy`` is high in a cycle exactly when the queue holds a gate at the
-start of that cycle. It rises in cycle *t* + 2 and falls in the cycle in
-which the last queued gate's status is pushed. It covers the sector on the media, because an accepted gate leaves
+``o_busy`` is high in a cycle exactly when the queue holds a gate or a
+dropped gate waits at the start of that cycle. It rises in cycle *t* + 2 and
+falls in the cycle in which the last gate's status is pushed. It covers the sector on the media, because an accepted gate leaves
 the queue only after its sector has ended. The code loader refuses a load
 while it is high.
 
 Limits and reset
 ----------------
 
-The queue holds eight gates. A ninth gate arriving while eight packets are
-outstanding is lost, and an assertion fires in simulation. The controller
-avoids this by sending each packet before raising further write gates.
+The queue holds eight gates. A write gate event (``i_start`` or
+``i_ignore`` in cycle *t* + 1) is dropped when, among the earlier gates whose
+status is pushed after cycle *t* + 2, there are eight queued gates or at
+least one dropped gate. A gate whose status is pushed in cycle *t* + 2 has
+left the queue in time, so it does not count. A dropped gate is treated as
+an ignored gate that never enters the queue:
+
+* it writes nothing, so ``o_wr_enable`` stays low as for an ignored gate,
+  even when the gate unit accepted it;
+* ``o_dropped`` is high in cycle *t* + 2, and the registers set the sticky
+  error bit ``WGATE_DROPPED``;
+* it consumes exactly one packet, in the order of the gates, after the
+  packets of every earlier gate, and discards every beat of it;
+* its status is pushed in cycle *a* + 2, where *a* is the cycle in which the
+  packet's last beat was transferred, with ``REFUSED`` and ``DROPPED`` set,
+  ``LENGTH`` as for any packet, ``TAG_MISMATCH`` clear, ``UNDERRUN`` and
+  ``EARLY_END`` clear, and ``TAG`` equal to ``i_ws_tuser`` on the packet's
+  first beat.
+
+Dropped gates wait in a counter, not in the queue. Because every gate that
+arrives while a dropped gate waits is dropped as well, the dropped gates are
+always the last gates in the order, and their packets follow those of the
+queued gates. ``o_ws_tready`` treats a waiting dropped gate as the head of
+the queue once the queue is empty. Up to 255 dropped gates can wait. A gate
+event that arrives while 255 wait (none of them pushing its status in cycle
+*t* + 2) is lost: it raises ``o_dropped`` but consumes no packet and pushes
+no status. The controller avoids all of this by sending each packet before
+raising further write gates.
 
 Reset clears the queue, the FIFO, the sector state and every output. It does
 not clear the encoder list RAM, which the code loader writes after reset.
