@@ -118,9 +118,16 @@ typedef struct {
 #define MKW_ST_LENGTH (1u << 18)
 #define MKW_ST_TAG_MISMATCH (1u << 19)
 #define MKW_ST_REFUSED (1u << 20)
+#define MKW_ST_DROPPED (1u << 21)
+
+// Gates the write path queues, and dropped gates that can wait for their packets
+#define MKW_QUEUE_GATES 8
+#define MKW_DROPS_MAX 255
 
 // One gate's outcome
 typedef struct {
+  int dropped;
+  int lost;
   int first_beat;
   int beat_count;
   int complete;

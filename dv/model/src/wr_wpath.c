@@ -165,6 +165,23 @@ static void build_sector(mkw_run_t *run, int g) {
   free(bits);
 }
 
+// Drop a gate that finds eight queued gates or a waiting dropped gate, counting only earlier
+// gates whose status is pushed after cycle t + 2; lose it when the drop counter is full
+static void decide_drop(mkw_run_t *run, int g) {
+  int queued = 0;
+  int waiting = 0;
+  int64_t cutoff = run->gate[g].t + 2;
+  for (int h = 0; h < g; h++) {
+    const mkw_sector_t *earlier = &run->sector[h];
+    if (earlier->lost || earlier->push <= cutoff) continue;
+    if (earlier->dropped) waiting++;
+    else queued++;
+  }
+  mkw_sector_t *sector = &run->sector[g];
+  sector->dropped = queued >= MKW_QUEUE_GATES || waiting > 0;
+  sector->lost = waiting >= MKW_DROPS_MAX;
+}
+
 int mkw_run(mkw_run_t *run, char *message, int length) {
   int errors = 0;
   char text[256];
@@ -174,6 +191,13 @@ int mkw_run(mkw_run_t *run, char *message, int length) {
     mkw_sector_t *sector = &run->sector[g];
     const mkw_gate_t *gate = &run->gate[g];
     memset(sector, 0, sizeof *sector);
+
+    // A lost gate takes no packet and pushes no status
+    decide_drop(run, g);
+    if (sector->lost) {
+      sector->push = MKW_NEVER;
+      continue;
+    }
 
     // Cut this gate's packet from the stream
     sector->first_beat = next;
@@ -193,7 +217,8 @@ int mkw_run(mkw_run_t *run, char *message, int length) {
                  gate->tag, (long long)beats[0].cycle, (long long)earliest);
         note(message, length, &errors, text);
       }
-      if (beats[0].user != gate->tag) sector->status |= MKW_ST_TAG_MISMATCH;
+      if (sector->dropped) sector->status |= beats[0].user;
+      else if (beats[0].user != gate->tag) sector->status |= MKW_ST_TAG_MISMATCH;
     }
     if (sector->complete) {
       sector->last_beat_cycle = beats[sector->beat_count - 1].cycle;
@@ -201,13 +226,14 @@ int mkw_run(mkw_run_t *run, char *message, int length) {
     } else if (sector->beat_count > MKW_DATA_BEATS) {
       sector->status |= MKW_ST_LENGTH;
     }
-    sector->status |= gate->tag;
+    if (!sector->dropped) sector->status |= gate->tag;
 
-    // Evaluate the sector or the refusal
-    if (gate->accepted) {
+    // Evaluate the sector, or the refusal of an ignored, refused or dropped gate
+    if (gate->accepted && !sector->dropped) {
       build_sector(run, g);
     } else {
       sector->status |= MKW_ST_REFUSED;
+      if (sector->dropped) sector->status |= MKW_ST_DROPPED;
       sector->end = sector->last_beat_cycle;
     }
     if (sector->complete) {
@@ -242,7 +268,8 @@ void mkw_pins_at(const mkw_run_t *run, int64_t cycle, mkw_pins_t *pins) {
   memset(pins, 0, sizeof *pins);
   for (int g = 0; g < run->gate_count; g++) {
     const mkw_sector_t *sector = &run->sector[g];
-    if (!run->gate[g].accepted || cycle < sector->t0 || cycle >= sector->t0 + sector->cycles) continue;
+    if (!run->gate[g].accepted || sector->dropped || sector->lost) continue;
+    if (cycle < sector->t0 || cycle >= sector->t0 + sector->cycles) continue;
     int64_t c = cycle - sector->t0;
     pins->enable = 1;
     pins->count = sector->count[c];
@@ -255,6 +282,7 @@ int mkw_tready_at(const mkw_run_t *run, int64_t cycle) {
   // Find the head of the queue
   int head = -1;
   for (int g = 0; g < run->gate_count; g++) {
+    if (run->sector[g].lost) continue;
     if (run->gate[g].t + 2 <= cycle && cycle < run->sector[g].push) {
       head = g;
       break;
@@ -263,7 +291,7 @@ int mkw_tready_at(const mkw_run_t *run, int64_t cycle) {
   if (head < 0) return 0;
   const mkw_sector_t *sector = &run->sector[head];
   if (sector->complete && sector->last_beat_cycle < cycle) return 0;
-  if (!run->gate[head].accepted || cycle > sector->end) return 1;
+  if (!run->gate[head].accepted || sector->dropped || cycle > sector->end) return 1;
 
   // Count the words held in the FIFO
   const mkw_beat_t *beats = run->beat + sector->first_beat;

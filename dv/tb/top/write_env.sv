@@ -68,7 +68,7 @@ module write_env;
   localparam logic [31:0] ERR_GATE_CLOSE = 32'h0000_0002;
   localparam logic [31:0] ERR_GATE_REFUSED = 32'h0000_0004;
   localparam logic [31:0] IRQ_WSTAT_READY = 32'h0000_0200;
-  localparam int STATUS_BITS = 21;
+  localparam int STATUS_BITS = 22;
   localparam int DEFAULT_LEAD = -48;
 
   // Set by the selected write test
