@@ -6,6 +6,9 @@ RT_TESTS := rt_write_read rt_nosync rt_trunc rt_backpressure rt_b2b rt_reset rt_
 
 rt_snr = $(or $(RT_SNR_$(1)),$(RT_SNR))
 
+# Compare every status beat of a single-gate round trip with the read chain model
+RT_MODEL_STATUS ?= +model_status
+
 # Equalizer and detector rows fitted to the generator's channel at the test's SNR
 $(BUILD)/%/rt_eq.txt: dv/gen/rt_eq_fit.py
 	@mkdir -p $(dir $@)
@@ -14,8 +17,8 @@ $(BUILD)/%/rt_eq.txt: dv/gen/rt_eq_fit.py
 define rt_test
 $(eval $(call toptest,$(1),sr,\
 	+root=$(CURDIR) +python=$(PYTHON) +snr=$(call rt_snr,$(1)) +outdir=$(abspath $(BUILD)/$(1)) \
-	+eq=$(abspath $(BUILD)/$(1)/rt_eq.txt)))
-build-$(1): $(BUILD)/$(1)/rt_eq.txt
+	+eq=$(abspath $(BUILD)/$(1)/rt_eq.txt) $(RT_MODEL_STATUS) +model_bin=$(abspath $(BUILD))/model/bin))
+build-$(1): $(BUILD)/$(1)/rt_eq.txt $(BUILD)/model/bin/read_chain
 endef
 
 $(foreach t,$(RT_TESTS),$(eval $(call rt_test,$(t))))

@@ -48,6 +48,18 @@ module rt_env;
   int rs_taken = 0;
   logic [DATA_W-1:0] last_status;
 
+  // Model check of status beats: rows written, code, and the last single gate played
+  bit model_status = 1'b0;
+  logic [127:0] zone_image[16][32];
+  bit zone_written[16][32];
+  string code_name = "";
+  string played_name = "";
+  int played_first = 0;
+  int played_last = 0;
+  int played_set = 0;
+  logic [TAG_W-1:0] played_tag = '0;
+  bit played_pair = 1'b0;
+
   initial begin
     wait (active);
     if (!$value$plusargs("root=%s", root)) h.fail("missing +root=<repository>");
@@ -55,10 +67,13 @@ module rt_env;
     if (!$value$plusargs("eq=%s", eq_rows)) h.fail("missing +eq=<zone rows file>");
     void'($value$plusargs("python=%s", python));
     void'($value$plusargs("snr=%f", snr));
+    model_status = $test$plusargs("model_status");
   end
 
   // Write one zone row over APB
   task automatic zone_write(input int set, input int row, input logic [127:0] value);
+    zone_image[set][row]   = value;
+    zone_written[set][row] = 1'b1;
     for (int w = 0; w < 4; w++) begin
       h.write_ok(ZONE_BASE + APB_ADDR_W'(16'h200 * set + 16'h10 * row + 4 * w), value[32*w+:32]);
     end
@@ -157,6 +172,7 @@ module rt_env;
     h.load_code(code, status);
     if (status[0] !== 1'b1)
       h.fail($sformatf("code %s not valid, CODE_STATUS 0x%08x", name, status));
+    code_name = name;
     h.note($sformatf("rt: code %s loaded", name));
   endtask
 
@@ -324,6 +340,12 @@ module rt_env;
     foreach (words[i]) h.adc_words.push_back(words[i]);
     edges = 0;
     gate_words_of(gate, gate + length - 1, set, tag, words[gate], edges);
+    played_name  = name;
+    played_first = gate;
+    played_last  = gate + length - 1;
+    played_set   = set;
+    played_tag   = tag;
+    played_pair  = next;
     h.note($sformatf(
            "rt: read gate tag 0x%04x over %s words %0d to %0d", tag, name, gate, gate + length - 1
            ));
@@ -433,6 +455,7 @@ module rt_env;
     end
     rs_taken = end_index + 1;
     last_status = word;
+    if (model_status) model.check_rt_status(name, tag, status, word);
     h.note($sformatf(
            "rt: record %s ok, tag 0x%04x, status %0d, %0d data beats, %0d LDPC iterations, %0d corrected bits, energy %0d",
            name,

@@ -252,6 +252,81 @@ module rt_model_env;
     rt.rs_taken = taken;
   endtask
 
+  // Compare a round trip's status beat with the read chain model on the same samples
+  task automatic check_rt_status(input string name, input logic [TAG_W-1:0] tag, input int status,
+                                 input logic [DATA_W-1:0] word);
+    string bin;
+    string rows_path;
+    string result_path;
+    string command;
+    string line;
+    int fd;
+    int code;
+    int gate;
+    logic [15:0] model_tag;
+    sector_t expected;
+
+    if (rt.played_name != name || rt.played_tag != tag || rt.played_pair) begin
+      h.note($sformatf("model: status of %s not checked, its gate was not played alone", name));
+      return;
+    end
+    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
+
+    // Rows of the played set as written
+    rows_path = {rt.outdir, "/", name, ".rows"};
+    result_path = {rt.outdir, "/", name, ".model"};
+    fd = $fopen(rows_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
+    for (int row = 0; row < 32; row++) begin
+      if (rt.zone_written[rt.played_set][row])
+        $fdisplay(fd, "%0d %0d %032h", rt.played_set, row, rt.zone_image[rt.played_set][row]);
+    end
+    $fclose(fd);
+
+    command = $sformatf(
+        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
+        bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first, rt.played_last,
+        rt.played_set, tag, result_path);
+    code = $system(command);
+    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
+
+    fd = $fopen(result_path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
+    code = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
+      code = $sscanf(
+          line,
+          "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
+          gate,
+          model_tag,
+          expected.status,
+          expected.iterations,
+          expected.globals,
+          expected.corrected,
+          expected.energy,
+          expected.energy_known
+      );
+    end
+    $fclose(fd);
+    if (code != 8) h.fail($sformatf("no model line for %s in %s", name, result_path));
+
+    if (int'(word[19:16]) != expected.status || int'(word[31:24]) != expected.iterations ||
+        int'(word[23:21]) != expected.globals || int'(word[47:32]) != expected.corrected ||
+        (expected.energy_known && int'(word[63:48]) != expected.energy)) begin
+      h.fail($sformatf(
+             "model: %s status beat status %0d iterations %0d globals %0d corrected %0d energy %0d, model %0d %0d %0d %0d %0d (energy known %0d)",
+             name, word[19:16], word[31:24], word[23:21], word[47:32], word[63:48], expected.status,
+             expected.iterations, expected.globals, expected.corrected, expected.energy,
+             expected.energy_known));
+    end
+    h.note($sformatf("model: %s status beat equals the model (iterations %0d, corrected %0d, energy %0d%s)",
+                     name, expected.iterations, expected.corrected, expected.energy,
+                     expected.energy_known ? "" : ", not compared"));
+  endtask
+
   // Read the force-end counter
   task automatic read_forced();
     logic [31:0] value;
