@@ -97,6 +97,13 @@ A test runs one simulation in these steps:
    in gate order, with 512 data beats equal to the payload and a status beat
    that has ``TUSER`` and ``TLAST``, the gate's tag and the expected status.
    No beat may follow the last record.
+5. For a record whose gate was played alone, it writes the rows it
+   programmed for the set and runs the model tool ``read_chain`` on the same
+   sample file and gate. The status code, LDPC iterations, global iterations
+   and corrected bits of the status beat must equal the model's, and so must
+   the error energy when the model knows it (not for the first gate after
+   reset, whose equalizer history is unknown). ``RT_MODEL_STATUS=`` on the
+   make command line turns this off.
 
 The zone set uses the sector format and back end below. The generator starts
 the read gate 48 bits into the written preamble, so the sync window opens 16
