@@ -102,8 +102,11 @@ A test runs one simulation in these steps:
    sample file and gate. The status code, LDPC iterations, global iterations
    and corrected bits of the status beat must equal the model's, and so must
    the error energy when the model knows it (not for the first gate after
-   reset, whose equalizer history is unknown). ``RT_MODEL_STATUS=`` on the
-   make command line turns this off.
+   reset, whose equalizer history is unknown). This check runs only with
+   ``RT_MODEL_STATUS=+model_status`` on the make command line, because the
+   line detector's slot phase at the top is not specified. The model places
+   the first codeword beat at phase 0 of a four-slot segment, and when the
+   RTL's phase differs the corrected-bit count can differ by a few bits.
 
 The zone set uses the sector format and back end below. The generator starts
 the read gate 48 bits into the written preamble, so the sync window opens 16
