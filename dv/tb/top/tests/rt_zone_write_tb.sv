@@ -54,18 +54,28 @@ module rt_zone_write_tb;
     end
   endtask
 
-  // After each gate's broadcast, overwrite the set, and put it back before the next gate
+  // After each gate's broadcast, overwrite the set, and put it back before the next gate. The
+  // restore starts early enough that it ends RESTORE_MARGIN cycles before the next edge.
   task automatic disturb();
-    int next_first;
+    longint edge;
+    longint written;
+    longint due;
     foreach (model.sectors[i]) begin
       while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
+      edge = h.cycle;
       repeat (BROADCAST_CYCLES) @(negedge h.clk);
+      written = h.cycle;
       overwrite(i);
-      next_first = (i + 1 < model.sectors.size()) ? model.sectors[i+1].first : -1;
-      if (next_first >= 0) begin
-        repeat (next_first - model.sectors[i].first - BROADCAST_CYCLES - RESTORE_MARGIN) @(negedge h.clk);
+      if (i + 1 < model.sectors.size()) begin
+        due = edge + longint'(model.sectors[i+1].first - model.sectors[i].first) - RESTORE_MARGIN -
+            (h.cycle - written);
+        if (h.cycle >= due) h.fail("rt_zone_write: no time to restore the set before the next gate");
+        while (h.cycle < due) @(negedge h.clk);
       end
       restore();
+      if (i + 1 < model.sectors.size() &&
+          h.cycle >= edge + longint'(model.sectors[i+1].first - model.sectors[i].first) - 40)
+        h.fail("rt_zone_write: the set was restored too close to the next gate");
       while (h.rd_gate === 1'b1) @(negedge h.clk);
     end
   endtask
