@@ -57,24 +57,24 @@ module rt_zone_write_tb;
   // After each gate's broadcast, overwrite the set, and put it back before the next gate. The
   // restore starts early enough that it ends RESTORE_MARGIN cycles before the next edge.
   task automatic disturb();
-    longint edge;
+    longint edge_cycle;
     longint written;
     longint due;
     foreach (model.sectors[i]) begin
       while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
-      edge = h.cycle;
+      edge_cycle = h.cycle;
       repeat (BROADCAST_CYCLES) @(negedge h.clk);
       written = h.cycle;
       overwrite(i);
       if (i + 1 < model.sectors.size()) begin
-        due = edge + longint'(model.sectors[i+1].first - model.sectors[i].first) - RESTORE_MARGIN -
+        due = edge_cycle + longint'(model.sectors[i+1].first - model.sectors[i].first) - RESTORE_MARGIN -
             (h.cycle - written);
         if (h.cycle >= due) h.fail("rt_zone_write: no time to restore the set before the next gate");
         while (h.cycle < due) @(negedge h.clk);
       end
       restore();
       if (i + 1 < model.sectors.size() &&
-          h.cycle >= edge + longint'(model.sectors[i+1].first - model.sectors[i].first) - 40)
+          h.cycle >= edge_cycle + longint'(model.sectors[i+1].first - model.sectors[i].first) - 40)
         h.fail("rt_zone_write: the set was restored too close to the next gate");
       while (h.rd_gate === 1'b1) @(negedge h.clk);
     end
