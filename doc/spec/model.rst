@@ -939,12 +939,14 @@ failure enters the interpolation as one tenth of the target rate, which
 matters only for the fixed-point 17 x 152 chain row at 7.05 dB. Global
 iterations and equalized read path samples were not run.
 
-The figures in the table were measured with the earlier stop rule, which
-waited for a whole iteration without a flipped decision. The present rule
-ends a decode earlier but never on a word that is not a codeword, so it can
-change the iteration counts but not which frames fail within a limit of 20
-iterations, except for frames that converge in the last iteration. The gap
-with the present rule is given below where it was run again.
+The two ``model-ldpc-gap`` rows were run again with the per-layer stop rule
+of both decoders and give the same crossings, 3.220 and 3.173 dB for the
+23 x 152 code and 3.602 and 3.555 dB for the 17 x 152 code. The other rows
+were measured with the earlier rule, which waited for a whole iteration
+without a flipped decision, and were not run again. With the present rule the
+fixed-point decoder runs 0.5 to 1.5 iterations more than the double-precision
+one near the crossing (11.6 against 10.0 at 3.20 dB for the 23 x 152 code,
+9.9 against 9.0 at 3.60 dB for the 17 x 152 code).
 
 Model against RTL
 ~~~~~~~~~~~~~~~~~
