@@ -659,7 +659,10 @@ Tests
 
 The testbench ``dv/tb/sched`` drives the scheduler from an event queue and
 compares every registered output, in every cycle, with a reference model of
-the rules above (``mk_sched_model_pkg``). A scoreboard also checks that the
+the rules above (``mk_sched_model_pkg``). That package belongs to the
+testbench and was written together with the RTL, so the replay test below
+also compares the scheduler with the C back-end model, which was written
+from this specification alone. A scoreboard also checks that the
 committed tags are exactly the admitted tags in gate order. Idle input
 fields carry random values.
 
@@ -694,23 +697,32 @@ fields carry random values.
      - ``SLOTS`` 5, ``ENGINES`` 3, ``RECOVERY_SLOTS`` 1
      - 150,000 cycles of the same traffic on a ring of ten records, which
        also ends sectors at their own sync mark
+   * - ``make test-sched_replay``
+     - defaults
+     - Replays the gates, line events, completions and commit ends of a
+       40-sector run of the C back-end model (``dv/tests/cases/sched``,
+       two engines, gates 1,500 cycles apart) and checks every dispatch
+       cycle and engine, every deadline, the pool at every commit start,
+       and the commit order and status against the model
 
 In the random runs recovery asks for a re-decode of four in ten of the
-buffers it receives and releases every buffer later, the engines decide on global iterations only on
-``o_global_ok`` and raise the start one cycle later, the parameter writer stalls now and then, and some
-completions and commit ends are moved onto the cycle of another engine's
-completion or of a pending sync mark. A random run fails when it does not
-reach each of these at least once: a refused gate, a force-end of a
-decided, a decoding and a waiting sector, a deadline while decoding and
-while waiting, a recovery handover, a dispatch in the cycle after
-abort-done, a sync mark in a commit-start cycle, a truncation, a gate
-without sync, a sync restart, a sync mark that takes a buffer freed in its
-own cycle, a recovery job dispatched, aborted for a normal sector, run
-again and finished, a grant on a recovery job, a release of a running job, two engines busy at once, a completion ahead of an older
-decode, completions of two engines in one cycle, a granted global
-iteration, a completion after granted global iterations, and a global
-iteration held back by each of the pool, the deadline and the limit alone. The run of ``test-sched_odd`` must also end
-a sector at its own sync mark.
+buffers it receives and releases every buffer later, the engines decide on
+global iterations only on ``o_global_ok`` and raise the start one cycle
+later, the parameter writer stalls now and then, and some completions and
+commit ends are moved onto the cycle of another engine's completion or of a
+pending sync mark. A random run fails when it does not reach each of these
+at least once: a refused gate, a force-end of a decided, a decoding and a
+waiting sector, a deadline while decoding and while waiting, a recovery
+handover, a dispatch in the cycle after abort-done, a sync mark in a
+commit-start cycle, a truncation, a gate without sync, a sync restart, a
+sync mark that takes a buffer freed in its own cycle, a recovery job
+dispatched, aborted for a normal sector, run again and finished, a grant on
+a recovery job, a release of a running job, two engines busy at once, a
+completion ahead of an older decode, completions of two engines in one
+cycle, a granted global iteration, a completion after granted global
+iterations, and a global iteration held back by each of the pool, the
+deadline and the limit alone. The run of ``test-sched_odd`` must also end a
+sector at its own sync mark.
 
 Not built
 ---------

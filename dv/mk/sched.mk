@@ -9,3 +9,14 @@ FORMAL += dv/formal/sched_e1.sby dv/formal/sched_e2.sby
 $(eval $(call vtest,sched_directed,mk_sched_tb,$(SCHED_TB_F),,+mode=directed))
 $(eval $(call vtest,sched_random,mk_sched_tb,$(SCHED_TB_F),,+mode=random +seed=1 +cycles=400000))
 $(eval $(call vtest,sched_odd,mk_sched_tb,$(SCHED_TB_F),-GSLOTS=5 -GENGINES=3 -GRECOVERY_SLOTS=1,+mode=random +seed=7 +cycles=150000))
+
+# Replay of a back-end model run: the model's sector table and pool trace are the expectation
+SCHED_REPLAY_RUN := dv/tests/cases/sched/replay.run
+$(BUILD)/sched_replay/model.txt: $(BUILD)/model/bin/backend_run $(SCHED_REPLAY_RUN)
+	@mkdir -p $(dir $@)
+	$(BUILD)/model/bin/backend_run $(SCHED_REPLAY_RUN) --trace > $@
+
+$(eval $(call vtest,sched_replay,mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_tb.f,,\
+	+model=$(abspath $(BUILD)/sched_replay/model.txt) +line_delay=2000 +param_latency=8 +hold=3000 \
+	+budget=9902 +sector_time=4951 +commit_time=600 +cost=7300 +limit=0 +cap=0))
+build-sched_replay: $(BUILD)/sched_replay/model.txt
