@@ -661,8 +661,7 @@ The testbench ``dv/tb/sched`` drives the scheduler from an event queue and
 compares every registered output, in every cycle, with a reference model of
 the rules above (``mk_sched_model_pkg``). That package belongs to the
 testbench and was written together with the RTL, so the replay test below
-also compares the scheduler with the C back-end model, which was written
-from this specification alone. A scoreboard also checks that the
+also compares the scheduler with the C back-end model in ``dv/model``. A scoreboard also checks that the
 committed tags are exactly the admitted tags in gate order. Idle input
 fields carry random values.
 
