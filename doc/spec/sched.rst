@@ -703,6 +703,17 @@ fields carry random values.
        two engines, gates 1,500 cycles apart) and checks every dispatch
        cycle and engine, every deadline, the pool at every commit start,
        and the commit order and status against the model
+   * - ``make test-sched_replay_held``
+     - defaults
+     - The same replay of the model's 48-sector run with the read stream
+       held off for nine sector times (``dv/tests/cases/backend``), which
+       also checks which sectors are force-ended and the pool at each
+       force-end
+
+The replays cannot follow a run in which an engine is aborted, because
+the model's table does not give the abort-done cycles, nor one with global
+iterations, whose start cycles it does not give either. A replay fails on
+any abort.
 
 In the random runs recovery asks for a re-decode of four in ten of the
 buffers it receives and releases every buffer later, the engines decide on

@@ -20,3 +20,15 @@ $(eval $(call vtest,sched_replay,mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_
 	+model=$(abspath $(BUILD)/sched_replay/model.txt) +line_delay=2000 +param_latency=8 +hold=3000 \
 	+budget=9902 +sector_time=4951 +commit_time=600 +cost=7300 +limit=0 +cap=0))
 build-sched_replay: $(BUILD)/sched_replay/model.txt
+
+# The model's run with the read stream held off for nine sector times, which force-ends sectors
+SCHED_HELD_RUN := dv/tests/cases/backend/held.run
+$(BUILD)/sched_replay_held/model.txt: $(BUILD)/model/bin/backend_run $(SCHED_HELD_RUN)
+	@mkdir -p $(dir $@)
+	$(BUILD)/model/bin/backend_run $(SCHED_HELD_RUN) --trace > $@
+
+$(eval $(call vtest,sched_replay_held,mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_tb.f,,\
+	+model=$(abspath $(BUILD)/sched_replay_held/model.txt) +line_delay=5200 +param_latency=8 \
+	+hold=20000 +budget=9902 +sector_time=4951 +commit_time=600 +cost=7300 +limit=0 +cap=0 \
+	+need_out_of_order=0))
+build-sched_replay_held: $(BUILD)/sched_replay_held/model.txt

@@ -144,6 +144,7 @@ module mk_sched_replay_tb;
   longint deadline[SECTORS_MAX], commit[SECTORS_MAX], cycles[SECTORS_MAX];
   int engine[SECTORS_MAX], iterations[SECTORS_MAX];
   bit converged[SECTORS_MAX];
+  bit forced[SECTORS_MAX];
   longint pool_at[longint];
   int model_forced;
 
@@ -154,7 +155,7 @@ module mk_sched_replay_tb;
   int sector_of[RECORDS];
   bit gen_of[SECTORS_MAX];
   bit dispatched[SECTORS_MAX];
-  int admitted, committed, pools_checked, deadlines_checked, out_of_order;
+  int admitted, committed, pools_checked, deadlines_checked, out_of_order, forces;
   longint release_at[longint];
   int release_buffer[longint];
 
@@ -196,7 +197,7 @@ module mk_sched_replay_tb;
               cy,
               busy
           ) == 14) begin
-        if (index != sectors || status != "OK" && status != "ITER")
+        if (index != sectors || !(status inside {"OK", "ITER", "FORCED"}))
           $fatal(1, "model sector line not usable for a replay: %s", line);
         tag[sectors] = t;
         gate[sectors] = g;
@@ -207,6 +208,7 @@ module mk_sched_replay_tb;
         deadline[sectors] = dl;
         commit[sectors] = c;
         converged[sectors] = status == "OK";
+        forced[sectors] = status == "FORCED";
         iterations[sectors] = it;
         cycles[sectors] = cy;
         sectors++;
@@ -217,7 +219,7 @@ module mk_sched_replay_tb;
       end
     end
     $fclose(file);
-    if (sectors == 0 || model_forced != 0) $fatal(1, "model run has no sectors or has force-ends");
+    if (sectors == 0 || model_forced < 0) $fatal(1, "model run has no sectors or no summary");
   endtask
 
   // Drive the events of the model run in their cycles and check the responses
@@ -249,7 +251,7 @@ module mk_sched_replay_tb;
     if (rst_n) begin
       // Responses of the previous edge
       if (o_gate_refuse) fail("gate refused");
-      if (o_forced) fail("sector force-ended");
+      if (o_forced) forces++;
       if (o_abort != '0) fail("engine aborted");
       if (o_gate_admit) begin
         record_of[admitted] = int'(o_gate_record);
@@ -287,7 +289,8 @@ module mk_sched_replay_tb;
       if (o_commit_valid) begin
         s = sector_of[o_commit_record];
         if (s != committed) fail($sformatf("commit of sector %0d, expected %0d", s, committed));
-        if (o_commit_tag != TAG_W'(tag[s]) || o_commit_status != (converged[s] ? ST_OK : ST_ITER))
+        if (o_commit_tag != TAG_W'(tag[s])
+            || o_commit_status != (forced[s] ? ST_FORCED : converged[s] ? ST_OK : ST_ITER))
           fail($sformatf(
                "sector %0d committed with tag %0h status %0d", s, o_commit_tag, o_commit_status));
         committed++;
@@ -344,6 +347,7 @@ module mk_sched_replay_tb;
 
   initial begin
     string path;
+    int need_out_of_order;
     if (!$value$plusargs("model=%s", path)) $fatal(1, "no +model file");
     if (!$value$plusargs("line_delay=%d", line_delay)) line_delay = 2000;
     if (!$value$plusargs("param_latency=%d", param_latency)) param_latency = 8;
@@ -354,6 +358,7 @@ module mk_sched_replay_tb;
     if (!$value$plusargs("cost=%d", cost)) cost = 7300;
     if (!$value$plusargs("limit=%d", limit)) limit = 0;
     if (!$value$plusargs("cap=%d", cap)) cap = 0;
+    if (!$value$plusargs("need_out_of_order=%d", need_out_of_order)) need_out_of_order = 1;
     read_model(path);
     $display("scheduler replay: %0d sectors, %0d pool samples from the model", sectors,
              pool_at.size());
@@ -369,7 +374,10 @@ module mk_sched_replay_tb;
     if (s < sectors && !dispatched[s]) $fatal(1, "sector %0d not dispatched", s);
     if (deadlines_checked != sectors || pools_checked != pool_at.size())
       $fatal(1, "checked %0d deadlines and %0d pools", deadlines_checked, pools_checked);
-    if (out_of_order == 0) $fatal(1, "run has no completion ahead of an older sector");
+    if (need_out_of_order && out_of_order == 0)
+      $fatal(1, "run has no completion ahead of an older sector");
+    if (forces != model_forced) $fatal(1, "%0d force-ends, model %0d", forces, model_forced);
+    $display("  %0d force-ends as in the model", forces);
     $display("  %0d dispatches, %0d deadlines and %0d pool values match the model", sectors,
              deadlines_checked, pools_checked);
     $display("  %0d completions ahead of an older sector", out_of_order);
