@@ -583,7 +583,8 @@ Proofs
 
 SymbiYosys proves every assertion of ``mk_sched`` by k-induction with the
 ``smtbmc`` engine and Bitwuzla, from a reset state with unconstrained
-inputs. Both runs are complete proofs, not bounded checks.
+inputs. All three runs are complete proofs, not bounded checks. The third
+puts two recovery jobs on two engines at once.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +606,12 @@ inputs. Both runs are complete proofs, not bounded checks.
      - 2
      - 1
      - 10
+     - 6
+   * - ``dv/formal/sched_e3.sby``
+     - 4
+     - 2
+     - 2
+     - 8
      - 6
 
 .. list-table:: Proved properties
