@@ -27,9 +27,11 @@ result, the fix now in the design, and the test or run that covers it.
        one registered head state. Slot writes carry the record number and are
        dropped when the record no longer owns the buffer. A truncated sector
        frees its slot only after the line detector drains.
-     - ``make formal`` (``sched_e1``, ``sched_e2``), ``test-sched_directed``
-       and ``test-sched_random``. The top-level test with the read stream
-       held off for nine sector times does not exist yet.
+     - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),
+       ``test-sched_directed``, ``test-sched_random`` and
+       ``test-sched_replay_held`` (the model's run with the read stream held
+       off for nine sector times, at the scheduler alone). The top-level
+       test with the read stream held off does not exist yet.
    * - R2
      - An engine reports completion for a sector in the cycle it is
        force-ended, or a new sector is dispatched to an engine still draining

@@ -69,8 +69,13 @@ is written with the unit.
      - ``make formal`` (``ldpc_hazard``, bounded)
      - requirements
    * - Every synced sector committed once and in order, no slot reused early
-     - ``make formal`` (``sched_e1``, ``sched_e2``), ``test-sched_random``
+     - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),
+       ``test-sched_random``
      - R1
+   * - Scheduler against the C back-end model: dispatch cycles, deadlines,
+       pool values, force-ends and commit order of two model runs
+     - ``test-sched_replay``, ``test-sched_replay_held``
+     - R1, R7
    * - Completion and force-end in one cycle, deadline expiry, ring full
      - ``test-sched_directed``
      - R2, R7
@@ -82,7 +87,7 @@ is written with the unit.
    * - Recovery jobs on idle engines, aborted and run again for a ready
        sector, releases that meet a running job
      - ``test-sched_directed``, ``test-sched_random``, ``make formal``
-       (``sched_e1``, ``sched_e2``)
+       (``sched_e1``, ``sched_e2``, ``sched_e3``)
      - R11
    * - Recovery slots, registers, every command outcome, area rewrite and
        results, with a reset in mid-traffic
