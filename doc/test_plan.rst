@@ -69,11 +69,33 @@ is written with the unit.
      - ``make formal`` (``ldpc_hazard``, bounded)
      - requirements
    * - Every synced sector committed once and in order, no slot reused early
-     - ``make formal`` (``sched_e1``, ``sched_e2``), ``test-sched_random``
+     - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),
+       ``test-sched_random``
      - R1
+   * - Scheduler against the C back-end model: dispatch cycles, deadlines,
+       pool values, force-ends and commit order of two model runs
+     - ``test-sched_replay``, ``test-sched_replay_held``
+     - R1, R7
    * - Completion and force-end in one cycle, deadline expiry, ring full
      - ``test-sched_directed``
      - R2, R7
+   * - Two engines finishing out of order and in one cycle, a sync mark that
+       meets a buffer freed by commit or truncation, the global iteration
+       grant by pool, deadline and limit
+     - ``test-sched_directed``, ``test-sched_random``, ``test-sched_odd``
+     - R1, R7
+   * - Recovery jobs on idle engines, aborted and run again for a ready
+       sector, releases that meet a running job
+     - ``test-sched_directed``, ``test-sched_random``, ``make formal``
+       (``sched_e1``, ``sched_e2``, ``sched_e3``)
+     - R11
+   * - Recovery slots, registers, every command outcome, area rewrite and
+       results, with a reset in mid-traffic
+     - ``test-recovery``
+     - R11, unit only
+   * - Commit cycle timing without backpressure
+     - ``test-commit_timing``
+     - throughput model
    * - Write-read round trip for both codes
      - ``test-rt_write_read``, ``test-rt_offset``, ``test-rt_noisy``
      - round trip
@@ -82,18 +104,24 @@ is written with the unit.
      - ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_backpressure``,
        ``test-rt_b2b``, ``test-rt_reset``
      - round trip
-   * - Round trip compared with the C model sector by sector
+   * - Read runs compared with the C model sector by sector (written by the
+       write path model, not through the RTL write path)
+     - ``test-rt_throughput``, ``test-rt_zone_write``, ``test-rt_deadline``,
+       ``test-rt_held``
+     - round trip
+   * - Round trip through the RTL write path compared with the C model
+       sector by sector
      -
      - round trip
    * - Read stream held off for nine sector times during back-to-back reads
-     -
+     - ``test-rt_held``
      - R1
    * - A sync mark with every slot busy at the top level
-     -
+     - ``test-rt_held``
      - requirements
    * - Zone write after each gate with both engines busy, compared sector by
        sector
-     -
+     - ``test-rt_zone_write``
      - R3
    * - Back-to-back gates on one set with restore and a software write in
        mid-gate
@@ -104,8 +132,12 @@ is written with the unit.
      -
      - S4, needs global iterations
    * - 48 back-to-back sectors at the design SNR with two engines
-     -
+     - ``test-rt_throughput``
      - R7, R10, throughput target
+   * - Hard sectors at low SNR with the controller reading: deadlines, no
+       force-end
+     - ``test-rt_deadline``
+     - R7
    * - Recovery commanded during back-to-back reads, no force-end
      -
      - R11, needs recovery

@@ -711,7 +711,7 @@ Vector tools
      - Output
    * - ``ldpc_vectors``
      - ``--code FILE`` or ``--random MB NB --z Z``, ``--out FILE``,
-       optional ``--cases N``, ``--seed S``, ``--reverse``
+       optional ``--cases N``, ``--seed S``, ``--reverse``, ``--no-resume``
      - One vector file in the format of the decoder specification, and one
        progress line per case with the model's iterations, cycles, stalls
        and bypass reads
@@ -939,12 +939,14 @@ failure enters the interpolation as one tenth of the target rate, which
 matters only for the fixed-point 17 x 152 chain row at 7.05 dB. Global
 iterations and equalized read path samples were not run.
 
-The figures in the table were measured with the earlier stop rule, which
-waited for a whole iteration without a flipped decision. The present rule
-ends a decode earlier but never on a word that is not a codeword, so it can
-change the iteration counts but not which frames fail within a limit of 20
-iterations, except for frames that converge in the last iteration. The gap
-with the present rule is given below where it was run again.
+The two ``model-ldpc-gap`` rows were run again with the per-layer stop rule
+of both decoders and give the same crossings, 3.220 and 3.173 dB for the
+23 x 152 code and 3.602 and 3.555 dB for the 17 x 152 code. The other rows
+were measured with the earlier rule, which waited for a whole iteration
+without a flipped decision, and were not run again. With the present rule the
+fixed-point decoder runs 0.5 to 1.5 iterations more than the double-precision
+one near the crossing (11.6 against 10.0 at 3.20 dB for the 23 x 152 code,
+9.9 against 9.0 at 3.60 dB for the 17 x 152 code).
 
 Model against RTL
 ~~~~~~~~~~~~~~~~~
@@ -1051,3 +1053,60 @@ case line ``case INDEX FROM_SAMPLES GRANT ABORT`` tells the testbench to
 dispatch from samples or not, to allow ``GRANT`` global iterations and to
 abort in cycle ``ABORT`` after the dispatch. Cases cycle through all grants,
 no grant, a dispatch from samples and an abort.
+
+Design SNR
+~~~~~~~~~~
+
+The throughput target runs 48 back-to-back sectors at the design SNR. The
+design SNR is 19 dB in the channel generator's definition (transition peak
+over noise rms). It was chosen from the model before any top-level run of
+the target, because at it at least a quarter of the sectors need a global
+iteration, so the run borrows engine time between sectors. A sector needs a
+global iteration when its first decode does not converge within the zone's
+iteration limit.
+
+The study ran ``read_chain`` on 24 sectors per point (``dv/gen/rt_run.py``
+with seed 1000, the 23 x 152 code, ratio 1.02 with +0.3%, equalizer and
+detector rows from ``dv/gen/rt_eq_fit.py`` at each SNR) with the zone of the
+throughput target: an iteration limit of 4, a global limit of 2,
+``BUDGET`` 9,902, ``SECTOR_TIME`` 4,951, ``COMMIT_TIME`` 600 and
+``GLOBAL_COST`` 7,300, with two engines and eight slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - Sectors with a sync mark
+     - Need a global iteration
+     - Decoded in the budget
+   * - 22
+     - 24
+     - 0
+     - 24
+   * - 20
+     - 23
+     - 0
+     - 23
+   * - 19.5
+     - 23
+     - 2
+     - 21
+   * - 19
+     - 23
+     - 14
+     - 22
+   * - 18
+     - 22
+     - 22
+     - 3
+   * - 17
+     - 20
+     - 20
+     - 0
+
+The target's own 48 sectors (seed 4800) at 19 dB give 45 sync marks, 34 of
+them need a global iteration, and the model decodes 35 within the budget
+with 8,440 engine cycles per sector on average. The iteration limit of 4 and
+the global cost are zone settings of the test, chosen from the budget
+figures of the architecture (about one global iteration per sector beyond
+the first pass), not from results.

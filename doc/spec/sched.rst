@@ -10,7 +10,7 @@ in that paper, the scheduler can never stall its input, because the media
 keeps turning. A full ring therefore refuses the gate, and a sync mark that
 finds every slot held ends an older sector instead of waiting.
 
-The unit is built from four modules.
+The unit is built from seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +18,17 @@ The unit is built from four modules.
    * - Module
      - Contents
    * - ``mk_sched``
-     - Record ring, buffer owner map, victim choice, dispatch, completions,
-       commit sequencing and the ghost state of the proofs
+     - Victim choice, dispatch and job choice, commit sequencing, the
+       registered outputs and the ghost state of the proofs
+   * - ``mk_sched_records``
+     - Record ring, its pointers and the record next-state rules
+   * - ``mk_sched_owner``
+     - Buffer owner map, pending recovery jobs, buffer counts and the
+       choice of a free buffer and of the next job
+   * - ``mk_sched_engines``
+     - Engine table (state, record or job, buffer, generation bit, global
+       iteration count) and the matching of completions, deadlines,
+       force-ends and job aborts to engines
    * - ``mk_sched_credit``
      - Cycle count, per-buffer deadlines, credit pool and the global
        iteration decision
@@ -58,8 +67,15 @@ Timing convention
 Every decision is taken in the cycle *t* in which its input is presented,
 from the registered state at *t* and the inputs of *t*. The new state and
 every output pulse appear in cycle *t* + 1. All outputs are registers. A
-buffer, record or engine freed in cycle *t* is therefore first seen free
-by a decision in cycle *t* + 1.
+record or engine freed in cycle *t* is therefore first seen free by a
+decision in cycle *t* + 1.
+
+Buffers have one exception. A buffer that leaves its record in cycle *t*
+by ``i_commit_done`` or by a truncated line end is already free for a sync
+mark of cycle *t*, so a sector is never force-ended while a buffer is being
+freed. Every other release (``i_recovery_release``) is seen from *t* + 1.
+The victim choice and the commit start still come only from the registered
+head state of cycle *t*.
 
 Ports
 -----
@@ -155,9 +171,10 @@ some 30 cycles after its edge and the sync mark follows at least the
      - Dir
      - Function
    * - ``o_dispatch_valid[e]``, ``o_dispatch_record``, ``o_dispatch_buffer``,
-       ``o_dispatch_gen[e]``
+       ``o_dispatch_gen[e]``, ``o_dispatch_recovery``
      - out
-     - Start engine *e* on a record, with its generation bit
+     - Start engine *e* on a record, with its generation bit, or on a
+       recovery job (``o_dispatch_recovery`` high, record 0)
    * - ``o_abort[e]``
      - out
      - Stop engine *e* without writing
@@ -190,6 +207,13 @@ some 30 cycles after its edge and the sync mark follows at least the
    * - ``i_recovery_release``, ``i_recovery_release_buffer``
      - in
      - Recovery gives a buffer back
+   * - ``i_rjob_request``, ``i_rjob_buffer``
+     - in
+     - Recovery asks for a re-decode of a buffer it holds
+   * - ``o_rjob_done[e]``, ``o_rjob_buffer[e]``, ``o_rjob_status[e]``,
+       ``o_rjob_iterations[e]``, ``o_rjob_globals[e]``, ``o_rjob_cycles[e]``
+     - out
+     - Engine *e* finished a recovery job on that buffer, with its results
    * - ``o_owner[b]``, ``o_owner_record[b]``, ``o_owner_engine[b]``
      - out
      - Owner map, one entry per buffer
@@ -254,7 +278,10 @@ number follow in *t* + 1. The line path must carry that number with the
 gate and with every event and write of the sector.
 
 A sync mark for a waiting record takes the lowest-numbered free buffer,
-provided fewer than ``SLOTS`` buffers are held by records. The record
+provided fewer than ``SLOTS`` buffers are held by records. Both the count
+and the free set of cycle *t* include the buffer that a commit done or a
+truncated line end of cycle *t* returns to the free list, and the count
+leaves out the buffer that a commit done hands to recovery. The record
 enters its line pass, the buffer's owner becomes the line writer and the
 deadline is armed. ``o_line_valid`` names the buffer in the next cycle.
 
@@ -264,15 +291,21 @@ ready. If your parameter writer finishes in the cycle of the request, tie
 ``i_param_done`` to the write strobe.
 
 In every cycle without a force-end, the oldest ready record whose deadline
-has not expired is dispatched to the lowest-numbered idle engine. The
+has not expired is dispatched to the lowest-numbered idle engine. At most
+one record is dispatched per cycle, so with two idle engines and two ready
+records the second dispatch follows one cycle after the first. The
 engine's generation bit toggles at each dispatch (it is 0 after reset, so
 the first dispatch carries 1). The buffer's owner becomes that engine.
 
-A completion from engine *e* is applied when *e* is busy, its record and
+Engines work on different records at once and finish in any order. A
+completion from engine *e* is applied when *e* is busy, its record and
 generation bit match the dispatch, and the record is not force-ended in the
-same cycle. The record takes the reported status, iterations and cycles and
-the engine's global iteration count, and is marked as having decoded data.
-The engine is idle from the next cycle and can be dispatched then.
+same cycle. Completions of several engines in one cycle are all applied.
+The record takes the reported status, iterations and cycles and the
+engine's global iteration count, and is marked as having decoded data.
+The engine is idle from the next cycle and can be dispatched then. A
+record decided out of order waits in ``REC_DECIDED`` until every older
+record has committed.
 
 When the head record is decided and no commit is in progress, its commit
 starts. ``o_commit_valid`` follows in the next cycle and the buffer's owner
@@ -373,20 +406,79 @@ The pool is a signed 24-bit register, 0 after reset. In every cycle
   *pool*\ (*t* + 1) = min(*cap*\ (*t*), max(-2\ :sup:`23`, *pool*\ (*t*)
   + *budget* x [new sync mark at *t*] - *busy*\ (*t*)))
 
-where *busy* counts the engines running a record (an aborting engine does
-not count). The pool gains the budget at the sync mark rather than at the
+where *busy*\ (*t*) counts the engines that are busy on a record in cycle
+*t* (an aborting engine and an engine on a recovery job do not count). An engine is busy from the cycle after
+its dispatch decision through the cycle in which its completion, deadline
+or force-end is taken. The pool gains the budget at the sync mark rather than at the
 gate edge, because the zone fields of a gate reach the back end only after
-its edge. A gate without a sync mark adds nothing. *cap*\ (*t*) is
+its edge. A gate without a sync mark adds nothing, and neither does a
+restarted sync mark of a record already in its line pass. *cap*\ (*t*) is
 ``i_credit_cap`` of cycle *t* - 1 when that is not zero, and otherwise
 (``SLOTS`` - ``ENGINES`` - 2) x ``i_budget`` of cycle *t* - 1, limited to
 2\ :sup:`23` - 1 (zero when ``SLOTS`` ≤ ``ENGINES`` + 2).
 
 ``o_global_ok[e]`` in cycle *t* + 1 is high when, in cycle *t*, engine *e*
-is busy, its buffer's deadline has not expired, the pool is at least the
+runs a recovery job, or when engine *e* is busy on a record, its buffer's deadline has not expired, the pool is at least the
 global cost, *D* - *now* is below 2\ :sup:`23` and at least the global cost,
 and the engine has started fewer global iterations than the limit. Cost and
 limit are latched per buffer at the sync mark. The engine's count of
 ``i_global_start`` pulses restarts at each dispatch and saturates at 7.
+Pulses from an engine that is not busy are ignored.
+
+An engine decides to start a global iteration in a cycle *D* in which its
+``o_global_ok`` is high, and it raises ``i_global_start`` in cycle *D* + 1,
+whatever the grant is in that cycle (the engine's specification, "Global
+iterations"). The pulse is counted from cycle *D* + 2 and first reaches
+``o_global_ok`` in cycle *D* + 3, so the grant can stay high for three
+cycles after a decision. The engine must therefore leave at least three
+cycles between two decisions, which any real global iteration does. The
+grant reserves no credit. Engines spend the pool only through their busy
+cycles, so two engines may be granted on the same pool in the same cycle.
+
+Recovery jobs
+-------------
+
+Recovery re-decodes a buffer it holds by pulsing ``i_rjob_request`` with
+the buffer. The request is taken when the buffer's owner is
+``OWN_RECOVERY`` and is kept as a pending job until the job finishes or
+the buffer is released. Requests for other buffers are ignored, and so is
+a repeated request.
+
+A job is dispatched in a cycle in which no ready record is waiting (see
+`Normal operation`_), an engine is idle and no force-end takes place.
+The lowest-numbered buffer with a pending job whose owner is
+``OWN_RECOVERY`` goes to the lowest-numbered idle engine. The buffer's
+owner becomes ``OWN_RJOB`` with that engine, the engine's generation bit
+toggles as for a record, and ``o_dispatch_valid`` follows in the next cycle
+with ``o_dispatch_recovery`` high, ``o_dispatch_record`` 0 and the buffer.
+The engine takes its settings from the buffer's parameter area, which
+recovery rewrites before it requests the job, and it starts from the kept
+samples.
+
+A completion from an engine on a job is applied when its generation bit
+matches, whatever its record number. The buffer returns to
+``OWN_RECOVERY``, the pending job is cleared, and ``o_rjob_done[e]`` follows
+in the next cycle with the buffer, the reported status, iterations and
+cycles, and the engine's count of ``i_global_start`` pulses. The engine is
+idle from the next cycle.
+
+In a cycle in which a ready record is waiting, no engine is idle and no
+engine is aborting, the lowest-numbered engine that runs a job is aborted
+(``o_abort``). Its buffer returns to ``OWN_RECOVERY`` with the job still
+pending, so the job starts again from the kept samples once no normal
+sector waits. The engine drains as after any abort, and the ready record
+takes it after ``i_abort_done``. At most one job is aborted for each engine
+that frees up, because an aborting engine holds back further aborts.
+
+Jobs are outside the budget. An engine on a job is not counted in
+*busy* of the credit pool, its buffer has no deadline and is never a
+victim, and its ``o_global_ok`` is high for the whole job, so the job's
+own global iteration limit in the parameter area decides.
+
+``i_recovery_release`` takes effect only on a buffer whose owner is
+``OWN_RECOVERY`` and whose job is not dispatched in the same cycle. A
+release of a buffer whose job runs or starts is ignored, and recovery
+must release it again after ``o_rjob_done``.
 
 Events in one cycle
 -------------------
@@ -410,15 +502,28 @@ Events in one cycle
      - Sync mark wins
    * - Truncation and line end for one record
      - Truncated
-   * - Commit done and a sync mark with every slot held
-     - The buffer freed by the commit is not seen, so a victim is ended
-   * - Force-end and commit done that both need a recovery slot
-     - The force-ended buffer takes it first, the committed buffer is freed
-       if none is left
+   * - Commit done of a record with data and a sync mark with every slot
+       held
+     - No victim is ended. The sector takes the committed buffer when it
+       returns to the free list, or the lowest free buffer when it passes
+       to recovery
+   * - Truncated line end and a sync mark with every slot held
+     - No victim is ended, and the sector may take the freed buffer
+   * - Completions of two engines
+     - Both are applied
    * - Gate edge and commit done with a full ring
      - The gate is refused
    * - Abort-done and a ready record
      - The engine is idle in the next cycle and is dispatched then
+   * - Job request and release of the same buffer
+     - The release wins and no job is pending
+   * - Job dispatch and release of its buffer
+     - The job starts and the release is ignored
+   * - Job completion and an abort of that job for a ready record
+     - The abort wins, the completion is discarded and the job stays
+       pending
+   * - Ready record and a pending job with one idle engine
+     - The record is dispatched
 
 Owner map
 ---------
@@ -452,7 +557,11 @@ Each buffer has exactly one owner.
    * - ``OWN_RECOVERY``
      - Recovery
      - recovery
+   * - ``OWN_RJOB``
+     - Engine ``o_owner_engine`` running a recovery job
+     - that engine's writes
 
+``o_owner_record`` is meaningful only for the owners that name a record.
 A buffer leaves a record only at its commit done, at a truncated line end,
 or when the record is force-ended. It leaves recovery only at
 ``i_recovery_release``.
@@ -461,8 +570,9 @@ Reset
 -----
 
 Reset clears every record, the ring pointers, the owner map (every buffer
-free), the engine states and generation bits, the pool, the cycle count,
-the expired flags and the overrun fields. Deadlines, record fields and the
+free), the pending recovery jobs, the engine states and generation bits,
+the pool, the cycle count, the expired flags and the overrun fields.
+Deadlines, record fields, the engines' record, buffer and job flags and the
 cap register are not reset. They are written before they are used. The
 units around the scheduler must be reset with it, because events and
 completions that refer to records from before the reset are ignored only
@@ -473,7 +583,8 @@ Proofs
 
 SymbiYosys proves every assertion of ``mk_sched`` by k-induction with the
 ``smtbmc`` engine and Bitwuzla, from a reset state with unconstrained
-inputs. Both runs are complete proofs, not bounded checks.
+inputs. All three runs are complete proofs, not bounded checks. The third
+puts two recovery jobs on two engines at once.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +607,12 @@ inputs. Both runs are complete proofs, not bounded checks.
      - 1
      - 10
      - 6
+   * - ``dv/formal/sched_e3.sby``
+     - 4
+     - 2
+     - 2
+     - 8
+     - 6
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -513,21 +630,33 @@ inputs. Both runs are complete proofs, not bounded checks.
      - Each buffer has one owner, at most one record claims it, the claim
        and the owner agree in record, state and engine, and at most
        ``SLOTS`` buffers are held by records and ``RECOVERY_SLOTS`` by
-       recovery
+       recovery (its running jobs included)
    * - ``slot_alloc_from_free``, ``slot_free_exists``
-     - A new sector takes a free buffer, or the buffer of the victim ended
-       in the same cycle
+     - A new sector takes a free buffer, a buffer that a commit done or a
+       truncated line end frees in the same cycle, or the buffer of the
+       victim ended in the same cycle
    * - ``slot_victim_line_ended``
      - A victim has finished its line pass
    * - ``slot_engines``
-     - A busy engine runs exactly the record that names it
+     - A busy engine runs exactly the record that names it, or the
+       recovery job whose buffer names it
    * - ``slot_commit_owned``, ``slot_dispatch_owned``
      - A commit or dispatch pulse names a buffer owned by its receiver
    * - ``credit_cap_held``
      - The pool never exceeds the cap it was last clamped to
+   * - ``owner_freeing_held``
+     - A buffer freed for a sync mark of the same cycle is one that a
+       record holds
+   * - ``owner_pending_recovery``
+     - Only recovery buffers carry a pending job, and a running job has one
+   * - ``records_finish_open``
+     - Only an open record retires
 
 Each property is a concurrent assertion in the RTL, so it also runs in
-every simulation. The serial numbers are ghost state that exists only
+every simulation. The assertions that check the engines' and the commit
+unit's handshakes (a completion only from a busy engine, abort-done only
+after an abort, commit done only during a commit) are left out of the
+proofs, which leave those inputs free, and run in simulation only. The serial numbers are ghost state that exists only
 outside synthesis. The proofs show safety only. That every admitted record
 is eventually committed depends on the environment delivering its events
 and is checked by the testbench at the end of every run.
@@ -537,7 +666,9 @@ Tests
 
 The testbench ``dv/tb/sched`` drives the scheduler from an event queue and
 compares every registered output, in every cycle, with a reference model of
-the rules above (``mk_sched_model_pkg``). A scoreboard also checks that the
+the rules above (``mk_sched_model_pkg``). That package belongs to the
+testbench and was written together with the RTL, so the replay test below
+also compares the scheduler with the C back-end model in ``dv/model``. A scoreboard also checks that the
 committed tags are exactly the admitted tags in gate order. Idle input
 fields carry random values.
 
@@ -553,7 +684,15 @@ fields carry random values.
        and tag), sync mark with every slot held with the victim's completion
        in the same cycle, dispatch in the cycle after abort-done, deadline
        while decoding and while waiting, completion in the deadline cycle,
-       completion with a stale generation bit
+       completion with a stale generation bit, two engines finishing out of
+       order and then in the same cycle (with the two dispatches that follow
+       one cycle apart), a sync mark with every slot held that meets a
+       commit done (buffer freed, and buffer to recovery) or a truncated
+       line end, and two recovery jobs on both engines with a release in
+       the cycle of a job's dispatch, a release of a running job, an abort
+       of the lower engine's job for a ready record and the job's second
+       run, and the grant around a global start at a limit of one (high in
+       the decision cycle and the two after it, low from the third)
    * - ``make test-sched_random``
      - defaults
      - 400,000 cycles of random gates, sync marks, no-sync gates,
@@ -564,20 +703,54 @@ fields carry random values.
      - ``SLOTS`` 5, ``ENGINES`` 3, ``RECOVERY_SLOTS`` 1
      - 150,000 cycles of the same traffic on a ring of ten records, which
        also ends sectors at their own sync mark
+   * - ``make test-sched_replay``
+     - defaults
+     - Replays the gates, line events, completions and commit ends of a
+       40-sector run of the C back-end model (``dv/tests/cases/sched``,
+       two engines, gates 1,500 cycles apart) and checks every dispatch
+       cycle and engine, every deadline, the pool at every commit start,
+       and the commit order and status against the model
+   * - ``make test-sched_replay_held``
+     - defaults
+     - The same replay of the model's 48-sector run with the read stream
+       held off for nine sector times (``dv/tests/cases/backend``), which
+       also checks which sectors are force-ended and the pool at each
+       force-end
 
-A random run fails when it does not reach each of these at least once:
-a refused gate, a force-end of a decided, a decoding and a waiting sector,
-a deadline while decoding and while waiting, a recovery handover, a
-dispatch in the cycle after abort-done, a sync mark in a commit-start
-cycle, a truncation, a gate without sync and a sync restart. The run of
-``test-sched_odd`` must also end a sector at its own sync mark.
+The replays cannot follow a run in which an engine is aborted, because
+the model's table does not give the abort-done cycles, nor one with global
+iterations, whose start cycles it does not give either. A replay fails on
+any abort.
+
+In the random runs recovery asks for a re-decode of four in ten of the
+buffers it receives and releases every buffer later, the engines decide on
+global iterations only on ``o_global_ok`` and raise the start one cycle
+later, the parameter writer stalls now and then, and some completions and
+commit ends are moved onto the cycle of another engine's completion or of a
+pending sync mark. A random run fails when it does not reach each of these
+at least once: a refused gate, a force-end of a decided, a decoding and a
+waiting sector, a deadline while decoding and while waiting, a recovery
+handover, a dispatch in the cycle after abort-done, a sync mark in a
+commit-start cycle, a truncation, a gate without sync, a sync restart, a
+sync mark that takes a buffer freed in its own cycle, a recovery job
+dispatched, aborted for a normal sector, run again and finished, a grant on
+a recovery job, a release of a running job, two engines busy at once, a
+completion ahead of an older decode, completions of two engines in one
+cycle, a granted global iteration, a completion after granted global
+iterations, and a global iteration held back by each of the pool, the
+deadline and the limit alone. The run of ``test-sched_odd`` must also end a
+sector at its own sync mark.
 
 Not built
 ---------
 
-* Recovery jobs. The scheduler hands buffers to recovery and takes them
-  back, but it does not dispatch recovery re-decodes to engines, so the
-  rule that a running recovery job yields to a ready normal sector is not
-  implemented.
-* The engine side of global iterations. ``o_global_ok`` is computed, but no
-  engine uses it yet.
+* Recovery in the read path. The scheduler runs recovery jobs as
+  specified above, and ``mk_recovery`` is built and tested alone, but the
+  read path does not instantiate it yet. It ties ``i_rjob_request`` low and
+  releases every recovery buffer at once, and the slot store does not yet
+  route ``OWN_RJOB`` buffers to their engine.
+* The engine side of global iterations. ``o_global_ok`` is computed and
+  checked here, but the engine in this tree does not yet start global
+  iterations, so the read path ties ``i_global_start`` low.
+* The ``CREDIT_CAP`` register. The read path ties ``i_credit_cap`` to zero,
+  so the pool always uses the default cap.
