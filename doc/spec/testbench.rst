@@ -208,7 +208,11 @@ always ready, and checks each record against its line.
 * When the status codes agree on a decoded record (``OK``, ``ITER`` or
   ``CRC``), the LDPC iterations, global iterations and corrected bits equal
   the model's, and so does the error energy when the model knows it.
-* ``FORCED`` reads 0 at the end.
+* ``FORCED`` reads 0 at the end, except in ``rt_held``.
+
+``rt_deadline`` fails on a status difference but only lists differences of
+the iteration and corrected-bit fields, because its subject is the deadline
+rule. The other three tests fail on either.
 
 The model's cycles of the sync mark and the line end depend on read path
 latencies that no specification states, so ``read_chain`` estimates them
@@ -245,3 +249,41 @@ hundred cycles of its deadline can therefore differ.
        first word for nine and a half sector times (47,443 words)
      - The model force-ends the two oldest sectors past their line pass
        (the second and third), and ``FORCED`` must equal the model's count
+
+.. list-table:: Results on the present RTL
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Run time (one core, loaded machine)
+     - Result
+   * - ``make test-rt_throughput``
+     - 247,700
+     - 2 min 15 s
+     - Fails (known issue). No force-end, every record in order, 10 of the
+       35 sectors that the model decodes delivered ``OK``. The engines run
+       no global iteration (0 against the model's 45), so 24 sectors that
+       the model decodes after one come out ``ITER``, and one sector that the
+       model decodes in its fourth iteration needs a fifth under the earlier
+       stop rule of ``mk_ldpc``
+   * - ``make test-rt_deadline``
+     - 189,215
+     - 50 s
+     - Pass. All 32 statuses equal the model's, 23 of them ``DEADLINE``, no
+       force-end. One record's corrected-bit count differs (1,258 against
+       1,249)
+   * - ``make test-rt_zone_write``
+     - 67,916
+     - 18 s
+     - Fails (known issue) on the same two causes as the throughput run, 8
+       status differences, all on sectors that need a global iteration or
+       converge in the fourth iteration. No record shows a rewritten field
+       (every decode ran the programmed limit of 4 iterations)
+   * - ``make test-rt_held``
+     - 87,374
+     - 26 s
+     - Fails (known issue). Both force-ends and all 16 statuses equal the
+       model's, and one record has 3 LDPC iterations against the model's 2
+
+The Verilator build of the ``sr`` configuration takes about 9 minutes on the
+same machine and is shared with every other top-level test.
