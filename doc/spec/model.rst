@@ -1005,9 +1005,12 @@ with the area's iteration limit.
 state of the cycle and writes the state of the next, as the scheduler's
 timing convention states. An engine's plan holds every decoder run it can
 make, and in the cycle of each decoder ``o_done`` the engine reads the grant
-that the scheduler computed in the cycle before. The commit unit offers beat
-*k* of a record four cycles plus *k* after ``o_commit_valid`` into a queue of
-four beats and reports ``i_commit_done`` when it queues the status beat.
+that the scheduler computed in the cycle before. The commit unit follows the
+commit specification's timing. A record with data queues beat *k* (the status
+beat being beat 512) six cycles plus *k* after ``o_commit_valid``, so
+``i_commit_done`` comes 518 cycles after it, and a status-only record reports
+in the next cycle. Under backpressure a beat waits while four beats are
+queued.
 
 Where the specifications leave a case open, the model takes the following
 reading.
@@ -1017,15 +1020,16 @@ reading.
 
    * - Case
      - Reading in the model
-   * - Grant cycle of a global iteration
-     - The engine samples the grant in the cycle of the decoder's ``o_done``
-       and raises ``o_global_start`` one cycle later, as the engine
-       specification states
+   * - Cycle of ``o_global_start``
+     - The engine samples the grant in the cycle *D* of the decoder's
+       ``o_done`` and the start counts from *D* + 1. The engine
+       specification puts the pulse in *D*, the scheduler specification in
+       *D* + 1, and the count is not seen at the ports before the next
+       decision, so the readings give the same outputs
    * - Restarted sync mark
      - Re-arms the deadline and the global fields but adds no budget
-   * - Commit timing
-     - Not stated. The commit unit above stands for it, so commit cycles
-       are estimates
+   * - Commit timing under backpressure
+     - Not stated. The queue of four beats above stands for it
    * - Cycles from the read path to ``i_sync`` and ``i_line_end``
      - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
        and 200 to the stop beat, and ``--delays`` changes them

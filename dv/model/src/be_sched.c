@@ -11,6 +11,7 @@
 #define NOW_HALF (1L << (BE_NOW_BITS - 1))
 #define COMMIT_BEATS 513
 #define GLOBALS_MAX 7
+#define COMMIT_STATUS_LEAD 1
 
 enum { ENG_IDLE, ENG_BUSY, ENG_ABORTING };
 
@@ -173,7 +174,8 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     if (commit.active && t >= commit.job_cycle) {
       int ready = ready_at(&cfg->ready, t, &lcg);
       if (commit.sent < commit.queued && ready && commit.queue_cycle[commit.sent] < t) commit.sent++;
-      if (commit.queued < commit.beats && t >= commit.job_cycle + cfg->commit_lead + commit.queued &&
+      long lead = commit.beats == 1 ? COMMIT_STATUS_LEAD : cfg->commit_lead;
+      if (commit.queued < commit.beats && t >= commit.job_cycle + lead + commit.queued &&
           commit.queued - commit.sent < cfg->commit_queue) {
         commit.queue_cycle[commit.queued] = t;
         commit.queued++;

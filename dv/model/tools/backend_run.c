@@ -103,7 +103,7 @@ int main(int argc, char **argv) {
   cfg.engines = 2;
   cfg.recovery_slots = 2;
   cfg.param_latency = 8;
-  cfg.commit_lead = 4;
+  cfg.commit_lead = 6;
   cfg.commit_queue = 4;
   cfg.max_cycles = 50000000;
   cfg.code = &code;

@@ -559,7 +559,7 @@ int main(int argc, char **argv) {
     cfg.engines = be_engines;
     cfg.recovery_slots = be_recovery;
     cfg.param_latency = 8;
-    cfg.commit_lead = 4;
+    cfg.commit_lead = 6;
     cfg.commit_queue = 4;
     cfg.ready.mode = ready_mode;
     cfg.ready.period = ready_period;
