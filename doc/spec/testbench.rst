@@ -285,5 +285,36 @@ hundred cycles of its deadline can therefore differ.
      - Fails (known issue). Both force-ends and all 16 statuses equal the
        model's, and one record has 3 LDPC iterations against the model's 2
 
+With global iterations in the engines, the decoder's per-layer stop rule and
+the scheduler's two-engine rules added to the RTL, the four tests pass.
+
+.. list-table:: Results with global iterations in the RTL
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Run time
+     - Result
+   * - ``make test-rt_throughput``
+     - 253,778
+     - 81 s
+     - Pass. 35 of the 35 sectors that the model decodes within the budget
+       delivered ``OK`` in order, 45 global iterations (the model's 45),
+       no force-end, every status field equal to the model's. The model
+       averages 8,440 engine cycles per sector against a budget of 9,902
+   * - ``make test-rt_deadline``
+     - 189,215
+     - 50 s
+     - Pass, as above, with the same corrected-bit difference on one record
+   * - ``make test-rt_zone_write``
+     - 73,549
+     - 25 s
+     - Pass. 11 of 11 decodable sectors ``OK``, every field equal to the
+       model's after 12 overwrites of the set
+   * - ``make test-rt_held``
+     - 86,983
+     - 25 s
+     - Pass. Two force-ends as in the model, every field equal
+
 The Verilator build of the ``sr`` configuration takes about 9 minutes on the
 same machine and is shared with every other top-level test.
