@@ -293,7 +293,7 @@ the scheduler's two-engine rules added to the RTL, the four tests pass.
 
    * - Target
      - Cycles simulated
-     - Run time
+     - Simulator wall time
      - Result
    * - ``make test-rt_throughput``
      - 253,778
@@ -304,16 +304,16 @@ the scheduler's two-engine rules added to the RTL, the four tests pass.
        averages 8,440 engine cycles per sector against a budget of 9,902
    * - ``make test-rt_deadline``
      - 189,215
-     - 50 s
+     - 64 s
      - Pass, as above, with the same corrected-bit difference on one record
    * - ``make test-rt_zone_write``
      - 73,549
-     - 25 s
+     - 24 s
      - Pass. 11 of 11 decodable sectors ``OK``, every field equal to the
        model's after 12 overwrites of the set
    * - ``make test-rt_held``
      - 86,983
-     - 25 s
+     - 27 s
      - Pass. Two force-ends as in the model, every field equal
 
 The Verilator build of the ``sr`` configuration takes about 9 minutes on the
