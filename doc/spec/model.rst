@@ -1045,6 +1045,12 @@ values for a sector's engine runs (status, iterations, global iterations,
 cycles) only when its first-pass LLRs match, and the cycles of the back end
 to within the unstated latencies.
 
+``read_chain`` does not model the following, so a run that needs them cannot
+be checked with it yet: a second reader, equalizer and detector adaptation
+(it assumes ``ADAPT_CTRL`` at its reset value), thermal-asperity and drop-out
+flags (every erasure flag is zero, as in conditioning today), recovery jobs,
+SM2 and a gap after SM1.
+
 Engine vectors
 ~~~~~~~~~~~~~~
 
