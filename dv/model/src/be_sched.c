@@ -389,7 +389,10 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
           sector->decided_cycle = t;
         }
       }
-      if (engine->state == ENG_ABORTING && engine->abort_done_at == t) next.eng[e].state = ENG_IDLE;
+      if (engine->state == ENG_ABORTING && engine->abort_done_at == t) {
+        next.eng[e].state = ENG_IDLE;
+        if (cfg->trace) printf("be: cycle %ld abort_done %d\n", t, e);
+      }
     }
 
     // Deadlines of waiting and decoding records
@@ -454,6 +457,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         engine->pass = pass + 1;
         engine->done_at = engine->dispatch + engine->plan.done_offset[pass + 1];
         if (engine->globals < GLOBALS_MAX) engine->globals++;
+        if (cfg->trace) printf("be: cycle %ld global_start %d\n", t, e);
       }
     }
 
