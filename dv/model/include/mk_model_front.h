@@ -47,18 +47,38 @@ typedef struct {
   int agc_target;
   int agc_shift;
   int agc_en;
+  int ta_threshold;
+  int drop_threshold;
+  int ta_en;
+  int drop_en;
+  int ta_count;
+  int drop_count;
+  int erase_pre;
+  int erase_post;
 } front_cond_zone_t;
+
+// One erasure detector: run length, trailing count and the window ends of the last words
+#define FRONT_LEAD_MAX 3
+
+typedef struct {
+  int run;
+  int trail[FRONT_LEAD_MAX + 2];
+  int window[FRONT_LEAD_MAX + 1];
+} front_detector_t;
 
 typedef struct {
   front_cond_zone_t next;
   front_cond_zone_t current;
   int baseline;
   int gain;
+  int gain_history[3];
   int loops_on;
-  int step_b;
-  int step_b_valid;
-  int step_g[2];
-  int step_g_valid[2];
+  int step_b[2];
+  int step_b_valid[2];
+  int step_g[3];
+  int step_g_valid[3];
+  front_detector_t detector[2];
+  int words;
   int clamped_baseline;
   int clamped_gain;
   int saturated_y;
@@ -68,8 +88,11 @@ typedef struct {
 void front_cond_zone(front_cond_zone_t *zone, const front_row_t *row);
 void front_cond_reset(front_cond_t *cond);
 void front_cond_row(front_cond_t *cond, int index, const front_row_t *row);
+// One word in, its conditioned samples out. The erasure flag of a word needs the three words
+// after it, so *erase receives the flag of the word three words back, and *erase_valid tells
+// whether that word exists.
 void front_cond_word(front_cond_t *cond, const int adc[FRONT_LANES], const front_mark_t *mark,
-                     int out[FRONT_LANES]);
+                     int out[FRONT_LANES], int *erase, int *erase_valid);
 
 // Equalizer fields (rows 4 to 8)
 typedef struct {

@@ -778,6 +778,8 @@ static int cond(const char *dir) {
     set_field(&zone, 24, 7, (uint32_t)gate->target);
     set_field(&zone, 32, 4, (uint32_t)gate->agc_shift);
     set_field(&zone, 36, 1, (uint32_t)gate->agc_en);
+    // Keep both erasure detectors off, which the model does not cover
+    set_field(&zone, 56, 16, 0);
 
     // Broadcast every row after the edge, with random rows around row 1
     for (int row = 0; row < FRONT_ROWS; row++) {
@@ -838,6 +840,8 @@ static int cond(const char *dir) {
     uint64_t packed = 0;
     int z[FRONT_LANES];
     int in_reset;
+    int flag;
+    int flag_valid;
 
     if (reset[c]) {
       front_cond_reset(&model);
@@ -845,7 +849,7 @@ static int cond(const char *dir) {
     if (row_index[c] >= 0) {
       front_cond_row(&model, row_index[c], &rows[c]);
     }
-    front_cond_word(&model, adc[c], &marks[c], z);
+    front_cond_word(&model, adc[c], &marks[c], z, &flag, &flag_valid);
     for (int lane = 0; lane < FRONT_LANES; lane++) {
       packed |= (uint64_t)(adc[c][lane] & 0x3f) << (6 * lane);
     }

@@ -352,9 +352,33 @@ int main(int argc, char **argv) {
   front_eq_reset(&eq, 1);
   front_frame_reset(&frame);
 
+  // Condition every word first, because a word's erasure flag needs the three words after it
+  static uint64_t conditioned[WORDS_MAX + 400];
+  static uint8_t erase_flags[WORDS_MAX + 400];
+  long cycles = word_count + 400;
+  for (long c = 0; c < cycles; c++) {
+    int adc[FRONT_LANES], out[FRONT_LANES], flag, flag_valid;
+    front_mark_t mark = {0, 0, 0, 0, 0};
+    uint64_t word = c < word_count ? words[c] : 0;
+    for (int g = 0; g < gate_count; g++) {
+      if (gates[g].first == c) {
+        mark.start = 1;
+        mark.set = gates[g].set;
+        mark.tag = gates[g].tag;
+        mark.record = g;
+        for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
+      }
+      if (gates[g].last + 1 == c) mark.stop = 1;
+    }
+    for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
+    front_cond_word(&cond, adc, &mark, out, &flag, &flag_valid);
+    conditioned[c] = 0;
+    for (int l = 0; l < FRONT_LANES; l++) conditioned[c] |= (uint64_t)(out[l] & 0xff) << (8 * l);
+    if (flag_valid) erase_flags[c - 3] = (uint8_t)flag;
+  }
+
   int beat_gate = -1;
   int open_gate = -1;
-  long cycles = word_count + 400;
   front_energy_t energy[8];
   int energy_count = 0;
 
@@ -363,24 +387,20 @@ int main(int argc, char **argv) {
     memset(&in, 0, sizeof(in));
     in.rst_n = c >= 0;
 
-    // Condition the word and mark the gate's first word and the first word after it
+    // Conditioned word and marks of this cycle, with the word's erasure flag
     if (c >= 0) {
-      int adc[FRONT_LANES], out[FRONT_LANES];
       front_mark_t mark = {0, 0, 0, 0, 0};
-      uint64_t word = c < word_count ? words[c] : 0;
       for (int g = 0; g < gate_count; g++) {
         if (gates[g].first == c) {
           mark.start = 1;
           mark.set = gates[g].set;
           mark.tag = gates[g].tag;
           mark.record = g;
-          for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
         }
         if (gates[g].last + 1 == c) mark.stop = 1;
       }
-      for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
-      front_cond_word(&cond, adc, &mark, out);
-      for (int l = 0; l < FRONT_LANES; l++) in.data[0] |= (uint64_t)(out[l] & 0xff) << (8 * l);
+      in.data[0] = conditioned[c];
+      in.erase[0] = erase_flags[c] ? 0xff : 0;
       in.start = mark.start;
       in.stop = mark.stop;
       in.set = (unsigned)mark.set;
