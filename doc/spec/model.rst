@@ -275,7 +275,10 @@ do.
    * - ``front_cond_word``
      - One ADC word of eight samples in, eight conditioned samples out. The
        baseline step is applied two words late and the gain step three words
-       late, and both restart at a start marker
+       late, and both restart at a start marker. It also runs the asperity
+       and drop-out detectors with their loop holds, and gives the erasure
+       flag of the word three words back, because a flag looks three words
+       ahead
    * - ``front_eq_beat``
      - One valid input beat in. It returns the output beat of the previous
        input beat (samples, tentative bits, input samples, erasure flags and
@@ -339,6 +342,14 @@ reading.
 
 Front-end tests
 ~~~~~~~~~~~~~~~
+
+``front_vectors cond`` also writes ``cond_flags.txt``, the output cycle and
+erasure flag of every word (−1 where the model does not know it). Its gates
+keep both detectors off. With that line removed, so that the random row bits
+switch the detectors on, the model matched the RTL's conditioning in all
+9,724 words and every known erasure flag, run once through a copy of the
+conditioning testbench that reads ``cond_flags.txt``. That run is not part
+of ``make test``.
 
 ``front_vectors chain <folder> <codes> [readers]`` and
 ``front_vectors cond <folder>`` write the stimulus of one run, one line per
