@@ -20,5 +20,6 @@ module mk_tb_top #(
   // Shared environments
   rt_env rt ();
   write_env wr ();
+  rt_model_env model ();
 
 endmodule

@@ -336,4 +336,3 @@ module rt_model_env;
 
 endmodule
 
-bind mk_tb_top rt_model_env model ();
