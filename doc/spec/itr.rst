@@ -358,46 +358,75 @@ of the instant's distance to that centre in bits. The channel for the target
 is a Lorentzian read-back with PW50 of 2.5 bits, 0.02-bit rms transition
 jitter, electronics noise at 26 dB below the isolated transition peak, MR
 asymmetry 0.05 and 6-bit quantization, with a 96-bit preamble followed by
-random data. A point is the pooled rms over 8 seeds, each with its own first
-bit centre and preamble phase. The target is the specification's 4% of a bit
-at ratios 1.02 to 2.4 and offsets of ±0.3%.
+random data. The target is the specification's 4% of a bit at ratios 1.02 to
+2.4 and offsets of ±0.3%, and it binds every gate. A point is 32 gates, each
+with its own channel seed, first bit centre ((*k* + 0.5) / 32 of a bit for
+gate *k*) and preamble phase (*k* mod 4), and it meets the target only when
+every one of its gates does. The tables give the worst gate of each point
+and the number of gates at or above 4%. The rms pooled over the 32 gates is
+shown for reference only and decides nothing.
 
-.. list-table:: Double-precision model (``make itr-acq-model``, pooled rms over 8 seeds)
+.. list-table:: Double-precision model (``make itr-acq-model``, 32 gates per point)
    :header-rows: 1
 
    * - Ratio
-     - +0.3%
-     - −0.3%
-     - Worst seed
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
    * - 1.02
-     - 3.60%
-     - 3.97%
-     - 8.59%
+     - 15.49%
+     - 8.28%
+     - 7 and 6
+     - 4.22%
+     - 3.39%
    * - 1.20
-     - 3.88%
-     - 2.13%
-     - 7.85%
+     - 6.88%
+     - 3.96%
+     - 2 and 0
+     - 2.80%
+     - 2.27%
+   * - 1.35
+     - 6.50%
+     - 5.03%
+     - 7 and 4
+     - 3.53%
+     - 3.06%
    * - 1.50
-     - 2.67%
-     - 2.48%
-     - 3.36%
-   * - 1.80
-     - 2.11%
-     - 2.10%
+     - 3.82%
+     - 4.13%
+     - 0 and 1
+     - 2.65%
      - 2.75%
+   * - 1.80
+     - 2.61%
+     - 3.02%
+     - 0 and 0
+     - 1.95%
+     - 2.12%
    * - 2.10
-     - 2.52%
-     - 2.10%
-     - 2.86%
+     - 3.27%
+     - 2.93%
+     - 0 and 0
+     - 2.41%
+     - 2.42%
    * - 2.40
-     - 1.79%
-     - 2.24%
-     - 2.85%
+     - 2.59%
+     - 2.58%
+     - 0 and 0
+     - 1.91%
+     - 2.07%
 
-The gains were chosen on these seeds. On a second set that was never tuned on
-(``itr_acq --seed-base 50000``) the worst point is 3.16% and the worst single
-seed 5.33%. The model is not bit-exact, but it uses the RTL's latencies, the
-32-phase interpolator and the same estimator and loop.
+Six of the 14 points miss the target, all at ratios of 1.5 and below, and 27
+of the 448 gates are at or above 4%. The gains were chosen on an earlier
+set of eight seeds per point at six ratios. The seeds of this sweep
+(``200000 + 1000 * round(100 * ratio) + 100 * offset index + gate`` for the
+generator, ``100000 + ...`` in the model) were not part of that choice. The
+model is not bit-exact, but it uses the RTL's latencies, the 32-phase
+interpolator and the same estimator and loop. A second set of seeds
+(``itr_acq --seed-base 50000``) misses 8 points, with 34 gates at or above
+4% and a worst gate of 15.30% (1.02 with −0.3%).
 
 .. list-table:: RTL (``make itr-acq-rtl``, pooled rms over 8 phases, and ``make test-itr_acq``, one case per point)
    :header-rows: 1
@@ -495,12 +524,13 @@ gate above 4% fails the test.
      - Elastic buffer overflow, underflow, level and pointer invariants, and
        beat order (about 30 seconds)
    * - ``make itr-acq-model``
-     - Double-precision acquisition sweep, fails if a point misses 4%
+     - Double-precision acquisition sweep, 32 gates per point, fails if any
+       gate misses 4%
    * - ``make itr-acq-review``
      - The interpolator-fed variant, figures only
    * - ``make itr-acq-rtl``
-     - 96 RTL gates, 8 phases per point, judged on the pooled rms (outside
-       CI, about three minutes)
+     - 448 RTL gates, 32 per point at seven ratios and both offsets, each
+       judged on its own rms (outside CI)
 
 Acquisition latency review
 --------------------------
@@ -512,7 +542,7 @@ step lands inside window B and corrupts the frequency estimate. The case
 holds. ``make itr-acq-review`` runs that scheme in the model with 4 cycles of
 interpolator and 3 of estimator latency. Its combined correction lands at bit
 95 at a ratio of 1.02, which leaves the tracking loop no time before bit 96,
-and the pooled rms is 16% to 35% at every point, with
+and the worst gate is 30% to 48% at every point (pooled 22% to 28%), with
 the seeds whose first step is large failing at 2.4 as the review predicted.
 The design now feeds the estimator from the conditioned samples ahead of a
 34-cycle delay, removes the first step and applies one combined correction,

@@ -8,16 +8,16 @@
 #include "mk_model_itr.h"
 
 #define ACQ_TARGET 0.04
-#define ACQ_SEEDS 8
+#define ACQ_GATES 32
 
-static const double acq_ratios[] = {1.02, 1.2, 1.5, 1.8, 2.1, 2.4};
+static const double acq_ratios[] = {1.02, 1.2, 1.35, 1.5, 1.8, 2.1, 2.4};
 static const double acq_offsets[] = {0.003, -0.003};
 
 static void usage(void) {
   fprintf(stderr,
           "usage: itr_acq [--est adc|interp] [--windows 2|3] [--delay N] [--kp N] [--ki N]\n"
           "               [--handover N] [--span N] [--snr DB] [--pw50 BITS] [--jitter BITS]\n"
-          "               [--seed-base N] [--report-only]\n");
+          "               [--seed-base N] [--gates N] [--report-only]\n");
   exit(2);
 }
 
@@ -28,7 +28,9 @@ int main(int argc, char **argv) {
   int report_only = 0;
   int auto_gain = 1;
   long seed_base = 0;
+  int gates = ACQ_GATES;
   int failures = 0;
+  int gates_over = 0;
   double worst = 0.0;
 
   itr_loop_default(&loop);
@@ -60,38 +62,43 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--delay")) loop.delay = atoi(value);
     else if (!strcmp(arg, "--windows")) loop.windows = atoi(value);
     else if (!strcmp(arg, "--seed-base")) seed_base = atol(value);
+    else if (!strcmp(arg, "--gates")) gates = atoi(value);
     else if (!strcmp(arg, "--snr")) base.snr_db = atof(value);
     else if (!strcmp(arg, "--pw50")) base.pw50 = atof(value);
     else if (!strcmp(arg, "--jitter")) base.jitter = atof(value);
     else usage();
   }
   base.bits = 96 + span + 64;
+  if (gates < 1) usage();
 
   printf("itr_acq: estimator %s, %d windows, delay %d, gains %s, handover %d, bits 96 to %d\n",
          loop.est == ITR_EST_ADC ? "adc" : "interp", loop.windows, loop.delay,
          auto_gain ? "by ratio" : "fixed", loop.handover, 96 + span - 1);
-  printf("itr_acq: PW50 %.2f bits, SNR %.1f dB, jitter %.3f bits, asymmetry %.2f, %d seeds from %ld\n",
-         base.pw50, base.snr_db, base.jitter, base.asym, ACQ_SEEDS, seed_base);
-  printf("%6s %7s %9s %9s %9s %8s %6s\n", "ratio", "offset", "rms", "worst", "peak", "step",
-         "result");
+  printf("itr_acq: PW50 %.2f bits, SNR %.1f dB, jitter %.3f bits, asymmetry %.2f, %d gates per point, "
+         "seed base %ld\n",
+         base.pw50, base.snr_db, base.jitter, base.asym, gates, seed_base);
+  printf("itr_acq: each gate is judged on its own rms, the pooled rms is shown for reference\n");
+  printf("%6s %7s %11s %6s %11s %9s %8s %6s\n", "ratio", "offset", "worst gate", "over", "pooled",
+         "peak", "step", "result");
 
-  // Sweep ratio and offset over the named seeds
+  // Sweep ratio and offset, one channel seed per gate
   for (size_t r = 0; r < sizeof(acq_ratios) / sizeof(acq_ratios[0]); r++) {
     for (size_t o = 0; o < sizeof(acq_offsets) / sizeof(acq_offsets[0]); o++) {
       double square = 0.0;
-      double seed_worst = 0.0;
+      double gate_worst = 0.0;
       double peak = 0.0;
       int count = 0;
+      int over = 0;
       int step_max = 0;
       int ok;
-      for (int s = 0; s < ACQ_SEEDS; s++) {
+      for (int s = 0; s < gates; s++) {
         itr_chan_t chan = base;
         itr_result_t res;
         chan.ratio = acq_ratios[r];
         chan.offset = acq_offsets[o];
-        chan.phase = (s + 0.5) / ACQ_SEEDS;
+        chan.phase = (s + 0.5) / gates;
         chan.pattern = s % 4;
-        chan.seed = (uint64_t)(seed_base + 1000 * r + 100 * o + s + 1);
+        chan.seed = (uint64_t)(seed_base + 100000 + 1000 * lround(100.0 * acq_ratios[r]) + 100 * o + s);
         if (auto_gain) {
           loop.kp_shift = acq_ratios[r] < 1.35 ? 12 : acq_ratios[r] < 2.0 ? 11 : 10;
           loop.ki_shift = acq_ratios[r] < 1.35 ? 20 : 18;
@@ -99,7 +106,8 @@ int main(int argc, char **argv) {
         itr_double_run(&chan, &loop, 96, span, &res);
         square += res.rms * res.rms * res.count;
         count += res.count;
-        if (res.rms > seed_worst) seed_worst = res.rms;
+        if (res.rms > gate_worst) gate_worst = res.rms;
+        if (res.rms >= ACQ_TARGET) over++;
         if (res.peak > peak) peak = res.peak;
         if (res.step_bit > step_max) step_max = res.step_bit;
         if (res.overflow) {
@@ -108,18 +116,20 @@ int main(int argc, char **argv) {
         }
       }
       square = count ? square / count : 1.0;
-      ok = sqrt(square) < ACQ_TARGET;
+      ok = over == 0;
       if (!ok) failures++;
-      if (sqrt(square) > worst) worst = sqrt(square);
-      printf("%6.2f %+6.1f%% %8.2f%% %8.2f%% %8.2f%% %8d %6s\n", acq_ratios[r],
-             100.0 * acq_offsets[o], 100.0 * sqrt(square), 100.0 * seed_worst, 100.0 * peak,
-             step_max, ok ? "pass" : "FAIL");
+      gates_over += over;
+      if (gate_worst > worst) worst = gate_worst;
+      printf("%6.2f %+6.1f%% %10.2f%% %3d/%-2d %10.2f%% %8.2f%% %8d %6s\n", acq_ratios[r],
+             100.0 * acq_offsets[o], 100.0 * gate_worst, over, gates, 100.0 * sqrt(square),
+             100.0 * peak, step_max, ok ? "pass" : "FAIL");
       fflush(stdout);
     }
   }
 
-  printf("itr_acq: worst point rms %.2f%% of a bit, target %.0f%%, %d point(s) missed\n",
-         100.0 * worst, 100.0 * ACQ_TARGET, failures);
+  printf("itr_acq: worst gate rms %.2f%% of a bit, target %.0f%% per gate, %d gate(s) over it, "
+         "%d point(s) missed\n",
+         100.0 * worst, 100.0 * ACQ_TARGET, gates_over, failures);
   if (report_only) return 0;
   return failures ? 1 : 0;
 }

@@ -111,11 +111,14 @@ module mk_itr_tb;
   // Results
   string result_names[$];
 
-  // Pooled figures per point when the list names one for each case
-  bit pooled;
+  // Figures per point when the list names one for each case
+  bit points;
   string point;
   real point_square[string];
   int point_count[string];
+  real point_worst[string];
+  int point_gates[string];
+  int point_over[string];
   real result_rms[$];
 
   task automatic fail(input string text);
@@ -302,14 +305,21 @@ module mk_itr_tb;
         name, 100.0 * rms, first_bit, first_bit + span - 1, measured, 100.0 * peak, 100.0 * $sqrt
         (square_all / (measured_all > 0 ? measured_all : 1)));
     if (measured < span / 2) fail($sformatf("only %0d instants measured in %s", measured, name));
-    if (pooled) begin
+    if (points) begin
       if (!point_square.exists(point)) begin
         point_square[point] = 0.0;
         point_count[point]  = 0;
+        point_worst[point]  = 0.0;
+        point_gates[point]  = 0;
+        point_over[point]   = 0;
       end
       point_square[point] += square;
       point_count[point] += measured;
-    end else if (rms >= TARGET) begin
+      point_gates[point]++;
+      if (rms > point_worst[point]) point_worst[point] = rms;
+      if (rms >= TARGET) point_over[point]++;
+    end
+    if (rms >= TARGET) begin
       fail($sformatf("rms timing error above %.0f%% in %s", 100.0 * TARGET, name));
     end
     if (READERS > 1) begin
@@ -594,7 +604,7 @@ module mk_itr_tb;
     if (!$value$plusargs("first=%d", first_bit)) first_bit = 96;
     if (!$value$plusargs("span=%d", span)) span = 1024;
     if (!$value$plusargs("abort=%d", abort)) abort = 0;
-    pooled = $test$plusargs("pooled");
+    points = $test$plusargs("points");
     failures = 0;
     i_data = '0;
     i_erase = '0;
@@ -628,20 +638,19 @@ module mk_itr_tb;
     // Report every gate
     foreach (result_names[i]) begin
       string verdict;
-      if (result_rms[i] < TARGET) verdict = "pass";
-      else if (pooled) verdict = "above";
-      else verdict = "FAIL";
+      verdict = (result_rms[i] < TARGET) ? "pass" : "FAIL";
       $display("mk_itr_tb: result %s rms %.2f%% %s", result_names[i], 100.0 * result_rms[i],
                verdict);
     end
 
-    // Judge each point on its pooled rms when asked
+    // Summarize each point by its worst gate, with the pooled rms for reference
     foreach (point_square[key]) begin
       real rms;
       rms = $sqrt(point_square[key] / (point_count[key] > 0 ? point_count[key] : 1));
-      $display("mk_itr_tb: point %s pooled rms %.2f%% %s", key, 100.0 * rms,
-               (rms < TARGET) ? "pass" : "FAIL");
-      if (rms >= TARGET) fail($sformatf("pooled rms above %.0f%% at %s", 100.0 * TARGET, key));
+      $display(
+          "mk_itr_tb: point %s worst gate %.2f%%, %0d of %0d gates over %.0f%%, pooled %.2f%% %s",
+          key, 100.0 * point_worst[key], point_over[key], point_gates[key], 100.0 * TARGET,
+          100.0 * rms, (point_over[key] == 0) ? "pass" : "FAIL");
     end
     if (failures != 0) $fatal(1, "mk_itr_tb: %0d check(s) failed", failures);
     $display("mk_itr_tb: PASS");
