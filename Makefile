@@ -34,25 +34,39 @@ KNOWN_FAIL :=
 UNIT_LINT :=
 FORMAL :=
 
-# Verilator test: name, top module, file list, extra flags, run arguments
+# Verilator test: name, top module, file list, extra flags, run arguments. Tests with the same
+# top, file list and flags share one build in $(BUILD)/vbuild, which Verilator skips when its
+# sources are unchanged; the lock keeps two makes from building it at once.
+vkey = $(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8)
+
 define vtest
 TESTS += $(1)
+VKEY_$(1) := $(call vkey,$(1),$(2),$(3),$(4))
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1):
-	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VTB_FLAGS) --top-module $(2) -f $(3) $(4) --Mdir $(BUILD)/$(1)/obj -o ../sim > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/vbuild/$$(VKEY_$(1))
+	@echo "build: $(2) for $(1) in vbuild/$$(VKEY_$(1))"
+	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(VERILATOR) $(VTB_FLAGS) --top-module $(2) -f $(3) $(4) \
+	  --Mdir $(BUILD)/vbuild/$$(VKEY_$(1))/obj -o ../sim > $(BUILD)/vbuild/$$(VKEY_$(1))/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/vbuild/$$(VKEY_$(1))/build.log; false)
 run-$(1):
-	cd $(BUILD)/$(1) && ./sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(5)
+	cd $(BUILD)/$(1) && $(abspath $(BUILD))/vbuild/$$(VKEY_$(1))/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(5)
 test-$(1): build-$(1)
 	@$(MAKE) --no-print-directory run-$(1)
 endef
 
-# Top-level testbench: one build per configuration, holding every file in dv/tb/top/tests
+# Top-level testbench: one build per configuration, holding every file in dv/tb/top/tests.
+# TOP_ONLY="NAME..." builds only those tests, as the mutant runner does in its copies.
 TOP_F := dv/tb/top/mk_tb_top.f
-TOP_TESTS_SV := $(sort $(wildcard dv/tb/top/tests/*.sv))
+TOP_TESTS_SV := $(if $(TOP_ONLY),$(wildcard $(foreach t,$(TOP_ONLY),dv/tb/top/tests/$(t)_tb.sv)),\
+	$(sort $(wildcard dv/tb/top/tests/*.sv)))
+
+# Rebuild when the set of test files changes
+TOP_LIST := $(BUILD)/top_tests.list
+$(shell mkdir -p $(BUILD); echo '$(TOP_TESTS_SV)' | cmp -s - $(TOP_LIST) || echo '$(TOP_TESTS_SV)' > $(TOP_LIST))
 TOP_DPI := -CFLAGS -I$(CURDIR)/dv/model/include $(CURDIR)/dv/tb/top/write_model_dpi.cpp \
 	$(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
-TOP_DEPS := Makefile $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
+TOP_DEPS := Makefile $(TOP_LIST) $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
 
 # Configurations: parameter overrides of mk_tb_top
 TOP_CONFIGS := sr tdmr
@@ -100,32 +114,37 @@ KNOWN_FAIL +=
 
 all: ci
 
+# Elaboration and the proofs run beside the tests, which take longest
 ci: lint
-	@$(MAKE) --no-print-directory -j2 elab formal
-	@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory -j3 elab formal test
 	@$(MAKE) --no-print-directory mutants
 
-# Lint each shipped build, then each unit not yet in the top
+# Lint each shipped build, each unit not yet in the top and the formatting, side by side
+UNIT_TOPS := $(foreach u,$(UNIT_LINT),$(firstword $(subst :, ,$(u))))
+$(foreach u,$(UNIT_LINT),$(eval UNIT_F_$(firstword $(subst :, ,$(u))) := $(lastword $(subst :, ,$(u)))))
+LINT_JOBS := $(addprefix lint-build-,$(BUILDS)) $(addprefix lint-unit-,$(UNIT_TOPS)) lint-format
+
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  case $$b in sr) f=$(SR_F); p="$(BUILD_sr_P)";; tdmr) f=$(TDMR_F); p="$(BUILD_tdmr_P)";; esac; \
-	  $(VERILATOR) --lint-only -Wall --top-module mk_channel -f $$f $$p syn/lint_waivers.vlt; \
-	  echo "lint: slang $$b"; \
-	  $(SLANG) -q --top mk_channel -f $$f $$p; \
-	done
-	@set -e; for u in $(UNIT_LINT); do \
-	  top=$${u%%:*}; f=$${u#*:}; \
-	  echo "lint: verilator $$top"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $$top -f $$f syn/lint_waivers.vlt; \
-	  echo "lint: slang $$top"; \
-	  $(SLANG) -q --top $$top -f $$f; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_JOBS) || { echo "lint: FAIL"; exit 1; }
+	@echo "lint: clean"
+
+lint-build-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module mk_channel -f $(BUILD_$*_F) $(BUILD_$*_P) syn/lint_waivers.vlt
+	@echo "lint: slang $*"
+	@$(SLANG) -q --top mk_channel -f $(BUILD_$*_F) $(BUILD_$*_P)
+
+lint-unit-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module $* -f $(UNIT_F_$*) syn/lint_waivers.vlt
+	@echo "lint: slang $*"
+	@$(SLANG) -q --top $* -f $(UNIT_F_$*)
+
+lint-format:
 	@echo "lint: verible format"
 	@bad=0; for f in $$(find rtl -name '*.sv' | sort); do \
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
-	@echo "lint: clean"
 
 # Elaborate both builds side by side and look for latches, loops and driver faults
 elab:

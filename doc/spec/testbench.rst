@@ -5,12 +5,13 @@ Top-level harness
 -----------------
 
 ``mk_tb_harness`` (``dv/tb/top/``) instantiates ``mk_channel`` with its
-parameters, drives every input pin and records the outputs. A top-level test
-is a module that instantiates it as ``h`` and calls its tasks hierarchically
-from one ``initial`` block. List ``-f dv/tb/top/mk_tb_top.f`` and the test
-file in the test's ``.f``, and pass ``--timescale 1ns/1ps`` as the extra
-Verilator flag when you register the test with ``vtest``. The package
-``mk_tb_pkg`` holds the code class ``mk_tb_code``.
+parameters, drives every input pin and records the outputs. The top module
+``mk_tb_top`` holds one harness as ``h`` and the shared environments
+``rt_env`` (as ``rt``) and ``write_env`` (as ``wr``). Every top-level test is
+a module of its own that is bound into ``mk_tb_top`` and reaches these
+instances by their names, so one Verilator build of a configuration holds
+every test, and the simulator runs the test that ``+test=NAME`` selects. The
+package ``mk_tb_pkg`` holds the code class ``mk_tb_code`` and the gate kinds.
 
 The harness drives inputs with non-blocking assignments at the rising clock
 edge, so the DUT sees a value during the cycle that begins at that edge, and
@@ -70,7 +71,81 @@ edge, because nothing holds a defined value before it.
    * - ``note(text)``, ``fail(text)``
      - Progress line with the cycle, and ``$fatal`` with the cycle
 
-The harness also asserts the AXI4-Stream rule on the read stream.
+The harness also asserts the AXI4-Stream rule on the read stream, and it
+fails the simulation when ``+test`` is missing or names no test of the build.
+
+Adding a top-level test
+-----------------------
+
+A test named ``NAME`` is one file, ``dv/tb/top/tests/NAME_tb.sv``, holding
+the module ``NAME_tb``. It ends with a bind line after ``endmodule``, and it
+registers itself with the harness at time zero. Nothing happens in the module
+until the harness reports it selected, so every ``initial`` block waits on
+``active`` and every monitor is qualified with it:
+
+.. code-block:: systemverilog
+
+   module rt_example_tb;
+     import mk_pkg::*;
+
+     bit active = 1'b0;
+     initial begin
+       active = h.selected("rt_example");
+       if (active) rt.active = 1'b1;
+     end
+
+     always @(negedge h.clk iff active) begin
+       // checks that run in every cycle
+     end
+
+     initial begin
+       wait (active);
+       h.reset(8);
+       // stimulus and checks
+       h.note("rt_example: PASS");
+       $finish;
+     end
+
+   endmodule
+
+   bind mk_tb_top rt_example_tb test_rt_example ();
+
+Set ``rt.active`` or ``wr.active`` only when your test uses that environment,
+because it switches on the environment's own monitors and plusarg checks.
+
+You register the test in a fragment under ``dv/mk/`` with
+``$(eval $(call toptest,NAME,CONFIG,ARGS))``. ``CONFIG`` names the
+configuration, and ``ARGS`` are the plusargs of the run. A rule such as
+``build-NAME: $(BUILD)/NAME/input.txt`` adds a file that the test reads from
+its own folder. ``make test-NAME`` builds the configuration once into
+``$(BUILD)/top_CONFIG`` (or finds it up to date) and runs the test in
+``$(BUILD)/NAME``, so tests of one build can run side by side. ``make test``
+builds every configuration that a test uses before it starts any test.
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - Configuration
+     - Parameters of ``mk_tb_top``
+     - Build folder
+   * - ``sr``
+     - Defaults: ``READERS`` 1, ``ENGINES`` 2, ``SLOTS`` 8,
+       ``RECOVERY_SLOTS`` 2, ``Z`` 256
+     - ``$(BUILD)/top_sr``
+   * - ``tdmr``
+     - ``READERS`` 2
+     - ``$(BUILD)/top_tdmr``
+
+A new parameter set is a new line in ``TOP_CONFIGS`` of the Makefile with its
+overrides in ``TOP_P_<config>``. Add one only when no existing configuration
+can run the test, because each costs a full build of the channel. Every test
+file is compiled into every configuration, so a test must compile for each of
+them, even where it runs in one only. ``rt_env`` assumes one reader.
+
+A mutant row can name several tests, separated by commas. The mutant runner
+builds each mutated copy once, with ``TOP_ONLY`` set to the row's tests so
+that the configuration holds only those, and runs the tests in turn until one
+fails.
 
 Write-read round trips
 ----------------------
@@ -78,9 +153,9 @@ Write-read round trips
 The round-trip tests write sectors through the write stream, render what
 ``o_wr_bits`` wrote into ADC samples and read them back through the whole
 read path. Each test drives ``mk_channel`` through the top-level harness
-(``rt_env`` in ``dv/tb/top/rt_env.sv`` holds the harness as ``h`` and the
-shared tasks). Expected data are the payloads the test sent, and no value is
-taken from the RTL.
+and calls the shared tasks of ``rt_env`` (``dv/tb/top/rt_env.sv``) as
+``rt``. Expected data are the payloads the test sent, and no value is taken
+from the RTL.
 
 A test runs one simulation in these steps:
 

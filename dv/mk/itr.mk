@@ -12,7 +12,7 @@ FORMAL += dv/formal/elastic.sby
 itr-coef:
 	$(PYTHON) rtl/itr/mk_itr_coef.py
 
-# Double-precision acquisition sweep, and the interpolator-fed variant
+# Double-precision acquisition sweep judged per gate, and the interpolator-fed variant
 .PHONY: itr-acq-model itr-acq-review
 itr-acq-model: $(BUILD)/model/bin/itr_acq
 	$(BUILD)/model/bin/itr_acq
@@ -64,22 +64,34 @@ $(BUILD)/itr_b2b/b2b.samples: $(ITR_GEN)
 $(eval $(call vtest,itr_b2b,mk_itr_tb,$(ITR_TB_F),,+case=b2b))
 build-itr_b2b: $(BUILD)/itr_b2b/b2b.samples
 
-# RTL acquisition sweep over the model's 8 phases per point, judged on the
-# pooled rms (outside CI, about three minutes)
-ITR_RTL_RATIOS := 1.02 1.20 1.50 1.80 2.10 2.40
+# RTL acquisition sweep, 32 gates per point at every ratio and both offsets, each gate judged
+# on its own rms (outside CI, about 15 minutes on one core)
+ITR_RTL_RATIOS := 1.02 1.20 1.35 1.50 1.80 2.10 2.40
 ITR_RTL_OFFSETS := 0.003 -0.003
+ITR_RTL_GATES := 32
+ITR_RTL_SEED_BASE := 200000
 
 .PHONY: itr-acq-rtl
 itr-acq-rtl: build-itr_acq
 	@mkdir -p $(BUILD)/itr_acq_rtl
 	@rm -f $(BUILD)/itr_acq_rtl/cases.list
-	@for r in $(ITR_RTL_RATIOS); do for o in $(ITR_RTL_OFFSETS); do for s in 0 1 2 3 4 5 6 7; do \
-	  name=r$${r}_o$${o}_s$$s; \
-	  $(PYTHON) $(ITR_GEN) --ratio $$r --offset $$o --phase $$(printf "0.%04d" $$((s * 1250 + 625))) --pattern $$((s % 4)) \
-	    --seed $$((7000 + s)) --bits 1200 --out $(BUILD)/itr_acq_rtl/$$name > /dev/null || exit 1; \
-	  echo "$$name r$${r}_o$${o}" >> $(BUILD)/itr_acq_rtl/cases.list; \
-	done; done; done
-	@cd $(BUILD)/itr_acq_rtl && ../itr_acq/sim +list=cases.list +pooled > sim.log 2>&1; \
+	@echo "itr-acq-rtl: generating $(ITR_RTL_GATES) gates per point"
+	@for r in $(ITR_RTL_RATIOS); do o_index=0; for o in $(ITR_RTL_OFFSETS); do \
+	  s=0; while [ $$s -lt $(ITR_RTL_GATES) ]; do \
+	    name=r$${r}_o$${o}_g$$s; \
+	    phase=$$(awk -v s=$$s -v n=$(ITR_RTL_GATES) 'BEGIN { printf "%.6f", (s + 0.5) / n }'); \
+	    seed=$$(awk -v b=$(ITR_RTL_SEED_BASE) -v r=$$r -v o=$$o_index -v s=$$s \
+	      'BEGIN { printf "%d", b + 1000 * int(100 * r + 0.5) + 100 * o + s }'); \
+	    $(PYTHON) $(ITR_GEN) --ratio $$r --offset $$o --phase $$phase --pattern $$((s % 4)) \
+	      --seed $$seed --bits 1200 --out $(BUILD)/itr_acq_rtl/$$name > /dev/null || exit 1; \
+	    echo "$$name r$${r}_o$${o}" >> $(BUILD)/itr_acq_rtl/cases.list; \
+	    s=$$((s + 1)); \
+	  done; \
+	  echo "itr-acq-rtl: ratio $$r offset $$o generated"; \
+	  o_index=$$((o_index + 1)); \
+	done; done
+	@echo "itr-acq-rtl: running $$(wc -l < $(BUILD)/itr_acq_rtl/cases.list) gates, log in $(BUILD)/itr_acq_rtl/sim.log"
+	@cd $(BUILD)/itr_acq_rtl && $(abspath $(BUILD))/vbuild/$(VKEY_itr_acq)/sim +list=cases.list +points > sim.log 2>&1; \
 	  status=$$?; grep -E "point|FAIL|PASS|Fatal" sim.log; exit $$status
 
 # Tracking path alone against a model of the loop, with random window counts

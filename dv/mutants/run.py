@@ -47,9 +47,10 @@ def run_one(row, build):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
-    # Build once for every test of the row; top-level tests of one configuration share a build
+    # Build once for every test of the row. Top-level tests of one configuration share one build,
+    # which holds only the row's own top-level tests to keep it short.
     log = open(copy / "mutant.log", "w")
-    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}"]
+    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}", f"TOP_ONLY={' '.join(row['tests'])}"]
     built = subprocess.run(make + [f"build-{test}" for test in row["tests"]], cwd=copy,
                            stdout=log, stderr=subprocess.STDOUT)
     if built.returncode != 0:
@@ -73,6 +74,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--rows", help="comma-separated row ids to run instead of every active row")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -80,6 +82,12 @@ def main():
     waived = listed("waived.txt") | listed("equivalent.txt")
     known = listed("known.txt")
     selected = [r for r in rows() if r["unit"] in active]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        selected = [r for r in selected if r["id"] in wanted]
+        if not selected:
+            print(f"mutants: no active row among {args.rows}")
+            sys.exit(1)
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -12,11 +12,10 @@ module mk_tb_harness
 
   localparam real HALF_PERIOD = 1.389;
 
-  typedef enum int {
-    GATE_READ  = 0,
-    GATE_WRITE = 1,
-    GATE_SERVO = 2
-  } gate_kind_e;
+  // Gate kinds, kept as constants here so that tests reach them through h
+  localparam mk_tb_pkg::gate_kind_e GATE_READ = mk_tb_pkg::KIND_READ;
+  localparam mk_tb_pkg::gate_kind_e GATE_WRITE = mk_tb_pkg::KIND_WRITE;
+  localparam mk_tb_pkg::gate_kind_e GATE_SERVO = mk_tb_pkg::KIND_SERVO;
 
   // One cycle of the writer-driver outputs
   typedef struct {
@@ -311,7 +310,7 @@ module mk_tb_harness
   endtask
 
   // Gate drivers
-  task automatic gate_drive(input gate_kind_e kind, input logic level);
+  task automatic gate_drive(input mk_tb_pkg::gate_kind_e kind, input logic level);
     case (kind)
       GATE_READ: rd_gate <= level;
       GATE_WRITE: wr_gate <= level;
@@ -319,7 +318,7 @@ module mk_tb_harness
     endcase
   endtask
 
-  task automatic gate_rise(input gate_kind_e kind, input logic [SET_W-1:0] set,
+  task automatic gate_rise(input mk_tb_pkg::gate_kind_e kind, input logic [SET_W-1:0] set,
                            input logic [TAG_W-1:0] tag);
     @(posedge clk);
     gate_drive(kind, 1'b1);
@@ -332,14 +331,14 @@ module mk_tb_harness
     gate_tag <= ~tag;
   endtask
 
-  task automatic gate_fall(input gate_kind_e kind);
+  task automatic gate_fall(input mk_tb_pkg::gate_kind_e kind);
     @(posedge clk);
     gate_drive(kind, 1'b0);
     @(negedge clk);
     last_fall_cycle = cycle;
   endtask
 
-  task automatic gate_pulse(input gate_kind_e kind, input logic [SET_W-1:0] set,
+  task automatic gate_pulse(input mk_tb_pkg::gate_kind_e kind, input logic [SET_W-1:0] set,
                             input logic [TAG_W-1:0] tag, input int length);
     gate_rise(kind, set, tag);
     repeat (length - 1) @(posedge clk);

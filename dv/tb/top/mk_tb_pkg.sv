@@ -2,6 +2,13 @@
 
 package mk_tb_pkg;
 
+  // Gate kinds of the harness
+  typedef enum int {
+    KIND_READ  = 0,
+    KIND_WRITE = 1,
+    KIND_SERVO = 2
+  } gate_kind_e;
+
   // One LDPC code as the loader takes it
   class mk_tb_code;
     int mb;

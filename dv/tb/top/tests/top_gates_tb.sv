@@ -1,6 +1,6 @@
 // Gate rule test through the top
 
-module tb_top_gates;
+module top_gates_tb;
   import mk_pkg::*;
 
   // Run only when selected
@@ -87,7 +87,7 @@ module tb_top_gates;
 
     wait (active);
 
-    h.note("tb_top_gates: start");
+    h.note("top_gates: start");
     h.ws_auto = 1'b1;
     if (!$value$plusargs("codes=%s", codes_dir)) h.fail("missing +codes=<folder>");
 
@@ -242,10 +242,10 @@ module tb_top_gates;
     expect_events(expected, "read gate after reset");
     expect_errors(32'h4, "read gate after reset");
 
-    h.note("tb_top_gates: PASS");
+    h.note("top_gates: PASS");
     $finish;
   end
 
 endmodule
 
-bind mk_tb_top tb_top_gates test_top_gates ();
+bind mk_tb_top top_gates_tb test_top_gates ();

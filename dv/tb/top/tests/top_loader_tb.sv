@@ -1,6 +1,6 @@
 // Code loader test through the top
 
-module tb_top_loader;
+module top_loader_tb;
   import mk_pkg::*;
 
   // Run only when selected
@@ -205,7 +205,7 @@ module tb_top_loader;
 
     wait (active);
 
-    h.note("tb_top_loader: start");
+    h.note("top_loader: start");
     if (!$value$plusargs("codes=%s", codes_dir)) h.fail("missing +codes=<folder>");
     h.reset(4);
     h.ws_auto = 1'b1;
@@ -344,10 +344,10 @@ module tb_top_loader;
     h.note("reset during the checks leaves the code invalid");
     load_expect(good[1], 0, "load after a reset during the checks");
 
-    h.note("tb_top_loader: PASS");
+    h.note("top_loader: PASS");
     $finish;
   end
 
 endmodule
 
-bind mk_tb_top tb_top_loader test_top_loader ();
+bind mk_tb_top top_loader_tb test_top_loader ();
