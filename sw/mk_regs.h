@@ -122,7 +122,7 @@
 /* ERRORS, write 1 to clear, and the matching IRQ_ENABLE and IRQ_STATUS bits */
 #define MK_ERRORS                       0x20u
 #define MK_ERRORS_RESET                 0x00000000u
-#define MK_ERRORS_WMASK                 0x0000007Fu
+#define MK_ERRORS_WMASK                 0x000000FFu
 #define MK_ERR_GATE_OVERLAP_MASK        0x00000001u
 #define MK_ERR_GATE_CLOSE_MASK          0x00000002u
 #define MK_ERR_GATE_REFUSED_MASK        0x00000004u
@@ -130,11 +130,12 @@
 #define MK_ERR_OVERRUN_MASK             0x00000010u
 #define MK_ERR_STATS_OVERFLOW_MASK      0x00000020u
 #define MK_ERR_WSTAT_OVERFLOW_MASK      0x00000040u
+#define MK_ERR_WGATE_DROPPED_MASK       0x00000080u
 
 /* IRQ_ENABLE, read and write */
 #define MK_IRQ_ENABLE             0x24u
 #define MK_IRQ_ENABLE_RESET       0x00000000u
-#define MK_IRQ_ENABLE_WMASK       0x0000037Fu
+#define MK_IRQ_ENABLE_WMASK       0x000003FFu
 #define MK_IRQ_STATS_READY_MASK   0x00000100u
 #define MK_IRQ_WSTAT_READY_MASK   0x00000200u
 
@@ -179,6 +180,7 @@
 #define MK_WSTAT_LENGTH_MASK      0x00040000u
 #define MK_WSTAT_TAG_MISMATCH_MASK 0x00080000u
 #define MK_WSTAT_REFUSED_MASK     0x00100000u
+#define MK_WSTAT_DROPPED_MASK     0x00200000u
 #define MK_WSTAT_VALID_MASK       0x80000000u
 
 /* WSTAT_LEVEL, read only */

@@ -354,7 +354,7 @@ after it, because the queue is empty.
 Verification
 ------------
 
-The verifier's top-level tests check the pins against the write path model
+The top-level write tests check the pins against the write path model
 bit for bit and precompensation code for code, TREADY included, and check
 *H* · *c* = 0 on the codeword taken from ``o_wr_bits``.
 ``make test-write_basic`` covers both target codes, slow and fast ratios,
@@ -363,11 +363,19 @@ CRC.
 ``make test-write_errors`` covers late words, short, long and one-beat
 packets, tag mismatches, refused, ignored and early-ended gates, a code load
 during a write and reset. ``make test-write_random`` runs sectors with drawn
-fields and pacing from named seeds.
+fields and pacing from named seeds. ``make test-write_drop`` fills the queue
+with eight short gates and no packets, then raises a ninth gate, an ignored
+tenth and an eleventh held for 6,000 cycles, which are dropped and write
+nothing. It raises a twelfth gate once three queued gates have left, which is
+dropped because dropped gates still wait, then sends every packet (one of a
+dropped gate with a first-beat tag unlike its gate's, and one of three beats)
+and checks each status, the pins and ``ERRORS`` against the model before a
+normal sector is written.
 
 ``make formal`` proves the intake invariants of ``mk_wpath_intake`` with
-``dv/formal/wpath_intake.sby`` at 8 beats, a FIFO of 4 words and a queue of
-4 gates (abc pdr, unbounded). The FIFO never holds more than its depth, it
+``dv/formal/wpath_intake.sby`` at 8 beats, a FIFO of 4 words, a queue of
+4 gates and room for 3 dropped gates, with gate events in any cycle
+(abc pdr, unbounded). A gate is never queued while a dropped gate waits. The FIFO never holds more than its depth, it
 holds words only for the sector being written, and those words are exactly
 the beats from the due count up to the next beat to arrive, so no word is
 lost, repeated or shifted. ``dv/formal/wpath_rate.sby`` proves by

@@ -18,20 +18,21 @@ module mk_wpath_intake_formal
   localparam int BEATS = 8;
   localparam int DEPTH = 4;
   localparam int GATES = 4;
+  localparam int DROPS = 3;
   localparam int DUES_W = 5;
-  localparam int GATES_W = 4;
 
-  logic                        ready;
-  logic                        word_valid;
-  logic          [ DATA_W-1:0] word;
-  logic                        missing;
-  logic                        status_valid;
-  write_status_t               status;
-  logic                        busy;
-  logic                        started_r = 1'b0;
-  logic                        active_r;
-  logic          [ DUES_W-1:0] dues_r;
-  logic          [GATES_W-1:0] gates_r;
+  logic                       ready;
+  logic                       word_valid;
+  logic          [DATA_W-1:0] word;
+  logic                       missing;
+  logic                       status_valid;
+  write_status_t              status;
+  logic                       busy;
+  logic                       drop;
+  logic                       dropped;
+  logic                       started_r = 1'b0;
+  logic                       active_r;
+  logic          [DUES_W-1:0] dues_r;
 
   // Start from reset
   always_ff @(posedge i_clk) begin
@@ -46,9 +47,8 @@ module mk_wpath_intake_formal
     if (!i_rst_n) begin
       active_r <= 1'b0;
       dues_r   <= '0;
-      gates_r  <= '0;
     end else begin
-      if (i_start) begin
+      if (i_start && !drop) begin
         active_r <= 1'b1;
         dues_r   <= '0;
       end else if (i_kill || i_end) begin
@@ -56,7 +56,6 @@ module mk_wpath_intake_formal
       end else if (i_due) begin
         dues_r <= dues_r + 1'b1;
       end
-      gates_r <= gates_r + GATES_W'(i_start || i_ignore) - GATES_W'(status_valid);
     end
   end
 
@@ -68,20 +67,22 @@ module mk_wpath_intake_formal
       assume (!i_due || (active_r && dues_r < DUES_W'(BEATS) && !i_kill));
       assume (!i_kill || active_r);
       assume (!i_end || (active_r && dues_r == DUES_W'(BEATS) && !i_kill && !i_due));
-      assume (!(i_start || i_ignore) || gates_r < GATES_W'(GATES - 1));
     end
   end
 
   mk_wpath_intake #(
       .BEATS(BEATS),
       .DEPTH(DEPTH),
-      .GATES(GATES)
+      .GATES(GATES),
+      .DROPS(DROPS)
   ) u_intake (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (i_start),
       .i_ignore      (i_ignore),
       .i_tag         ('0),
+      .o_drop        (drop),
+      .o_dropped     (dropped),
       .i_due         (i_due),
       .i_kill        (i_kill),
       .i_end         (i_end),

@@ -44,3 +44,4 @@ endef
 $(eval $(call modelw_test,write_basic))
 $(eval $(call modelw_test,write_errors))
 $(eval $(call modelw_test,write_random))
+$(eval $(call modelw_test,write_drop))

@@ -107,6 +107,7 @@ package mk_pkg;
 
   // Write status flags
   typedef struct packed {
+    logic             dropped;
     logic             refused;
     logic             tag_mismatch;
     logic             length_error;

@@ -66,6 +66,7 @@ module mk_regs
     input status_beat_t  i_stat,
     input logic          i_wstat_valid,
     input write_status_t i_wstat,
+    input logic          i_wgate_drop,
 
     output logic o_irq
 );
@@ -84,7 +85,7 @@ module mk_regs
   localparam logic [31:0] CONFIG_VALUE = {
     4'd0, 4'($clog2(Z)), 4'd0, 4'(RECOVERY_SLOTS), 3'd0, 5'(SLOTS), 4'(ENGINES), 4'(READERS)
   };
-  localparam logic [31:0] IRQ_MASK = 32'h0000_037F;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_03FF;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -308,7 +309,7 @@ module mk_regs
           end
           REG_WSTAT: begin
             read_ok = 1'b1;
-            rdata   = wstat_out_valid ? {1'b1, 10'd0, wstat_head} : '0;
+            rdata   = wstat_out_valid ? {1'b1, (31 - WSTAT_W)'(0), wstat_head} : '0;
           end
           REG_WSTAT_LEVEL: begin
             read_ok = 1'b1;
@@ -427,6 +428,7 @@ module mk_regs
     errors_set[ERR_OVERRUN] = i_overrun;
     errors_set[ERR_STATS_OVERFLOW] = i_stat_valid && !stats_in_ready;
     errors_set[ERR_WSTAT_OVERFLOW] = i_wstat_valid && !wstat_in_ready;
+    errors_set[ERR_WGATE_DROPPED] = i_wgate_drop;
   end
 
   always_ff @(posedge i_clk) begin

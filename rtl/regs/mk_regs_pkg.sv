@@ -16,7 +16,7 @@ package mk_regs_pkg;
   localparam int GATE_GAP = 64;
 
   // Sticky error bits
-  localparam int ERRORS = 7;
+  localparam int ERRORS = 8;
   localparam int ERR_GATE_OVERLAP = 0;
   localparam int ERR_GATE_CLOSE = 1;
   localparam int ERR_GATE_REFUSED = 2;
@@ -24,6 +24,7 @@ package mk_regs_pkg;
   localparam int ERR_OVERRUN = 4;
   localparam int ERR_STATS_OVERFLOW = 5;
   localparam int ERR_WSTAT_OVERFLOW = 6;
+  localparam int ERR_WGATE_DROPPED = 7;
 
   // Interrupt causes beyond the error bits
   localparam int IRQ_STATS_READY = 8;

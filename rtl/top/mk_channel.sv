@@ -109,6 +109,7 @@ module mk_channel
   logic                                     wpath_busy;
   logic                                     wstat_valid;
   write_status_t                            wstat;
+  logic                                     wgate_drop;
 
   mk_gates u_gates (
       .i_clk       (i_clk),
@@ -187,6 +188,7 @@ module mk_channel
       .i_stat        (stat),
       .i_wstat_valid (wstat_valid),
       .i_wstat       (wstat),
+      .i_wgate_drop  (wgate_drop),
       .o_irq         (o_irq)
   );
 
@@ -219,7 +221,8 @@ module mk_channel
       .o_wr_precomp  (o_wr_precomp),
       .o_status_valid(wstat_valid),
       .o_status      (wstat),
-      .o_busy        (wpath_busy)
+      .o_busy        (wpath_busy),
+      .o_dropped     (wgate_drop)
   );
 
   mk_read_path #(

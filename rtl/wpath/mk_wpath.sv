@@ -45,7 +45,8 @@ module mk_wpath
     output logic          o_status_valid,
     output write_status_t o_status,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_dropped
 );
 
   localparam int MEDIA_STAGES = 4;
@@ -55,6 +56,8 @@ module mk_wpath
   localparam logic [POS_W-1:0] PAYLOAD_LEN = POS_W'(PAYLOAD_BITS);
 
   // Sector control
+  logic                                            drop;
+  logic                                            start;
   logic                                            armed_r;
   logic                                            active_r;
   logic       [          SET_W-1:0]                set_r;
@@ -130,6 +133,9 @@ module mk_wpath
           layer: i_enc_entry[LAYER_W-1:0]
       };
 
+  // Start only gates that the intake keeps
+  assign start = i_start && !drop;
+
   // Launch with row 26 in cycle t + 28, which puts the first media cycle at t + 94
   assign launch = armed_r && i_zrow.valid && (i_zrow.index == ROW_LAUNCH);
   assign kill = i_stop && active_r && !sector_end;
@@ -141,7 +147,7 @@ module mk_wpath
       media_pending_r <= 1'b0;
       media_wait_r    <= '0;
     end else begin
-      if (i_start) begin
+      if (start) begin
         armed_r  <= 1'b1;
         active_r <= 1'b1;
       end else begin
@@ -170,7 +176,7 @@ module mk_wpath
 
   // Capture the rows of the gate's set
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       set_r <= i_set;
       mb_r  <= i_code_mb;
     end
@@ -254,6 +260,8 @@ module mk_wpath
       .i_start       (i_start),
       .i_ignore      (i_ignore),
       .i_tag         (i_tag),
+      .o_drop        (drop),
+      .o_dropped     (o_dropped),
       .i_due         (due),
       .i_kill        (kill),
       .i_end         (sector_end),
@@ -406,7 +414,7 @@ module mk_wpath
 
 `ifndef SYNTHESIS
   a_one_sector :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !active_r);
   a_rows_of_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (armed_r && i_zrow.valid) |-> (i_zrow.set == set_r));

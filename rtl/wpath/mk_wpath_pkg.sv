@@ -10,6 +10,7 @@ package mk_wpath_pkg;
   localparam int FIFO_W = $clog2(FIFO_DEPTH);
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int DROPS_MAX = 255;
   localparam int WORD_BUF_DEPTH = 16;
   localparam int WORD_BUF_W = $clog2(WORD_BUF_DEPTH);
 

@@ -1,6 +1,6 @@
 // Register map test through the top
 
-module tb_top_regs;
+module top_regs_tb;
   import mk_pkg::*;
 
   // Run only when selected
@@ -304,7 +304,7 @@ module tb_top_regs;
     release h.dut.u_regs.i_stat;
   endtask
 
-  task automatic push_wstat(input logic [20:0] status);
+  task automatic push_wstat(input logic [21:0] status);
     @(negedge h.clk);
     force h.dut.u_regs.i_wstat_valid = 1'b1;
     force h.dut.u_regs.i_wstat = status;
@@ -335,7 +335,7 @@ module tb_top_regs;
 
     wait (active);
 
-    h.note("tb_top_regs: start");
+    h.note("top_regs: start");
     read_header_dump();
     for (int set = 0; set < SETS; set++) begin
       for (int row = 0; row < ZROWS; row++) written_model[set][row] = adaptive(row);
@@ -503,9 +503,9 @@ module tb_top_regs;
 
     // Write-status FIFO: 8 entries, overflow flagged, each read pops
     begin
-      logic [20:0] entries[$];
+      logic [21:0] entries[$];
       for (int i = 0; i < 9; i++) begin
-        entries.push_back(21'(next_random()));
+        entries.push_back(22'(next_random()));
         push_wstat(entries[i]);
       end
       h.read_expect(16'h0054, 32'd8);
@@ -513,7 +513,7 @@ module tb_top_regs;
       h.read_expect(16'h0028, 32'h240);
       h.write_ok(16'h0020, 32'h40);
       for (int i = 0; i < 8; i++) begin
-        h.read_expect(16'h0050, {1'b1, 10'd0, entries[i]});
+        h.read_expect(16'h0050, {1'b1, 9'd0, entries[i]});
         h.read_expect(16'h0054, 32'(7 - i));
       end
       h.read_expect(16'h0050, 32'h0);
@@ -656,10 +656,10 @@ module tb_top_regs;
       h.note("ADC samples from a file reach the pins");
     end
 
-    h.note("tb_top_regs: PASS");
+    h.note("top_regs: PASS");
     $finish;
   end
 
 endmodule
 
-bind mk_tb_top tb_top_regs test_top_regs ();
+bind mk_tb_top top_regs_tb test_top_regs ();
