@@ -428,48 +428,63 @@ interpolator and the same estimator and loop. A second set of seeds
 (``itr_acq --seed-base 50000``) misses 8 points, with 34 gates at or above
 4% and a worst gate of 15.30% (1.02 with −0.3%).
 
-.. list-table:: RTL (``make itr-acq-rtl``, pooled rms over 8 phases, and ``make test-itr_acq``, one case per point)
+.. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
 
    * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
      - Pooled +0.3%
      - Pooled −0.3%
-     - Case +0.3%
-     - Case −0.3%
    * - 1.02
-     - 2.93%
-     - 3.53%
-     - 2.22%
-     - 2.51%
+     - 5.00%
+     - 10.41%
+     - 1 and 6
+     - 2.81%
+     - 3.71%
    * - 1.20
-     - 2.55%
-     - 2.73%
-     - 1.65%
-     - 1.31%
+     - 7.43%
+     - 4.91%
+     - 3 and 3
+     - 2.71%
+     - 2.69%
+   * - 1.35
+     - 4.89%
+     - 5.97%
+     - 7 and 6
+     - 3.41%
+     - 3.44%
    * - 1.50
+     - 4.46%
+     - 4.36%
+     - 2 and 2
+     - 2.76%
      - 2.78%
-     - 2.54%
-     - 2.42%
-     - 2.58%
    * - 1.80
-     - 2.30%
-     - 2.07%
-     - 2.02%
-     - 2.61%
+     - 2.68%
+     - 3.07%
+     - 0 and 0
+     - 2.06%
+     - 2.05%
    * - 2.10
-     - 2.32%
-     - 2.31%
-     - 1.90%
-     - 2.18%
+     - 3.32%
+     - 3.69%
+     - 0 and 0
+     - 2.44%
+     - 2.42%
    * - 2.40
-     - 2.03%
+     - 4.00%
+     - 2.82%
+     - 1 and 0
+     - 2.12%
      - 2.13%
-     - 1.48%
-     - 1.77%
 
-The pooled RTL sweep uses channels from ``dv/gen/channel.py`` with seeds that
-were never used for tuning. Six of its 96 gates exceed 4% on their own, all at
-ratios of 1.02 and 1.20, the largest at 5.88%.
+The RTL sweep uses channels from ``dv/gen/channel.py``. Nine of its 14
+points miss the target, and 31 of its 448 gates are at or above 4%. One of
+them is at 2.4 with +0.3%, at 4.00% to two decimals. Every point at 1.8 and
+2.1 meets the target. ``make test-itr_acq`` runs one gate per point at six ratios in CI,
+and each of its twelve gates is under 4%.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.88% over bits 96 to 1,119
@@ -555,9 +570,10 @@ baseline, and the three-window fit gives the figures above.
 Known limitations
 -----------------
 
-* At ratios below 1.35 single gates reach 5% to 9% rms over bits 96 to 1,119
-  in the model and up to 5.9% in the RTL although every pooled point meets 4%,
-  so the margin there is small.
+* The acquisition target is not met. Judged per gate over 32 gates per
+  point, 6 of 14 points miss 4% in the model (worst gate 15.5%) and 9 of 14
+  in the RTL (worst gate 10.4%), at every ratio from 1.02 to 1.5 and in one
+  RTL gate at 2.4.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
 * Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.
