@@ -136,8 +136,8 @@ builds every configuration that a test uses before it starts any test.
      - ``READERS`` 2
      - ``$(BUILD)/top_tdmr``
 
-A new parameter set is a new line in ``TOP_CONFIGS`` of the Makefile with its
-overrides in ``TOP_P_<config>``. Add one only when no existing configuration
+For a new parameter set, add its name to ``TOP_CONFIGS`` in the Makefile and
+its overrides to ``TOP_P_<config>``. Add one only when no existing configuration
 can run the test, because each costs a full build of the channel. Every test
 file is compiled into every configuration, so a test must compile for each of
 them, even where it runs in one only. ``rt_env`` assumes one reader.
@@ -146,6 +146,10 @@ A mutant row can name several tests, separated by commas. The mutant runner
 builds each mutated copy once, with ``TOP_ONLY`` set to the row's tests so
 that the configuration holds only those, and runs the tests in turn until one
 fails.
+
+Unit tests registered with ``vtest`` that have the same top module, file list
+and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
+``$(BUILD)/NAME``.
 
 Write-read round trips
 ----------------------
