@@ -189,8 +189,9 @@ rises while the loaded code is not valid is refused and sets
 ``GATE_OVERLAP``, ``GATE_CLOSE`` and ``GATE_REFUSED``. An ignored or refused
 write gate still consumes its packet from the write stream (see
 `Write stream`_). A write gate that rises while the write path already holds
-eight write gates is dropped. It writes nothing, sets ``WGATE_DROPPED`` and
-still consumes its packet.
+eight write gates, or while an earlier dropped gate still waits for its
+packet, is dropped. It writes nothing, sets ``WGATE_DROPPED`` and still
+consumes its packet. The write path specification gives the exact cycles.
 
 The ADC word of the rising-edge cycle is the gate's first sample. The ADC
 word of the cycle in which the gate is seen low again is the first sample
@@ -563,8 +564,8 @@ Errors
      - Zeros written, write status ``UNDERRUN``
    * - Gate rises while another gate is high
      - Later gate ignored, ``GATE_OVERLAP`` set
-   * - Write gate rises while eight write gates wait for their packets or
-       statuses
+   * - Write gate rises while eight write gates or a dropped gate wait for
+       their statuses
      - Gate dropped, ``WGATE_DROPPED`` set, packet consumed, write status
        ``REFUSED`` and ``DROPPED``
    * - Code fails the loader's checks
