@@ -275,7 +275,10 @@ do.
    * - ``front_cond_word``
      - One ADC word of eight samples in, eight conditioned samples out. The
        baseline step is applied two words late and the gain step three words
-       late, and both restart at a start marker
+       late, and both restart at a start marker. It also runs the asperity
+       and drop-out detectors with their loop holds, and gives the erasure
+       flag of the word three words back, because a flag looks three words
+       ahead
    * - ``front_eq_beat``
      - One valid input beat in. It returns the output beat of the previous
        input beat (samples, tentative bits, input samples, erasure flags and
@@ -339,6 +342,14 @@ reading.
 
 Front-end tests
 ~~~~~~~~~~~~~~~
+
+``front_vectors cond`` also writes ``cond_flags.txt``, the output cycle and
+erasure flag of every word (−1 where the model does not know it). Its gates
+keep both detectors off. With that line removed, so that the random row bits
+switch the detectors on, the model matched the RTL's conditioning in all
+9,724 words and every known erasure flag, run once through a copy of the
+conditioning testbench that reads ``cond_flags.txt``. That run is not part
+of ``make test``.
 
 ``front_vectors chain <folder> <codes> [readers]`` and
 ``front_vectors cond <folder>`` write the stimulus of one run, one line per
@@ -1005,9 +1016,12 @@ with the area's iteration limit.
 state of the cycle and writes the state of the next, as the scheduler's
 timing convention states. An engine's plan holds every decoder run it can
 make, and in the cycle of each decoder ``o_done`` the engine reads the grant
-that the scheduler computed in the cycle before. The commit unit offers beat
-*k* of a record four cycles plus *k* after ``o_commit_valid`` into a queue of
-four beats and reports ``i_commit_done`` when it queues the status beat.
+that the scheduler computed in the cycle before. The commit unit follows the
+commit specification's timing. A record with data queues beat *k* (the status
+beat being beat 512) six cycles plus *k* after ``o_commit_valid``, so
+``i_commit_done`` comes 518 cycles after it, and a status-only record reports
+in the next cycle. Under backpressure a beat waits while four beats are
+queued.
 
 Where the specifications leave a case open, the model takes the following
 reading.
@@ -1017,15 +1031,16 @@ reading.
 
    * - Case
      - Reading in the model
-   * - Grant cycle of a global iteration
-     - The engine samples the grant in the cycle of the decoder's ``o_done``
-       and raises ``o_global_start`` one cycle later, as the engine
-       specification states
+   * - Cycle of ``o_global_start``
+     - The engine samples the grant in the cycle *D* of the decoder's
+       ``o_done`` and the start counts from *D* + 1. The engine
+       specification puts the pulse in *D*, the scheduler specification in
+       *D* + 1, and the count is not seen at the ports before the next
+       decision, so the readings give the same outputs
    * - Restarted sync mark
      - Re-arms the deadline and the global fields but adds no budget
-   * - Commit timing
-     - Not stated. The commit unit above stands for it, so commit cycles
-       are estimates
+   * - Commit timing under backpressure
+     - Not stated. The queue of four beats above stands for it
    * - Cycles from the read path to ``i_sync`` and ``i_line_end``
      - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
        and 200 to the stop beat, and ``--delays`` changes them
@@ -1040,6 +1055,12 @@ Because the last three readings are estimates, ``read_chain`` gives exact
 values for a sector's engine runs (status, iterations, global iterations,
 cycles) only when its first-pass LLRs match, and the cycles of the back end
 to within the unstated latencies.
+
+``read_chain`` does not model the following, so a run that needs them cannot
+be checked with it yet: a second reader, equalizer and detector adaptation
+(it assumes ``ADAPT_CTRL`` at its reset value), thermal-asperity and drop-out
+flags (every erasure flag is zero, as in conditioning today), recovery jobs,
+SM2 and a gap after SM1.
 
 Engine vectors
 ~~~~~~~~~~~~~~

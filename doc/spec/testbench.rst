@@ -5,12 +5,13 @@ Top-level harness
 -----------------
 
 ``mk_tb_harness`` (``dv/tb/top/``) instantiates ``mk_channel`` with its
-parameters, drives every input pin and records the outputs. A top-level test
-is a module that instantiates it as ``h`` and calls its tasks hierarchically
-from one ``initial`` block. List ``-f dv/tb/top/mk_tb_top.f`` and the test
-file in the test's ``.f``, and pass ``--timescale 1ns/1ps`` as the extra
-Verilator flag when you register the test with ``vtest``. The package
-``mk_tb_pkg`` holds the code class ``mk_tb_code``.
+parameters, drives every input pin and records the outputs. The top module
+``mk_tb_top`` holds one harness as ``h`` and the shared environments
+``rt_env`` (as ``rt``) and ``write_env`` (as ``wr``). Every top-level test is
+a module of its own that is bound into ``mk_tb_top`` and reaches these
+instances by their names, so one Verilator build of a configuration holds
+every test, and the simulator runs the test that ``+test=NAME`` selects. The
+package ``mk_tb_pkg`` holds the code class ``mk_tb_code`` and the gate kinds.
 
 The harness drives inputs with non-blocking assignments at the rising clock
 edge, so the DUT sees a value during the cycle that begins at that edge, and
@@ -70,7 +71,85 @@ edge, because nothing holds a defined value before it.
    * - ``note(text)``, ``fail(text)``
      - Progress line with the cycle, and ``$fatal`` with the cycle
 
-The harness also asserts the AXI4-Stream rule on the read stream.
+The harness also asserts the AXI4-Stream rule on the read stream, and it
+fails the simulation when ``+test`` is missing or names no test of the build.
+
+Adding a top-level test
+-----------------------
+
+A test named ``NAME`` is one file, ``dv/tb/top/tests/NAME_tb.sv``, holding
+the module ``NAME_tb``. It ends with a bind line after ``endmodule``, and it
+registers itself with the harness at time zero. Nothing happens in the module
+until the harness reports it selected, so every ``initial`` block waits on
+``active`` and every monitor is qualified with it:
+
+.. code-block:: systemverilog
+
+   module rt_example_tb;
+     import mk_pkg::*;
+
+     bit active = 1'b0;
+     initial begin
+       active = h.selected("rt_example");
+       if (active) rt.active = 1'b1;
+     end
+
+     always @(negedge h.clk iff active) begin
+       // checks that run in every cycle
+     end
+
+     initial begin
+       wait (active);
+       h.reset(8);
+       // stimulus and checks
+       h.note("rt_example: PASS");
+       $finish;
+     end
+
+   endmodule
+
+   bind mk_tb_top rt_example_tb test_rt_example ();
+
+Set ``rt.active`` or ``wr.active`` only when your test uses that environment,
+because it switches on the environment's own monitors and plusarg checks.
+
+You register the test in a fragment under ``dv/mk/`` with
+``$(eval $(call toptest,NAME,CONFIG,ARGS))``. ``CONFIG`` names the
+configuration, and ``ARGS`` are the plusargs of the run. A rule such as
+``build-NAME: $(BUILD)/NAME/input.txt`` adds a file that the test reads from
+its own folder. ``make test-NAME`` builds the configuration once into
+``$(BUILD)/top_CONFIG`` (or finds it up to date) and runs the test in
+``$(BUILD)/NAME``, so tests of one build can run side by side. ``make test``
+builds every configuration that a test uses before it starts any test.
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - Configuration
+     - Parameters of ``mk_tb_top``
+     - Build folder
+   * - ``sr``
+     - Defaults: ``READERS`` 1, ``ENGINES`` 2, ``SLOTS`` 8,
+       ``RECOVERY_SLOTS`` 2, ``Z`` 256
+     - ``$(BUILD)/top_sr``
+   * - ``tdmr``
+     - ``READERS`` 2
+     - ``$(BUILD)/top_tdmr``
+
+For a new parameter set, add its name to ``TOP_CONFIGS`` in the Makefile and
+its overrides to ``TOP_P_<config>``. Add one only when no existing configuration
+can run the test, because each costs a full build of the channel. Every test
+file is compiled into every configuration, so a test must compile for each of
+them, even where it runs in one only. ``rt_env`` assumes one reader.
+
+A mutant row can name several tests, separated by commas. The mutant runner
+builds each mutated copy once, with ``TOP_ONLY`` set to the row's tests so
+that the configuration holds only those, and runs the tests in turn until one
+fails.
+
+Unit tests registered with ``vtest`` that have the same top module, file list
+and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
+``$(BUILD)/NAME``.
 
 Write-read round trips
 ----------------------
@@ -78,9 +157,9 @@ Write-read round trips
 The round-trip tests write sectors through the write stream, render what
 ``o_wr_bits`` wrote into ADC samples and read them back through the whole
 read path. Each test drives ``mk_channel`` through the top-level harness
-(``rt_env`` in ``dv/tb/top/rt_env.sv`` holds the harness as ``h`` and the
-shared tasks). Expected data are the payloads the test sent, and no value is
-taken from the RTL.
+and calls the shared tasks of ``rt_env`` (``dv/tb/top/rt_env.sv``) as
+``rt``. Expected data are the payloads the test sent, and no value is taken
+from the RTL.
 
 A test runs one simulation in these steps:
 
@@ -208,7 +287,11 @@ always ready, and checks each record against its line.
 * When the status codes agree on a decoded record (``OK``, ``ITER`` or
   ``CRC``), the LDPC iterations, global iterations and corrected bits equal
   the model's, and so does the error energy when the model knows it.
-* ``FORCED`` reads 0 at the end.
+* ``FORCED`` reads 0 at the end, except in ``rt_held``.
+
+``rt_deadline`` fails on a status difference but only lists differences of
+the iteration and corrected-bit fields, because its subject is the deadline
+rule. The other three tests fail on either.
 
 The model's cycles of the sync mark and the line end depend on read path
 latencies that no specification states, so ``read_chain`` estimates them
@@ -245,3 +328,72 @@ hundred cycles of its deadline can therefore differ.
        first word for nine and a half sector times (47,443 words)
      - The model force-ends the two oldest sectors past their line pass
        (the second and third), and ``FORCED`` must equal the model's count
+
+.. list-table:: Results on the present RTL
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Run time (one core, loaded machine)
+     - Result
+   * - ``make test-rt_throughput``
+     - 247,700
+     - 2 min 15 s
+     - Fails (known issue). No force-end, every record in order, 10 of the
+       35 sectors that the model decodes delivered ``OK``. The engines run
+       no global iteration (0 against the model's 45), so 24 sectors that
+       the model decodes after one come out ``ITER``, and one sector that the
+       model decodes in its fourth iteration needs a fifth under the earlier
+       stop rule of ``mk_ldpc``
+   * - ``make test-rt_deadline``
+     - 189,215
+     - 50 s
+     - Pass. All 32 statuses equal the model's, 23 of them ``DEADLINE``, no
+       force-end. One record's corrected-bit count differs (1,258 against
+       1,249)
+   * - ``make test-rt_zone_write``
+     - 67,916
+     - 18 s
+     - Fails (known issue) on the same two causes as the throughput run, 8
+       status differences, all on sectors that need a global iteration or
+       converge in the fourth iteration. No record shows a rewritten field
+       (every decode ran the programmed limit of 4 iterations)
+   * - ``make test-rt_held``
+     - 87,374
+     - 26 s
+     - Fails (known issue). Both force-ends and all 16 statuses equal the
+       model's, and one record has 3 LDPC iterations against the model's 2
+
+With global iterations in the engines, the decoder's per-layer stop rule and
+the scheduler's two-engine rules added to the RTL, the four tests pass.
+
+.. list-table:: Results with global iterations in the RTL
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Simulator wall time
+     - Result
+   * - ``make test-rt_throughput``
+     - 253,778
+     - 81 s
+     - Pass. 35 of the 35 sectors that the model decodes within the budget
+       delivered ``OK`` in order, 45 global iterations (the model's 45),
+       no force-end, every status field equal to the model's. The model
+       averages 8,440 engine cycles per sector against a budget of 9,902
+   * - ``make test-rt_deadline``
+     - 189,215
+     - 64 s
+     - Pass, as above, with the same corrected-bit difference on one record
+   * - ``make test-rt_zone_write``
+     - 73,549
+     - 24 s
+     - Pass. 11 of 11 decodable sectors ``OK``, every field equal to the
+       model's after 12 overwrites of the set
+   * - ``make test-rt_held``
+     - 86,983
+     - 27 s
+     - Pass. Two force-ends as in the model, every field equal
+
+The Verilator build of the ``sr`` configuration takes about 9 minutes on the
+same machine and is shared with every other top-level test.
