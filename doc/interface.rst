@@ -248,6 +248,10 @@ programmed copy only.
      - Detector control
      - no
      - :ref:`zone-det`
+   * - 23
+     - Detector adaptation control
+     - no
+     - :ref:`zone-det`
    * - 24, 25
      - Back end (iteration limits, budget, scrambler)
      - no
@@ -260,7 +264,7 @@ programmed copy only.
      - Servo
      - no
      - Reserved, servo is not built
-   * - 9 to 11, 23, 29 to 31
+   * - 9 to 11, 29 to 31
      - none
      - no
      - Reserved, read as written
@@ -282,12 +286,26 @@ it lands while that set is being broadcast, each row carries either its old or
 its new value, so software must not write a set during the 40 cycles after a
 gate that selects it rises.
 
-A unit writes an adapted row back into the working copy at the end of a gate.
-The write-back of a row is skipped if software wrote the row since its last
-broadcast, and it waits while a broadcast runs. No unit adapts yet, so the
-working copy of an adaptive row changes only when a broadcast sends the
-programmed copy. A fixed row read from the working copy region returns its
-programmed copy.
+The equalizer (rows 4 to 7) and the detector adaptation (rows 12 to 21)
+adapt during a read gate when ``ADAPT_CTRL`` enables them, and write their
+rows back into the working copy when the gate closes at the unit. Each row of
+the broadcast is flagged as sent from the working copy or from the programmed
+copy. A unit whose live values belong to the same set as the new gate keeps
+its live values instead of loading a row group that came entirely from the
+working copy, so back-to-back gates on one set continue adapting even when
+the previous gate's write-back has not landed yet. A row group with any row
+sent from the programmed copy (``RESTORE`` or a software write) is loaded.
+
+Write-back never overwrites a software write. A unit drops a queued row when
+software writes that row of the same set after the row's broadcast, and the
+registers drop a write-back to a row that is marked as written in the cycle
+they take it. Write-back waits while a broadcast runs. A fixed row read from
+the working copy region returns its programmed copy.
+
+The line detector always starts a sector from its gate's broadcast values.
+The detector rows of a gate are written back after its last codeword beat
+leaves the line detector, so a gate on the same set whose edge comes earlier
+(back-to-back sectors) broadcasts the values from before that write-back.
 
 Register map
 ------------
@@ -603,7 +621,11 @@ Meeting requests
    * - Write gate and read gate rise in one cycle
      - Both ignored, ``GATE_OVERLAP`` set
    * - Software write and adaptation write-back to one row
-     - The row software wrote during the gate is skipped by write-back
+     - The row software wrote after the gate's broadcast is skipped by
+       write-back. In the same cycle both requests are taken: the software
+       value enters the programmed copy, the adapted value the working copy,
+       and the row stays marked, so the next gate on the set loads the
+       software value
    * - Software write to a row in the cycle its broadcast reads it
      - The old value is broadcast and the row stays marked as written, so
        the next gate on the set sends the new value

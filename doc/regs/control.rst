@@ -98,6 +98,12 @@ with ``o_pslverr``. Access types are:
      - ``0x0000FFFF``
      - 15:0 one bit per zone set, set while any adaptive row of the set was
        written since it was last broadcast
+   * - ``0x48``
+     - ``ADAPT_CTRL``
+     - RW
+     - 0
+     - 0 ``EQ``, adapt the equalizer, 1 ``DET``, adapt the detector
+       parameters. A unit samples its bit when it loads a gate
    * - ``0x50``
      - ``WSTAT``
      - RC

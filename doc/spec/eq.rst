@@ -48,8 +48,143 @@ bit amplitude of 1.0.
 Fields and timing
 -----------------
 
-The taps of a gate take effect for the output beat that carries the gate's
-start marker, and the target one stage later for the same beat, so every
-beat of a sector is equalized and sliced with its own set. LMS adaptation of
-the taps and the target, with freeze and restore, is not built. The error
-energy is not yet carried into the statistics.
+Number the output beats *m* in order from reset, every beat counted whether a
+gate is open or not. The FIR event of beat *m* is the cycle in which its
+three-beat window enters the FIR. Beat *m* is filtered with the taps *W*\ (*m*)
+and sliced with the target of *W*\ (*m*), where *W*\ (*m*) is the set of
+working values described under `Adaptation`_. Without adaptation *W* holds
+the gate's loaded values from the gate's start beat on, so every beat of a
+sector is equalized and sliced with its own set.
+
+Adaptation
+----------
+
+LMS adapts the 16 taps of each reader and the two free taps of the monic
+target [1, *g1*, *g2*] once per beat, from the slicer errors *e*\ (*k*) and
+decisions *a*\ (*k*) defined above. It runs only while a read gate is open and
+``ADAPT_CTRL.EQ`` was set when the gate was loaded.
+
+The working values are kept with extra fraction bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Width
+     - Value in use
+     - Loaded from the row
+   * - *H*\ :sub:`r,j`, tap *j* of reader *r*
+     - 24-bit signed
+     - *h*\ :sub:`r,j` = *H*\ :sub:`r,j` >> 12
+     - *H* = ``TAP`` · 4,096
+   * - *Q*\ :sub:`1`, *Q*\ :sub:`2`
+     - 18-bit signed
+     - *g*\ :sub:`i` = *Q*\ :sub:`i` >> 10
+     - *Q*\ :sub:`i` = ``G``\ *i* · 1,024
+
+Every shift is arithmetic, so the value in use is the floor. The gradients of
+output beat *b* are
+
+* *G*\ :sub:`r,j`\ (*b*) = Σ\ :sub:`l=0..7` *e*\ (8\ *b* + *l*) · *x*\ :sub:`r`\ (8\ *b* + *l* + 8 − *j*), 21-bit signed,
+* *T*\ :sub:`1`\ (*b*) = Σ\ :sub:`l=0..7` *e*\ (8\ *b* + *l*) · *a*\ (8\ *b* + *l* − 1), 14-bit signed,
+* *T*\ :sub:`2`\ (*b*) = Σ\ :sub:`l=0..7` *e*\ (8\ *b* + *l*) · *a*\ (8\ *b* + *l* − 2), 14-bit signed,
+
+with the samples *x* of the FIR formula and the decisions as the slicer made
+them. A step is a rounding shift, rs(*v*, *s*) = (*v* + 2\ :sup:`s−1`) >> *s*
+for *s* ≥ 1 and rs(*v*, 0) = *v*. With *S*\ :sub:`F` = 15 − ``MU_FIR`` and
+*S*\ :sub:`T` = 15 − ``MU_TARGET`` an update is
+
+* *H*\ :sub:`r,j` ← sat24(*H*\ :sub:`r,j` − rs(*G*\ :sub:`r,j`, *S*\ :sub:`F`)),
+  unless ``FREEZE_FIR`` is set,
+* *Q*\ :sub:`i` ← clamp(*Q*\ :sub:`i` + rs(*T*\ :sub:`i`, *S*\ :sub:`T`),
+  −1,024 · ``G``\ *i*\ ``_LIMIT``, 1,024 · ``G``\ *i*\ ``_LIMIT`` + 1,023),
+  unless ``FREEZE_TARGET`` is set,
+
+where sat24 saturates to the 24-bit range. The target's leading tap is fixed
+at 1 (64 in the error formula), so the loop cannot reach the all-zero
+solution, and the limits keep *g1* and *g2* inside
+[−``G``\ *i*\ ``_LIMIT``, ``G``\ *i*\ ``_LIMIT``]. A loaded value outside its
+limit stays until the first update clamps it. The FIR taps have no constraint
+besides saturation.
+
+Update instants
+~~~~~~~~~~~~~~~
+
+Let *s* be the gate's start beat, the output beat that carries its start
+marker, and *c* its close beat, the next beat after *s* that carries a stop
+marker or a start marker. Then
+
+* *W*\ (*s*) is the loaded set (see `Loading and write-back`_),
+* for *s* ≤ *m* and *m* + 1 < *c*, *W*\ (*m* + 1) is *W*\ (*m*) updated with
+  the gradients of beat *m* − 9 when *m* − 9 ≥ *s*, and *W*\ (*m*) otherwise,
+* *W*\ (*m*) = *W*\ (*c* − 1) for every *m* from *c* − 1 until the next
+  start beat.
+
+So a beat's gradients first act on the beat ten beats later, and the last
+nine beats before the close beat never update. The beat numbering holds
+whatever the gaps between input beats, because every adaptation stage moves
+only at FIR events. The final values of the gate, *W*\ (*c* − 1), are the ones
+captured and written back.
+
+Loading and write-back
+~~~~~~~~~~~~~~~~~~~~~~
+
+At the start beat the unit loads the taps from rows 4 to 6 and the target
+from row 7 of the gate's broadcast, and the step, freeze and limit fields
+from row 8. The registers send each adaptive row either from the working
+copy or from the programmed copy (see the interface description, Zone sets),
+and say which. The taps keep their live values instead of loading when all
+three rows 4 to 6 came from the working copy and the unit's live values
+belong to the same set, that is, the last gate the unit loaded selected the
+same set. The target does the same with row 7 alone. After reset the unit
+holds no live values, so the first gate always loads.
+
+At the close beat the unit captures its final values with the gate's record
+number and set (``o_cap_*``, one cycle pulse), and, if ``ADAPT_CTRL.EQ`` was
+set at the load, queues rows 4 to 7 for write-back. A queued row holds the
+final tap or target fields, and every other bit of the row as the gate
+loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port. The unit
+drops a row from the queue when software writes the same row of the same set
+after the broadcast of that row and before the row is accepted, because the
+software value must never be overwritten (the registers also drop a row that
+is marked as written in the cycle they accept it). The queue is empty again
+before the next close beat, because gates are at least 64 cycles apart.
+
+Capture outputs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Function
+   * - ``o_cap_valid``
+     - 1
+     - One cycle pulse, the gate has closed
+   * - ``o_cap_record``, ``o_cap_set``
+     - 5, 4
+     - Record number and set of the gate's start marker
+   * - ``o_cap_taps``
+     - *READERS* x 16 x 12
+     - Taps *h* of *W*\ (*c* − 1)
+   * - ``o_cap_g1``, ``o_cap_g2``
+     - 8, 8
+     - Target *g1*, *g2* of *W*\ (*c* − 1)
+
+The equalizer does not see where the codeword ends, so its capture is taken at
+the close of the gate, and it includes adaptation over the pad and the gate's
+tail. A gate that is held open long after its pad therefore delivers the
+capture after the line pass of its sector has ended.
+
+Pipeline
+~~~~~~~~
+
+The errors of an output beat enter an eight-entry FIFO in the cycle the beat
+leaves. From the seventh FIR event after reset on, every FIR event takes the
+oldest entry, which is the beat six events back, and moves it through four
+stages that advance only at FIR events: the products *e* · *x*, two partial
+sums of four lanes, the full sum with the rounding constant, and the shift
+with the update. The target is used by the slicer through a three-cycle delay
+that matches the FIR's own latency, so the slicer of beat *m* sees the target
+of *W*\ (*m*).

@@ -113,12 +113,17 @@ and set. A software write in the cycle of a pair's read keeps the mark set.
 Write-back port
 ---------------
 
-Adaptation is not built. ``mk_regs`` has the port that it will drive, and
-``mk_channel`` holds it idle. A write-back is taken in a cycle with
-``i_wb_valid`` and ``o_wb_ready`` high. It writes the working copy of the row
-unless the row is fixed or marked as written by software, in which case it
-is dropped. ``o_wb_ready`` is low from the start event to the last row of a
-broadcast, so write-back never meets the broadcast's copy.
+The equalizer and the detector adaptation write their adapted rows through
+one port. A write-back is taken in a cycle with ``i_wb_valid`` and
+``o_wb_ready`` high. It writes the working copy of the row unless the row is
+fixed or marked as written by software (a software write to the row in the
+same cycle does not count), in which case it is dropped. ``o_wb_ready`` is
+low from the start event to the last row of a broadcast, so write-back never
+meets the broadcast's copy. ``o_zrow_work`` is high with a broadcast row that
+was sent from the working copy, and ``o_zwrite`` reports every software write
+to the programmed copy (set and row) one cycle after its access cycle, so
+that units can drop a queued row. ``ADAPT_CTRL`` leaves on ``o_adapt_eq`` and
+``o_adapt_det``.
 
 .. list-table:: Write-back port
    :header-rows: 1
@@ -229,5 +234,4 @@ gate is open, no two events share a cycle, start events are at least 64
 cycles apart, and a read or write start follows a cycle with a valid code.
 
 The write-back port, the statistics FIFO, the write status FIFO input and the
-scheduler counters are driven by ``force`` in ``top_regs``, because no unit
-drives them yet.
+scheduler counters are driven by ``force`` in ``top_regs``.

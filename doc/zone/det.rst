@@ -47,3 +47,22 @@ field are given in the soft detector specification.
    * - 1
      - ``PAD_KNOWN``, force the first eight pad bits
      - Bit
+
+.. list-table:: Row 23, detector adaptation
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 3:0
+     - ``MU_PRED``, step of the predictor taps, shift 15 − ``MU_PRED``
+     - Unsigned
+   * - 7:4
+     - ``MU_BIAS``, step of the biases, shift 15 − ``MU_BIAS``
+     - Unsigned
+   * - 8
+     - ``FREEZE_PRED``, hold the predictor taps
+     - Bit
+   * - 9
+     - ``FREEZE_BIAS``, hold the biases
+     - Bit

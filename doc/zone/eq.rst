@@ -29,17 +29,25 @@ Rows 4 to 6 form one 384-bit value, row 4 in bits 127 to 0. Tap *j* of reader
      - Q1.6 two's complement
    * - 8
      - 3:0
-     - ``MU_FIR``, LMS step of the taps (not built)
+     - ``MU_FIR``, LMS step of the taps, shift 15 − ``MU_FIR``
      - Unsigned
    * - 8
      - 7:4
-     - ``MU_TARGET``, LMS step of the target (not built)
+     - ``MU_TARGET``, LMS step of the target, shift 15 − ``MU_TARGET``
      - Unsigned
    * - 8
      - 8
-     - ``FREEZE_FIR`` (not built)
+     - ``FREEZE_FIR``, hold the taps
      - Bit
    * - 8
      - 9
-     - ``FREEZE_TARGET`` (not built)
+     - ``FREEZE_TARGET``, hold the target
      - Bit
+   * - 8
+     - 16:10
+     - ``G1_LIMIT``, bound of \|\ *g1*\ \|
+     - Unsigned, LSB 1/64
+   * - 8
+     - 23:17
+     - ``G2_LIMIT``, bound of \|\ *g2*\ \|
+     - Unsigned, LSB 1/64

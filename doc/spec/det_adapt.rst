@@ -1,0 +1,144 @@
+Detector adaptation
+===================
+
+``mk_det_adapt`` adapts the three predictor taps and the bias of each of the
+32 noise conditions from the line detector's first-pass decisions. It takes
+the detector's output beats, eight bits per cycle, and pairs them with the
+equalized samples that entered the detector 128 cycles earlier, kept in a
+``mk_ram_1r1w`` of 128 words. The weights *W* and offsets *O* are not adapted
+and keep their loaded values, because they need the inverse of a variance.
+
+Number the detector's output beats *q* in order from reset, counting every
+cycle with ``o_valid`` high. Every stage of the unit moves only at these
+beats, so the results do not depend on gaps.
+
+Decisions and noise
+-------------------
+
+Bit *k* of a beat is decided *b*\ :sub:`k` = 1 when its output LLR is
+negative and 0 otherwise, with symbol *a* = 2\ *b* − 1. The decision history
+runs across beats and is cleared at every start beat. For every bit the unit
+forms the condition index *c*, the levels *X*\ :sub:`0` to *X*\ :sub:`3` and
+the noise samples *n*\ :sub:`0` to *n*\ :sub:`3` exactly as the branch
+metric of the soft detector does for the branch of the decided bits, with
+*G1* and *G2* of the sector's detector parameters and *BIAS* of condition
+*c*. A past sample counts as zero noise when it is erased or before codeword
+bit 0. Then
+
+* *p* = (*P1* · *n*\ :sub:`1` + *P2* · *n*\ :sub:`2` + *P3* · *n*\ :sub:`3` + 32) >> 6,
+* *e* = clamp(*n*\ :sub:`0` − *p*, −511, 511),
+
+with *P1* to *P3* of condition *c*.
+
+A bit is eligible when its beat lies between the sector's start beat and its
+stop beat (the start beat included, the stop beat excluded), the bit is not
+erased, and it is not among the first four bits of the codeword.
+
+Updates
+-------
+
+The working values carry 12 extra fraction bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Width
+     - Value in use
+     - Range
+   * - *A*\ :sub:`c,j`, predictor tap *j* of condition *c*
+     - 19-bit signed
+     - *Pj* = *A*\ :sub:`c,j` >> 12
+     - −64 · 4,096 to 63 · 4,096 + 4,095
+   * - *B*\ :sub:`c`, bias of condition *c*
+     - 18-bit signed
+     - *BIAS* = *B*\ :sub:`c` >> 12
+     - −32 · 4,096 to 31 · 4,096 + 4,095
+
+A load sets *A*\ :sub:`c,j` = *Pj* · 4,096 and *B*\ :sub:`c` = *BIAS* · 4,096.
+The gradients of beat *b* for condition *c* are summed over the eligible bits
+*k* of the beat whose condition is *c*:
+
+* *D*\ :sub:`c,j`\ (*b*) = Σ *e*\ :sub:`k` · *n*\ :sub:`j,k`, 23-bit signed,
+* *E*\ :sub:`c`\ (*b*) = Σ *e*\ :sub:`k`, 13-bit signed.
+
+With rs(*v*, *s*) the rounding shift of the equalizer specification,
+*S*\ :sub:`P` = 15 − ``MU_PRED`` and *S*\ :sub:`B` = 15 − ``MU_BIAS``, an
+update is
+
+* *A*\ :sub:`c,j` ← clamp(*A*\ :sub:`c,j` + rs(*D*\ :sub:`c,j`, *S*\ :sub:`P`)),
+  unless ``FREEZE_PRED`` is set,
+* *B*\ :sub:`c` ← clamp(*B*\ :sub:`c` + rs(*E*\ :sub:`c`, *S*\ :sub:`B`)),
+  unless ``FREEZE_BIAS`` is set,
+
+to the ranges above, for all 32 conditions at once.
+
+Update instants
+---------------
+
+Let *V*\ (*q*) be the working values after beat *q*'s action. Beat *q*'s
+action is one of
+
+* a load, when beat *q* is a start beat,
+* none, when beat *q* is a stop beat, and the sector closes with the values
+  *V*\ (*q* − 1),
+* an update with the gradients of beat *q* − 7, when the sector is open and
+  *q* − 7 is at or after its start beat,
+* none otherwise.
+
+The errors of beat *r* are computed with *V*\ (*r* + 1). Gradients of beats
+close to a load are therefore computed with the new sector's values, but they
+are never applied, because an update needs *q* − 7 at or after the start beat.
+The last seven beats before the stop beat never update.
+
+The step and freeze fields come from row 23 and the enable from
+``ADAPT_CTRL.DET``, all taken at the load. With the enable clear the values
+stay as loaded and nothing is written back.
+
+Loading and write-back
+----------------------
+
+The unit keeps its own copy of rows 12 to 21 and 23, taken from the gate's
+broadcast, with the flag that says which copy each row came from. It switches
+to the gate's rows when the gate's start marker leaves the equalizer, and
+loads them at the sector's start beat. It keeps its live values instead when
+all ten rows 12 to 21 came from the working copy and its live values belong
+to the same set. After reset it holds no live values.
+
+At the stop beat the unit captures the 32 conditions' fields of
+*V*\ (*q* − 1) as rows 12 to 21, with the sector's record number
+(``o_cap_valid``, ``o_cap_record``, ``o_cap_rows``). The weights and offsets
+in the captured rows are the loaded ones. If ``ADAPT_CTRL.DET`` was set, the
+ten rows are queued for write-back in order 12 to 21 under the same rules as
+the equalizer's: a software write to a queued row of the set after its
+broadcast drops it. These are the values that the sector's parameter area
+receives, and they reach the line detector at the next gate on the set whose
+broadcast follows the write-back.
+
+Pipeline
+--------
+
+.. list-table:: Stages, in detector output beats after beat *r*
+   :header-rows: 1
+
+   * - Beat
+     - Work on beat *r*
+   * - *r*
+     - Decisions, samples and flags registered
+   * - *r* + 1
+     - Condition index, levels and noise samples without the bias
+   * - *r* + 2
+     - Condition fields selected, predictor products, bias removed
+   * - *r* + 3
+     - Prediction and error
+   * - *r* + 4
+     - Gradient products
+   * - *r* + 5
+     - Sums of lanes 0 to 3 and 4 to 7 for every condition
+   * - *r* + 6
+     - Full sums with the rounding constant
+   * - *r* + 7
+     - Update of all 32 conditions
+
+The sample store is written every cycle and read one cycle ahead, so the
+sample of a detector input beat meets the LLRs of the same beat.
