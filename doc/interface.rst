@@ -296,11 +296,12 @@ working copy, so back-to-back gates on one set continue adapting even when
 the previous gate's write-back has not landed yet. A row group with any row
 sent from the programmed copy (``RESTORE`` or a software write) is loaded.
 
-Write-back never overwrites a software write. A unit drops a queued row when
-software writes that row of the same set after the row's broadcast, and the
-registers drop a write-back to a row that is marked as written in the cycle
-they take it. Write-back waits while a broadcast runs. A fixed row read from
-the working copy region returns its programmed copy.
+Write-back never overwrites a software write. A unit drops its queued rows
+once a later broadcast of the same set reaches it, because that gate either
+keeps the live values or loads the programmed copy, and the registers drop a
+write-back to a row that is marked as written in the cycle they take it.
+Write-back waits while a broadcast runs. A fixed row read from the working
+copy region returns its programmed copy.
 
 The line detector always starts a sector from its gate's broadcast values.
 The detector rows of a gate are written back after its last codeword beat
@@ -622,7 +623,8 @@ Meeting requests
      - Both ignored, ``GATE_OVERLAP`` set
    * - Software write and adaptation write-back to one row
      - The row software wrote after the gate's broadcast is skipped by
-       write-back. In the same cycle both requests are taken: the software
+       write-back, because its mark is set. In the same cycle both requests
+       are taken: the software
        value enters the programmed copy, the adapted value the working copy,
        and the row stays marked, so the next gate on the set loads the
        software value

@@ -110,8 +110,11 @@ At the stop beat the unit captures the 32 conditions' fields of
 (``o_cap_valid``, ``o_cap_record``, ``o_cap_rows``). The weights and offsets
 in the captured rows are the loaded ones. If ``ADAPT_CTRL.DET`` was set, the
 ten rows are queued for write-back in order 12 to 21 under the same rules as
-the equalizer's: a software write to a queued row of the set after its
-broadcast drops it. These are the values that the sector's parameter area
+the equalizer's: queued rows are dropped, or never queued, once a later
+broadcast of the same set has reached the unit after the sector's load. In
+back-to-back reading on one set the next gate's broadcast comes before the
+stop beat leaves the detector, so the write-back is dropped and the next
+sector keeps the live values. These are the values that the sector's parameter area
 receives, and they reach the line detector at the next gate on the set whose
 broadcast follows the write-back.
 

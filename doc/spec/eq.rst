@@ -143,12 +143,16 @@ At the close beat the unit captures its final values with the gate's record
 number and set (``o_cap_*``, one cycle pulse), and, if ``ADAPT_CTRL.EQ`` was
 set at the load, queues rows 4 to 7 for write-back. A queued row holds the
 final tap or target fields, and every other bit of the row as the gate
-loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port. The unit
-drops a row from the queue when software writes the same row of the same set
-after the broadcast of that row and before the row is accepted, because the
-software value must never be overwritten (the registers also drop a row that
-is marked as written in the cycle they accept it). The queue is empty again
-before the next close beat, because gates are at least 64 cycles apart.
+loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port.
+
+The gate's values are superseded once a later broadcast of the same set
+reaches the unit after the load, because the next gate on the set then
+either keeps the live values or loads the programmed copy. The unit drops
+every queued row of a superseded gate, and queues nothing if the gate is
+already superseded at its close. The registers drop a row that software
+wrote after its broadcast (see the register specification), so together a
+software write is never overwritten. Gates are at least 64 cycles apart, so
+the queue is empty again before the next close beat.
 
 Capture outputs
 ~~~~~~~~~~~~~~~

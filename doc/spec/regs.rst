@@ -120,9 +120,7 @@ fixed or marked as written by software (a software write to the row in the
 same cycle does not count), in which case it is dropped. ``o_wb_ready`` is
 low from the start event to the last row of a broadcast, so write-back never
 meets the broadcast's copy. ``o_zrow_work`` is high with a broadcast row that
-was sent from the working copy, and ``o_zwrite`` reports every software write
-to the programmed copy (set and row) one cycle after its access cycle, so
-that units can drop a queued row. ``ADAPT_CTRL`` leaves on ``o_adapt_eq`` and
+was sent from the working copy. ``ADAPT_CTRL`` leaves on ``o_adapt_eq`` and
 ``o_adapt_det``.
 
 .. list-table:: Write-back port
