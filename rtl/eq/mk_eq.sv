@@ -16,6 +16,8 @@ module mk_eq
     input mark_t                                        i_mark,
 
     input zrow_t i_zrow,
+    input logic  i_zrow_work,
+    input logic  i_adapt,
 
     // Equalized beat with its tentative bits and its input samples
     output logic                                         o_valid,
@@ -29,10 +31,28 @@ module mk_eq
     output logic                o_energy_valid,
     output logic [        15:0] o_energy,
     output logic [   TAG_W-1:0] o_energy_tag,
-    output logic [RECORD_W-1:0] o_energy_record
+    output logic [RECORD_W-1:0] o_energy_record,
+
+    // Adapted rows for the working copy
+    output logic                  o_wb_valid,
+    input  logic                  i_wb_ready,
+    output logic [     SET_W-1:0] o_wb_set,
+    output logic [ZROW_IDX_W-1:0] o_wb_row,
+    output logic [    ZROW_W-1:0] o_wb_data,
+
+    // Final values of each gate
+    output logic                                     o_cap_valid,
+    output logic [RECORD_W-1:0]                      o_cap_record,
+    output logic [   SET_W-1:0]                      o_cap_set,
+    output logic [ READERS-1:0][TAPS-1:0][TAP_W-1:0] o_cap_taps,
+    output logic [TARGET_W-1:0]                      o_cap_g1,
+    output logic [TARGET_W-1:0]                      o_cap_g2
 );
 
   localparam int WINDOW = 3 * LANES;
+  localparam int HISTORY = 9;
+  localparam int TARGET_DELAY = 3;
+  localparam int WB_ROWS = ZROW_TARGET - ZROW_FIR + 1;
   localparam int FIR_DELAY = 3;
   localparam int TAIL = FIR_DELAY + 2;
   localparam int ROWS = ZROW_EQ_CTRL - ZROW_FIR + 1;
@@ -40,9 +60,8 @@ module mk_eq
   localparam int SQ_SUM_W = SQ_W + 3;
   localparam int BEAT_COUNT_W = $clog2(ENERGY_BEATS) + 1;
 
-  // Window of three beats per reader, beat 2 newest
-  logic [READERS-1:0][2:0][LANES-1:0][SAMPLE_W-1:0] win_r;
-  logic new_start_r;
+  // Nine input beats per reader, beat 8 newest, the FIR window in beats 6 to 8
+  logic [READERS-1:0][HISTORY-1:0][LANES-1:0][SAMPLE_W-1:0] win_r;
   mark_t mid_mark_r;
   logic [LANES-1:0] mid_erase_r;
   logic [LANES-1:0] new_erase_r;
@@ -50,11 +69,43 @@ module mk_eq
   logic fir_valid_r;
   logic primed_r;
 
-  // Zone rows and the taps
-  logic [ROWS-1:0][ZROW_W-1:0] rows;
-  logic [SET_W-1:0] hold_set;
+  // Zone rows of the next gate and the values in use
+  logic [ROWS-1:0][ZROW_W-1:0] next_rows_r;
+  logic [WB_ROWS-1:0] next_work_r;
+  logic [SET_W-1:0] next_set_r;
+  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] next_taps;
   logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] taps;
   logic [READERS-1:0][WINDOW-1:0][SAMPLE_W-1:0] fir_x;
+  logic [READERS-1:0][WINDOW-1:0][SAMPLE_W-1:0] lms_x;
+  logic row_hit;
+  logic [ZROW_IDX_W-1:0] row_offset;
+
+  // Live values, write-back and capture
+  logic load;
+  logic close;
+  logic keep_taps;
+  logic keep_target;
+  logic live_valid_r;
+  logic [SET_W-1:0] live_set_r;
+  logic [RECORD_W-1:0] live_record_r;
+  logic [WB_ROWS-1:0][ZROW_W-1:0] live_rows_r;
+  logic live_adapt_r;
+  logic superseded_r;
+  logic supersede;
+  logic [TARGET_W-1:0] lms_g1;
+  logic [TARGET_W-1:0] lms_g2;
+  logic [TARGET_DELAY-1:0][2*TARGET_W-1:0] target_delay_r;
+  logic [WB_ROWS-1:0] wb_pending_r;
+  logic [WB_ROWS-1:0][ZROW_W-1:0] wb_rows_r;
+  logic [SET_W-1:0] wb_set_r;
+  logic [$clog2(WB_ROWS)-1:0] wb_index;
+  logic [WB_ROWS-1:0][ZROW_W-1:0] final_rows;
+  logic cap_valid_r;
+  logic [RECORD_W-1:0] cap_record_r;
+  logic [SET_W-1:0] cap_set_r;
+  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] cap_taps_r;
+  logic [TARGET_W-1:0] cap_g1_r;
+  logic [TARGET_W-1:0] cap_g2_r;
   logic fir_out_valid;
   logic [LANES-1:0][EQ_W-1:0] fir_y;
 
@@ -64,6 +115,8 @@ module mk_eq
   logic [READERS-1:0][LANES-1:0][SAMPLE_W-1:0] x_pipe_r[TAIL];
 
   // Slicer state
+  logic [LANES-1:0][ERR_W-1:0] err;
+  logic [LANES+1:0] symbols;
   logic signed [TARGET_W-1:0] g1_r;
   logic signed [TARGET_W-1:0] g2_r;
   logic signed [TARGET_W-1:0] g1_use;
@@ -100,9 +153,10 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int r = 0; r < READERS; r++) begin
-        win_r[r][0] <= win_r[r][1];
-        win_r[r][1] <= win_r[r][2];
-        win_r[r][2] <= i_x[r];
+        for (int b = 0; b < HISTORY - 1; b++) begin
+          win_r[r][b] <= win_r[r][b+1];
+        end
+        win_r[r][HISTORY-1] <= i_x[r];
       end
       mid_erase_r <= new_erase_r;
       new_erase_r <= i_erase;
@@ -111,7 +165,6 @@ module mk_eq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      new_start_r <= 1'b0;
       mid_mark_r <= '0;
       new_mark_r <= '0;
       fir_valid_r <= 1'b0;
@@ -121,34 +174,104 @@ module mk_eq
       fir_valid_r <= i_valid && primed_r;
       primed_r <= primed_r || i_valid;
       if (i_valid) begin
-        new_start_r <= i_mark.start;
-        mid_mark_r  <= new_mark_r;
-        new_mark_r  <= i_mark;
+        mid_mark_r <= new_mark_r;
+        new_mark_r <= i_mark;
       end
     end
   end
 
-  // Switch taps when the gate's first beat becomes the middle beat
-  mk_zone_hold #(
-      .ROW_FIRST(ZROW_FIR),
-      .ROWS     (ROWS)
-  ) u_hold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_zrow (i_zrow),
-      .i_mark (i_valid && new_start_r),
-      .o_rows (rows),
-      .o_set  (hold_set)
-  );
+  // Capture the next gate's rows with the copy each came from
+  assign row_offset = i_zrow.index - ZROW_IDX_W'(ZROW_FIR);
+  assign row_hit = i_zrow.valid && (int'(i_zrow.index) >= ZROW_FIR)
+      && (int'(i_zrow.index) <= ZROW_EQ_CTRL);
+
+  always_ff @(posedge i_clk) begin
+    if (row_hit) begin
+      next_rows_r[row_offset] <= i_zrow.data;
+      if (int'(row_offset) < WB_ROWS) begin
+        next_work_r[row_offset[$clog2(WB_ROWS)-1:0]] <= i_zrow_work;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_set_r <= '0;
+    end else if (row_hit) begin
+      next_set_r <= i_zrow.set;
+    end
+  end
 
   // Unpack the taps, reader r tap j at bit 12 (16 r + j) of rows 4 to 6
   always_comb begin
     logic [ZROW_FIR_ROWS*ZROW_W-1:0] packed_taps;
-    packed_taps = {rows[2], rows[1], rows[0]};
+    packed_taps = {next_rows_r[2], next_rows_r[1], next_rows_r[0]};
     for (int r = 0; r < READERS; r++) begin
       for (int j = 0; j < TAPS; j++) begin
-        taps[r][j] = packed_taps[TAP_W*(TAPS*r+j)+:TAP_W];
+        next_taps[r][j] = packed_taps[TAP_W*(TAPS*r+j)+:TAP_W];
       end
+    end
+  end
+
+  // Keep live values for a gate on the same set sent from the working copy
+  assign load = fir_valid_r && new_mark_r.start;
+  assign keep_taps = live_valid_r && (live_set_r == next_set_r) && (&next_work_r[ZROW_FIR_ROWS-1:0]);
+  assign keep_target = live_valid_r && (live_set_r == next_set_r) && next_work_r[WB_ROWS-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_valid_r <= 1'b0;
+      live_set_r <= '0;
+      live_record_r <= '0;
+      live_adapt_r <= 1'b0;
+    end else if (load) begin
+      live_valid_r <= 1'b1;
+      live_set_r <= next_set_r;
+      live_record_r <= new_mark_r.record;
+      live_adapt_r <= i_adapt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      for (int k = 0; k < WB_ROWS; k++) begin
+        if (!((k < ZROW_FIR_ROWS) ? keep_taps : keep_target)) begin
+          live_rows_r[k] <= next_rows_r[k];
+        end
+      end
+    end
+  end
+
+  mk_eq_lms #(
+      .READERS(READERS)
+  ) u_lms (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event      (fir_valid_r),
+      .i_x_old      (lms_x),
+      .i_err_valid  (out_valid_r),
+      .i_err        (err),
+      .i_symbols    (symbols),
+      .i_next_start (new_mark_r.start),
+      .i_next_stop  (new_mark_r.stop),
+      .i_taps       (next_taps),
+      .i_g1         (next_rows_r[ZROW_TARGET-ZROW_FIR][7:0]),
+      .i_g2         (next_rows_r[ZROW_TARGET-ZROW_FIR][15:8]),
+      .i_keep_taps  (keep_taps),
+      .i_keep_target(keep_target),
+      .i_ctrl       (eq_ctrl_t'(next_rows_r[ROWS-1][$bits(eq_ctrl_t)-1:0])),
+      .i_enable     (i_adapt),
+      .o_taps       (taps),
+      .o_g1         (lms_g1),
+      .o_g2         (lms_g2),
+      .o_close      (close)
+  );
+
+  // Delay the target by the FIR latency, so the slicer of a beat sees its own values
+  always_ff @(posedge i_clk) begin
+    target_delay_r[0] <= {lms_g2, lms_g1};
+    for (int k = 1; k < TARGET_DELAY; k++) begin
+      target_delay_r[k] <= target_delay_r[k-1];
     end
   end
 
@@ -157,7 +280,8 @@ module mk_eq
     for (int r = 0; r < READERS; r++) begin
       for (int b = 0; b < 3; b++) begin
         for (int l = 0; l < LANES; l++) begin
-          fir_x[r][LANES*b+l] = win_r[r][b][l];
+          fir_x[r][LANES*b+l] = win_r[r][HISTORY-3+b][l];
+          lms_x[r][LANES*b+l] = win_r[r][b][l];
         end
       end
     end
@@ -194,7 +318,7 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     erase_pipe_r[0] <= mid_erase_r;
     for (int r = 0; r < READERS; r++) begin
-      x_pipe_r[0][r] <= win_r[r][1];
+      x_pipe_r[0][r] <= win_r[r][HISTORY-2];
     end
     for (int k = 1; k < TAIL; k++) begin
       erase_pipe_r[k] <= erase_pipe_r[k-1];
@@ -202,9 +326,9 @@ module mk_eq
     end
   end
 
-  // Take the target of the gate when its first beat reaches the slicer
-  assign g1_use = mark_pipe_r[FIR_DELAY-1].start ? $signed(rows[ZROW_TARGET-ZROW_FIR][7:0]) : g1_r;
-  assign g2_use = mark_pipe_r[FIR_DELAY-1].start ? $signed(rows[ZROW_TARGET-ZROW_FIR][15:8]) : g2_r;
+  // Take the target in use for the beat at the slicer
+  assign g1_use = $signed(target_delay_r[TARGET_DELAY-1][TARGET_W-1:0]);
+  assign g2_use = $signed(target_delay_r[TARGET_DELAY-1][2*TARGET_W-1:TARGET_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,18 +392,23 @@ module mk_eq
     end
   end
 
+  // Form the slicer errors of the output beat
+  assign symbols = {out_bits_r, out_prev_r[0], out_prev_r[1]};
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      err[l] = (ERR_W'(out_y_r[l]) <<< 2) - (symbols[l+2] ? ERR_W'(64) : -ERR_W'(64))
+          - (symbols[l+1] ? ERR_W'(out_g1_r) : -ERR_W'(out_g1_r))
+          - (symbols[l] ? ERR_W'(out_g2_r) : -ERR_W'(out_g2_r));
+    end
+  end
+
   // Square the slicer errors of the output beat
   always_ff @(posedge i_clk) begin
     logic [SQ_SUM_W-1:0] sum;
-    logic [LANES+1:0] symbols;
-    symbols = {out_bits_r, out_prev_r[0], out_prev_r[1]};
     sum = '0;
     for (int l = 0; l < LANES; l++) begin
-      logic signed [ERR_W-1:0] err;
-      err = (ERR_W'(out_y_r[l]) <<< 2) - (symbols[l+2] ? ERR_W'(64) : -ERR_W'(64))
-          - (symbols[l+1] ? ERR_W'(out_g1_r) : -ERR_W'(out_g1_r))
-          - (symbols[l] ? ERR_W'(out_g2_r) : -ERR_W'(out_g2_r));
-      sum = sum + SQ_SUM_W'(SQ_W'(err) * SQ_W'(err));
+      sum = sum + SQ_SUM_W'(SQ_W'($signed(err[l])) * SQ_W'($signed(err[l])));
     end
     sq_sum_r <= sum;
   end
@@ -351,9 +480,99 @@ module mk_eq
   assign o_energy_tag = energy_tag_r;
   assign o_energy_record = energy_record_r;
 
-  // Adaptation fields are not used until LMS is built
-  logic unused_rows;
-  assign unused_rows = ^{rows[ZROW_TARGET-ZROW_FIR][ZROW_W-1:16], rows[ROWS-1], hold_set, sq_mark_r.set};
+  // Pack the final values into the rows as the gate loaded them
+  always_comb begin
+    logic [ZROW_FIR_ROWS*ZROW_W-1:0] packed_taps;
+    packed_taps = {live_rows_r[2], live_rows_r[1], live_rows_r[0]};
+    for (int r = 0; r < READERS; r++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        packed_taps[TAP_W*(TAPS*r+j)+:TAP_W] = taps[r][j];
+      end
+    end
+    for (int k = 0; k < ZROW_FIR_ROWS; k++) begin
+      final_rows[k] = packed_taps[k*ZROW_W+:ZROW_W];
+    end
+    final_rows[WB_ROWS-1] = {live_rows_r[WB_ROWS-1][ZROW_W-1:2*TARGET_W], lms_g2, lms_g1};
+  end
+
+  // A later broadcast of the same set supersedes the gate's values
+  assign supersede = live_valid_r && i_zrow.valid && (i_zrow.index == ZROW_IDX_W'(ZROW_FIR))
+      && (i_zrow.set == live_set_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      superseded_r <= 1'b0;
+    end else if (load) begin
+      superseded_r <= 1'b0;
+    end else if (supersede) begin
+      superseded_r <= 1'b1;
+    end
+  end
+
+  // Queue the rows at the close and send them in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_pending_r <= '0;
+      wb_set_r <= '0;
+    end else if (supersede) begin
+      wb_pending_r <= '0;
+    end else if (close && live_adapt_r && !superseded_r) begin
+      wb_pending_r <= '1;
+      wb_set_r <= live_set_r;
+    end else if (o_wb_valid && i_wb_ready) begin
+      wb_pending_r[wb_index] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (close) begin
+      wb_rows_r <= final_rows;
+    end
+  end
+
+  always_comb begin
+    wb_index = '0;
+    for (int k = WB_ROWS - 1; k >= 0; k--) begin
+      if (wb_pending_r[k]) begin
+        wb_index = k[$clog2(WB_ROWS)-1:0];
+      end
+    end
+  end
+
+  assign o_wb_valid = |wb_pending_r;
+  assign o_wb_set   = wb_set_r;
+  assign o_wb_row   = ZROW_IDX_W'(ZROW_FIR) + ZROW_IDX_W'(wb_index);
+  assign o_wb_data  = wb_rows_r[wb_index];
+
+  // Capture the final values of every gate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= 1'b0;
+    end else begin
+      cap_valid_r <= close;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (close) begin
+      cap_record_r <= live_record_r;
+      cap_set_r <= live_set_r;
+      cap_taps_r <= taps;
+      cap_g1_r <= lms_g1;
+      cap_g2_r <= lms_g2;
+    end
+  end
+
+  assign o_cap_valid = cap_valid_r;
+  assign o_cap_record = cap_record_r;
+  assign o_cap_set = cap_set_r;
+  assign o_cap_taps = cap_taps_r;
+  assign o_cap_g1 = cap_g1_r;
+  assign o_cap_g2 = cap_g2_r;
+
+  // Markers carry their set, which the equalizer does not need
+  logic unused_mark;
+  assign unused_mark = ^{sq_mark_r.set, next_rows_r[ROWS-1][ZROW_W-1:$bits(eq_ctrl_t)]};
 
 `ifndef SYNTHESIS
   // Check that no marker reaches the output without a valid beat
@@ -372,6 +591,14 @@ module mk_eq
 
   a_fir_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fir_out_valid == fir_sent_r[FIR_DELAY-1]);
+
+  // Check that a gate's rows have all arrived when it loads
+  a_rows_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !row_hit);
+
+  // Check that write-back is idle again before the next close
+  a_wb_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close && live_adapt_r |-> !o_wb_valid);
 `endif
 
 endmodule

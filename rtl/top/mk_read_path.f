@@ -15,6 +15,7 @@ rtl/itr/mk_elastic.sv
 rtl/itr/mk_itr.sv
 rtl/eq/mk_eq_pkg.sv
 rtl/eq/mk_fir.sv
+rtl/eq/mk_eq_lms.sv
 rtl/eq/mk_eq.sv
 rtl/frame/mk_frame_pkg.sv
 rtl/frame/mk_frame.sv

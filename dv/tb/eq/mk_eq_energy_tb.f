@@ -1,6 +1,2 @@
-rtl/common/mk_pkg.sv
-rtl/common/mk_zone_hold.sv
-rtl/eq/mk_eq_pkg.sv
-rtl/eq/mk_fir.sv
-rtl/eq/mk_eq.sv
+-f rtl/eq/mk_eq.f
 dv/tb/eq/mk_eq_energy_tb.sv
