@@ -27,6 +27,7 @@
 #define MK_ZROW_EQ_CTRL     8u
 #define MK_ZROW_DET         12u
 #define MK_ZROW_DET_CTRL    22u
+#define MK_ZROW_DET_ADAPT   23u
 #define MK_ZROW_BACK        24u
 #define MK_ZROW_WRITE       26u
 #define MK_ZROW_SERVO       28u
@@ -167,6 +168,13 @@
 #define MK_SW_WRITTEN             0x44u
 #define MK_SW_WRITTEN_RESET       0x0000FFFFu
 #define MK_SW_WRITTEN_WMASK       0x00000000u
+
+/* ADAPT_CTRL, adaptation enables, sampled when a unit loads a gate */
+#define MK_ADAPT_CTRL             0x48u
+#define MK_ADAPT_CTRL_RESET       0x00000000u
+#define MK_ADAPT_CTRL_WMASK       0x00000003u
+#define MK_ADAPT_CTRL_EQ          (1u << 0)
+#define MK_ADAPT_CTRL_DET         (1u << 1)
 
 /* WSTAT, a read pops one write status */
 #define MK_WSTAT                  0x50u

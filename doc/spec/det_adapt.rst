@@ -37,7 +37,7 @@ erased, and it is not among the first four bits of the codeword.
 Updates
 -------
 
-The working values carry 12 extra fraction bits:
+The working values carry eight extra fraction bits:
 
 .. list-table::
    :header-rows: 1
@@ -47,15 +47,15 @@ The working values carry 12 extra fraction bits:
      - Value in use
      - Range
    * - *A*\ :sub:`c,j`, predictor tap *j* of condition *c*
-     - 19-bit signed
-     - *Pj* = *A*\ :sub:`c,j` >> 12
-     - −64 · 4,096 to 63 · 4,096 + 4,095
+     - 15-bit signed
+     - *Pj* = *A*\ :sub:`c,j` >> 8
+     - −64 · 256 to 63 · 256 + 255
    * - *B*\ :sub:`c`, bias of condition *c*
-     - 18-bit signed
-     - *BIAS* = *B*\ :sub:`c` >> 12
-     - −32 · 4,096 to 31 · 4,096 + 4,095
+     - 14-bit signed
+     - *BIAS* = *B*\ :sub:`c` >> 8
+     - −32 · 256 to 31 · 256 + 255
 
-A load sets *A*\ :sub:`c,j` = *Pj* · 4,096 and *B*\ :sub:`c` = *BIAS* · 4,096.
+A load sets *A*\ :sub:`c,j` = *Pj* · 256 and *B*\ :sub:`c` = *BIAS* · 256.
 The gradients of beat *b* for condition *c* are summed over the eligible bits
 *k* of the beat whose condition is *c*:
 

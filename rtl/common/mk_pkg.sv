@@ -57,6 +57,7 @@ package mk_pkg;
   localparam int ZROW_DET = 12;
   localparam int ZROW_DET_ROWS = 10;
   localparam int ZROW_DET_CTRL = 22;
+  localparam int ZROW_DET_ADAPT = 23;
   localparam int ZROW_BACK = 24;
   localparam int ZROW_WRITE = 26;
   localparam int ZROW_SERVO = 28;

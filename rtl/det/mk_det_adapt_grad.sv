@@ -9,22 +9,22 @@ module mk_det_adapt_grad
     input logic i_rst_n,
 
     // Detector output beat with its samples
-    input logic                              i_event,
-    input logic                              i_start,
-    input logic                              i_stop,
-    input logic       [LANES-1:0][LLR_W-1:0] i_llr,
-    input logic       [LANES-1:0][ EQ_W-1:0] i_y,
-    input logic       [LANES-1:0]            i_erase,
-    input logic       [TARGET_W-1:0]         i_g1,
-    input logic       [TARGET_W-1:0]         i_g2,
-    input adapt_cond_t [CONDS-1:0]           i_cond,
-    input logic       [3:0]                  i_shift_pred,
-    input logic       [3:0]                  i_shift_bias,
+    input logic                                  i_event,
+    input logic                                  i_start,
+    input logic                                  i_stop,
+    input logic        [   LANES-1:0][LLR_W-1:0] i_llr,
+    input logic        [   LANES-1:0][ EQ_W-1:0] i_y,
+    input logic        [   LANES-1:0]            i_erase,
+    input logic        [TARGET_W-1:0]            i_g1,
+    input logic        [TARGET_W-1:0]            i_g2,
+    input adapt_cond_t [   CONDS-1:0]            i_cond,
+    input logic        [         3:0]            i_shift_pred,
+    input logic        [         3:0]            i_shift_bias,
 
     // Rounded gradient sums of the beat seven events back
-    output logic                                        o_valid,
-    output logic signed [CONDS-1:0][TAPS-1:0][DSUM_W-1:0] o_pred,
-    output logic signed [CONDS-1:0][ESUM_W-1:0]           o_bias
+    output logic                                            o_valid,
+    output logic signed [CONDS-1:0][  TAPS-1:0][DSUM_W-1:0] o_pred,
+    output logic signed [CONDS-1:0][ESUM_W-1:0]             o_bias
 );
 
   localparam int NOISE_W = LEVEL_W;
@@ -138,13 +138,13 @@ module mk_det_adapt_grad
         bits = s1_bits_r[l+4-:5];
         s2_cond_r[l] <= {bits[0], bits[1], bits[2], bits[3], bits[4]};
         four_y = NOISE_W'($signed(s1_y_r[l+3])) <<< 2;
-        level = times_symbol(bits[4], NOISE_W'(64)) + times_symbol(bits[3], NOISE_W'($signed(i_g1)))
-            + times_symbol(bits[2], NOISE_W'($signed(i_g2)));
+        level = times_symbol(bits[4], NOISE_W'(64)) + times_symbol(
+            bits[3], NOISE_W'($signed(i_g1))) + times_symbol(bits[2], NOISE_W'($signed(i_g2)));
         s2_noise0_r[l] <= four_y - level;
         for (int j = 1; j <= TAPS; j++) begin
           four_y = NOISE_W'($signed(s1_y_r[l+3-j])) <<< 2;
-          level = times_symbol(bits[4-j], NOISE_W'(64))
-              + times_symbol(bits[3-j], NOISE_W'($signed(i_g1)));
+          level = times_symbol(bits[4-j], NOISE_W'(64)) +
+              times_symbol(bits[3-j], NOISE_W'($signed(i_g1)));
           if (j < TAPS) begin
             level = level + times_symbol(bits[2-j], NOISE_W'($signed(i_g2)));
           end
@@ -161,11 +161,10 @@ module mk_det_adapt_grad
       for (int l = 0; l < LANES; l++) begin
         adapt_cond_t cond;
         cond = i_cond[s2_cond_r[l]];
-        s3_noise0_r[l] <= BIAS_NOISE_W'(s2_noise0_r[l])
-            - (BIAS_NOISE_W'($signed(cond.bias)) <<< 2);
+        s3_noise0_r[l] <= BIAS_NOISE_W'(s2_noise0_r[l]) - (BIAS_NOISE_W'($signed(cond.bias)) <<< 2);
         for (int j = 0; j < TAPS; j++) begin
           s3_product_r[l][j] <= PRODUCT_W'($signed(cond.p[j])) * PRODUCT_W'(s2_noise_r[l][j]);
-          s3_noise_r[l][j] <= s2_noise_r[l][j];
+          s3_noise_r[l][j]   <= s2_noise_r[l][j];
         end
       end
       s3_cond_r <= s2_cond_r;
@@ -243,8 +242,8 @@ module mk_det_adapt_grad
     if (i_event) begin
       for (int c = 0; c < CONDS; c++) begin
         for (int j = 0; j < TAPS; j++) begin
-          s7_pred_r[c][j] <= s6_pred_r[c][j][0] + s6_pred_r[c][j][1]
-              + DSUM_W'(round_half(i_shift_pred));
+          s7_pred_r[c][j] <= s6_pred_r[c][j][0] + s6_pred_r[c][j][1] +
+              DSUM_W'(round_half(i_shift_pred));
         end
         s7_bias_r[c] <= s6_bias_r[c][0] + s6_bias_r[c][1] + ESUM_W'(round_half(i_shift_bias));
       end

@@ -5,7 +5,7 @@ package mk_det_adapt_pkg;
   import mk_det_pkg::*;
 
   // Working values with their extra fraction bits
-  localparam int ADAPT_FRAC = 12;
+  localparam int ADAPT_FRAC = 8;
   localparam int PRED_ACC_W = TAP_W + ADAPT_FRAC;
   localparam int BIAS_ACC_W = BIAS_W + ADAPT_FRAC;
 

@@ -253,9 +253,9 @@ module mk_eq_lms
   assign o_g1 = target_acc_r[0][TARGET_ACC_W-1-:TARGET_W];
   assign o_g2 = target_acc_r[1][TARGET_ACC_W-1-:TARGET_W];
 
-  // The FIFO level and the reserved bits are not needed
+  // The FIFO level is not needed
   logic unused_level;
-  assign unused_level = ^{fifo_level, ctrl_r.reserved};
+  assign unused_level = ^fifo_level;
 
 `ifndef SYNTHESIS
   // Check that the error FIFO never overflows

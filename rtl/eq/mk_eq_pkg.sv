@@ -22,7 +22,6 @@ package mk_eq_pkg;
   typedef struct packed {
     logic [LIMIT_W-1:0] g2_limit;
     logic [LIMIT_W-1:0] g1_limit;
-    logic [5:0]         reserved;
     logic               freeze_target;
     logic               freeze_fir;
     logic [3:0]         mu_target;

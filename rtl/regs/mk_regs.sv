@@ -31,8 +31,11 @@ module mk_regs
     input logic             i_gate_close,
     input logic             i_gate_refused,
 
-    // Zone row broadcast
+    // Zone row broadcast, the copy each adaptive row came from, and the adaptation enables
     output zrow_t o_zrow,
+    output logic  o_zrow_work,
+    output logic  o_adapt_eq,
+    output logic  o_adapt_det,
 
     // Working copy write-back from adaptation
     input  logic                  i_wb_valid,
@@ -70,11 +73,6 @@ module mk_regs
     output logic o_irq
 );
 
-  localparam int WORK_DEPTH = SETS * WORK_PAIRS;
-  localparam int WORK_ADDR_W = $clog2(WORK_DEPTH);
-  localparam int PROG_DEPTH = SETS * ZPAIRS;
-  localparam int PROG_ADDR_W = $clog2(PROG_DEPTH);
-  localparam int WORDS = ZROW_W / APB_DATA_W;
   localparam int STATS_LEVEL_W = $clog2(STATS_DEPTH + 1);
   localparam int WSTAT_LEVEL_W = $clog2(WSTAT_DEPTH + 1);
   localparam int WSTAT_W = $bits(write_status_t);
@@ -96,129 +94,87 @@ module mk_regs
   } region_e;
 
   // APB access state
-  logic                                                         run_r;
-  logic                                                         setup;
-  logic                                                         access;
-  logic                                                         access_r;
-  logic                                                         early_r;
-  logic                                                         late_r;
-  logic                                                         error_r;
-  logic    [   APB_DATA_W-1:0]                                  rdata_r;
-  logic    [   APB_DATA_W-1:0]                                  rdata;
-  logic                                                         error;
-  region_e                                                      region;
-  logic    [              7:0]                                  offset;
-  logic    [        SET_W-1:0]                                  zone_set;
-  logic    [   ZROW_IDX_W-1:0]                                  zone_row;
-  logic    [              1:0]                                  zone_word;
-  logic    [  PROG_ADDR_W-1:0]                                  zone_prog_addr;
-  logic    [  WORK_ADDR_W-1:0]                                  zone_work_addr;
-  logic                                                         zone_adaptive;
-  logic    [              9:0]                                  entry_index;
-  logic                                                         write_ok;
-  logic                                                         read_ok;
-  logic                                                         zone_read;
-  logic                                                         zone_read_early;
-  logic                                                         zone_read_late;
-  logic                                                         zone_write;
+  logic                        run_r;
+  logic                        setup;
+  logic                        access;
+  logic                        access_r;
+  logic                        early_r;
+  logic                        late_r;
+  logic                        error_r;
+  logic    [   APB_DATA_W-1:0] rdata_r;
+  logic    [   APB_DATA_W-1:0] rdata;
+  logic                        error;
+  region_e                     region;
+  logic    [              7:0] offset;
+  logic    [        SET_W-1:0] zone_set;
+  logic    [   ZROW_IDX_W-1:0] zone_row;
+  logic    [              1:0] zone_word;
+  logic                        zone_adaptive;
+  logic    [              9:0] entry_index;
+  logic                        write_ok;
+  logic                        read_ok;
+  logic                        zone_read;
+  logic                        zone_read_early;
+  logic                        zone_read_late;
+  logic                        zone_write;
 
   // Read data select for zone reads
-  logic                                                         rsel_work_r;
-  logic                                                         rsel_parity_r;
-  logic    [              1:0]                                  rsel_word_r;
-  logic                                                         rsel_work;
-  logic    [   APB_DATA_W-1:0]                                  zone_rdata;
+  logic                        rsel_work;
+  logic    [   APB_DATA_W-1:0] zone_rdata;
 
   // Control registers
-  logic    [   APB_DATA_W-1:0]                                  scratch_r;
-  logic    [       ERRORS-1:0]                                  errors_r;
-  logic    [       ERRORS-1:0]                                  errors_set;
-  logic    [              9:0]                                  irq_enable_r;
-  logic    [              9:0]                                  irq_cause;
-  logic                                                         irq_r;
-  logic    [         SETS-1:0]                                  restore_r;
-  logic    [COUNT_FIELD_W-1:0]                                  overrun_count_r;
-  logic    [        TAG_W-1:0]                                  overrun_tag_r;
-  logic    [COUNT_FIELD_W-1:0]                                  forced_count_r;
-  logic    [         SETS-1:0][      ZROWS-1:0]                 written_r;
-  logic    [         SETS-1:0]                                  written_any;
+  logic    [   APB_DATA_W-1:0] scratch_r;
+  logic    [       ERRORS-1:0] errors_r;
+  logic    [       ERRORS-1:0] errors_set;
+  logic    [              9:0] irq_enable_r;
+  logic    [              9:0] irq_cause;
+  logic                        irq_r;
+  logic    [         SETS-1:0] restore_r;
+  logic    [COUNT_FIELD_W-1:0] overrun_count_r;
+  logic    [        TAG_W-1:0] overrun_tag_r;
+  logic    [COUNT_FIELD_W-1:0] forced_count_r;
+  logic    [         SETS-1:0] written_any;
 
   // Loader requests
-  logic                                                         load_req;
-  logic                                                         commit_req;
-  logic                                                         shape_we;
-  logic                                                         dec_we;
-  logic                                                         enc_we;
-  logic                                                         loader_refused;
-  logic                                                         loading;
-  logic                                                         checking;
-  logic                                                         started;
-  logic    [        NNZ_W-1:0]                                  dec_count;
-  logic    [        NNZ_W-1:0]                                  enc_count;
-  logic    [      CHECK_W-1:0]                                  code_error;
+  logic                        load_req;
+  logic                        commit_req;
+  logic                        shape_we;
+  logic                        dec_we;
+  logic                        enc_we;
+  logic                        loader_refused;
+  logic                        loading;
+  logic                        checking;
+  logic                        started;
+  logic    [        NNZ_W-1:0] dec_count;
+  logic    [        NNZ_W-1:0] enc_count;
+  logic    [      CHECK_W-1:0] code_error;
 
   // FIFOs
-  logic                                                         stats_in_ready;
-  logic                                                         stats_out_valid;
-  logic                                                         stats_pop;
-  logic    [       STAT_W-1:0]                                  stats_head;
-  logic    [STATS_LEVEL_W-1:0]                                  stats_level;
-  logic                                                         wstat_in_ready;
-  logic                                                         wstat_out_valid;
-  logic                                                         wstat_pop;
-  logic    [      WSTAT_W-1:0]                                  wstat_head;
-  logic    [WSTAT_LEVEL_W-1:0]                                  wstat_level;
+  logic                        stats_in_ready;
+  logic                        stats_out_valid;
+  logic                        stats_pop;
+  logic    [       STAT_W-1:0] stats_head;
+  logic    [STATS_LEVEL_W-1:0] stats_level;
+  logic                        wstat_in_ready;
+  logic                        wstat_out_valid;
+  logic                        wstat_pop;
+  logic    [      WSTAT_W-1:0] wstat_head;
 
-  // Broadcast state
-  logic                                                         out_active_r;
-  logic    [   ZROW_IDX_W-1:0]                                  out_row_r;
-  logic    [        SET_W-1:0]                                  bcast_set_r;
-  logic    [        SET_W-1:0]                                  bcast_set;
-  logic                                                         bcast_read;
-  logic    [              3:0]                                  bcast_pair;
-  logic    [              1:0]                                  use_prog_r;
-  logic    [              1:0]                                  use_prog;
-  logic    [              1:0]                                  copy_r;
-  logic    [              3:0]                                  copy_pair_r;
-  logic    [       ZROW_W-1:0]                                  hold_r;
-  logic    [       ZROW_W-1:0]                                  even_row;
+  logic    [WSTAT_LEVEL_W-1:0] wstat_level;
 
-  // Zone RAM ports
-  logic                                                         prog_re;
-  logic    [  PROG_ADDR_W-1:0]                                  prog_raddr;
-  logic    [              1:0][      WORDS-1:0]                 prog_we;
-  logic    [              1:0][      WORDS-1:0][APB_DATA_W-1:0] prog_rdata;
-  logic                                                         work_re;
-  logic    [  WORK_ADDR_W-1:0]                                  work_raddr;
-  logic    [              1:0]                                  work_we;
-  logic    [              1:0][WORK_ADDR_W-1:0]                 work_waddr;
-  logic    [              1:0][     ZROW_W-1:0]                 work_wdata;
-  logic    [              1:0][     ZROW_W-1:0]                 work_rdata;
-  logic    [              1:0][     ZROW_W-1:0]                 prog_row;
-
-  // Write-back
-  logic                                                         wb_take;
-  logic                                                         wb_write;
-
-  function automatic logic pair_adaptive(input logic [3:0] pair);
-    return ZROW_ADAPTIVE[{pair, 1'b0}] || ZROW_ADAPTIVE[{pair, 1'b1}];
-  endfunction
-
-  function automatic logic [WORK_ADDR_W-1:0] work_address(input logic [SET_W-1:0] set,
-                                                          input logic [3:0] pair);
-    return WORK_ADDR_W'(set) * WORK_ADDR_W'(WORK_PAIRS) + WORK_ADDR_W'(WORK_PAIR[pair]);
-  endfunction
+  // Zone storage
+  logic                        bcast_read;
+  logic                        adapt_eq_r;
+  logic                        adapt_det_r;
 
   // Decode the APB address
   assign setup = run_r && i_psel && !i_penable;
   assign access = run_r && i_psel && i_penable && !access_r;
   assign offset = i_paddr[7:0];
   assign zone_set = i_paddr[12:9];
+  assign zone_adaptive = ZROW_ADAPTIVE[zone_row];
   assign zone_row = i_paddr[8:4];
   assign zone_word = i_paddr[3:2];
-  assign zone_prog_addr = {zone_set, zone_row[4:1]};
-  assign zone_work_addr = work_address(zone_set, zone_row[4:1]);
-  assign zone_adaptive = ZROW_ADAPTIVE[zone_row];
   assign entry_index = i_paddr[11:2];
 
   always_comb begin
@@ -301,6 +257,11 @@ module mk_regs
             read_ok  = 1'b1;
             write_ok = 1'b1;
             rdata    = 32'(restore_r);
+          end
+          REG_ADAPT_CTRL: begin
+            read_ok  = 1'b1;
+            write_ok = 1'b1;
+            rdata    = {30'd0, adapt_det_r, adapt_eq_r};
           end
           REG_SW_WRITTEN: begin
             read_ok = 1'b1;
@@ -395,23 +356,11 @@ module mk_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (zone_read_early || zone_read_late) begin
-      rsel_work_r   <= rsel_work;
-      rsel_parity_r <= zone_row[0];
-      rsel_word_r   <= zone_word;
-    end
     if (access) begin
       rdata_r <= (early_r && !i_pwrite) ? zone_rdata : rdata;
     end
   end
 
-  // Pick the addressed word from the zone RAM outputs
-  always_comb begin
-    zone_rdata = prog_rdata[rsel_parity_r][rsel_word_r];
-    if (rsel_work_r) begin
-      zone_rdata = work_rdata[rsel_parity_r][rsel_word_r*APB_DATA_W+:APB_DATA_W];
-    end
-  end
 
   assign o_pready  = access_r;
   assign o_pslverr = access_r && error_r;
@@ -435,12 +384,15 @@ module mk_regs
       errors_r <= '0;
       irq_enable_r <= '0;
       restore_r <= '0;
+      adapt_eq_r <= 1'b0;
+      adapt_det_r <= 1'b0;
     end else begin
       if (access && i_pwrite && !error && (region == REGION_CTRL)) begin
         case (offset)
           REG_SCRATCH: scratch_r <= i_pwdata;
           REG_IRQ_ENABLE: irq_enable_r <= i_pwdata[9:0] & IRQ_MASK[9:0];
           REG_RESTORE: restore_r <= i_pwdata[SETS-1:0];
+          REG_ADAPT_CTRL: {adapt_det_r, adapt_eq_r} <= i_pwdata[1:0];
           default: ;
         endcase
       end
@@ -491,170 +443,34 @@ module mk_regs
 
   assign o_irq = irq_r;
 
-  // Mark every adaptive row as written at reset, so that the first gate on a set
-  // loads its programmed copy
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SETS; s++) begin
-      for (int r = 0; r < ZROWS; r++) begin
-        if (!ZROW_ADAPTIVE[r]) begin
-          written_r[s][r] <= 1'b0;
-        end else if (!i_rst_n) begin
-          written_r[s][r] <= 1'b1;
-        end else if (zone_write && (int'(zone_set) == s) && (int'(zone_row) == r)) begin
-          written_r[s][r] <= 1'b1;
-        end else if (bcast_read && (int'(bcast_set) == s) && (r / 2 == int'(bcast_pair))) begin
-          written_r[s][r] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Zone sets, broadcast and write-back
+  mk_regs_zone u_zone (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bcast_start(i_bcast_start),
+      .i_bcast_set  (i_bcast_set),
+      .i_restore    (restore_r),
+      .i_zone_write (zone_write),
+      .i_zone_read  (zone_read_early || zone_read_late),
+      .i_zone_work  (rsel_work),
+      .i_zone_set   (zone_set),
+      .i_zone_row   (zone_row),
+      .i_zone_word  (zone_word),
+      .i_wdata      (i_pwdata),
+      .o_zone_rdata (zone_rdata),
+      .o_bcast_read (bcast_read),
+      .o_written_any(written_any),
+      .o_zrow       (o_zrow),
+      .o_zrow_work  (o_zrow_work),
+      .i_wb_valid   (i_wb_valid),
+      .o_wb_ready   (o_wb_ready),
+      .i_wb_set     (i_wb_set),
+      .i_wb_row     (i_wb_row),
+      .i_wb_data    (i_wb_data)
+  );
 
-  always_comb begin
-    for (int s = 0; s < SETS; s++) begin
-      written_any[s] = written_r[s] != '0;
-    end
-  end
-
-  // Read pair p in cycle t+1+2p, so that row k leaves in cycle t+2+k
-  assign bcast_read = i_bcast_start || (out_active_r && out_row_r[0] && (out_row_r != '1));
-  assign bcast_set  = i_bcast_start ? i_bcast_set : bcast_set_r;
-  assign bcast_pair = i_bcast_start ? 4'd0 : out_row_r[4:1] + 1'b1;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      use_prog[p] = !ZROW_ADAPTIVE[{bcast_pair, 1'(p)}] || restore_r[bcast_set]
-          || written_r[bcast_set][{bcast_pair, 1'(p)}];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_active_r <= 1'b0;
-      out_row_r <= '0;
-      bcast_set_r <= '0;
-      copy_r <= '0;
-    end else begin
-      if (i_bcast_start) begin
-        out_active_r <= 1'b1;
-        out_row_r <= '0;
-        bcast_set_r <= i_bcast_set;
-      end else if (out_active_r) begin
-        out_row_r <= out_row_r + 1'b1;
-        if (out_row_r == '1) begin
-          out_active_r <= 1'b0;
-        end
-      end
-      for (int p = 0; p < 2; p++) begin
-        copy_r[p] <= bcast_read && use_prog[p] && ZROW_ADAPTIVE[{bcast_pair, 1'(p)}];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (bcast_read) begin
-      use_prog_r  <= use_prog;
-      copy_pair_r <= bcast_pair;
-    end
-  end
-
-  // Assemble rows from the zone RAMs
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int w = 0; w < WORDS; w++) begin
-        prog_row[p][w*APB_DATA_W+:APB_DATA_W] = prog_rdata[p][w];
-      end
-    end
-  end
-
-  assign even_row = use_prog_r[0] ? prog_row[0] : work_rdata[0];
-
-  always_ff @(posedge i_clk) begin
-    if (out_active_r && !out_row_r[0]) begin
-      hold_r <= use_prog_r[1] ? prog_row[1] : work_rdata[1];
-    end
-  end
-
-  always_comb begin
-    o_zrow.valid = out_active_r;
-    o_zrow.set   = bcast_set_r;
-    o_zrow.index = out_row_r;
-    o_zrow.data  = out_row_r[0] ? hold_r : even_row;
-  end
-
-  // Share the zone RAM read port between the broadcast and APB
-  always_comb begin
-    prog_re = 1'b0;
-    work_re = 1'b0;
-    prog_raddr = zone_prog_addr;
-    work_raddr = zone_work_addr;
-    if (bcast_read) begin
-      prog_re = 1'b1;
-      work_re = pair_adaptive(bcast_pair);
-      prog_raddr = {bcast_set, bcast_pair};
-      work_raddr = work_address(bcast_set, bcast_pair);
-    end else if (zone_read_early || zone_read_late) begin
-      prog_re = 1'b1;
-      work_re = pair_adaptive(zone_row[4:1]);
-    end
-  end
-
-  // Write the programmed copy one word at a time
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      for (int w = 0; w < WORDS; w++) begin
-        prog_we[p][w] = zone_write && (zone_row[0] == 1'(p)) && (zone_word == 2'(w));
-      end
-    end
-  end
-
-  // Write the working copy from the broadcast copy or from write-back
-  assign o_wb_ready = !out_active_r && !i_bcast_start;
-  assign wb_take = i_wb_valid && o_wb_ready;
-  assign wb_write = wb_take && ZROW_ADAPTIVE[i_wb_row] && !written_r[i_wb_set][i_wb_row];
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      work_we[p] = copy_r[p];
-      work_waddr[p] = work_address(bcast_set_r, copy_pair_r);
-      work_wdata[p] = prog_row[p];
-      if (wb_write && (i_wb_row[0] == 1'(p))) begin
-        work_we[p] = 1'b1;
-        work_waddr[p] = work_address(i_wb_set, i_wb_row[4:1]);
-        work_wdata[p] = i_wb_data;
-      end
-    end
-  end
-
-  // Zone RAMs
-  for (genvar p = 0; p < 2; p++) begin : g_bank
-    for (genvar w = 0; w < WORDS; w++) begin : g_word
-      mk_ram_1r1w #(
-          .WIDTH(APB_DATA_W),
-          .DEPTH(PROG_DEPTH)
-      ) u_prog (
-          .i_clk  (i_clk),
-          .i_we   (prog_we[p][w]),
-          .i_waddr(zone_prog_addr),
-          .i_wdata(i_pwdata),
-          .i_re   (prog_re),
-          .i_raddr(prog_raddr),
-          .o_rdata(prog_rdata[p][w])
-      );
-    end
-
-    mk_ram_1r1w #(
-        .WIDTH(ZROW_W),
-        .DEPTH(WORK_DEPTH)
-    ) u_work (
-        .i_clk  (i_clk),
-        .i_we   (work_we[p]),
-        .i_waddr(work_waddr[p]),
-        .i_wdata(work_wdata[p]),
-        .i_re   (work_re),
-        .i_raddr(work_raddr),
-        .o_rdata(work_rdata[p])
-    );
-  end
+  assign o_adapt_eq  = adapt_eq_r;
+  assign o_adapt_det = adapt_det_r;
 
   // Code loader
   mk_code_loader u_loader (
@@ -728,24 +544,10 @@ module mk_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_psel && i_penable && !access_r |-> !o_pready ##1 o_pready);
 
-  // The broadcast never restarts while it runs, because accepted edges are 64 cycles apart
-  a_no_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bcast_start |-> !out_active_r);
-
   // A late zone read always finds the RAM port free
   a_late_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zone_read_late |-> !bcast_read);
 
-  // Rows leave in order, one per cycle
-  a_row_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_active_r && (out_row_r != '1) |=> out_active_r && (out_row_r == $past(
-      out_row_r
-  ) + 1'b1));
-
-  // Write-back waits for the broadcast
-  a_wb_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_write |-> copy_r == '0);
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_FORCED = 8'h34;
   localparam logic [7:0] REG_RESTORE = 8'h40;
   localparam logic [7:0] REG_SW_WRITTEN = 8'h44;
+  localparam logic [7:0] REG_ADAPT_CTRL = 8'h48;
   localparam logic [7:0] REG_WSTAT = 8'h50;
   localparam logic [7:0] REG_WSTAT_LEVEL = 8'h54;
   localparam logic [7:0] REG_STATS_LO = 8'h60;

@@ -95,6 +95,13 @@ module mk_channel
   logic          [               NNZ_W-1:0] enc_addr;
   logic          [mk_regs_pkg::ENTRY_W-1:0] enc_entry;
   logic                                     wb_ready;
+  logic                                     wb_valid;
+  logic          [               SET_W-1:0] wb_set;
+  logic          [          ZROW_IDX_W-1:0] wb_row;
+  logic          [              ZROW_W-1:0] wb_data;
+  logic                                     zrow_work;
+  logic                                     adapt_eq;
+  logic                                     adapt_det;
   logic                                     loader_busy;
 
   // Read path results
@@ -162,11 +169,14 @@ module mk_channel
       .i_gate_close  (gate_close),
       .i_gate_refused(gate_refused),
       .o_zrow        (zrow),
-      .i_wb_valid    (1'b0),
+      .o_zrow_work   (zrow_work),
+      .o_adapt_eq    (adapt_eq),
+      .o_adapt_det   (adapt_det),
+      .i_wb_valid    (wb_valid),
       .o_wb_ready    (wb_ready),
-      .i_wb_set      ('0),
-      .i_wb_row      ('0),
-      .i_wb_data     ('0),
+      .i_wb_set      (wb_set),
+      .i_wb_row      (wb_row),
+      .i_wb_data     (wb_data),
       .i_busy        (loader_busy),
       .o_code_valid  (code_valid),
       .o_code_mb     (code_mb),
@@ -237,6 +247,14 @@ module mk_channel
       .i_gate_set   (gate_set),
       .i_gate_tag   (gate_tag),
       .i_zrow       (zrow),
+      .i_zrow_work  (zrow_work),
+      .i_adapt_eq   (adapt_eq),
+      .i_adapt_det  (adapt_det),
+      .o_wb_valid   (wb_valid),
+      .i_wb_ready   (wb_ready),
+      .o_wb_set     (wb_set),
+      .o_wb_row     (wb_row),
+      .o_wb_data    (wb_data),
       .i_dec_we     (dec_we),
       .i_dec_addr   (dec_addr),
       .i_dec_entry  (dec_entry),

@@ -29,6 +29,9 @@ rtl/det/mk_det_llr.sv
 rtl/det/mk_det_sub.sv
 rtl/det/mk_det_sched.sv
 rtl/det/mk_det.sv
+rtl/det/mk_det_adapt_pkg.sv
+rtl/det/mk_det_adapt_grad.sv
+rtl/det/mk_det_adapt.sv
 rtl/sched/mk_sched_pkg.sv
 rtl/sched/mk_sched_pick.sv
 rtl/sched/mk_sched_credit.sv

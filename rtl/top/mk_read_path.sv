@@ -32,6 +32,16 @@ module mk_read_path
 
     input zrow_t i_zrow,
 
+    // Adaptation enables, copy flag of the broadcast and write-back of adapted rows
+    input  logic                  i_zrow_work,
+    input  logic                  i_adapt_eq,
+    input  logic                  i_adapt_det,
+    output logic                  o_wb_valid,
+    input  logic                  i_wb_ready,
+    output logic [     SET_W-1:0] o_wb_set,
+    output logic [ZROW_IDX_W-1:0] o_wb_row,
+    output logic [    ZROW_W-1:0] o_wb_data,
+
     // Decoder list writes and code shape
     input logic                            i_dec_we,
     input logic [               NNZ_W-1:0] i_dec_addr,
@@ -100,6 +110,27 @@ module mk_read_path
   logic [15:0] energy;
   logic [TAG_W-1:0] energy_tag;
   logic [RECORD_W-1:0] energy_record;
+
+  // Adaptation write-back and captures
+  logic eq_wb_valid;
+  logic eq_wb_ready;
+  logic [SET_W-1:0] eq_wb_set;
+  logic [ZROW_IDX_W-1:0] eq_wb_row;
+  logic [ZROW_W-1:0] eq_wb_data;
+  logic da_wb_valid;
+  logic da_wb_ready;
+  logic [SET_W-1:0] da_wb_set;
+  logic [ZROW_IDX_W-1:0] da_wb_row;
+  logic [ZROW_W-1:0] da_wb_data;
+  logic eq_cap_valid;
+  logic [RECORD_W-1:0] eq_cap_record;
+  logic [SET_W-1:0] eq_cap_set;
+  logic [READERS-1:0][mk_eq_pkg::TAPS-1:0][mk_eq_pkg::TAP_W-1:0] eq_cap_taps;
+  logic [mk_eq_pkg::TARGET_W-1:0] eq_cap_g1;
+  logic [mk_eq_pkg::TARGET_W-1:0] eq_cap_g2;
+  logic da_cap_valid;
+  logic [RECORD_W-1:0] da_cap_record;
+  logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] da_cap_rows;
 
   // Framing
   logic cw_valid;
@@ -332,6 +363,8 @@ module mk_read_path
       .i_erase        (itr_erase_any),
       .i_mark         (itr_mark),
       .i_zrow         (i_zrow),
+      .i_zrow_work    (i_zrow_work),
+      .i_adapt        (i_adapt_eq),
       .o_valid        (eq_valid),
       .o_y            (eq_y),
       .o_bits         (eq_bits),
@@ -341,7 +374,18 @@ module mk_read_path
       .o_energy_valid (energy_valid),
       .o_energy       (energy),
       .o_energy_tag   (energy_tag),
-      .o_energy_record(energy_record)
+      .o_energy_record(energy_record),
+      .o_wb_valid     (eq_wb_valid),
+      .i_wb_ready     (eq_wb_ready),
+      .o_wb_set       (eq_wb_set),
+      .o_wb_row       (eq_wb_row),
+      .o_wb_data      (eq_wb_data),
+      .o_cap_valid    (eq_cap_valid),
+      .o_cap_record   (eq_cap_record),
+      .o_cap_set      (eq_cap_set),
+      .o_cap_taps     (eq_cap_taps),
+      .o_cap_g1       (eq_cap_g1),
+      .o_cap_g2       (eq_cap_g2)
   );
 
   mk_frame #(
@@ -442,6 +486,43 @@ module mk_read_path
       .o_stop   (det_stop),
       .o_llr    (det_llr)
   );
+
+  // Adapt the detector's predictors and biases from the line decisions
+  mk_det_adapt u_det_adapt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_zrow      (i_zrow),
+      .i_zrow_work (i_zrow_work),
+      .i_gate_mark (eq_valid && eq_mark.start),
+      .i_adapt     (i_adapt_det),
+      .i_rows      (det_rows[DET_ROWS-2:0]),
+      .i_target    (target_row),
+      .i_line_valid(cw_valid),
+      .i_line_start(cw_first),
+      .i_line_y    (cw_y),
+      .i_line_erase(cw_erase),
+      .i_det_valid (det_valid),
+      .i_det_start (det_start),
+      .i_det_stop  (det_stop),
+      .i_det_llr   (det_llr),
+      .i_record    (RECORD_W'(llr_record)),
+      .o_wb_valid  (da_wb_valid),
+      .i_wb_ready  (da_wb_ready),
+      .o_wb_set    (da_wb_set),
+      .o_wb_row    (da_wb_row),
+      .o_wb_data   (da_wb_data),
+      .o_cap_valid (da_cap_valid),
+      .o_cap_record(da_cap_record),
+      .o_cap_rows  (da_cap_rows)
+  );
+
+  // Give the equalizer's write-back priority over the detector's
+  assign o_wb_valid = eq_wb_valid || da_wb_valid;
+  assign o_wb_set = eq_wb_valid ? eq_wb_set : da_wb_set;
+  assign o_wb_row = eq_wb_valid ? eq_wb_row : da_wb_row;
+  assign o_wb_data = eq_wb_valid ? eq_wb_data : da_wb_data;
+  assign eq_wb_ready = i_wb_ready;
+  assign da_wb_ready = i_wb_ready && !eq_wb_valid;
 
   // Follow the buffer the scheduler gives the sector at its sync mark
   always_ff @(posedge i_clk) begin
@@ -754,7 +835,9 @@ module mk_read_path
                            recovery_tag, recovery_status, param_set, commit_set, commit_cycles,
                            commit_record, global_ok, credit, eng_srd_data, id_valid, job_ready,
                            id_level, det_set, target_set, format_set, back_set, energy_record,
-                           frame_record, target_row[ZROW_W-1:16], back_rows[0], cond_mark};
+                           frame_record, target_row[ZROW_W-1:16], back_rows[0], cond_mark,
+                           eq_cap_valid, eq_cap_record, eq_cap_set, eq_cap_taps, eq_cap_g1,
+                           eq_cap_g2, da_cap_valid, da_cap_record, da_cap_rows};
 
 `ifndef SYNTHESIS
   // Check that the scheduler answers every read gate

@@ -29,6 +29,7 @@ static const struct reg_line regs[] = {
     REG(FORCED, "RO"),
     REG(RESTORE, "RW"),
     REG(SW_WRITTEN, "RO"),
+    REG(ADAPT_CTRL, "RW"),
     REG(WSTAT, "RC"),
     REG(WSTAT_LEVEL, "RO"),
     REG(STATS_LO, "RO"),
