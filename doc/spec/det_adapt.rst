@@ -143,5 +143,6 @@ Pipeline
    * - *r* + 7
      - Update of all 32 conditions
 
-The sample store is written every cycle and read one cycle ahead, so the
-sample of a detector input beat meets the LLRs of the same beat.
+The sample store is written every cycle and read 127 cycles later into a
+register, so the samples of a detector input beat meet its LLRs 129 cycles
+after the beat was presented.

@@ -72,9 +72,9 @@ def main():
         noisy = AMPLITUDE * clean + SIGMA * rng.standard_normal(total * LANES)
         x[r] = np.clip(np.round(noisy), -128, 127).astype(int)
 
-    # Mistuned start, a single centre tap shared by the readers
+    # Mistuned start, a single centre tap on reader 0
     start = np.zeros((readers, TAPS), dtype=int)
-    start[:, CENTRE] = int(round(16 * 256 / AMPLITUDE / readers))
+    start[0, CENTRE] = int(round(16 * 256 / AMPLITUDE))
 
     def regressors(first, count):
         """FIR inputs of output beats first to first + count - 1, one row per bit."""

@@ -53,6 +53,7 @@ module mk_det_adapt
   // Sample delay
   logic [PTR_W-1:0] sample_ptr_r;
   logic [SAMPLE_W_ALL-1:0] sample_out;
+  logic [SAMPLE_W_ALL-1:0] sample_out_r;
   logic [LANES-1:0][EQ_W-1:0] late_y;
   logic [LANES-1:0] late_erase;
   logic late_valid;
@@ -127,7 +128,12 @@ module mk_det_adapt
       .o_rdata(sample_out)
   );
 
-  assign {late_valid, late_start, late_erase, late_y} = sample_out;
+  // Register the store output, because the detector's output register adds a cycle to 128
+  always_ff @(posedge i_clk) begin
+    sample_out_r <= sample_out;
+  end
+
+  assign {late_valid, late_start, late_erase, late_y} = sample_out_r;
 
   // Take the copy flags and row 23 of the next gate
   assign det_offset = i_zrow.index - ZROW_IDX_W'(ZROW_DET);

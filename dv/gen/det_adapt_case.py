@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Equalized samples, zone rows and least-squares predictors for the detector adaptation test."""
+import argparse
+
+import numpy as np
+
+LANES = 8
+CONDITIONS = 32
+G1 = 32
+G2 = 0
+RHO = 0.5
+SIGMA = 3.0
+WEIGHT = 84
+ROW_BITS = 128
+
+
+def parse():
+    p = argparse.ArgumentParser(description=__doc__)
+    p.add_argument("--seed", type=int, default=23)
+    p.add_argument("--out", required=True, help="output folder")
+    return p.parse_args()
+
+
+def pack_conditions(p, bias, weight, offset):
+    """Rows 12 to 21 as ten 128-bit integers."""
+    vector = 0
+    for c in range(CONDITIONS):
+        field = ((p[c][0] & 0x7F) | ((p[c][1] & 0x7F) << 7) | ((p[c][2] & 0x7F) << 14)
+                 | ((bias[c] & 0x3F) << 21) | ((weight[c] & 0xFF) << 27) | ((offset[c] & 0x1F) << 35))
+        vector |= field << (40 * c)
+    mask = (1 << ROW_BITS) - 1
+    return [(vector >> (ROW_BITS * r)) & mask for r in range(10)]
+
+
+def noise_samples(y, bits, first, count):
+    """Condition, noise without bias and the three past noise samples of every eligible bit."""
+    a = 2 * bits - 1
+    rows = []
+    for k in range(first + 4, first + count):
+        b = bits[k - 4:k + 1]
+        cond = 16 * b[0] + 8 * b[1] + 4 * b[2] + 2 * b[3] + b[4]
+        n0 = 4 * y[k] - (64 * a[k] + G1 * a[k - 1] + G2 * a[k - 2])
+        n1 = 4 * y[k - 1] - (64 * a[k - 1] + G1 * a[k - 2] + G2 * a[k - 3])
+        n2 = 4 * y[k - 2] - (64 * a[k - 2] + G1 * a[k - 3] + G2 * a[k - 4])
+        n3 = 4 * y[k - 3] - (64 * a[k - 3] + G1 * a[k - 4])
+        rows.append((cond, n0, n1, n2, n3))
+    return np.array(rows, dtype=float)
+
+
+def main():
+    args = parse()
+    rng = np.random.default_rng(args.seed)
+
+    # Sectors: kind, set, beats (the last one is the stop beat), copy flag, adapt flag
+    sectors = [
+        dict(kind="adapt", set=4, beats=8192, work=0, adapt=1),
+        dict(kind="keep", set=4, beats=256, work=1, adapt=1),
+        dict(kind="restore", set=4, beats=256, work=0, adapt=1),
+        dict(kind="off", set=7, beats=256, work=0, adapt=0),
+    ]
+    total_bits = sum(s["beats"] for s in sectors) * LANES + 64
+
+    # Condition biases in y LSBs and AR(1) noise
+    bias_true = np.round(2.0 * np.sin(np.arange(CONDITIONS) * 0.7)).astype(int)
+    bits = rng.integers(0, 2, total_bits)
+    a = 2 * bits - 1
+    w = np.zeros(total_bits)
+    for k in range(1, total_bits):
+        w[k] = RHO * w[k - 1] + SIGMA * rng.standard_normal()
+    y = np.zeros(total_bits, dtype=int)
+    for k in range(4, total_bits):
+        cond = 16 * bits[k - 4] + 8 * bits[k - 3] + 4 * bits[k - 2] + 2 * bits[k - 1] + bits[k]
+        level = (64 * a[k] + G1 * a[k - 1] + G2 * a[k - 2]) / 4.0
+        y[k] = int(np.clip(np.round(level + bias_true[cond] + w[k]), -128, 127))
+
+    lines = []
+    first = 64
+    weight = [WEIGHT] * CONDITIONS
+    offset = [0] * CONDITIONS
+    for s in sectors:
+        count = (s["beats"] - 1) * LANES
+        fit = np.zeros((CONDITIONS, 4))
+        hits = np.zeros(CONDITIONS, dtype=int)
+        if s["kind"] == "adapt":
+            p = [[0, 0, 0] for _ in range(CONDITIONS)]
+            bias = [0] * CONDITIONS
+            samples = noise_samples(y, bits, first, count)
+            for c in range(CONDITIONS):
+                sel = samples[samples[:, 0] == c]
+                hits[c] = len(sel)
+                m = np.stack([4.0 * np.ones(len(sel)), sel[:, 2] / 64, sel[:, 3] / 64,
+                              sel[:, 4] / 64], axis=1)
+                fit[c] = np.linalg.lstsq(m, sel[:, 1], rcond=None)[0]
+        else:
+            p = [[int(v) for v in rng.integers(-20, 21, 3)] for _ in range(CONDITIONS)]
+            bias = [int(v) for v in rng.integers(-6, 7, CONDITIONS)]
+            for c in range(CONDITIONS):
+                fit[c] = [bias[c]] + p[c]
+        rows = pack_conditions(p, bias, weight, offset)
+        target = int(rng.integers(0, 1 << 62)) << 16 | ((G2 & 0xFF) << 8) | (G1 & 0xFF)
+        control = 13 | (13 << 4)
+        if s["kind"] in ("keep", "restore"):
+            control |= (1 << 8) | (1 << 9)
+        far = int(np.max(np.abs(fit[:, 1:]))) if s["kind"] == "adapt" else 0
+        fields = [s["kind"], s["set"], first // LANES, s["beats"], s["work"], s["adapt"], far]
+        fields += ["%032x" % v for v in rows] + ["%032x" % target, "%032x" % control]
+        fields += ["%.3f" % v for v in fit.reshape(-1)] + ["%d" % h for h in hits]
+        lines.append(" ".join(str(f) for f in fields))
+        print("det_adapt_case: sector %s set %d, %d beats, largest fitted predictor %d LSB"
+              % (s["kind"], s["set"], s["beats"], far))
+        first += s["beats"] * LANES
+
+    with open(args.out + "/sectors.txt", "w") as f:
+        f.write("%d\n" % len(sectors))
+        f.write("\n".join(lines) + "\n")
+    with open(args.out + "/beats.hex", "w") as f:
+        for beat in range(first // LANES):
+            word = 0
+            for lane in range(LANES):
+                word |= (int(y[beat * LANES + lane]) & 0xFF) << (8 * lane)
+            f.write("%016x\n" % word)
+    print("det_adapt_case: %d beats written to %s" % (first // LANES, args.out))
+
+
+if __name__ == "__main__":
+    main()
