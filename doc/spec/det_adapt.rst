@@ -98,20 +98,22 @@ stay as loaded and nothing is written back.
 Loading and write-back
 ----------------------
 
-The unit keeps its own copy of rows 12 to 21 and 23, taken from the gate's
-broadcast, with the flag that says which copy each row came from. It switches
-to the gate's rows when the gate's start marker leaves the equalizer, and
-loads them at the sector's start beat. It keeps its live values instead when
+The unit takes rows 12 to 21 and row 7 from the line detector's copy of the
+gate's broadcast, and keeps its own copy of row 23 and of the flag that says
+which copy each of rows 12 to 21 came from. All of them switch to the gate's
+rows when the gate's start marker leaves the equalizer, and the unit loads
+them at the sector's start beat. It keeps its live values instead when
 all ten rows 12 to 21 came from the working copy and its live values belong
 to the same set. After reset it holds no live values.
 
-At the stop beat the unit captures the 32 conditions' fields of
-*V*\ (*q* − 1) as rows 12 to 21, with the sector's record number
-(``o_cap_valid``, ``o_cap_record``, ``o_cap_rows``). The weights and offsets
+In the cycle after the stop beat the unit presents the 32 conditions' fields
+of *V*\ (*q* − 1) as rows 12 to 21, with the sector's record number
+(``o_cap_valid`` one cycle high, ``o_cap_record``, ``o_cap_rows``). The weights and offsets
 in the captured rows are the loaded ones. If ``ADAPT_CTRL.DET`` was set, the
 ten rows are queued for write-back in order 12 to 21 under the same rules as
-the equalizer's: queued rows are dropped, or never queued, once a later
-broadcast of the same set has reached the unit after the sector's load. In
+the equalizer's: queued rows are dropped, or never queued, once row 12 of a later
+broadcast of the same set, for a gate of any kind, has reached the unit after
+the sector's load. In
 back-to-back reading on one set the next gate's broadcast comes before the
 stop beat leaves the detector, so the write-back is dropped and the next
 sector keeps the live values. These are the values that the sector's parameter area

@@ -129,7 +129,8 @@ captured and written back.
 Loading and write-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
-At the start beat the unit loads the taps from rows 4 to 6 and the target
+At the FIR event of beat *s* − 1, where it sees the start marker of beat *s*,
+the unit loads the taps from rows 4 to 6 and the target
 from row 7 of the gate's broadcast, and the step, freeze and limit fields
 from row 8. The registers send each adaptive row either from the working
 copy or from the programmed copy (see the interface description, Zone sets),
@@ -139,15 +140,17 @@ belong to the same set, that is, the last gate the unit loaded selected the
 same set. The target does the same with row 7 alone. After reset the unit
 holds no live values, so the first gate always loads.
 
-At the close beat the unit captures its final values with the gate's record
-number and set (``o_cap_*``, one cycle pulse), and, if ``ADAPT_CTRL.EQ`` was
-set at the load, queues rows 4 to 7 for write-back. A queued row holds the
+The unit sees the close beat's marker at the FIR event of beat *c* − 1. In the
+next cycle it presents its final values with the gate's record number and set
+(``o_cap_*``, ``o_cap_valid`` one cycle high), and, if ``ADAPT_CTRL.EQ`` was
+set at the load, it has queued rows 4 to 7 for write-back. A queued row holds the
 final tap or target fields, and every other bit of the row as the gate
 loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port.
 
-The gate's values are superseded once a later broadcast of the same set
-reaches the unit after the load, because the next gate on the set then
-either keeps the live values or loads the programmed copy. The unit drops
+The gate's values are superseded once row 4 of a later broadcast of the same
+set, for a gate of any kind, reaches the unit after the load, because the
+next gate on the set then either keeps the live values or loads the
+programmed copy. The unit drops
 every queued row of a superseded gate, and queues nothing if the gate is
 already superseded at its close. The registers drop a row that software
 wrote after its broadcast (see the register specification), so together a

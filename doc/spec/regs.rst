@@ -4,9 +4,9 @@ Registers and gates
 The register unit sits between the controller's gates and APB4 port and the
 rest of the channel. ``mk_gates`` applies the gate rules of the interface
 description and turns accepted edges into one-cycle events. ``mk_regs`` is the
-APB4 slave. It holds the control registers, the 16 zone sets with their
-working copies, the statistics and write status FIFOs, and the code loader
-``mk_code_loader``. Two small shared blocks come with it: ``mk_fifo``, a
+APB4 slave. It holds the control registers, the statistics and write status
+FIFOs, the 16 zone sets with their working copies in ``mk_regs_zone``, and
+the code loader ``mk_code_loader``. Two small shared blocks come with it: ``mk_fifo``, a
 synchronous FIFO, and ``mk_zone_hold``, which every unit uses to keep its zone
 rows.
 

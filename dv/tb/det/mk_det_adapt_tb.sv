@@ -315,6 +315,34 @@ module mk_det_adapt_tb;
     check(worst_bias <= BIAS_TOLERANCE, $sformatf("sector %0d biases off the fit", s));
   endfunction
 
+  // Check that every condition's predictors end at most half as far from the fit as they began
+  function automatic void check_progress(int s, det_cond_t [CONDS-1:0] conds);
+    int slow = 0;
+    for (int c = 0; c < CONDS; c++) begin
+      det_cond_t one;
+      real start_far = 0.0;
+      real end_far = 0.0;
+      int value[3];
+      one = conds[c];
+      value[0] = int'($signed(one.p1));
+      value[1] = int'($signed(one.p2));
+      value[2] = int'($signed(one.p3));
+      for (int j = 0; j < 3; j++) begin
+        real d;
+        d = sectors[s].fit[c][j+1];
+        if (d < 0) d = -d;
+        if (d > start_far) start_far = d;
+        d = real'(value[j]) - sectors[s].fit[c][j+1];
+        if (d < 0) d = -d;
+        if (d > end_far) end_far = d;
+      end
+      if (end_far > 0.5 * start_far) slow++;
+    end
+    $display("mk_det_adapt_tb: sector %0d, %0d conditions ended more than halfway from the fit",
+             s, slow);
+    check(slow == 0, $sformatf("sector %0d predictors did not move toward the fit", s));
+  endfunction
+
   task automatic check_all();
     logic [ROWS-1:0][ZROW_W-1:0] want;
     bit fit_only;
@@ -322,7 +350,11 @@ module mk_det_adapt_tb;
     check(caps.size() == sector_count, $sformatf("%0d captures for %0d sectors", caps.size(),
                                                  sector_count));
     for (int s = 0; s < sector_count && s < caps.size(); s++) begin
-      // Check the fit in its own test target, which is a known failure
+      // Check the fit in its own test target, which is a known failure, and only progress here
+      if (!fit_only && sectors[s].kind == "adapt") begin
+        check_progress(s, caps[s]);
+        continue;
+      end
       if (fit_only != (sectors[s].kind == "adapt")) begin
         $display("mk_det_adapt_tb: sector %0d %s not checked in this run", s, sectors[s].kind);
         continue;
