@@ -148,3 +148,39 @@ Pipeline
 The sample store is written every cycle and read 127 cycles later into a
 register, so the samples of a detector input beat meet its LLRs 129 cycles
 after the beat was presented.
+
+Verification
+------------
+
+``make test-det_adapt`` runs the line detector and ``mk_det_adapt`` together
+on equalized samples from ``dv/gen/det_adapt_case.py``: target [1, 0.5, 0],
+condition-dependent biases and first-order autoregressive noise (coefficient
+0.5), so the best first predictor tap is near 32 LSB. The decisions are the
+line detector's own. NumPy fits each condition's bias and predictor taps by
+least squares from the same samples and the sent bits. No bit-exact model of
+the adaptation is used by these tests. The tolerances were fixed before the
+first run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Result
+   * - ``make test-det_adapt``
+     - From zero predictors and biases, every condition's predictor taps end
+       at most half as far from the fit as they began, after 8,192 beats.
+       The next sector on the set, back to back, supersedes the first's
+       write-back and keeps the live values. A sector sent from the
+       programmed copy reloads it, freeze holds every value, write-back sends
+       rows 12 to 21 in order, and a sector with ``ADAPT_CTRL.DET`` clear
+       changes nothing and writes nothing back
+     - Pass, 72 checks, 20 write-back rows
+   * - ``make test-det_adapt_fit``
+     - Every condition ends within 4 LSB (predictor taps) and 1.5 LSB (bias)
+       of the fit
+     - Known failure: largest predictor difference 5.57 LSB, largest bias
+       difference 0.87 LSB
+
+The predictor taps follow the fit with a jitter of a few LSB at the step
+used (``MU_PRED`` = 13), which is larger than the tolerance.

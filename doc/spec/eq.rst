@@ -195,3 +195,50 @@ sums of four lanes, the full sum with the rounding constant, and the shift
 with the update. The target is used by the slicer through a three-cycle delay
 that matches the FIR's own latency, so the slicer of beat *m* sees the target
 of *W*\ (*m*).
+
+Verification
+------------
+
+``make test-eq_lms`` drives ``mk_eq`` alone with samples from
+``dv/gen/eq_lms_case.py``: a known five-tap channel with noise, seven read
+gates with random input gaps, and least-squares fits that NumPy computes from
+the same samples and the sent bits. No bit-exact model of the adaptation is
+used by these tests. The tolerances were fixed before the first run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Result
+   * - ``make test-eq_lms``
+     - Taps adapted over 6,000 beats from a single centre tap (at least
+       32 LSB from the fit) end within 6 LSB of the least-squares fit for the
+       frozen target, a back-to-back gate on the same set keeps the live
+       values, a gate sent from the programmed copy reloads it, freeze holds
+       every value, ``G1_LIMIT`` holds *g1* at the limit, write-back sends
+       rows 4 to 7 in order with the reserved bits as loaded, a later
+       broadcast of the same set drops a pending write-back, and a gate with
+       ``ADAPT_CTRL.EQ`` clear changes nothing and writes nothing back
+     - Pass, 70 checks, 20 write-back rows, largest tap difference 1.08 LSB
+   * - ``make test-eq_lms_joint``
+     - Taps and target adapted together over 8,000 beats end within 6 LSB
+       and 3 LSB of the joint least-squares fit
+     - Known failure: taps 66.46 LSB and target (34, 10) against
+       (55.40, 23.91) from the fit
+   * - ``make test-eq_lms_tdmr``
+     - The checks of ``eq_lms`` with two readers, the start being a single
+       centre tap on reader 0
+     - Known failure: the sum of the two readers' taps reaches the fit, but
+       the split between the readers does not (centre taps 183 and 20
+       against 101.4 and 102.3); the other checks pass
+
+The last two failures come from directions of the cost that are nearly flat:
+the joint fit differs from nearby targets only by noise enhancement, and the
+split of a TDMR tap between two readers that see the same signal is set only
+by their independent noise. LMS moves along these directions far more slowly
+than the gate lasts at the steps used.
+
+``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
+equalizer with adaptation disabled against the C model, and
+``make test-eq_energy`` checks the energy windows.

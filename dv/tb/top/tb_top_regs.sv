@@ -213,9 +213,11 @@ module tb_top_regs;
   endfunction
 
   // Rows a broadcast must carry, updating the working copy and flags as the registers do
-  function automatic void broadcast_rows(input int set, output logic [127:0] rows[ZROWS]);
+  function automatic void broadcast_rows(input int set, output logic [127:0] rows[ZROWS],
+                                        output bit work[ZROWS]);
     for (int row = 0; row < ZROWS; row++) begin
-      if (adaptive(row) && !restore_model[set] && !written_model[set][row]) begin
+      work[row] = adaptive(row) && !restore_model[set] && !written_model[set][row];
+      if (work[row]) begin
         rows[row] = work_model[set][row];
       end else begin
         rows[row] = prog_row(set, row);
@@ -231,7 +233,8 @@ module tb_top_regs;
     if (h.rst_n && (h.dut.rd_start || h.dut.wr_start || h.dut.sv_start)) begin
       automatic int set = int'(h.dut.gate_set);
       automatic logic [127:0] rows[ZROWS];
-      broadcast_rows(set, rows);
+      automatic bit work[ZROWS];
+      broadcast_rows(set, rows, work);
       fork
         begin
           automatic bit cut = 1'b0;
@@ -245,6 +248,10 @@ module tb_top_regs;
                 || (int'(h.dut.zrow.set) != set)) begin
               h.fail($sformatf(
                      "broadcast row %0d of set %0d missing in cycle %0d", row, set, h.cycle));
+            end
+            if (h.dut.zrow_work !== work[row]) begin
+              h.fail($sformatf("broadcast row %0d of set %0d has copy flag %b, expected %b", row,
+                               set, h.dut.zrow_work, work[row]));
             end
             if (zone_known[set][row] && (h.dut.zrow.data !== rows[row])) begin
               h.fail($sformatf(
