@@ -116,7 +116,11 @@ broadcast of the same set, for a gate of any kind, has reached the unit after
 the sector's load. In
 back-to-back reading on one set the next gate's broadcast comes before the
 stop beat leaves the detector, so the write-back is dropped and the next
-sector keeps the live values. These are the values that the sector's parameter area
+sector keeps the live values. A sector loads from the copy that is current when its start beat leaves the
+line detector. If its gate falls so soon after the sync mark that the next
+read gate's start marker leaves the equalizer first (within about 130 cycles),
+the sector loads the next gate's rows, although the line detector used its
+own. These are the values that the sector's parameter area
 receives, and they reach the line detector at the next gate on the set whose
 broadcast follows the write-back.
 

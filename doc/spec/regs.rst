@@ -206,8 +206,8 @@ Verification
      - Every register of ``sw/mk_regs.h`` (reset value, writable bits,
        ``o_pslverr`` on writes to read-only registers and on partial strobes),
        all 45 gaps of the control block, unmapped regions, zone sets read and
-       written over APB, the broadcast of every row against a model of the
-       copy choice, write-back, ``RESTORE``, software-write marks, zone reads
+       written over APB, the broadcast of every row and its copy flag against a
+       model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses, both FIFOs with overflow,
        the counters, the interrupt, an access held through reset, an access
        cut by reset, an access in the first cycle after reset, and a

@@ -603,6 +603,9 @@ module tb_top_regs;
     h.psel <= 1'b0;
     h.penable <= 1'b0;
     h.reset(3);
+    for (int set = 0; set < SETS; set++) begin
+      for (int row = 0; row < ZROWS; row++) written_model[set][row] = adaptive(row);
+    end
     h.read_expect(16'h2000 + 16'(15 * 'h200 + 3 * 'h10), zone_model[15][3][0]);
     h.read_expect(16'h0008, 32'h0);
     h.note("access cut by reset took no effect, access right after reset completed");
