@@ -20,7 +20,7 @@ two requests ever meet on one memory.
      - Eight baud samples per reader and eight erasure flags of one codeword
        beat
      - Line writer
-     - Engine (global iterations, not built yet)
+     - Engine (global iterations and dispatches from samples)
    * - First-pass LLRs
      - 152
      - 256 LLRs of one circulant column
@@ -57,7 +57,7 @@ Ownership
    * - ``OWN_PARAM``
      - Parameter area write
    * - ``OWN_ENGINE``
-     - LLR and sample reads, decoded writes of the engine the map names
+     - LLR, sample and area reads, decoded writes of the engine the map names
    * - ``OWN_COMMIT``
      - Decoded-word reads with the LLR signs of the same column
    * - other
@@ -74,16 +74,86 @@ the reader owned when it made the request.
 Parameter area
 --------------
 
-The parameter area holds what the back end needs of the sector's zone set:
-the scrambler seed, the LDPC iteration limit, the global iteration limit, the
-set and the tag. The read path keeps these fields for every record from the
-rows broadcast at the record's own gate edge, and writes them into the area
-when the scheduler asks for it at the line end. A later write to the set, or
-the next gate on another set, cannot reach a sector that is already in
-flight.
+The parameter area holds every value the back end needs of a sector, so the
+engines and commit never read the live zone table. It is a single-port memory
+of eight 256-bit words per buffer. Area bit *k* is bit *k* mod 256 of word
+*k* / 256, and reserved bits are written as zeros.
 
-The fields that adapt during a gate (equalizer taps and target, detector
-predictors and biases) will join the area with global iterations. Each unit
-will then copy them into holding registers when the sector's last bit passes
-that unit, and the area will be written from those copies, because by the
-line end the equalizer may already be working on the next sector's set.
+.. list-table:: Area layout (``area_t`` in ``mk_slot_pkg``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Source at the line end
+   * - 15:0
+     - ``SEED``, scrambler seed
+     - Zone row 24 of the gate's set
+   * - 23:16
+     - ``ITER_LIMIT``, LDPC iterations of each decoder run (0 is taken as 1)
+     - Zone row 25
+   * - 26:24
+     - ``GLOBAL_LIMIT``, global iterations of the sector
+     - Zone row 25
+   * - 31:28
+     - ``SET``, the gate's parameter set
+     - Gate
+   * - 47:32
+     - ``TAG``, the gate's tag
+     - Gate
+   * - 49:48
+     - ``ERASE_MODE``: 0 normal, 1 ignore flags, 2 forced window, 3 as 0
+     - 0
+   * - 79:64
+     - ``ERASE_START``, first erased codeword bit of the forced window
+     - 0
+   * - 95:80
+     - ``ERASE_LENGTH``, codeword bits in the forced window
+     - 0
+   * - 103:96
+     - ``G1``, target tap, Q1.6
+     - Equalizer capture
+   * - 111:104
+     - ``G2``, target tap, Q1.6
+     - Equalizer capture
+   * - 112
+     - ``HEAD_KNOWN``, as ``det_param_t``
+     - Detector capture
+   * - 113
+     - ``PAD_KNOWN``, as ``det_param_t``
+     - Detector capture
+   * - 119:116
+     - ``HEAD``, as ``det_param_t``
+     - Detector capture
+   * - 127:120
+     - ``PAD``, as ``det_param_t``
+     - Detector capture
+   * - 256 + 12 (16 *r* + *j*) + 11 to 256 + 12 (16 *r* + *j*)
+     - FIR tap *j* of reader *r* (*r* = 0, 1), as in zone rows 4 to 6, zero
+       for reader 1 in SR
+     - Equalizer capture
+   * - 768 + 40 *c* + 39 to 768 + 40 *c*
+     - Condition *c* (``det_cond_t``: predictors, bias, weight and offset)
+     - Detector capture
+
+The erasure fields are zero for a sector of the read path. A recovery job
+rewrites the area of the buffer it holds with its own settings.
+
+Each unit's values are captured when the sector's own last bit passes that
+unit, and the area is written from these captures at the line end. By then
+the equalizer may already be working on the next sector's set, so the read
+path keeps the captures in a four-entry queue that is filled when the
+sector's stop beat leaves framing and emptied at the line end, when the stop
+beat leaves the line detector. The equalizer capture holds the taps and the
+target, and the detector capture holds the predictors, biases, weights,
+offsets and the head and pad fields. The area receives the values that the
+equalizer and the detector adaptation hold when the sector's last bit passes
+them. Until adaptation is built these are the gate's loaded values, the
+same ones that the line equalizer and line detector used for the sector.
+
+The scheduler's parameter request (``o_param_valid``) in cycle *p* writes
+words 0 to 7 in cycles *p* to *p* + 7, and ``i_param_done`` is high in cycle
+*p* + 7. A line end without a request discards its captures.
+
+An engine reads the area of the buffer it owns through its own port, one word
+per request, and the word returns two cycles later. Commit takes ``SEED`` from
+a register beside each buffer's area, written together with word 0.
