@@ -36,7 +36,11 @@ Line writes
 -----------
 
 Sample beats are written from address 0 at the beat flagged first, one
-address per beat, so a replaced sync match restarts the buffer. LLR beats are
+address per beat, so a replaced sync match restarts the buffer. Sample word
+*b* holds codeword beat *b*, the pad beat included: the pre-equalizer baud
+sample of reader *r* and lane *l* at bits 8 (8 *r* + *l*) + 7 to
+8 (8 *r* + *l*), and the erasure flag of lane *l* at bit 64 · ``READERS`` +
+*l*. LLR beats are
 collected 32 at a time into one column word and written whole, because the
 memories have no write mask. Beat *b* of the codeword (counted from the
 first beat) belongs to column word *b* / 32 while *b* < 4,100, and to word
