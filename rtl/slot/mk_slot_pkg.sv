@@ -28,4 +28,42 @@ package mk_slot_pkg;
     logic [TAG_W-1:0] tag;
   } param_t;
 
+  // Parameter area of one buffer, eight words of 256 bits from the least significant end
+  localparam int AREA_WORDS = 8;
+  localparam int AREA_WORD_W = 256;
+  localparam int AREA_ADDR_W = 3;
+  localparam int AREA_READERS = 2;
+  localparam int AREA_TAPS = 16;
+  localparam int AREA_TAP_W = 12;
+
+  typedef struct packed {
+    mk_det_pkg::det_cond_t [mk_det_pkg::CONDS-1:0] cond;
+    logic [127:0] reserved_taps;
+    logic [AREA_READERS-1:0][AREA_TAPS-1:0][AREA_TAP_W-1:0] taps;
+    logic [127:0] reserved_high;
+    logic [7:0] pad;
+    logic [3:0] head;
+    logic [1:0] reserved_head;
+    logic pad_known;
+    logic head_known;
+    logic [7:0] g2;
+    logic [7:0] g1;
+    logic [15:0] erase_length;
+    logic [15:0] erase_start;
+    logic [13:0] reserved_erase;
+    logic [1:0] erase_mode;
+    logic [TAG_W-1:0] tag;
+    logic [SET_W-1:0] set;
+    logic reserved_limit;
+    logic [2:0] global_limit;
+    logic [7:0] iteration_limit;
+    logic [15:0] seed;
+  } area_t;
+
+  // Equalizer and detector values captured when a sector's last bit passes
+  typedef struct packed {
+    logic [AREA_READERS-1:0][AREA_TAPS-1:0][AREA_TAP_W-1:0] taps;
+    mk_det_pkg::det_param_t det;
+  } capture_t;
+
 endpackage

@@ -36,14 +36,18 @@ module mk_slot_store
     input logic [BUF_W-1:0]            i_llr_buffer,
     input logic [LANES-1:0][LLR_W-1:0] i_llr,
 
-    // Parameter area
-    input  logic                 i_param_valid,
-    input  logic   [  REC_W-1:0] i_param_record,
-    input  logic   [  BUF_W-1:0] i_param_buffer,
-    input  param_t               i_param,
-    output param_t [BUFFERS-1:0] o_param,
+    // Parameter area, one word per cycle, and the seed of each buffer
+    input  logic                                i_param_valid,
+    input  logic [  REC_W-1:0]                  i_param_record,
+    input  logic [  BUF_W-1:0]                  i_param_buffer,
+    input  logic [AREA_ADDR_W-1:0]              i_param_addr,
+    input  logic [AREA_WORD_W-1:0]              i_param_word,
+    output logic [BUFFERS-1:0][15:0]            o_seed,
 
-    // Engines: LLR and sample reads, decoded writes
+    // Engines: area, LLR and sample reads, decoded writes
+    input  logic [ENGINES-1:0]                    i_eng_prd_valid,
+    input  logic [ENGINES-1:0][  AREA_ADDR_W-1:0] i_eng_prd_addr,
+    output logic [ENGINES-1:0][  AREA_WORD_W-1:0] o_eng_prd_data,
     input  logic [ENGINES-1:0]                    i_eng_rd_valid,
     input  logic [ENGINES-1:0][   LLR_ADDR_W-1:0] i_eng_rd_addr,
     output logic [ENGINES-1:0][   LLR_WORD_W-1:0] o_eng_rd_data,
@@ -100,13 +104,18 @@ module mk_slot_store
   logic [BUFFERS-1:0][BITS_ADDR_W-1:0] bits_addr;
   logic [BUFFERS-1:0][BITS_WORD_W-1:0] bits_wdata;
   logic [BUFFERS-1:0][BITS_WORD_W-1:0] bits_rdata;
+  logic [BUFFERS-1:0] area_en;
+  logic [BUFFERS-1:0] area_we;
+  logic [BUFFERS-1:0][AREA_ADDR_W-1:0] area_addr;
+  logic [BUFFERS-1:0][AREA_WORD_W-1:0] area_rdata;
 
   // Read returns
   logic [ENGINES-1:0][BUF_W-1:0] eng_rd_buffer_r;
   logic [ENGINES-1:0][BUF_W-1:0] eng_srd_buffer_r;
+  logic [ENGINES-1:0][BUF_W-1:0] eng_prd_buffer_r;
   logic [BUF_W-1:0] com_buffer_r;
   logic [1:0] com_valid_r;
-  param_t [BUFFERS-1:0] param_r;
+  logic [BUFFERS-1:0][15:0] seed_r;
 
   // Find the buffer each engine and commit owns
   always_comb begin
@@ -201,6 +210,9 @@ module mk_slot_store
       bits_we[b] = 1'b0;
       bits_addr[b] = '0;
       bits_wdata[b] = i_eng_wr_data[e];
+      area_en[b] = 1'b0;
+      area_we[b] = 1'b0;
+      area_addr[b] = '0;
 
       case (i_owner[b])
         OWN_LINE: begin
@@ -211,7 +223,14 @@ module mk_slot_store
           llr_we[b]   = llr_en[b];
           llr_addr[b] = stage_addr_r;
         end
+        OWN_PARAM: begin
+          area_en[b]   = i_param_valid && param_ok && i_param_buffer == BUF_W'(b);
+          area_we[b]   = area_en[b];
+          area_addr[b] = i_param_addr;
+        end
         OWN_ENGINE: begin
+          area_en[b] = i_eng_prd_valid[e];
+          area_addr[b] = i_eng_prd_addr[e];
           smp_en[b] = i_eng_srd_valid[e];
           smp_addr[b] = i_eng_srd_addr[e];
           llr_en[b] = i_eng_rd_valid[e];
@@ -269,6 +288,18 @@ module mk_slot_store
         .i_wdata(bits_wdata[b]),
         .o_rdata(bits_rdata[b])
     );
+
+    mk_ram_1p #(
+        .WIDTH(AREA_WORD_W),
+        .DEPTH(AREA_WORDS)
+    ) u_area (
+        .i_clk  (i_clk),
+        .i_en   (area_en[b]),
+        .i_we   (area_we[b]),
+        .i_addr (area_addr[b]),
+        .i_wdata(i_param_word),
+        .o_rdata(area_rdata[b])
+    );
   end
 
   // Return read data two cycles after the request
@@ -276,6 +307,8 @@ module mk_slot_store
     for (int e = 0; e < ENGINES; e++) begin
       eng_rd_buffer_r[e]  <= eng_buffer[e];
       eng_srd_buffer_r[e] <= eng_buffer[e];
+      eng_prd_buffer_r[e] <= eng_buffer[e];
+      o_eng_prd_data[e]   <= area_rdata[eng_prd_buffer_r[e]];
       o_eng_rd_data[e]    <= llr_rdata[eng_rd_buffer_r[e]];
       o_eng_srd_data[e]   <= smp_rdata[eng_srd_buffer_r[e]];
     end
@@ -296,14 +329,14 @@ module mk_slot_store
 
   assign o_com_rsp_valid = com_valid_r[1];
 
-  // Keep each buffer's parameter area
+  // Keep each buffer's seed for commit beside its area
   always_ff @(posedge i_clk) begin
-    if (i_param_valid && param_ok) begin
-      param_r[i_param_buffer] <= i_param;
+    if (i_param_valid && param_ok && i_param_addr == '0) begin
+      seed_r[i_param_buffer] <= i_param_word[15:0];
     end
   end
 
-  assign o_param = param_r;
+  assign o_seed = seed_r;
 
 `ifndef SYNTHESIS
   // Count the buffers held by commit and by each engine

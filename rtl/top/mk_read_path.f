@@ -40,6 +40,9 @@ rtl/ldpc/mk_ldpc_hazard.sv
 rtl/ldpc/mk_ldpc_cnu.sv
 rtl/ldpc/mk_ldpc_ctrl.sv
 rtl/ldpc/mk_ldpc.sv
+rtl/engine/mk_engine_pkg.sv
+rtl/engine/mk_engine_pass.sv
+rtl/engine/mk_engine_update.sv
 rtl/engine/mk_engine.sv
 rtl/wpath/mk_wpath_pkg.sv
 rtl/wpath/mk_wpath_crc.sv

@@ -5,6 +5,7 @@ module mk_read_path
   import mk_sched_pkg::*;
   import mk_slot_pkg::*;
   import mk_det_pkg::det_param_t;
+  import mk_engine_pkg::PASS_BEATS_MAX;
   import mk_commit_pkg::commit_job_t;
 #(
     parameter  int READERS        = 1,
@@ -62,6 +63,10 @@ module mk_read_path
   localparam int ID_DEPTH = 4;
   localparam int BACK_ROWS = 2;
   localparam int DET_ROWS = ZROW_DET_CTRL - ZROW_DET + 1;
+  localparam int TAPS = 16;
+  localparam int TAP_W = 12;
+  localparam int CAPTURE_DEPTH = 4;
+  localparam int SAMPLE_ADDR_ENG_W = $clog2(PASS_BEATS_MAX);
 
   // Input delay and markers
   logic [READERS-1:0][LANES-1:0][ADC_W-1:0] adc_r[ADC_DELAY];
@@ -165,7 +170,7 @@ module mk_read_path
   logic [REC_W-1:0] param_record;
   logic [BUF_W-1:0] param_buffer;
   logic [SET_W-1:0] param_set;
-  param_t [BUFFERS-1:0] buffer_param;
+  logic [BUFFERS-1:0][15:0] buffer_seed;
   logic [ENGINES-1:0] dispatch_valid;
   logic [REC_W-1:0] dispatch_record;
   logic [BUF_W-1:0] dispatch_buffer;
@@ -178,6 +183,8 @@ module mk_read_path
   status_e [ENGINES-1:0] done_status;
   logic [ENGINES-1:0][ITER_W-1:0] done_iterations;
   logic [ENGINES-1:0][CYCLES_W-1:0] done_cycles;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] done_globals;
+  logic [ENGINES-1:0] global_start;
   logic [ENGINES-1:0] global_ok;
   logic commit_valid;
   logic [REC_W-1:0] commit_record;
@@ -204,7 +211,40 @@ module mk_read_path
   logic sched_busy;
   logic signed [CREDIT_W-1:0] credit;
 
+  // Equalizer and detector values of the sector in framing, and their captures
+  logic [ZROW_FIR_ROWS*ZROW_W-1:0] fir_rows;
+  logic [SET_W-1:0] fir_set;
+  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] sector_taps_r;
+  logic [15:0] sector_target_r;
+  det_param_t sector_det_r;
+  capture_t capture_in;
+  capture_t capture;
+  logic capture_push;
+  logic capture_pop;
+  logic capture_valid;
+  logic capture_room;
+  logic [$clog2(CAPTURE_DEPTH+1)-1:0] capture_level;
+
+  // Parameter area writer
+  logic line_end_r;
+  logic area_busy_r;
+  logic [AREA_ADDR_W-1:0] area_word_r;
+  logic [REC_W-1:0] area_record_r;
+  logic [BUF_W-1:0] area_buffer_r;
+  area_t area_image;
+  logic [AREA_WORDS-1:0][AREA_WORD_W-1:0] area_words;
+  logic area_valid;
+  logic area_done;
+  logic [REC_W-1:0] area_record;
+  logic [BUF_W-1:0] area_buffer;
+  logic [AREA_ADDR_W-1:0] area_word;
+
   // Engine slot ports
+  logic [ENGINES-1:0] eng_prd_valid;
+  logic [ENGINES-1:0][AREA_ADDR_W-1:0] eng_prd_addr;
+  logic [ENGINES-1:0][AREA_WORD_W-1:0] eng_prd_data;
+  logic [ENGINES-1:0] eng_srd_valid;
+  logic [ENGINES-1:0][SAMPLE_ADDR_ENG_W-1:0] eng_srd_addr;
   logic [ENGINES-1:0] eng_rd_valid;
   logic [ENGINES-1:0][LLR_ADDR_W-1:0] eng_rd_addr;
   logic [ENGINES-1:0][LLR_WORD_W-1:0] eng_rd_data;
@@ -443,6 +483,61 @@ module mk_read_path
       .o_llr    (det_llr)
   );
 
+  // Take the equalizer's taps of the gate with the detector's rows
+  mk_zone_hold #(
+      .ROW_FIRST(ZROW_FIR),
+      .ROWS     (ZROW_FIR_ROWS)
+  ) u_fir_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_zrow (i_zrow),
+      .i_mark (eq_valid && eq_mark.start),
+      .o_rows (fir_rows),
+      .o_set  (fir_set)
+  );
+
+  // Hold the values the line units use for the sector in framing. Adapted equalizer and detector
+  // values replace these sources, so the capture below always takes what the units hold.
+  always_ff @(posedge i_clk) begin
+    if (cw_valid && cw_first) begin
+      for (int r = 0; r < READERS; r++) begin
+        for (int j = 0; j < TAPS; j++) begin
+          sector_taps_r[r][j] <= fir_rows[TAP_W*(TAPS*r+j)+:TAP_W];
+        end
+      end
+      sector_target_r <= target_row[15:0];
+      sector_det_r <= det_param_r;
+    end
+  end
+
+  // Capture equalizer and detector values as the sector's stop beat leaves framing
+  always_comb begin
+    capture_in = '0;
+    for (int r = 0; r < READERS; r++) begin
+      capture_in.taps[r] = sector_taps_r[r];
+    end
+    capture_in.det = sector_det_r;
+    capture_in.det.g1 = sector_target_r[7:0];
+    capture_in.det.g2 = sector_target_r[15:8];
+  end
+
+  assign capture_push = cw_valid && cw_last;
+
+  mk_fifo #(
+      .WIDTH($bits(capture_t)),
+      .DEPTH(CAPTURE_DEPTH)
+  ) u_captures (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(capture_push),
+      .o_ready(capture_room),
+      .i_data (capture_in),
+      .o_valid(capture_valid),
+      .i_ready(capture_pop),
+      .o_data (capture),
+      .o_level(capture_level)
+  );
+
   // Follow the buffer the scheduler gives the sector at its sync mark
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -534,6 +629,55 @@ module mk_read_path
     end
   end
 
+  // Write the area from the captures and the gate's back-end fields, one word per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_end_r <= 1'b0;
+      area_busy_r <= 1'b0;
+      area_word_r <= '0;
+      area_record_r <= '0;
+      area_buffer_r <= '0;
+    end else begin
+      line_end_r <= line_end;
+      if (param_valid) begin
+        area_busy_r <= 1'b1;
+        area_word_r <= AREA_ADDR_W'(1);
+        area_record_r <= param_record;
+        area_buffer_r <= param_buffer;
+      end else if (area_busy_r) begin
+        area_word_r <= area_word_r + 1'b1;
+        if (area_done) area_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    area_image = '0;
+    area_image.seed = record_param_r[area_record].seed;
+    area_image.iteration_limit = record_param_r[area_record].iteration_limit;
+    area_image.global_limit = record_param_r[area_record].global_limit;
+    area_image.set = record_param_r[area_record].set;
+    area_image.tag = record_param_r[area_record].tag;
+    area_image.taps = capture.taps;
+    area_image.g1 = capture.det.g1;
+    area_image.g2 = capture.det.g2;
+    area_image.head_known = capture.det.head_known;
+    area_image.pad_known = capture.det.pad_known;
+    area_image.head = capture.det.head;
+    area_image.pad = capture.det.pad;
+    area_image.cond = capture.det.cond;
+  end
+
+  assign area_record = param_valid ? param_record : area_record_r;
+  assign area_buffer = param_valid ? param_buffer : area_buffer_r;
+  assign area_word = param_valid ? '0 : area_word_r;
+  assign area_words = area_image;
+  assign area_valid = param_valid || area_busy_r;
+  assign area_done = area_busy_r && area_word_r == AREA_ADDR_W'(AREA_WORDS - 1);
+
+  // Drop the capture after its area is written, or at once for a line end without a request
+  assign capture_pop = area_done || (line_end_r && !param_valid);
+
   mk_sched #(
       .SLOTS         (SLOTS),
       .RECOVERY_SLOTS(RECOVERY_SLOTS),
@@ -571,8 +715,8 @@ module mk_read_path
       .o_param_record           (param_record),
       .o_param_buffer           (param_buffer),
       .o_param_set              (param_set),
-      .i_param_done             (param_valid),
-      .i_param_done_record      (param_record),
+      .i_param_done             (area_done),
+      .i_param_done_record      (area_record_r),
       .o_dispatch_valid         (dispatch_valid),
       .o_dispatch_record        (dispatch_record),
       .o_dispatch_buffer        (dispatch_buffer),
@@ -585,7 +729,7 @@ module mk_read_path
       .i_done_status            (done_status),
       .i_done_iterations        (done_iterations),
       .i_done_cycles            (done_cycles),
-      .i_global_start           ('0),
+      .i_global_start           (global_start),
       .o_global_ok              (global_ok),
       .o_commit_valid           (commit_valid),
       .o_commit_record          (commit_record),
@@ -647,16 +791,20 @@ module mk_read_path
       .i_llr_record   (llr_record),
       .i_llr_buffer   (llr_buffer),
       .i_llr          (det_llr),
-      .i_param_valid  (param_valid),
-      .i_param_record (param_record),
-      .i_param_buffer (param_buffer),
-      .i_param        (record_param_r[param_record]),
-      .o_param        (buffer_param),
+      .i_param_valid  (area_valid),
+      .i_param_record (area_record),
+      .i_param_buffer (area_buffer),
+      .i_param_addr   (area_word),
+      .i_param_word   (area_words[area_word]),
+      .o_seed         (buffer_seed),
+      .i_eng_prd_valid(eng_prd_valid),
+      .i_eng_prd_addr (eng_prd_addr),
+      .o_eng_prd_data (eng_prd_data),
       .i_eng_rd_valid (eng_rd_valid),
       .i_eng_rd_addr  (eng_rd_addr),
       .o_eng_rd_data  (eng_rd_data),
-      .i_eng_srd_valid('0),
-      .i_eng_srd_addr ('0),
+      .i_eng_srd_valid(eng_srd_valid),
+      .i_eng_srd_addr (eng_srd_addr),
       .o_eng_srd_data (eng_srd_data),
       .i_eng_wr_valid (eng_wr_valid),
       .i_eng_wr_record(eng_wr_record),
@@ -673,8 +821,9 @@ module mk_read_path
   // Decode one sector per engine
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     mk_engine #(
-        .Z    (Z),
-        .REC_W(REC_W)
+        .READERS(READERS),
+        .Z      (Z),
+        .REC_W  (REC_W)
     ) u_engine (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -686,19 +835,28 @@ module mk_read_path
         .i_dispatch_valid (dispatch_valid[e]),
         .i_dispatch_record(dispatch_record),
         .i_dispatch_gen   (dispatch_gen[e]),
-        .i_dispatch_limit (buffer_param[dispatch_buffer].iteration_limit),
+        .i_dispatch_from_samples(1'b0),
         .i_abort          (abort[e]),
         .o_abort_done     (abort_done[e]),
         .o_busy           (eng_busy[e]),
+        .i_global_ok      (global_ok[e]),
+        .o_global_start   (global_start[e]),
         .o_done           (done[e]),
         .o_done_record    (done_record[e]),
         .o_done_gen       (done_gen[e]),
         .o_done_status    (done_status[e]),
         .o_done_iterations(done_iterations[e]),
+        .o_done_globals   (done_globals[e]),
         .o_done_cycles    (done_cycles[e]),
+        .o_prd_valid      (eng_prd_valid[e]),
+        .o_prd_addr       (eng_prd_addr[e]),
+        .i_prd_data       (eng_prd_data[e]),
         .o_rd_valid       (eng_rd_valid[e]),
         .o_rd_addr        (eng_rd_addr[e]),
         .i_rd_data        (eng_rd_data[e]),
+        .o_srd_valid      (eng_srd_valid[e]),
+        .o_srd_addr       (eng_srd_addr[e]),
+        .i_srd_data       (eng_srd_data[e]),
         .o_wr_valid       (eng_wr_valid[e]),
         .o_wr_record      (eng_wr_record[e]),
         .o_wr_addr        (eng_wr_addr[e]),
@@ -717,7 +875,7 @@ module mk_read_path
     job.iterations = commit_iterations;
     // Report energy only with data, because a status-only record can commit before its window ends
     job.energy = commit_has_data ? record_energy_r[commit_record] : '0;
-    job.seed = buffer_param[commit_buffer].seed;
+    job.seed = buffer_seed[commit_buffer];
   end
 
   mk_commit u_commit (
@@ -752,7 +910,8 @@ module mk_read_path
   assign unused_status = ^{gate_refuse, overrun_count, overrun_tag, itr_start_lane, itr_stop_lane,
                            eq_bits, energy_tag, frame_tag, frame_done, line_end, dropped,
                            recovery_tag, recovery_status, param_set, commit_set, commit_cycles,
-                           commit_record, global_ok, credit, eng_srd_data, id_valid, job_ready,
+                           commit_record, credit, id_valid, job_ready, done_globals, fir_set,
+                           capture_level, dispatch_buffer,
                            id_level, det_set, target_set, format_set, back_set, energy_record,
                            frame_record, target_row[ZROW_W-1:16], back_rows[0], cond_mark};
 
@@ -768,6 +927,16 @@ module mk_read_path
   // Check that the buffer queue never overflows
   a_id_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_push |-> id_room);
+
+  // Check that the capture queue never overflows and meets every line end
+  a_capture_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_push |-> capture_room);
+  a_capture_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_end |-> capture_valid);
+
+  // Check that an area write ends before the next line end
+  a_area_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_end |-> !area_busy_r);
 
   // Check that commit takes a job only when idle
   a_commit_idle :
