@@ -1,10 +1,2 @@
-rtl/common/mk_pkg.sv
-rtl/ldpc/mk_ldpc_pkg.sv
-rtl/common/mk_ram_1r1w.sv
-rtl/ldpc/mk_ldpc_rotate.sv
-rtl/ldpc/mk_ldpc_hazard.sv
-rtl/ldpc/mk_ldpc_cnu.sv
-rtl/ldpc/mk_ldpc_ctrl.sv
-rtl/ldpc/mk_ldpc.sv
-rtl/engine/mk_engine.sv
+-f rtl/engine/mk_engine.f
 dv/tb/ldpc/mk_engine_tb.sv

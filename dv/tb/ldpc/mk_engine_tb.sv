@@ -25,6 +25,13 @@ module mk_engine_tb
   logic [REC_W-1:0] dispatch_record = '0;
   logic dispatch_gen = 1'b0;
   logic [ITER_W-1:0] dispatch_limit = '0;
+  logic global_start;
+  logic [2:0] done_globals;
+  logic prd_valid;
+  logic [2:0] prd_addr;
+  logic [255:0] prd_data;
+  logic srd_valid;
+  logic [12:0] srd_addr;
   logic abort = 1'b0;
   logic abort_done;
   logic busy;
@@ -56,19 +63,28 @@ module mk_engine_tb
       .i_dispatch_valid (dispatch_valid),
       .i_dispatch_record(dispatch_record),
       .i_dispatch_gen   (dispatch_gen),
-      .i_dispatch_limit (dispatch_limit),
+      .i_dispatch_from_samples(1'b0),
       .i_abort          (abort),
       .o_abort_done     (abort_done),
       .o_busy           (busy),
+      .i_global_ok      (1'b0),
+      .o_global_start   (global_start),
       .o_done           (done),
       .o_done_record    (done_record),
       .o_done_gen       (done_gen),
       .o_done_status    (done_status),
       .o_done_iterations(done_iterations),
+      .o_done_globals   (done_globals),
       .o_done_cycles    (done_cycles),
+      .o_prd_valid      (prd_valid),
+      .o_prd_addr       (prd_addr),
+      .i_prd_data       (prd_data),
       .o_rd_valid       (rd_valid),
       .o_rd_addr        (rd_addr),
       .i_rd_data        (rd_data),
+      .o_srd_valid      (srd_valid),
+      .o_srd_addr       (srd_addr),
+      .i_srd_data       ('0),
       .o_wr_valid       (wr_valid),
       .o_wr_record      (wr_record),
       .o_wr_addr        (wr_addr),
@@ -81,6 +97,7 @@ module mk_engine_tb
   logic [Z*LLR_W-1:0] slot_llr[LLR_WORDS];
   logic [Z-1:0] slot_bits[INFO_WORDS];
   logic [Z*LLR_W-1:0] rd_pipe[2];
+  logic [255:0] prd_pipe[2];
   int writes;
   int writes_after_abort;
   logic aborted = 1'b0;
@@ -88,6 +105,9 @@ module mk_engine_tb
   always @(posedge clk) begin
     rd_pipe[0] <= rd_valid ? slot_llr[rd_addr] : 'x;
     rd_pipe[1] <= rd_pipe[0];
+    prd_pipe[0] <= prd_valid ? (prd_addr == '0 ? 256'(dispatch_limit) << 16 : '0) : 'x;
+    prd_pipe[1] <= prd_pipe[0];
+    if (rst_n && (srd_valid || global_start)) $fatal(1, "engine: global iteration without credit");
     if (rst_n && wr_valid) begin
       if (wr_record != dispatch_record) $fatal(1, "engine: write with record %0d", wr_record);
       slot_bits[wr_addr] <= wr_data;
@@ -97,6 +117,7 @@ module mk_engine_tb
   end
 
   assign rd_data = rd_pipe[1];
+  assign prd_data = prd_pipe[1];
 
   // Watchdog
   longint unsigned cycle = 0;
@@ -225,6 +246,7 @@ module mk_engine_tb
         if (done_record != REC_W'(index) || done_gen != dispatch_gen ||
             int'(done_iterations) != iterations ||
             done_status != (converged != 0 ? ST_OK : ST_ITER) || writes != INFO_WORDS ||
+            done_globals != '0 ||
             int'(done_cycles) != nb + 136 + cycles) begin
           $display(
               "engine: FAIL case %0d record %0d gen %0d iterations %0d status %0d writes %0d cycles %0d",
