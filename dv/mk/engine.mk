@@ -8,5 +8,7 @@ ENGINE_DPI_SRC := $(CURDIR)/dv/tb/engine/mk_engine_dpi.c \
 	$(addprefix $(CURDIR)/dv/model/src/,ldpc_code.c ldpc_encode.c chan_rng.c)
 ENGINE_VFLAGS := -CFLAGS -I$(CURDIR)/dv/model/include -LDFLAGS -lm $(ENGINE_DPI_SRC)
 
-# Both target codes, every case on each
-$(eval $(call vtest,engine_global,mk_engine_gi_tb,dv/tb/engine/mk_engine_gi_tb.f,$(ENGINE_VFLAGS),+code=$(ENGINE_CODES)/code_23x152_dec.hex +code2=$(ENGINE_CODES)/code_17x152_dec.hex))
+# The model's engine vectors, then every encoder case on both target codes
+$(eval $(call vtest,engine_global,mk_engine_gi_tb,dv/tb/engine/mk_engine_gi_tb.f,$(ENGINE_VFLAGS),+vectors=$(abspath $(ENGVEC_DIR)/engine.vec) +code=$(ENGINE_CODES)/code_23x152_dec.hex +code2=$(ENGINE_CODES)/code_17x152_dec.hex))
+
+build-engine_global: $(ENGVEC_DIR)/engine.vec

@@ -231,10 +231,10 @@ module mk_engine_gi_tb
 
   int mb;
   int nb;
+  int failures = 0;
+  int cases = 0;
   int k_columns;
   int beats;
-  int failures;
-  int cases;
   int codeword[NB_MAX*Z];
   logic [NNZ_W-1:0] entries[NNZ_MAX];
   int entry_count;
@@ -579,6 +579,154 @@ module mk_engine_gi_tb
     cases++;
   endtask
 
+  // Read the next keyword, skipping comment lines
+  int vfd;
+  string keyword;
+  function automatic int next_keyword();
+    string rest;
+    forever begin
+      if ($fscanf(vfd, "%s", keyword) != 1) return 0;
+      if (keyword.len() != 0 && keyword[0] != "#") return 1;
+      void'($fgets(rest, vfd));
+    end
+  endfunction
+
+  task automatic expect_keyword(input string want);
+    if (next_keyword() != 1 || keyword != want)
+      $fatal(1, "engine_gi: expected '%s', found '%s'", want, keyword);
+  endtask
+
+  // Run the model's engine vectors: slot contents in, engine results out
+  task automatic run_vectors(input string path);
+    int z_file;
+    int info_bits;
+    int blocks;
+    int value;
+    vfd = $fopen(path, "r");
+    if (vfd == 0) $fatal(1, "engine_gi: cannot open %s", path);
+    expect_keyword("code");
+    void'($fscanf(vfd, "%d %d %d %d %d", z_file, mb, nb, info_bits, blocks));
+    if (z_file != Z || info_bits != PAYLOAD_BITS) $fatal(1, "engine_gi: vectors for another shape");
+    for (int i = 0; i < blocks; i++) begin
+      expect_keyword("e");
+      void'($fscanf(vfd, "%h", value));
+      code_we = 1'b1;
+      code_addr = NNZ_W'(i);
+      code_entry = ENTRY_W'(value);
+      @(negedge clk);
+    end
+    code_we = 1'b0;
+    code_mb = LAYER_W'(mb);
+    code_nb = COL_W'(nb);
+    k_columns = nb - mb;
+    beats = PAYLOAD_BEATS + 32 * mb + 1;
+    $display("engine_gi: model vectors for %0d x %0d from %s", mb, nb, path);
+
+    forever begin
+      int index;
+      int from_samples;
+      int grant;
+      int abort_offset;
+      int status;
+      int iterations;
+      int globals;
+      int expect_cycles;
+      int bad;
+      logic [Z-1:0] expect_bits[INFO_WORDS];
+
+      if (next_keyword() != 1) $fatal(1, "engine_gi: vector file ends without 'end'");
+      if (keyword == "end") break;
+      if (keyword != "case") $fatal(1, "engine_gi: expected 'case', found '%s'", keyword);
+      void'($fscanf(vfd, "%d %d %d %d", index, from_samples, grant, abort_offset));
+      for (int w = 0; w < 8; w++) begin
+        expect_keyword("a");
+        void'($fscanf(vfd, "%h", slot_area[w]));
+      end
+      for (int w = 0; w < INFO_WORDS + mb; w++) begin
+        expect_keyword("l");
+        void'($fscanf(vfd, "%h", slot_llr[w]));
+      end
+      for (int b = 0; b < beats; b++) begin
+        logic [71:0] word;
+        expect_keyword("s");
+        void'($fscanf(vfd, "%h", word));
+        slot_samples[b] = '0;
+        for (int r = 0; r < READERS; r++) slot_samples[b][64*r+:64] = word[63:0];
+        slot_samples[b][READERS*64+:8] = word[71:64];
+      end
+      for (int w = 0; w < INFO_WORDS; w++) slot_bits[w] = 'x;
+      writes = 0;
+      writes_after_abort = 0;
+      aborted = 1'b0;
+      global_cycles.delete();
+      bad = 0;
+
+      // Dispatch, granting the first GRANT global iterations
+      dispatch_valid = 1'b1;
+      dispatch_record = REC_W'(index);
+      dispatch_gen = ~dispatch_gen;
+      dispatch_from_samples = from_samples != 0;
+      global_ok = grant > 0;
+      dispatch_cycle = cycle;
+      @(negedge clk);
+      dispatch_valid = 1'b0;
+      dispatch_from_samples = 1'b0;
+
+      if (abort_offset != 0) begin
+        expect_keyword("x");
+        void'($fscanf(vfd, "%d", expect_cycles));
+        while (cycle < dispatch_cycle + longint'(abort_offset)) begin
+          if (done) $fatal(1, "engine_gi: vector case %0d done before its abort", index);
+          @(negedge clk);
+        end
+        abort = 1'b1;
+        aborted = 1'b1;
+        @(negedge clk);
+        abort = 1'b0;
+        while (!abort_done) @(negedge clk);
+        if (cycle - dispatch_cycle != longint'(expect_cycles) || writes_after_abort != 0) begin
+          $display("engine_gi: FAIL vector case %0d abort-done at %0d, model %0d, %0d late writes",
+                   index, cycle - dispatch_cycle, expect_cycles, writes_after_abort);
+          bad++;
+        end
+        $display("engine_gi: vector case %0d aborted, abort-done %0d cycles after the dispatch",
+                 index, cycle - dispatch_cycle);
+      end else begin
+        for (int w = 0; w < INFO_WORDS; w++) begin
+          expect_keyword("d");
+          void'($fscanf(vfd, "%h", expect_bits[w]));
+        end
+        expect_keyword("r");
+        void'($fscanf(vfd, "%d %d %d %d", status, iterations, globals, expect_cycles));
+        while (!done) begin
+          global_ok = global_cycles.size() < grant;
+          @(negedge clk);
+        end
+        if (int'(done_status) != status || int'(done_iterations) != iterations ||
+            int'(done_globals) != globals || int'(done_cycles) != expect_cycles ||
+            done_record != REC_W'(index) || done_gen != dispatch_gen || writes != INFO_WORDS) begin
+          $display("engine_gi: FAIL vector case %0d status %0d/%0d iterations %0d/%0d globals %0d/%0d cycles %0d/%0d",
+                   index, done_status, status, done_iterations, iterations, done_globals, globals,
+                   done_cycles, expect_cycles);
+          bad++;
+        end
+        for (int w = 0; w < INFO_WORDS; w++) begin
+          if (slot_bits[w] !== expect_bits[w]) begin
+            if (bad < 4) $display("engine_gi: FAIL vector case %0d decoded word %0d differs", index, w);
+            bad++;
+          end
+        end
+        $display("engine_gi: vector case %0d: status %0d, %0d iterations, %0d global, %0d cycles",
+                 index, done_status, done_iterations, done_globals, done_cycles);
+      end
+      failures += bad;
+      last_progress = cycle;
+      cases++;
+      @(negedge clk);
+    end
+    $fclose(vfd);
+  endtask
+
   case_t list[$];
 
   // Add one case to the list
@@ -609,11 +757,12 @@ module mk_engine_gi_tb
   initial begin
     string codes[$];
     string name;
+    string vector_path;
+    int vector_cases;
     if ($value$plusargs("code=%s", name)) codes.push_back(name);
     if ($value$plusargs("code2=%s", name)) codes.push_back(name);
     if (codes.size() == 0) $fatal(1, "engine_gi: no +code=<file> given");
-    failures = 0;
-    cases = 0;
+    if (!$value$plusargs("vectors=%s", vector_path)) $fatal(1, "engine_gi: no +vectors=<file> given");
 
     // Sectors that decode, then aborts each followed at once by a clean sector
     add("first_pass", 11, FIRST_GOOD, 0, 40, 20, 3, 1, ABORT_NONE, 0, 1);
@@ -655,6 +804,11 @@ module mk_engine_gi_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+
+    // Model vectors first, then the cases checked against the encoder
+    run_vectors(vector_path);
+    vector_cases = cases;
+    if (vector_cases == 0) $fatal(1, "engine_gi: no vector cases");
     foreach (codes[f]) begin
       load_code(codes[f]);
       foreach (list[i]) begin
@@ -662,9 +816,10 @@ module mk_engine_gi_tb
         run_case(list[i], i);
       end
     end
-    if (cases == 0) $fatal(1, "engine_gi: no cases");
+    if (cases == vector_cases) $fatal(1, "engine_gi: no encoder cases");
     if (failures != 0) $fatal(1, "engine_gi: %0d mismatches", failures);
-    $display("engine_gi: %0d cases, PASS", cases);
+    $display("engine_gi: %0d model vector cases and %0d encoder cases, PASS", vector_cases,
+             cases - vector_cases);
     $finish;
   end
 
