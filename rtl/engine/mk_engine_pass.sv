@@ -25,11 +25,11 @@ module mk_engine_pass
     input logic                  i_from_samples,
 
     // Sector parameters from the area
-    input logic       [                1:0]             i_erase_mode,
-    input logic       [               15:0]             i_erase_start,
-    input logic       [               15:0]             i_erase_length,
-    input logic       [        READERS-1:0][TAPS-1:0][TAP_W-1:0] i_taps,
-    input det_param_t                                   i_det_param,
+    input logic       [        1:0]                      i_erase_mode,
+    input logic       [       15:0]                      i_erase_start,
+    input logic       [       15:0]                      i_erase_length,
+    input logic       [READERS-1:0][TAPS-1:0][TAP_W-1:0] i_taps,
+    input det_param_t                                    i_det_param,
 
     // Slot samples
     output logic                     o_srd_valid,
@@ -37,15 +37,15 @@ module mk_engine_pass
     input  logic [SAMPLE_WORD_W-1:0] i_srd_data,
 
     // Column prefetch from the decoder and the channel memory
-    output logic                        o_app_re,
-    output logic [           COL_W-1:0] o_app_column,
-    input  logic [   Z-1:0][APP_W-1:0]  i_app_data,
-    output logic                        o_ch_re,
-    output logic [           COL_W-1:0] o_ch_column,
-    input  logic [   Z-1:0][LLR_W-1:0]  i_ch_data,
-    output logic                        o_ext_we,
-    output logic [      EXT_ADDR_W-1:0] o_ext_addr,
-    output logic [   Z-1:0][EXT_W-1:0]  o_ext_data,
+    output logic                             o_app_re,
+    output logic [     COL_W-1:0]            o_app_column,
+    input  logic [         Z-1:0][APP_W-1:0] i_app_data,
+    output logic                             o_ch_re,
+    output logic [     COL_W-1:0]            o_ch_column,
+    input  logic [         Z-1:0][LLR_W-1:0] i_ch_data,
+    output logic                             o_ext_we,
+    output logic [EXT_ADDR_W-1:0]            o_ext_addr,
+    output logic [         Z-1:0][EXT_W-1:0] o_ext_data,
 
     // Detector output
     output logic                        o_det_valid,
@@ -141,7 +141,7 @@ module mk_engine_pass
   end
 
   // Equalize beat count - 3 from words count - 4 to count - 2
-  assign fir_beat  = i_count - PASS_CNT_W'(FIR_START);
+  assign fir_beat = i_count - PASS_CNT_W'(FIR_START);
   assign fir_valid = i_active && (i_count >= PASS_CNT_W'(FIR_START))
       && (fir_beat < PASS_CNT_W'(i_beats));
 
@@ -181,7 +181,8 @@ module mk_engine_pass
       offset = {1'b0, position} + (CW_POS_W + 1)'(l) - (CW_POS_W + 1)'(i_erase_start);
       case (i_erase_mode)
         ERASE_IGNORE: erase_fir[l] = 1'b0;
-        ERASE_WINDOW: erase_fir[l] = !offset[CW_POS_W] && (offset < (CW_POS_W + 1)'(i_erase_length));
+        ERASE_WINDOW:
+        erase_fir[l] = !offset[CW_POS_W] && (offset < (CW_POS_W + 1)'(i_erase_length));
         default: erase_fir[l] = mid_erase_r[l];
       endcase
     end
@@ -191,10 +192,10 @@ module mk_engine_pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       erase_pipe_r <= '0;
-      fir_pipe_r <= '0;
+      fir_pipe_r   <= '0;
     end else begin
       erase_pipe_r <= {erase_pipe_r[FIR_DEPTH-2:0], erase_fir};
-      fir_pipe_r <= {fir_pipe_r[FIR_DEPTH-2:0], fir_valid};
+      fir_pipe_r   <= {fir_pipe_r[FIR_DEPTH-2:0], fir_valid};
     end
   end
 
@@ -238,11 +239,11 @@ module mk_engine_pass
   end
 
   // Present beat count - 6 to the detector
-  assign det_beat  = i_count - PASS_CNT_W'(DET_START);
+  assign det_beat = i_count - PASS_CNT_W'(DET_START);
   assign det_valid = i_active && (i_count >= PASS_CNT_W'(DET_START))
       && (det_beat < PASS_CNT_W'(i_beats));
   assign det_start = det_beat == '0;
-  assign det_stop  = det_beat == PASS_CNT_W'(i_beats) - 1'b1;
+  assign det_stop = det_beat == PASS_CNT_W'(i_beats) - 1'b1;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin

@@ -23,22 +23,22 @@ module mk_engine_update
     input logic [LANES-1:0][LLR_W-1:0] i_det_llr,
 
     // Extrinsic memory read
-    output logic                      o_ext_re,
-    output logic [    EXT_ADDR_W-1:0] o_ext_addr,
-    input  logic [Z-1:0][EXT_W-1:0]   i_ext_data,
+    output logic                             o_ext_re,
+    output logic [EXT_ADDR_W-1:0]            o_ext_addr,
+    input  logic [         Z-1:0][EXT_W-1:0] i_ext_data,
 
     // Decoder APP write, or column load from samples
-    output logic                      o_app_we,
-    output logic [         COL_W-1:0] o_app_column,
-    output logic [Z-1:0][APP_W-1:0]   o_app_data,
-    output logic                      o_load_valid,
-    output logic [         COL_W-1:0] o_load_column,
-    output logic [Z-1:0][LLR_W-1:0]   o_load_llr,
+    output logic                        o_app_we,
+    output logic [COL_W-1:0]            o_app_column,
+    output logic [    Z-1:0][APP_W-1:0] o_app_data,
+    output logic                        o_load_valid,
+    output logic [COL_W-1:0]            o_load_column,
+    output logic [    Z-1:0][LLR_W-1:0] o_load_llr,
 
     // Channel memory write
-    output logic                      o_ch_we,
-    output logic [         COL_W-1:0] o_ch_column,
-    output logic [Z-1:0][LLR_W-1:0]   o_ch_data
+    output logic                        o_ch_we,
+    output logic [COL_W-1:0]            o_ch_column,
+    output logic [    Z-1:0][LLR_W-1:0] o_ch_data
 );
 
   localparam logic signed [LLR_W-1:0] KNOWN_ZERO = LLR_W'((1 << (LLR_W - 1)) - 1);
@@ -74,8 +74,8 @@ module mk_engine_update
   end
 
   // Read the column's extrinsic one cycle ahead of its update
-  assign read_beat  = i_count - PASS_CNT_W'(UPDATE_START - 1);
-  assign o_ext_re   = i_active && !i_from_samples && is_last_beat(read_beat, i_beats);
+  assign read_beat = i_count - PASS_CNT_W'(UPDATE_START - 1);
+  assign o_ext_re = i_active && !i_from_samples && is_last_beat(read_beat, i_beats);
   assign o_ext_addr = EXT_ADDR_W'(column_ordinal(read_beat));
 
   // Update the column once its last beat is in

@@ -37,12 +37,12 @@ module mk_slot_store
     input logic [LANES-1:0][LLR_W-1:0] i_llr,
 
     // Parameter area, one word per cycle, and the seed of each buffer
-    input  logic                                i_param_valid,
-    input  logic [  REC_W-1:0]                  i_param_record,
-    input  logic [  BUF_W-1:0]                  i_param_buffer,
-    input  logic [AREA_ADDR_W-1:0]              i_param_addr,
-    input  logic [AREA_WORD_W-1:0]              i_param_word,
-    output logic [BUFFERS-1:0][15:0]            o_seed,
+    input  logic                         i_param_valid,
+    input  logic [      REC_W-1:0]       i_param_record,
+    input  logic [      BUF_W-1:0]       i_param_buffer,
+    input  logic [AREA_ADDR_W-1:0]       i_param_addr,
+    input  logic [AREA_WORD_W-1:0]       i_param_word,
+    output logic [    BUFFERS-1:0][15:0] o_seed,
 
     // Engines: area, LLR and sample reads, decoded writes
     input  logic [ENGINES-1:0]                    i_eng_prd_valid,

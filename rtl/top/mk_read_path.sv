@@ -640,8 +640,8 @@ module mk_read_path
     end else begin
       line_end_r <= line_end;
       if (param_valid) begin
-        area_busy_r <= 1'b1;
-        area_word_r <= AREA_ADDR_W'(1);
+        area_busy_r   <= 1'b1;
+        area_word_r   <= AREA_ADDR_W'(1);
         area_record_r <= param_record;
         area_buffer_r <= param_buffer;
       end else if (area_busy_r) begin
@@ -670,10 +670,10 @@ module mk_read_path
 
   assign area_record = param_valid ? param_record : area_record_r;
   assign area_buffer = param_valid ? param_buffer : area_buffer_r;
-  assign area_word = param_valid ? '0 : area_word_r;
-  assign area_words = area_image;
-  assign area_valid = param_valid || area_busy_r;
-  assign area_done = area_busy_r && area_word_r == AREA_ADDR_W'(AREA_WORDS - 1);
+  assign area_word   = param_valid ? '0 : area_word_r;
+  assign area_words  = area_image;
+  assign area_valid  = param_valid || area_busy_r;
+  assign area_done   = area_busy_r && area_word_r == AREA_ADDR_W'(AREA_WORDS - 1);
 
   // Drop the capture after its area is written, or at once for a line end without a request
   assign capture_pop = area_done || (line_end_r && !param_valid);
@@ -825,42 +825,42 @@ module mk_read_path
         .Z      (Z),
         .REC_W  (REC_W)
     ) u_engine (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_code_we        (i_dec_we),
-        .i_code_addr      (i_dec_addr),
-        .i_code_entry     (i_dec_entry),
-        .i_code_mb        (i_code_mb),
-        .i_code_nb        (i_code_nb),
-        .i_dispatch_valid (dispatch_valid[e]),
-        .i_dispatch_record(dispatch_record),
-        .i_dispatch_gen   (dispatch_gen[e]),
+        .i_clk                  (i_clk),
+        .i_rst_n                (i_rst_n),
+        .i_code_we              (i_dec_we),
+        .i_code_addr            (i_dec_addr),
+        .i_code_entry           (i_dec_entry),
+        .i_code_mb              (i_code_mb),
+        .i_code_nb              (i_code_nb),
+        .i_dispatch_valid       (dispatch_valid[e]),
+        .i_dispatch_record      (dispatch_record),
+        .i_dispatch_gen         (dispatch_gen[e]),
         .i_dispatch_from_samples(1'b0),
-        .i_abort          (abort[e]),
-        .o_abort_done     (abort_done[e]),
-        .o_busy           (eng_busy[e]),
-        .i_global_ok      (global_ok[e]),
-        .o_global_start   (global_start[e]),
-        .o_done           (done[e]),
-        .o_done_record    (done_record[e]),
-        .o_done_gen       (done_gen[e]),
-        .o_done_status    (done_status[e]),
-        .o_done_iterations(done_iterations[e]),
-        .o_done_globals   (done_globals[e]),
-        .o_done_cycles    (done_cycles[e]),
-        .o_prd_valid      (eng_prd_valid[e]),
-        .o_prd_addr       (eng_prd_addr[e]),
-        .i_prd_data       (eng_prd_data[e]),
-        .o_rd_valid       (eng_rd_valid[e]),
-        .o_rd_addr        (eng_rd_addr[e]),
-        .i_rd_data        (eng_rd_data[e]),
-        .o_srd_valid      (eng_srd_valid[e]),
-        .o_srd_addr       (eng_srd_addr[e]),
-        .i_srd_data       (eng_srd_data[e]),
-        .o_wr_valid       (eng_wr_valid[e]),
-        .o_wr_record      (eng_wr_record[e]),
-        .o_wr_addr        (eng_wr_addr[e]),
-        .o_wr_data        (eng_wr_data[e])
+        .i_abort                (abort[e]),
+        .o_abort_done           (abort_done[e]),
+        .o_busy                 (eng_busy[e]),
+        .i_global_ok            (global_ok[e]),
+        .o_global_start         (global_start[e]),
+        .o_done                 (done[e]),
+        .o_done_record          (done_record[e]),
+        .o_done_gen             (done_gen[e]),
+        .o_done_status          (done_status[e]),
+        .o_done_iterations      (done_iterations[e]),
+        .o_done_globals         (done_globals[e]),
+        .o_done_cycles          (done_cycles[e]),
+        .o_prd_valid            (eng_prd_valid[e]),
+        .o_prd_addr             (eng_prd_addr[e]),
+        .i_prd_data             (eng_prd_data[e]),
+        .o_rd_valid             (eng_rd_valid[e]),
+        .o_rd_addr              (eng_rd_addr[e]),
+        .i_rd_data              (eng_rd_data[e]),
+        .o_srd_valid            (eng_srd_valid[e]),
+        .o_srd_addr             (eng_srd_addr[e]),
+        .i_srd_data             (eng_srd_data[e]),
+        .o_wr_valid             (eng_wr_valid[e]),
+        .o_wr_record            (eng_wr_record[e]),
+        .o_wr_addr              (eng_wr_addr[e]),
+        .o_wr_data              (eng_wr_data[e])
     );
   end
 
