@@ -16,6 +16,8 @@ rtl/det/mk_det_sub.sv
 rtl/det/mk_det_sched.sv
 rtl/det/mk_det.sv
 rtl/ldpc/mk_ldpc_rotate.sv
+rtl/ldpc/mk_ldpc_read.sv
+rtl/ldpc/mk_ldpc_write.sv
 rtl/ldpc/mk_ldpc_hazard.sv
 rtl/ldpc/mk_ldpc_cnu.sv
 rtl/ldpc/mk_ldpc_ctrl.sv
