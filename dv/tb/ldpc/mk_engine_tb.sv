@@ -186,7 +186,13 @@ module mk_engine_tb
       int cycles;
       longint unsigned dispatch_cycle;
 
+      // Skip the decoder-only lines: APP values and resumed decodes
       if (read_keyword() != 1) $fatal(1, "engine: file ends without 'end'");
+      while (keyword != "case" && keyword != "end") begin
+        string rest;
+        void'($fgets(rest, fd));
+        if (read_keyword() != 1) $fatal(1, "engine: file ends without 'end'");
+      end
       if (keyword == "end") break;
       void'($fscanf(fd, "%d %d %d", index, limit, abort_at));
       for (int c = 0; c < nb; c++) begin
@@ -240,7 +246,13 @@ module mk_engine_tb
           expect_keyword("d");
           void'($fscanf(fd, "%h", expect_hd[c]));
         end
-        expect_keyword("r");
+        if (read_keyword() != 1) $fatal(1, "engine: file ends early");
+        while (keyword == "v") begin
+          string rest;
+          void'($fgets(rest, fd));
+          if (read_keyword() != 1) $fatal(1, "engine: file ends early");
+        end
+        if (keyword != "r") $fatal(1, "engine: expected 'r', found '%s'", keyword);
         void'($fscanf(fd, "%d %d %d", iterations, converged, cycles));
         while (!done) @(negedge clk);
         if (done_record != REC_W'(index) || done_gen != dispatch_gen ||
