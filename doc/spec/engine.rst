@@ -77,7 +77,9 @@ and writes back its best decisions (the hard decisions of the last
 iteration) otherwise. ``i_global_ok`` comes from the scheduler's credit pool
 and deadline (see the scheduler's specification, "Credit pool"). When the
 engine starts a global iteration it raises ``o_global_start`` for one cycle,
-the cycle after the decoder's ``o_done``, which is cycle *P* = 0 of the pass.
+in the cycle of the decoder's ``o_done``, so the pulse always meets a high
+``i_global_ok``. The pass begins in the next cycle, cycle *P* = 0 of the
+pass.
 
 The pass streams one beat per cycle with no stall. In the pass cycles below,
 beat *b* runs from 0 to *N* − 1, and beat *N* − 1 is the pad beat.
@@ -292,7 +294,8 @@ Ports
    * - ``o_global_start``
      - out
      - 1
-     - A global iteration starts (one-cycle pulse)
+     - A global iteration starts (one-cycle pulse, in the cycle of the
+       decision)
    * - ``o_done``
      - out
      - 1
@@ -375,11 +378,58 @@ column's update, so the update needs no second read of either memory.
 Verification
 ------------
 
-``make lint`` checks ``mk_engine`` with Verilator and slang
-(``UNIT_LINT``). ``make test-ldpc_engine`` runs the decoder's vector files
-for both target codes through the engine with a model of the slot buffer. It
-compares every decoded word, the status, the iteration count, the record and
-generation bit and ``o_done_cycles`` with the model's results, aborts
-decodes at the model's abort points and checks that no word is written after
-an abort, and aborts the idle engine. The abort-done cycle of the engine is
-not compared with a model.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+     - Result
+   * - ``make test-engine_global``
+     - The model's engine vectors (``make engine-vectors``, 16 sectors of the
+       read chain model at 19 dB on the 23 x 152 code): decoded words,
+       status, iterations, global iterations and ``o_done_cycles`` of every
+       case, and the ``o_abort_done`` cycle of the aborted ones
+     - 15 cases, all equal
+   * - ``make test-engine_global``
+     - 23 cases per target code built from codewords of the model's encoder,
+       with samples on a known target and an identity FIR: a first-pass
+       decode, one and two global iterations from garbage first-pass LLRs,
+       no grant, the global limit reached, a dispatch from samples, an abort
+       in the area, load, decode, pass (three points) and write-back phases,
+       each followed by a dispatch in the cycle of ``o_abort_done``, and the
+       three erasure modes
+     - 46 cases, no mismatch
+   * - ``make test-ldpc_engine``
+     - The decoder's vector files for both target codes through the engine
+       with a model of the slot buffer and no grant, as a first-pass decode
+     - 24 cases, all equal
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on ``mk_engine``, ``mk_engine_pass``
+       and ``mk_engine_update`` and in both builds
+     - Clean
+
+The encoder cases need no model of the engine. They check every decoded
+word against the encoded codeword wherever the engine reports convergence,
+and require convergence where the stimulus allows it. They check the
+sequence rules of this specification against the decoder's own port timing:
+the first decoder start, ``o_global_start`` in the cycle of each
+unconverged ``o_done`` while a grant and the limit allow it, the resumed
+start *N* + 135 cycles later, ``o_done_cycles``, ``o_done_iterations``,
+``o_done_globals`` and the status. They check that every transmitted bit
+receives a channel LLR in every pass, that erased bits get a zero LLR in the
+normal and forced-window modes and that flagged bits do not in the
+ignore-flags mode, that no slot word is written after an abort and that
+``o_abort_done`` follows the decoder's by two cycles, and four cycles after
+an abort outside decoding. The number of global iterations of the two
+global-iteration cases is checked as a lower bound only, because it depends
+on the detector and decoder values, which the model vectors compare
+bit-exactly.
+
+Not verified
+~~~~~~~~~~~~
+
+The model vectors have one reader and abort only while the decoder runs. The
+TDMR engine (two readers into the FIR) is linted in the TDMR build but not
+simulated with two readers. Dispatches from samples are not yet issued by
+the scheduler, which ties ``i_dispatch_from_samples`` low until recovery
+jobs use it.

@@ -48,6 +48,15 @@ first beat) belongs to column word *b* / 32 while *b* < 4,100, and to word
 payload bits of the partly shortened column, and its other 224 LLRs are set
 to +31, a known zero. The LLR beat of the pad is never written.
 
+The line writer takes the beats in the cycle in which framing presents them
+(``o_valid`` of framing), and framing's ``o_sync`` reaches the scheduler as
+``i_sync`` in the same cycle. The line detector is reset only with the
+channel, so its slot count, and with it the segment phase of a sector's
+first codeword beat, runs from the channel reset as the detector's
+specification states. A stop beat that framing presents in cycle *c* leaves
+the line detector in cycle *c* + 129, and that cycle is the scheduler's
+``i_line_end``.
+
 Ownership
 ---------
 

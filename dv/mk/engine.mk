@@ -13,3 +13,8 @@ ENGINE_VFLAGS := -CFLAGS -I$(CURDIR)/dv/model/include -LDFLAGS -lm $(ENGINE_DPI_
 $(eval $(call vtest,engine_global,mk_engine_gi_tb,dv/tb/engine/mk_engine_gi_tb.f,$(ENGINE_VFLAGS),+vectors=$(abspath $(ENGINE_VECTORS)) +code=$(ENGINE_CODES)/code_23x152_dec.hex +code2=$(ENGINE_CODES)/code_17x152_dec.hex))
 
 build-engine_global: $(ENGINE_VECTORS)
+
+# The same cases with two readers, each carrying the sector's samples
+$(eval $(call vtest,engine_global_tdmr,mk_engine_gi_tb,dv/tb/engine/mk_engine_gi_tb.f,$(ENGINE_VFLAGS) -GREADERS=2,+vectors=$(abspath $(ENGINE_VECTORS)) +code=$(ENGINE_CODES)/code_23x152_dec.hex +code2=$(ENGINE_CODES)/code_17x152_dec.hex))
+
+build-engine_global_tdmr: $(ENGINE_VECTORS)
