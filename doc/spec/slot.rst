@@ -2,8 +2,9 @@ Slot store
 ==========
 
 ``mk_slot_store`` holds SLOTS + RECOVERY_SLOTS sector buffers. Each buffer
-has three single-port memories and a parameter area, and each buffer is
-routed, as a whole, to the one owner that the scheduler's owner map names.
+has four single-port memories, one of them the parameter area, and each
+buffer is routed, as a whole, to the one owner that the scheduler's owner map
+names.
 Because an owner never shares a buffer, single-port memories suffice and no
 two requests ever meet on one memory.
 
@@ -31,6 +32,11 @@ two requests ever meet on one memory.
      - 256 bits of one information column
      - Engine
      - Commit
+   * - Parameter area
+     - 8
+     - 256 bits of the sector's parameters (see `Parameter area`_)
+     - Parameter writer
+     - Engine
 
 Line writes
 -----------
