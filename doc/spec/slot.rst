@@ -161,8 +161,12 @@ Each unit's values are captured when the sector's own last bit passes that
 unit, and the area is written from these captures at the line end. By then
 the equalizer may already be working on the next sector's set, so the read
 path keeps the captures in a four-entry queue that is filled when the
-sector's stop beat leaves framing and emptied at the line end, when the stop
-beat leaves the line detector. The equalizer capture holds the taps and the
+sector's stop beat leaves framing, which is when it enters the line detector,
+and emptied once the area is written after the line end. The equalizer's
+values are therefore taken a few cycles after the sector's last bit left the
+equalizer. Its adapted values, once built, must be the ones it held for that
+bit, which the read path keeps in the register that today holds the gate's
+loaded taps and target. The equalizer capture holds the taps and the
 target, and the detector capture holds the predictors, biases, weights,
 offsets and the head and pad fields. The area receives the values that the
 equalizer and the detector adaptation hold when the sector's last bit passes
