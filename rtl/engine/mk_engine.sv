@@ -105,6 +105,7 @@ module mk_engine
   logic [RD_LATENCY-1:0] prd_pipe_r;
   logic [AREA_ADDR_W-1:0] prd_word_r;
   logic [AREA_ADDR_W-1:0] prd_rsp_word_r;
+  logic [AREA_ADDR_W-1:0] prd_return_word_r;
   logic [AREA_WORDS-1:0][AREA_WORD_W-1:0] area_words_r;
   area_t area;
   logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] taps;
@@ -221,7 +222,6 @@ module mk_engine
     prd_rsp_word_r <= prd_word_r;
   end
 
-  logic [AREA_ADDR_W-1:0] prd_return_word_r;
   always_ff @(posedge i_clk) begin
     prd_return_word_r <= prd_rsp_word_r;
     if (prd_pipe_r[RD_LATENCY-1]) begin
