@@ -399,6 +399,11 @@ Verification
        each followed by a dispatch in the cycle of ``o_abort_done``, and the
        three erasure modes
      - 46 cases, no mismatch
+   * - ``make test-engine_global_tdmr``
+     - The same model vectors and encoder cases on a two-reader engine, both
+       readers carrying the sector's samples (the model vectors' second
+       reader has zero taps)
+     - 15 and 46 cases, no mismatch
    * - ``make test-ldpc_engine``
      - The decoder's vector files for both target codes through the engine
        with a model of the slot buffer and no grant, as a first-pass decode
@@ -428,8 +433,9 @@ bit-exactly.
 Not verified
 ~~~~~~~~~~~~
 
-The model vectors have one reader and abort only while the decoder runs. The
-TDMR engine (two readers into the FIR) is linted in the TDMR build but not
-simulated with two readers. Dispatches from samples are not yet issued by
-the scheduler, which ties ``i_dispatch_from_samples`` low until recovery
-jobs use it.
+The model vectors have one reader and abort only while the decoder runs, so
+aborts in the other phases are checked against the stated cycle rules only.
+The two-reader test gives both readers the same samples, so it does not show
+that each reader meets its own taps. Dispatches from samples are not yet
+issued by the scheduler, which ties ``i_dispatch_from_samples`` low until
+recovery jobs use it.
