@@ -400,9 +400,10 @@ Verification
        three erasure modes
      - 46 cases, no mismatch
    * - ``make test-engine_global_tdmr``
-     - The same model vectors and encoder cases on a two-reader engine, both
-       readers carrying the sector's samples (the model vectors' second
-       reader has zero taps)
+     - The same model vectors and encoder cases on a two-reader engine. In
+       the model vectors the second reader has zero taps and carries random
+       samples, and in the encoder cases both readers carry the sector's
+       samples with half the centre tap each
      - 15 and 46 cases, no mismatch
    * - ``make test-ldpc_engine``
      - The decoder's vector files for both target codes through the engine
@@ -435,7 +436,6 @@ Not verified
 
 The model vectors have one reader and abort only while the decoder runs, so
 aborts in the other phases are checked against the stated cycle rules only.
-The two-reader test gives both readers the same samples, so it does not show
-that each reader meets its own taps. Dispatches from samples are not yet
+Dispatches from samples are not yet
 issued by the scheduler, which ties ``i_dispatch_from_samples`` low until
 recovery jobs use it.

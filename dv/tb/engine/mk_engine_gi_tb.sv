@@ -651,7 +651,11 @@ module mk_engine_gi_tb
         expect_keyword("s");
         void'($fscanf(vfd, "%h", word));
         slot_samples[b] = '0;
-        for (int r = 0; r < READERS; r++) slot_samples[b][64*r+:64] = word[63:0];
+        // Give further readers noise, which their zero taps must remove
+        slot_samples[b][63:0] = word[63:0];
+        for (int r = 1; r < READERS; r++) begin
+          for (int l = 0; l < LANES; l++) slot_samples[b][64*r+8*l+:8] = 8'(eng_uniform(-128, 127));
+        end
         slot_samples[b][READERS*64+:8] = word[71:64];
       end
       for (int w = 0; w < INFO_WORDS; w++) slot_bits[w] = 'x;
