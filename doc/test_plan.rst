@@ -65,6 +65,11 @@ is written with the unit.
        iteration limit, abort in mid-layer, dispatch after abort-done
      - ``test-ldpc_codes``, ``test-ldpc_small``, ``test-ldpc_engine``
      - R2
+   * - Engine global iterations, dispatch from samples and erasure modes
+       against the engine model, and an abort in every engine phase followed
+       by a dispatch in the cycle of abort-done
+     - ``test-engine_global``, ``test-engine_global_tdmr``
+     - R2
    * - No layer reads a column before the previous layer writes it
      - ``make formal`` (``ldpc_hazard``, bounded)
      - requirements
