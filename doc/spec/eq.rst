@@ -181,8 +181,11 @@ Capture outputs
 
 The equalizer does not see where the codeword ends, so its capture is taken at
 the close of the gate, and it includes adaptation over the pad and the gate's
-tail. A gate that is held open long after its pad therefore delivers the
-capture after the line pass of its sector has ended.
+tail. The read path writes the capture into the sector's parameter area when
+the sector's stop beat leaves the line detector, so the read gate must close
+at the equalizer before then, that is, fall within about 120 cycles of the
+sector's last pad bit. An assertion in the read path checks that the capture
+belongs to the sector whose area is written.
 
 Pipeline
 ~~~~~~~~

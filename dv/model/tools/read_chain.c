@@ -1,0 +1,661 @@
+// Read chain from ADC words to committed status
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mk_model_be.h"
+#include "mk_model_det.h"
+#include "mk_model_eng.h"
+#include "mk_model_front.h"
+#include "mk_model_itrx.h"
+#include "mk_model_ldpc.h"
+#include "mk_model_w.h"
+
+#define GATES_MAX 64
+#define SETS 16
+#define WORDS_MAX 800000
+#define RESET_CYCLES 4
+#define ROW_LEAD 3
+#define BEATS_MAX 6000
+#define PAYLOAD 32800
+#define LINE_CHARS 512
+
+// Cycles from the chain's beat to the scheduler's sync and line-end events. The read path
+// specification does not state them, so these are estimates: conditioning, the ADC delay,
+// the equalizer and framing ahead of the sync, and the line detector ahead of the line end.
+#define SYNC_DELAY 60
+#define ENGINE_ABORT_SEED 4102
+#define LINE_DELAY 200
+
+typedef struct {
+  long first;
+  long last;
+  int set;
+  int tag;
+  int limit_override;
+
+  // Results
+  int sync;
+  int trunc;
+  int beats;
+  long slot[BEATS_MAX];
+  det_beat_t det[BEATS_MAX];
+  int energy;
+  int energy_known;
+  int status;
+  int iterations;
+  int converged;
+  long decoder_cycles;
+  int corrected;
+  int crc_ok;
+  long sync_index;
+  long stop_index;
+  eng_samples_t samples;
+  eng_area_t area;
+  int *llr;
+} gate_t;
+
+static front_row_t rows[SETS][FRONT_ROWS];
+static int row_seen[SETS][FRONT_ROWS];
+static uint64_t words[WORDS_MAX];
+static gate_t gates[GATES_MAX];
+static int gate_count;
+static ldpc_code_t code;
+static mkw_code_t wcode;
+
+static void fail(const char *text) {
+  printf("read_chain: FAIL %s\n", text);
+  exit(1);
+}
+
+// Rows file: SET ROW HEX with the 128-bit row, word 0 in the last eight digits
+static void read_rows(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  if (!file) fail("cannot read the rows file");
+  while (fgets(line, sizeof line, file)) {
+    int set, row;
+    char hex[64];
+    if (line[0] == '#' || sscanf(line, "%d %d %63s", &set, &row, hex) != 3) continue;
+    if (set < 0 || set >= SETS || row < 0 || row >= FRONT_ROWS || strlen(hex) > 32) fail("bad row line");
+    char padded[33];
+    snprintf(padded, sizeof padded, "%32s", hex);
+    for (int i = 0; i < 32; i++) if (padded[i] == ' ') padded[i] = '0';
+    for (int w = 0; w < 4; w++) {
+      char part[9];
+      memcpy(part, padded + 24 - 8 * w, 8);
+      part[8] = 0;
+      rows[set][row].word[w] = (uint32_t)strtoul(part, NULL, 16);
+    }
+    row_seen[set][row] = 1;
+  }
+  fclose(file);
+}
+
+// Samples file of the channel generator: one hex word per cycle, 8-bit samples of ADC code x 4
+static long read_samples(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  long count = 0;
+  if (!file) fail("cannot read the samples file");
+  while (fgets(line, sizeof line, file)) {
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (count >= WORDS_MAX) fail("too many sample words");
+    words[count++] = strtoull(line, NULL, 16);
+  }
+  fclose(file);
+  return count;
+}
+
+// Detector parameters of a set
+static void det_param_of(int set, det_param_t *param) {
+  const front_row_t *target = &rows[set][FRONT_ROW_TARGET];
+  uint8_t vector[1280];
+  memset(param, 0, sizeof(*param));
+  param->g1 = front_row_signed(target, 0, 8);
+  param->g2 = front_row_signed(target, 8, 8);
+  param->head_known = (int)front_row_field(&rows[set][22], 0, 1);
+  param->pad_known = (int)front_row_field(&rows[set][22], 1, 1);
+
+  // Head: the last four bits of SM1, most recent in bit 0 (SM2 and gap off)
+  front_frame_zone_t frame;
+  front_frame_zone(&frame, &rows[set][FRONT_ROW_FRAME], &rows[set][FRONT_ROW_MARKS]);
+  if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
+  for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
+  param->pad = frame.pad_pattern & 0xff;
+
+  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&rows[set][12 + b / 128], b % 128, 1);
+  for (int c = 0; c < DET_CONDITIONS; c++) {
+    int field[6] = {0};
+    const int width[6] = {7, 7, 7, 6, 8, 5};
+    int low = 40 * c;
+    for (int f = 0; f < 6; f++) {
+      for (int i = 0; i < width[f]; i++) field[f] |= vector[low + i] << i;
+      if (f < 4 && (field[f] >> (width[f] - 1))) field[f] -= 1 << width[f];
+      low += width[f];
+    }
+    param->cond[c] = (det_cond_t){field[0], field[1], field[2], field[3], field[4], field[5]};
+  }
+}
+
+// Commit checks: corrected bits against the first-pass signs, then descramble and check the CRC
+static void commit_of(const gate_t *gate, const uint8_t *decision, int *corrected, int *crc_ok) {
+  static uint8_t payload[PAYLOAD];
+  uint8_t bytes[4096];
+  uint32_t crc = 0;
+
+  *corrected = 0;
+  for (int j = 0; j < PAYLOAD; j++) {
+    payload[j] = decision[j];
+    *corrected += decision[j] != (gate->llr[j] < 0);
+  }
+  if (*corrected > 65535) *corrected = 65535;
+  mkw_scramble((uint16_t)gate->area.seed, payload, PAYLOAD);
+  memset(bytes, 0, sizeof bytes);
+  for (int j = 0; j < 32768; j++) bytes[j / 8] |= (uint8_t)(payload[j] << (j % 8));
+  for (int j = 0; j < 32; j++) crc |= (uint32_t)payload[32768 + j] << j;
+  *crc_ok = mkw_crc32(bytes, sizeof bytes) == crc;
+}
+
+// First-pass LLRs in the column format of the decoder vectors
+static void write_llr(const char *prefix, int index, const gate_t *gate) {
+  char path[1024];
+  snprintf(path, sizeof path, "%s%d.llr", prefix, index);
+  FILE *file = fopen(path, "w");
+  if (!file) fail("cannot write an LLR file");
+  fprintf(file, "# first-pass LLRs of gate %d, tag 0x%04x, generated by read_chain\n", index, gate->tag);
+  for (int column = 0; column < code.nb; column++) {
+    fputs("l ", file);
+    for (int d = code.z * 6 / 4 - 1; d >= 0; d--) {
+      int nibble = 0;
+      for (int bit = 3; bit >= 0; bit--) {
+        int position = 4 * d + bit;
+        int value = gate->llr[column * code.z + position / 6] & 0x3f;
+        nibble = (nibble << 1) | ((value >> (position % 6)) & 1);
+      }
+      fputc("0123456789abcdef"[nibble], file);
+    }
+    fputc('\n', file);
+  }
+  fclose(file);
+}
+
+// Hex of count fields of width bits, field 0 in the low bits
+static void put_hex(FILE *file, const char *key, const int *values, int count, int width) {
+  int digits = (count * width + 3) / 4;
+  fprintf(file, "%s ", key);
+  for (int d = digits - 1; d >= 0; d--) {
+    int nibble = 0;
+    for (int b = 3; b >= 0; b--) {
+      int position = 4 * d + b;
+      int field = position / width;
+      int bit = field < count ? (values[field] >> (position % width)) & 1 : 0;
+      nibble = (nibble << 1) | bit;
+    }
+    fputc("0123456789abcdef"[nibble], file);
+  }
+  fputc('\n', file);
+}
+
+// One engine case: slot contents in, engine outputs expected
+static void engine_case(FILE *file, int index, const gate_t *gate, int from_samples, int grant, long abort_offset) {
+  static int values[ENG_BEATS_MAX];
+  static uint8_t decision[LDPC_NB_MAX * LDPC_Z_MAX];
+  uint32_t area[ENG_AREA_WORDS][8];
+  eng_result_t run;
+  int words = 129 + code.mb;
+
+  if (eng_run(&code, gate->llr, &gate->samples, &gate->area, from_samples, grant, abort_offset, &run, decision)) {
+    fail("engine model failed");
+  }
+  fprintf(file, "case %d %d %d %ld\n", index, from_samples, grant, abort_offset);
+  eng_area_pack(&gate->area, area);
+  for (int w = 0; w < ENG_AREA_WORDS; w++) {
+    fputs("a ", file);
+    for (int k = 7; k >= 0; k--) fprintf(file, "%08x", area[w][k]);
+    fputc('\n', file);
+  }
+  for (int w = 0; w < words; w++) {
+    int column = w <= 128 ? w : code.k + w - 129;
+    for (int i = 0; i < code.z; i++) values[i] = gate->llr[column * code.z + i] & 0x3f;
+    put_hex(file, "l", values, code.z, 6);
+  }
+  for (int b = 0; b < gate->samples.beats; b++) {
+    for (int l = 0; l < 8; l++) values[l] = (uint8_t)gate->samples.x[b][0][l];
+    values[8] = gate->samples.erase[b];
+    put_hex(file, "s", values, 9, 8);
+  }
+  if (abort_offset > 0) {
+    fprintf(file, "x %ld\n", run.abort_done);
+    return;
+  }
+  int iterations = 0;
+  for (int r = 0; r < run.runs; r++) {
+    iterations += run.iterations[r];
+    fprintf(file, "# run %d: start %ld, decoder cycles %ld, iterations %d, converged %d\n", r, run.start[r],
+            run.cycles[r], run.iterations[r], run.converged[r]);
+  }
+  for (int c = 0; c <= 128; c++) {
+    for (int i = 0; i < code.z; i++) values[i] = decision[c * code.z + i];
+    put_hex(file, "d", values, code.z, 1);
+  }
+  long cycles = run.done[run.runs - 1];
+  fprintf(file, "r %d %d %d %ld\n", run.converged[run.runs - 1] ? 0 : 1, iterations > 255 ? 255 : iterations,
+          run.runs - 1, cycles > 65535 ? 65535 : cycles);
+}
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
+          "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
+          "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
+          "                  [--engine-vectors FILE CASES]\n"
+          "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
+          "  --backend every engine run may take GLOBAL_LIMIT global iterations.\n");
+  exit(2);
+}
+
+int main(int argc, char **argv) {
+  const char *code_dir = NULL, *code_name = NULL, *rows_path = NULL, *samples_path = NULL;
+  const char *llr_prefix = NULL;
+  const char *engine_path = NULL;
+  int engine_cases = 0;
+  int det_phase = 0;
+  int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2;
+  int ready_mode = 0, ready_period = 0;
+  long ready_hold = 0, credit_cap = 0;
+  long sync_delay = SYNC_DELAY, line_delay = LINE_DELAY;
+  static char path[1024];
+
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--code") && i + 2 < argc) {
+      code_dir = argv[++i];
+      code_name = argv[++i];
+    } else if (!strcmp(argv[i], "--rows") && i + 1 < argc) {
+      rows_path = argv[++i];
+    } else if (!strcmp(argv[i], "--samples") && i + 1 < argc) {
+      samples_path = argv[++i];
+    } else if (!strcmp(argv[i], "--gate") && i + 4 < argc && gate_count < GATES_MAX) {
+      gate_t *gate = &gates[gate_count++];
+      gate->first = atol(argv[++i]);
+      gate->last = atol(argv[++i]);
+      gate->set = atoi(argv[++i]);
+      gate->tag = (int)strtol(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--gates") && i + 1 < argc) {
+      FILE *file = fopen(argv[++i], "r");
+      char line[LINE_CHARS];
+      if (!file) fail("cannot read the gates file");
+      while (fgets(line, sizeof line, file)) {
+        long first, last;
+        int set;
+        unsigned tag;
+        if (line[0] == '#' || sscanf(line, "%ld %ld %d %x", &first, &last, &set, &tag) != 4) continue;
+        if (gate_count >= GATES_MAX) fail("too many gates");
+        gates[gate_count].first = first;
+        gates[gate_count].last = last;
+        gates[gate_count].set = set;
+        gates[gate_count].tag = (int)tag;
+        gate_count++;
+      }
+      fclose(file);
+    } else if (!strcmp(argv[i], "--det-phase") && i + 1 < argc) {
+      det_phase = atoi(argv[++i]) & 3;
+    } else if (!strcmp(argv[i], "--backend") && i + 3 < argc) {
+      backend = 1;
+      be_slots = atoi(argv[++i]);
+      be_engines = atoi(argv[++i]);
+      be_recovery = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--delays") && i + 2 < argc) {
+      sync_delay = atol(argv[++i]);
+      line_delay = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--ready") && i + 3 < argc) {
+      ready_mode = atoi(argv[++i]);
+      ready_period = atoi(argv[++i]);
+      ready_hold = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--credit-cap") && i + 1 < argc) {
+      credit_cap = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--engine-vectors") && i + 2 < argc) {
+      engine_path = argv[++i];
+      engine_cases = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
+      llr_prefix = argv[++i];
+    } else {
+      usage();
+    }
+  }
+  if (!code_dir || !rows_path || !samples_path || gate_count == 0) usage();
+
+  // Code for the decoder and for the scrambler and CRC helpers
+  snprintf(path, sizeof path, "%s/%s_dec.hex", code_dir, code_name);
+  if (ldpc_code_read(&code, 256, path)) fail("cannot read the decoder list");
+  if (ldpc_code_check(&code, path, sizeof path)) fail("decoder list rejected");
+  code.payload = PAYLOAD;
+  if (mkw_code_read(&wcode, code_dir, code_name) || mkw_code_check(&wcode)) fail("cannot read the code");
+  read_rows(rows_path);
+  long word_count = read_samples(samples_path);
+  for (int g = 0; g < gate_count; g++) {
+    if (gates[g].last >= word_count || gates[g].first > gates[g].last) fail("gate outside the samples");
+    if (g > 0 && gates[g].first <= gates[g - 1].last) fail("gates overlap");
+    for (int r = 0; r < 26; r++) {
+      if ((r <= 8 || (r >= 12 && r <= 22) || r >= 24) && !row_seen[gates[g].set][r]) fail("a row of a gate's set is missing");
+    }
+  }
+
+  static front_cond_t cond;
+  static itrx_t itr;
+  static front_eq_t eq;
+  static front_frame_t frame;
+  front_cond_reset(&cond);
+  itrx_tables_init();
+  itrx_init(&itr, 1);
+  front_eq_reset(&eq, 1);
+  front_frame_reset(&frame);
+
+  int beat_gate = -1;
+  int open_gate = -1;
+  long cycles = word_count + 400;
+  front_energy_t energy[8];
+  int energy_count = 0;
+
+  for (long c = -RESET_CYCLES; c < cycles; c++) {
+    itrx_in_t in;
+    memset(&in, 0, sizeof(in));
+    in.rst_n = c >= 0;
+
+    // Condition the word and mark the gate's first word and the first word after it
+    if (c >= 0) {
+      int adc[FRONT_LANES], out[FRONT_LANES];
+      front_mark_t mark = {0, 0, 0, 0, 0};
+      uint64_t word = c < word_count ? words[c] : 0;
+      for (int g = 0; g < gate_count; g++) {
+        if (gates[g].first == c) {
+          mark.start = 1;
+          mark.set = gates[g].set;
+          mark.tag = gates[g].tag;
+          mark.record = g;
+          for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
+        }
+        if (gates[g].last + 1 == c) mark.stop = 1;
+      }
+      for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
+      front_cond_word(&cond, adc, &mark, out);
+      for (int l = 0; l < FRONT_LANES; l++) in.data[0] |= (uint64_t)(out[l] & 0xff) << (8 * l);
+      in.start = mark.start;
+      in.stop = mark.stop;
+      in.set = (unsigned)mark.set;
+      in.tag = (unsigned)mark.tag;
+      in.record = (unsigned)mark.record;
+
+      // Row 0 of the next gate a few cycles ahead of its first word
+      for (int g = 0; g < gate_count; g++) {
+        if (gates[g].first - ROW_LEAD == c || (c == 0 && gates[g].first < ROW_LEAD)) {
+          in.zrow_valid = 1;
+          in.zrow_set = (unsigned)gates[g].set;
+          in.zrow_index = 0;
+          memcpy(in.zrow_word, rows[gates[g].set][0].word, sizeof(in.zrow_word));
+        }
+      }
+    }
+    itrx_step(&itr, &in);
+    if (c < 0 || !itr.out.valid) continue;
+
+    // Equalizer beat, with the gate's rows taken at its start marker
+    int x[FRONT_READERS][FRONT_LANES] = {{0}};
+    front_mark_t mark = {itr.out.start, itr.out.stop, (int)itr.out.set, (int)itr.out.tag, (int)itr.out.record};
+    for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
+    if (mark.start) {
+      beat_gate = mark.record;
+      for (int r = 0; r < FRONT_ROWS; r++) {
+        front_eq_row(&eq, r, &rows[gates[beat_gate].set][r]);
+        front_frame_row(&frame, r, &rows[gates[beat_gate].set][r]);
+      }
+    }
+    front_eq_beat_t eq_out;
+    energy_count = 0;
+    if (!front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count)) continue;
+    for (int e = 0; e < energy_count; e++) {
+      if (energy[e].record >= 0 && energy[e].record < gate_count) {
+        gates[energy[e].record].energy = energy[e].value;
+        gates[energy[e].record].energy_known = energy[e].known;
+      }
+    }
+
+    // Framing, codeword beats to the line detector
+    front_cw_beat_t cw[2];
+    front_event_t events[2];
+    int emitted = 0;
+    int event_count = front_frame_beat(&frame, &eq_out, code.mb, cw, &emitted, events);
+    for (int e = 0; e < event_count; e++) {
+      int g = events[e].record;
+      if (g < 0 || g >= gate_count) continue;
+      if (events[e].kind == FRONT_EVENT_SYNC) {
+        gates[g].sync = 1;
+        gates[g].beats = 0;
+        gates[g].sync_index = c;
+        open_gate = g;
+      }
+      if (events[e].kind == FRONT_EVENT_TRUNC) gates[g].trunc = 1;
+    }
+    for (int k = 0; k < emitted; k++) {
+      if (open_gate < 0 || cw[k].closing) continue;
+      gate_t *gate = &gates[open_gate];
+      if (cw[k].first) gate->beats = 0;
+      if (gate->beats >= BEATS_MAX) fail("too many codeword beats");
+      det_beat_t *beat = &gate->det[gate->beats];
+      memset(beat, 0, sizeof(*beat));
+      beat->valid = 1;
+      beat->start = cw[k].first;
+      beat->stop = cw[k].last;
+      for (int l = 0; l < FRONT_LANES; l++) {
+        beat->y[l] = cw[k].y[l];
+        beat->erase[l] = (cw[k].erase >> l) & 1;
+        if (gate->beats < ENG_BEATS_MAX) gate->samples.x[gate->beats][0][l] = (int8_t)cw[k].x[0][l];
+      }
+      if (gate->beats < ENG_BEATS_MAX) gate->samples.erase[gate->beats] = (uint8_t)cw[k].erase;
+      if (cw[k].last) gate->stop_index = c;
+      gate->slot[gate->beats] = c + det_phase;
+      gate->beats++;
+    }
+  }
+
+  // Line detector, slot store and first decode of each gate
+  int transmitted = mkw_transmitted_bits(&wcode);
+  int expected_beats = transmitted / 8 + 1;
+  int k_bits = code.k * code.z;
+  uint8_t *decision = malloc((size_t)(code.nb * code.z));
+
+  for (int g = 0; g < gate_count; g++) {
+    gate_t *gate = &gates[g];
+    if (!gate->sync) {
+      gate->status = 5;
+      continue;
+    }
+    if (gate->trunc || gate->beats != expected_beats) {
+      gate->status = 6;
+      continue;
+    }
+
+    // Place the beats on their slots, holes in between
+    long base = gate->slot[0] - (gate->slot[0] & 3);
+    long span = gate->slot[gate->beats - 1] - base + 1;
+    det_beat_t *stream = calloc((size_t)span, sizeof(det_beat_t));
+    int *out = calloc((size_t)span * 8, sizeof(int));
+    det_param_of(gate->set, &gate->area.det);
+    for (int b = 0; b < gate->beats; b++) stream[gate->slot[b] - base] = gate->det[b];
+    if (det_fixed_run(stream, (int)span, &gate->area.det, 1, out)) fail("detector model failed");
+
+    // Slot words: beats to columns, the partly shortened column padded with known zeros
+    gate->llr = malloc(sizeof(int) * (size_t)(code.nb * code.z));
+    for (int j = 0; j < code.nb * code.z; j++) gate->llr[j] = 31;
+    for (int b = 0; b + 1 < gate->beats; b++) {
+      for (int l = 0; l < 8; l++) {
+        int t = 8 * b + l;
+        int j = t < PAYLOAD ? t : t + k_bits - PAYLOAD;
+        gate->llr[j] = out[8 * (gate->slot[b] - base) + l];
+      }
+    }
+    free(stream);
+    free(out);
+
+    // Parameter area from the gate's set, kept samples from framing
+    front_eq_zone_t taps;
+    front_eq_zone(&taps, &rows[gate->set][FRONT_ROW_FIR]);
+    memcpy(gate->area.tap, taps.tap, sizeof(gate->area.tap));
+    gate->area.seed = (int)front_row_field(&rows[gate->set][24], 0, 16);
+    gate->area.iter_limit = (int)front_row_field(&rows[gate->set][25], 0, 8);
+    gate->area.global_limit = (int)front_row_field(&rows[gate->set][25], 76, 3);
+    gate->area.set = gate->set;
+    gate->area.tag = gate->tag;
+    gate->samples.readers = 1;
+    gate->samples.beats = gate->beats;
+
+    if (llr_prefix) write_llr(llr_prefix, g, gate);
+  }
+
+  // Engine vectors: every granted global, none granted, a dispatch from samples and aborts
+  if (engine_path) {
+    FILE *file = fopen(engine_path, "w");
+    chan_rng_t rng;
+    int written = 0;
+    if (!file) fail("cannot write the engine vectors");
+    chan_rng_seed(&rng, ENGINE_ABORT_SEED);
+    fprintf(file, "# engine vectors generated by read_chain, do not edit\n");
+    fprintf(file, "code %d %d %d %d %d\n", code.z, code.mb, code.nb, PAYLOAD, code.blocks);
+    for (int b = 0; b < code.blocks; b++) {
+      int last = b + 1 == code.blocks || code.layer[b + 1] != code.layer[b];
+      fprintf(file, "e %05x\n", (unsigned)(code.column[b] | (code.shift[b] << 8) | (last << 16)));
+    }
+    for (int g = 0; g < gate_count && written < engine_cases; g++) {
+      gate_t *gate = &gates[g];
+      eng_result_t probe;
+      if (!gate->llr) continue;
+      eng_run(&code, gate->llr, &gate->samples, &gate->area, 0, gate->area.global_limit, 0, &probe, NULL);
+      int kind = written % 4;
+      if (kind == 0 || probe.runs == 1) {
+        engine_case(file, written++, gate, 0, gate->area.global_limit, 0);
+      } else if (kind == 1) {
+        engine_case(file, written++, gate, 0, 0, 0);
+      } else if (kind == 2) {
+        engine_case(file, written++, gate, 1, gate->area.global_limit, 0);
+      } else {
+        long total = probe.done[probe.runs - 1];
+        long abort_offset = 1 + (long)(chan_rng_next(&rng) % (uint64_t)(total - 1));
+        engine_case(file, written++, gate, 0, gate->area.global_limit, abort_offset);
+      }
+      printf("read_chain: engine case %d from gate %d\n", written - 1, g);
+    }
+    fprintf(file, "end %d\n", written);
+    fclose(file);
+  }
+
+  // Back end: every gate through the scheduler and the engines, or each engine run alone
+  static be_sector_t sectors[GATES_MAX];
+  be_result_t be_result;
+  if (backend) {
+    be_cfg_t cfg;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.slots = be_slots;
+    cfg.engines = be_engines;
+    cfg.recovery_slots = be_recovery;
+    cfg.param_latency = 8;
+    cfg.commit_lead = 4;
+    cfg.commit_queue = 4;
+    cfg.ready.mode = ready_mode;
+    cfg.ready.period = ready_period;
+    cfg.ready.seed = 1;
+    cfg.ready.hold_until = ready_hold;
+    cfg.code = &code;
+    cfg.max_cycles = 50000000;
+    for (int g = 0; g < gate_count; g++) {
+      gate_t *gate = &gates[g];
+      be_sector_t *sector = &sectors[g];
+      const front_row_t *back = &rows[gate->set][25];
+      memset(sector, 0, sizeof(*sector));
+      sector->gate_cycle = gate->first;
+      sector->sync_cycle = gate->status == 5 ? -1 : gate->sync_index + sync_delay;
+      sector->line_end_cycle = gate->status == 5 ? gate->last + sync_delay : gate->stop_index + line_delay;
+      sector->trunc_cycle = gate->status == 6 ? gate->stop_index + sync_delay : -1;
+      sector->tag = gate->tag;
+      sector->set = gate->set;
+      sector->zone.iter_limit = (int)front_row_field(back, 0, 8);
+      sector->zone.budget = front_row_field(back, 8, 20);
+      sector->zone.sector_time = front_row_field(back, 28, 16);
+      sector->zone.commit_time = front_row_field(back, 44, 16);
+      sector->zone.global_cost = front_row_field(back, 60, 16);
+      sector->zone.global_limit = (int)front_row_field(back, 76, 3);
+      sector->zone.credit_cap = credit_cap;
+      sector->llr = gate->llr;
+      sector->samples = gate->llr ? &gate->samples : NULL;
+      sector->area = gate->area;
+    }
+    if (be_run(&cfg, sectors, gate_count, &be_result)) fail("back-end model did not finish");
+  }
+
+  // Final decisions, commit checks and one result line per gate
+  int failures = 0;
+  for (int g = 0; g < gate_count; g++) {
+    gate_t *gate = &gates[g];
+    eng_result_t run;
+    int globals = gate->area.global_limit;
+    int first_iterations = 0, first_converged = 0;
+    long first_cycles = 0;
+    int status = gate->status;
+    int iterations = 0, corrected = 0, has_data = 0;
+    long cycles = 0;
+
+    if (gate->llr) {
+      if (eng_run(&code, gate->llr, &gate->samples, &gate->area, 0, 0, 0, &run, NULL)) fail("engine model failed");
+      first_iterations = run.iterations[0];
+      first_converged = run.converged[0];
+      first_cycles = run.cycles[0];
+    }
+    if (backend) {
+      be_sector_t *sector = &sectors[g];
+      status = sector->status;
+      globals = sector->globals;
+      has_data = sector->has_data;
+      if (!sector->decoded) globals = 0;
+    } else if (gate->llr) {
+      has_data = 1;
+    }
+    if (has_data && gate->llr && (!backend || sectors[g].decoded)) {
+      if (eng_run(&code, gate->llr, &gate->samples, &gate->area, 0, globals, 0, &run, decision)) {
+        fail("engine model failed");
+      }
+      int crc_ok;
+      for (int r = 0; r < run.runs; r++) iterations += run.iterations[r];
+      if (iterations > 255) iterations = 255;
+      globals = run.runs - 1;
+      cycles = run.done[run.runs - 1];
+      commit_of(gate, decision, &corrected, &crc_ok);
+      if (!backend) status = !run.converged[run.runs - 1] ? 1 : crc_ok ? 0 : 3;
+    } else if (backend && has_data) {
+      globals = 0;
+    }
+    failures += status != 0;
+    printf("gate %d tag 0x%04x status %d iterations %d globals %d corrected %d energy %d energy_known %d "
+           "first_iterations %d first_converged %d first_cycles %ld cycles %ld",
+           g, gate->tag, status, iterations, globals, corrected, has_data ? gate->energy : 0, gate->energy_known,
+           first_iterations, first_converged, first_cycles, cycles);
+    if (backend) {
+      be_sector_t *sector = &sectors[g];
+      printf(" sync %ld line_end %ld dispatch %ld engine %d done %ld deadline %ld commit %ld busy %ld%s",
+             sector->sync_cycle, sector->line_end_cycle, sector->dispatch_cycle, sector->dispatch_engine,
+             sector->done_cycle, sector->deadline, sector->commit_done, sector->busy_cycles,
+             sector->forced ? " forced" : "");
+    }
+    printf("\n");
+  }
+  if (backend) {
+    printf("read_chain: back end %ld cycles, %d committed, %d forced, %d refused, OK %d, ITER %d, DEADLINE %d, "
+           "pool %ld to %ld, %ld engine cycles per sector\n",
+           be_result.cycles, be_result.committed, be_result.forced, be_result.refused, be_result.status_count[0],
+           be_result.status_count[1], be_result.status_count[2], be_result.pool_min, be_result.pool_max,
+           be_result.committed ? be_result.engine_busy / be_result.committed : 0);
+    if (be_result.out_of_order) fail("back end committed out of order");
+  }
+  printf("read_chain: %d gates, %d not OK\n", gate_count, failures);
+  free(decision);
+  return 0;
+}
