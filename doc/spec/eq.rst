@@ -182,10 +182,11 @@ Capture outputs
 The equalizer does not see where the codeword ends, so its capture is taken at
 the close of the gate, and it includes adaptation over the pad and the gate's
 tail. The read path writes the capture into the sector's parameter area when
-the sector's stop beat leaves the line detector, so the read gate must close
-at the equalizer before then, that is, fall within about 120 cycles of the
-sector's last pad bit. An assertion in the read path checks that the capture
-belongs to the sector whose area is written.
+the sector's stop beat leaves the line detector, 129 cycles after it entered
+it. The read gate must therefore fall early enough for its stop marker to pass
+the equalizer before then. An assertion in the read path checks that the
+capture belongs to the sector whose area is written. A longer gate is not
+supported yet.
 
 Pipeline
 ~~~~~~~~
