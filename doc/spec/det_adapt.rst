@@ -106,6 +106,11 @@ them at the sector's start beat. It keeps its live values instead when
 all ten rows 12 to 21 came from the working copy and its live values belong
 to the same set. After reset it holds no live values.
 
+A start beat that arrives while the sector is open comes from a later sync
+match with fewer errors, which restarts the sector's codeword. It is a load
+like any other, except that the unit always loads the rows, because the live
+values may already hold updates from the abandoned start.
+
 In the cycle after the stop beat the unit presents the 32 conditions' fields
 of *V*\ (*q* − 1) as rows 12 to 21, with the sector's record number
 (``o_cap_valid`` one cycle high, ``o_cap_record``, ``o_cap_rows``). The weights and offsets

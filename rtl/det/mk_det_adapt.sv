@@ -166,9 +166,9 @@ module mk_det_adapt
     end
   end
 
-  // Load at the start beat, or keep live values of the same set sent from the working copy
+  // Load at a start beat, keep live values of the same set, reload when a better sync restarts
   assign load = i_det_valid && i_det_start;
-  assign keep = live_valid_r && (live_set_r == cur_set_r) && (&cur_work_r);
+  assign keep = live_valid_r && !open_r && (live_set_r == cur_set_r) && (&cur_work_r);
   assign close = i_det_valid && i_det_stop && open_r;
   assign update = i_det_valid && open_r && !i_det_start && !i_det_stop && grad_valid
       && (count_r >= LOAD_COUNT_W'(UPDATE_LAG)) && enable_r;
@@ -352,9 +352,10 @@ module mk_det_adapt
   a_wb_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close && enable_r |-> !o_wb_valid);
 
-  // Check that every start beat finds the sector closed
-  a_start_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !open_r);
+  // Check that a start beat inside an open sector restarts the same record
+  a_restart_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && open_r |-> i_record == live_record_r);
 `endif
 
 endmodule
