@@ -68,9 +68,14 @@ result, the fix now in the design, and the test or run that covers it.
      - medium
      - A per-set software-write flag. Live values are kept only when neither
        restore nor that flag is set, and write-back skips the rows software
-       wrote during the gate.
-     - ``test-top_regs`` (flags, restore and write-back skipping).
-       Adaptation is not built, so no unit writes back yet.
+       wrote during the gate. The broadcast flags each adaptive row with the
+       copy it came from, and a unit drops its queued write-back once a later
+       broadcast of the same set reaches it.
+     - ``test-top_regs`` (flags, restore, write-back skipping, copy flag of
+       every row), ``test-eq_lms`` and ``test-det_adapt`` (live values kept,
+       programmed copy reloaded, superseded write-back dropped). The
+       top-level test with restore and a software write in mid-gate is not
+       written yet.
    * - R6
      - Correcting phase at the first estimate and loading the integrator at
        the second leaves 26% timing error at bit 96 at ratio 1.02.
