@@ -206,8 +206,9 @@ Verification
 ``make test-eq_lms`` drives ``mk_eq`` alone with samples from
 ``dv/gen/eq_lms_case.py``: a known five-tap channel with noise, seven read
 gates with random input gaps, and least-squares fits that NumPy computes from
-the same samples and the sent bits. No bit-exact model of the adaptation is
-used by these tests. The tolerances were fixed before the first run.
+the same samples and the sent bits. Two more gates, drawn from their own
+generator, check reset. No bit-exact model of the adaptation is used by these
+tests. The tolerances were fixed before the first run.
 
 .. list-table::
    :header-rows: 1
@@ -222,9 +223,12 @@ used by these tests. The tolerances were fixed before the first run.
        values, a gate sent from the programmed copy reloads it, freeze holds
        every value, ``G1_LIMIT`` holds *g1* at the limit, write-back sends
        rows 4 to 7 in order with the reserved bits as loaded, a later
-       broadcast of the same set drops a pending write-back, and a gate with
-       ``ADAPT_CTRL.EQ`` clear changes nothing and writes nothing back
-     - Pass, 70 checks, 20 write-back rows, largest tap difference 1.08 LSB
+       broadcast of the same set drops a pending write-back, a gate with
+       ``ADAPT_CTRL.EQ`` clear changes nothing and writes nothing back, a
+       reset in mid-gate leaves no capture and no write-back, and the next
+       gate on the set loads its rows although they came from the working
+       copy
+     - Pass, 87 checks, 24 write-back rows, largest tap difference 1.08 LSB
    * - ``make test-eq_lms_joint``
      - Taps and target adapted together over 8,000 beats end within 6 LSB
        and 3 LSB of the joint least-squares fit

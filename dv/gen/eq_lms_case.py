@@ -57,20 +57,31 @@ def main():
         dict(kind="held", set=9, beats=400, work=1, adapt=1),
         dict(kind="off", set=9, beats=400, work=1, adapt=0),
     ]
+    # A gate cut by reset, then a gate that must load although its rows came from the working copy
+    extra = [
+        dict(kind="cut", set=9, beats=400, work=1, adapt=1),
+        dict(kind="after", set=9, beats=300, work=1, adapt=1),
+    ]
     gap = 160
-    total = sum(g["beats"] for g in gates) + gap * (len(gates) + 1)
+    base = sum(g["beats"] for g in gates) + gap * (len(gates) + 1)
+    more = sum(g["beats"] for g in extra) + gap * len(extra)
+    total = base + more
+    gates += extra
 
-    # Draw bits and samples, each reader with its own noise
-    bits = rng.integers(0, 2, total * LANES + 64)
-    symbols = 2.0 * bits - 1.0
-    clean = np.zeros(total * LANES)
-    for i, c in enumerate(CHANNEL):
-        clean += c * symbols[32 - i + CURSOR:32 - i + CURSOR + total * LANES]
-    a = symbols[32:32 + total * LANES]
+    # Draw bits and samples, each reader with its own noise, the reset gates from their own generator
+    a = np.zeros(total * LANES)
     x = np.zeros((readers, total * LANES), dtype=int)
-    for r in range(readers):
-        noisy = AMPLITUDE * clean + SIGMA * rng.standard_normal(total * LANES)
-        x[r] = np.clip(np.round(noisy), -128, 127).astype(int)
+    for first_beat, count, source in ((0, base, rng), (base, more, np.random.default_rng(args.seed + 1))):
+        bits = source.integers(0, 2, count * LANES + 64)
+        symbols = 2.0 * bits - 1.0
+        clean = np.zeros(count * LANES)
+        for i, c in enumerate(CHANNEL):
+            clean += c * symbols[32 - i + CURSOR:32 - i + CURSOR + count * LANES]
+        span = slice(first_beat * LANES, (first_beat + count) * LANES)
+        a[span] = symbols[32:32 + count * LANES]
+        for r in range(readers):
+            noisy = AMPLITUDE * clean + SIGMA * source.standard_normal(count * LANES)
+            x[r][span] = np.clip(np.round(noisy), -128, 127).astype(int)
 
     # Mistuned start, a single centre tap on reader 0
     start = np.zeros((readers, TAPS), dtype=int)
@@ -130,6 +141,12 @@ def main():
             ctrl = control(13, 12, 1, 0, limit, 127)
             expect_taps = taps
             expect_g = (limit, joint[2])
+        elif kind == "after":
+            taps = start + 9
+            g1, g2 = 17, -4
+            ctrl = control(13, 12, 1, 1, 127, 127)
+            expect_taps = taps
+            expect_g = (g1, g2)
         else:
             taps = start - 7
             g1, g2 = 11, 3

@@ -78,7 +78,8 @@ module mk_eq_lms_tb;
   logic [READERS*LANES*SAMPLE_W-1:0] beats[MAX_BEATS];
   int beat_count;
   wb_t wbs[$];
-  cap_t caps[$];
+  cap_t caps[int];
+  int last_gate = -1;
   int current_gate = -1;
   int errors = 0;
   int checks = 0;
@@ -177,6 +178,17 @@ module mk_eq_lms_tb;
         @(negedge clk);
         valid = 1'b0;
       end
+      // Reset in the middle of the gate that reset cuts
+      for (int g = 0; g < gate_count; g++) begin
+        if (gates[g].kind == "cut" && b == gates[g].first + gates[g].beats / 2) begin
+          @(negedge clk);
+          valid = 1'b0;
+          rst_n = 1'b0;
+          repeat (3) @(negedge clk);
+          rst_n = 1'b1;
+          $display("mk_eq_lms_tb: reset in gate %0d at beat %0d", g, b);
+        end
+      end
       @(negedge clk);
       valid = 1'b1;
       x = beats[b];
@@ -218,12 +230,13 @@ module mk_eq_lms_tb;
 
   always @(posedge clk) begin
     if (rst_n && cap_valid) begin
-      caps.push_back('{record: cap_record, set: cap_set, taps: cap_tap, g1: cap_g1, g2: cap_g2});
-      $display("mk_eq_lms_tb: gate %0d closed, record %0d set %0d, g1 %0d g2 %0d", caps.size() - 1,
+      last_gate = int'(cap_record) - 3;
+      caps[last_gate] = '{record: cap_record, set: cap_set, taps: cap_tap, g1: cap_g1, g2: cap_g2};
+      $display("mk_eq_lms_tb: gate %0d closed, record %0d set %0d, g1 %0d g2 %0d", last_gate,
                cap_record, cap_set, $signed(cap_g1), $signed(cap_g2));
     end
     if (rst_n && wb_valid && wb_ready) begin
-      wbs.push_back('{gate: caps.size() - 1, set: wb_set, row: wb_row, data: wb_data});
+      wbs.push_back('{gate: last_gate, set: wb_set, row: wb_row, data: wb_data});
     end
   end
 
@@ -304,10 +317,21 @@ module mk_eq_lms_tb;
     logic [ZROW_W-1:0] loaded[5];
     string only;
     if (!$value$plusargs("only=%s", only)) only = "";
-    check(caps.size() == gate_count, $sformatf("%0d captures for %0d gates", caps.size(),
-                                               gate_count));
-    for (int g = 0; g < gate_count && g < caps.size(); g++) begin
-      cap_t c = caps[g];
+    for (int g = 0; g < gate_count; g++) begin
+      cap_t c;
+      // A gate cut by reset never closes, every other gate closes once
+      if (gates[g].kind == "cut") begin
+        if (only != "joint") begin
+          check(!caps.exists(g), $sformatf("gate %0d cut by reset was captured", g));
+          check_none(g);
+        end
+        continue;
+      end
+      if (!caps.exists(g)) begin
+        fail($sformatf("gate %0d was never captured", g));
+        continue;
+      end
+      c = caps[g];
       // Check the joint gate in its own test target, which is a known failure
       if ((only == "joint") != (gates[g].kind == "joint")) begin
         $display("mk_eq_lms_tb: gate %0d %s not checked in this run", g, gates[g].kind);
@@ -362,6 +386,13 @@ module mk_eq_lms_tb;
         end
         "held": begin
           check_none(g);
+        end
+        "after": begin
+          check_taps(g, c, 1'b1, "the rows sent after reset");
+          check($signed(c.g1) == int'(gates[g].g[0]) && $signed(c.g2) == int'(gates[g].g[1]),
+                $sformatf("gate %0d target not loaded after reset", g));
+          for (int k = 0; k < WB_ROWS; k++) want[k] = gates[g].rows[k];
+          check_rows(g, g, want);
         end
         "off": begin
           check(c.taps == caps[g-1].taps && c.g1 == caps[g-1].g1 && c.g2 == caps[g-1].g2,
