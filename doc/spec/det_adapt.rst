@@ -166,8 +166,9 @@ on equalized samples from ``dv/gen/det_adapt_case.py``: target [1, 0.5, 0],
 condition-dependent biases and first-order autoregressive noise (coefficient
 0.5), so the best first predictor tap is near 32 LSB. The decisions are the
 line detector's own. NumPy fits each condition's bias and predictor taps by
-least squares from the same samples and the sent bits. No bit-exact model of
-the adaptation is used by these tests. The tolerances were fixed before the
+least squares from the same samples and the sent bits. Two more sectors,
+drawn from their own generator, check reset. No bit-exact model of the
+adaptation is used by these tests. The tolerances were fixed before the
 first run.
 
 .. list-table::
@@ -182,9 +183,11 @@ first run.
        The next sector on the set, back to back, supersedes the first's
        write-back and keeps the live values. A sector sent from the
        programmed copy reloads it, freeze holds every value, write-back sends
-       rows 12 to 21 in order, and a sector with ``ADAPT_CTRL.DET`` clear
-       changes nothing and writes nothing back
-     - Pass, 72 checks, 20 write-back rows
+       rows 12 to 21 in order, a sector with ``ADAPT_CTRL.DET`` clear
+       changes nothing and writes nothing back, a reset in mid-sector leaves
+       no capture and no write-back, and the next sector on the set loads
+       its rows although they came from the working copy
+     - Pass, 102 checks, 30 write-back rows
    * - ``make test-det_adapt_fit``
      - Every condition ends within 4 LSB (predictor taps) and 1.5 LSB (bias)
        of the fit

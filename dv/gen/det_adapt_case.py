@@ -58,20 +58,33 @@ def main():
         dict(kind="restore", set=4, beats=256, work=0, adapt=1),
         dict(kind="off", set=7, beats=256, work=0, adapt=0),
     ]
-    total_bits = sum(s["beats"] for s in sectors) * LANES + 64
+    # A sector cut by reset, then one that must load although its rows came from the working copy
+    extra = [
+        dict(kind="cut", set=7, beats=256, work=1, adapt=1),
+        dict(kind="after", set=7, beats=256, work=1, adapt=1),
+    ]
+    base_bits = sum(s["beats"] for s in sectors) * LANES + 64
+    extra_bits = sum(s["beats"] for s in extra) * LANES
+    sectors += extra
 
-    # Condition biases in y LSBs and AR(1) noise
+    # Condition biases in y LSBs and AR(1) noise, the reset sectors from their own generator
     bias_true = np.round(2.0 * np.sin(np.arange(CONDITIONS) * 0.7)).astype(int)
-    bits = rng.integers(0, 2, total_bits)
-    a = 2 * bits - 1
-    w = np.zeros(total_bits)
-    for k in range(1, total_bits):
-        w[k] = RHO * w[k - 1] + SIGMA * rng.standard_normal()
-    y = np.zeros(total_bits, dtype=int)
-    for k in range(4, total_bits):
-        cond = 16 * bits[k - 4] + 8 * bits[k - 3] + 4 * bits[k - 2] + 2 * bits[k - 1] + bits[k]
-        level = (64 * a[k] + G1 * a[k - 1] + G2 * a[k - 2]) / 4.0
-        y[k] = int(np.clip(np.round(level + bias_true[cond] + w[k]), -128, 127))
+    parts = []
+    for count, source in ((base_bits, rng), (extra_bits, np.random.default_rng(args.seed + 1))):
+        part_bits = source.integers(0, 2, count)
+        part_a = 2 * part_bits - 1
+        w = np.zeros(count)
+        for k in range(1, count):
+            w[k] = RHO * w[k - 1] + SIGMA * source.standard_normal()
+        part_y = np.zeros(count, dtype=int)
+        for k in range(4, count):
+            cond = (16 * part_bits[k - 4] + 8 * part_bits[k - 3] + 4 * part_bits[k - 2]
+                    + 2 * part_bits[k - 1] + part_bits[k])
+            level = (64 * part_a[k] + G1 * part_a[k - 1] + G2 * part_a[k - 2]) / 4.0
+            part_y[k] = int(np.clip(np.round(level + bias_true[cond] + w[k]), -128, 127))
+        parts.append((part_bits, part_y))
+    bits = np.concatenate([p[0] for p in parts])
+    y = np.concatenate([p[1] for p in parts])
 
     lines = []
     first = 64
@@ -99,7 +112,7 @@ def main():
         rows = pack_conditions(p, bias, weight, offset)
         target = int(rng.integers(0, 1 << 62)) << 16 | ((G2 & 0xFF) << 8) | (G1 & 0xFF)
         control = 13 | (13 << 4)
-        if s["kind"] in ("keep", "restore"):
+        if s["kind"] in ("keep", "restore", "after"):
             control |= (1 << 8) | (1 << 9)
         far = int(np.max(np.abs(fit[:, 1:]))) if s["kind"] == "adapt" else 0
         fields = [s["kind"], s["set"], first // LANES, s["beats"], s["work"], s["adapt"], far]

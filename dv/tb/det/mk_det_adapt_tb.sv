@@ -69,8 +69,8 @@ module mk_det_adapt_tb;
   logic [LANES*EQ_W-1:0] beats[MAX_BEATS];
   int beat_count;
   wb_t wbs[$];
-  logic [ROWS-1:0][ZROW_W-1:0] caps[$];
-  logic [RECORD_W-1:0] cap_records[$];
+  logic [ROWS-1:0][ZROW_W-1:0] caps[int];
+  int last_sector = -1;
   int errors = 0;
   int checks = 0;
 
@@ -213,6 +213,17 @@ module mk_det_adapt_tb;
   task automatic drive_sector(int s);
     record = RECORD_W'(s + 2);
     for (int b = 0; b < sectors[s].beats; b++) begin
+      // Reset in the middle of the sector that reset cuts, and send nothing more of it, because
+      // the first beat after reset must be a start beat
+      if (sectors[s].kind == "cut" && b == sectors[s].beats / 2) begin
+        @(negedge clk);
+        in_valid = 1'b0;
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        $display("mk_det_adapt_tb: reset in sector %0d at beat %0d", s, b);
+        return;
+      end
       while ($urandom_range(0, 9) == 0) begin
         @(negedge clk);
         in_valid = 1'b0;
@@ -237,12 +248,12 @@ module mk_det_adapt_tb;
   // Log captures and write-back
   always @(posedge clk) begin
     if (rst_n && cap_valid) begin
-      caps.push_back(cap_rows);
-      cap_records.push_back(cap_record);
-      $display("mk_det_adapt_tb: sector %0d closed, record %0d", caps.size() - 1, cap_record);
+      last_sector = int'(cap_record) - 2;
+      caps[last_sector] = cap_rows;
+      $display("mk_det_adapt_tb: sector %0d closed, record %0d", last_sector, cap_record);
     end
     if (rst_n && wb_valid) begin
-      wbs.push_back('{sector: caps.size() - 1, set: wb_set, row: wb_row, data: wb_data});
+      wbs.push_back('{sector: last_sector, set: wb_set, row: wb_row, data: wb_data});
     end
   end
 
@@ -347,9 +358,19 @@ module mk_det_adapt_tb;
     logic [ROWS-1:0][ZROW_W-1:0] want;
     bit fit_only;
     fit_only = $test$plusargs("only_fit");
-    check(caps.size() == sector_count, $sformatf("%0d captures for %0d sectors", caps.size(),
-                                                 sector_count));
-    for (int s = 0; s < sector_count && s < caps.size(); s++) begin
+    for (int s = 0; s < sector_count; s++) begin
+      // A sector cut by reset never closes, every other sector closes once
+      if (sectors[s].kind == "cut") begin
+        if (!fit_only) begin
+          check(!caps.exists(s), $sformatf("sector %0d cut by reset was captured", s));
+          check_none(s);
+        end
+        continue;
+      end
+      if (!caps.exists(s)) begin
+        check(1'b0, $sformatf("sector %0d was never captured", s));
+        continue;
+      end
       // Check the fit in its own test target, which is a known failure, and only progress here
       if (!fit_only && sectors[s].kind == "adapt") begin
         check_progress(s, caps[s]);
@@ -359,7 +380,6 @@ module mk_det_adapt_tb;
         $display("mk_det_adapt_tb: sector %0d %s not checked in this run", s, sectors[s].kind);
         continue;
       end
-      check(cap_records[s] == RECORD_W'(s + 2), $sformatf("sector %0d capture record", s));
       for (int k = 0; k < ROWS; k++) want[k] = sectors[s].rows[k];
       case (sectors[s].kind)
         "adapt": begin
@@ -370,7 +390,7 @@ module mk_det_adapt_tb;
           check(caps[s] == caps[s-1], $sformatf("sector %0d did not keep the live values", s));
           check_rows(s, caps[s-1]);
         end
-        "restore": begin
+        "restore", "after": begin
           check(caps[s] == want, $sformatf("sector %0d did not load the programmed copy", s));
           check_rows(s, want);
         end
