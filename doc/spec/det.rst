@@ -489,9 +489,9 @@ equalized channel samples.
 Not built
 ---------
 
-Adaptation of the predictors, biases and weights from decisions belongs to
-``mk_det_adapt`` and is not built. The detector takes its parameters as they
-are given.
+The detector takes its parameters as they are given. ``mk_det_adapt`` adapts
+the predictors and biases from the line decisions (see the detector adaptation
+specification), and nothing adapts the weights or offsets.
 
 Valid gaps inside a sector shorten the warm-up windows that contain them, by
 eight bits per empty slot. At the fastest zone the line input has about one
