@@ -217,9 +217,11 @@ module top_regs_tb;
   endfunction
 
   // Rows a broadcast must carry, updating the working copy and flags as the registers do
-  function automatic void broadcast_rows(input int set, output logic [127:0] rows[ZROWS]);
+  function automatic void broadcast_rows(input int set, output logic [127:0] rows[ZROWS],
+                                        output bit work[ZROWS]);
     for (int row = 0; row < ZROWS; row++) begin
-      if (adaptive(row) && !restore_model[set] && !written_model[set][row]) begin
+      work[row] = adaptive(row) && !restore_model[set] && !written_model[set][row];
+      if (work[row]) begin
         rows[row] = work_model[set][row];
       end else begin
         rows[row] = prog_row(set, row);
@@ -235,7 +237,8 @@ module top_regs_tb;
     if (h.rst_n && (h.dut.rd_start || h.dut.wr_start || h.dut.sv_start)) begin
       automatic int set = int'(h.dut.gate_set);
       automatic logic [127:0] rows[ZROWS];
-      broadcast_rows(set, rows);
+      automatic bit work[ZROWS];
+      broadcast_rows(set, rows, work);
       fork
         begin
           automatic bit cut = 1'b0;
@@ -249,6 +252,10 @@ module top_regs_tb;
                 || (int'(h.dut.zrow.set) != set)) begin
               h.fail($sformatf(
                      "broadcast row %0d of set %0d missing in cycle %0d", row, set, h.cycle));
+            end
+            if (h.dut.zrow_work !== work[row]) begin
+              h.fail($sformatf("broadcast row %0d of set %0d has copy flag %b, expected %b", row,
+                               set, h.dut.zrow_work, work[row]));
             end
             if (zone_known[set][row] && (h.dut.zrow.data !== rows[row])) begin
               h.fail($sformatf(
@@ -602,6 +609,9 @@ module top_regs_tb;
     h.psel <= 1'b0;
     h.penable <= 1'b0;
     h.reset(3);
+    for (int set = 0; set < SETS; set++) begin
+      for (int row = 0; row < ZROWS; row++) written_model[set][row] = adaptive(row);
+    end
     h.read_expect(16'h2000 + 16'(15 * 'h200 + 3 * 'h10), zone_model[15][3][0]);
     h.read_expect(16'h0008, 32'h0);
     h.note("access cut by reset took no effect, access right after reset completed");
