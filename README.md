@@ -30,7 +30,7 @@ in use at a time. The table gives each unit and its verification.
 | Unit | Module | Built | Verified by |
 | --- | --- | --- | --- |
 | Registers, gates, code loader | `mk_regs`, `mk_gates`, `mk_code_loader` | yes | `test-top_regs`, `test-top_gates`, `test-top_loader`, gate proof |
-| Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random` against the C model, intake and rate proofs |
+| Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC | `test-front_cond` against the C model |
 | Timing recovery | `mk_itr` | yes | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants against the C model, elastic-buffer proof |
 | Equalizer | `mk_eq`, `mk_fir` | FIR, slicer, error energy | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-eq_energy` |
@@ -49,9 +49,9 @@ in use at a time. The table gives each unit and its verification.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3% | under 4% | worst point 3.97% (double-precision loop model, 8 seeds pooled per point) | `make itr-acq-model` |
+| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met: worst gate 15.49%, 27 of 448 gates (32 per point) at or above 4%, 6 of 14 points missed (double-precision loop model) | `make itr-acq-model` |
 | Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.88% over bits 96 to 1,119, elastic buffer level 7 to 15 | `make test-itr_sector` |
-| Acquisition in RTL, 96 gates on new seeds | under 4% | worst point 3.53% pooled, six single gates above 4% (largest 5.88%) | `make itr-acq-rtl` |
+| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3% | under 4% | not met: worst gate 10.41%, 31 of 448 gates at or above 4%, 9 of 14 points missed | `make itr-acq-rtl` |
 | LDPC cycles per iteration, loaded order | 600 to 800 | 569 (23 x 152), 562 (17 x 152) | `make test-ldpc_codes` |
 | Fixed point against double precision, decoder alone, 2,000 frames per point at FER 1e-2 | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
 | Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` with the sector count, failure rate and SNR points given in `doc/spec/model.rst` (the default run is 300 sectors at 1e-1) |
@@ -95,10 +95,11 @@ Targets and checks not met or not yet run:
 - Accuracy is measured for the decoder alone over 2,000 frames per point, and
   for detector and decoder over 1,000 sectors per point, not the 2,000 the
   target asks. Timing recovery and the equalizer are not in that chain.
-- Acquisition meets 4% as the rms over eight seeds pooled per point, a
-  definition fixed after the first results were seen. Single gates at ratios
-  1.02 and 1.2 reach 5% to 9% in the model and up to 5.88% in RTL
-  (`make itr-acq-rtl`).
+- Acquisition misses 4% when each gate is judged on its own, as the target
+  requires. Over 32 gates per point, 6 of 14 points miss in the model (worst
+  gate 15.49%, `make itr-acq-model`) and 9 of 14 in RTL (worst gate 10.41%,
+  `make itr-acq-rtl`), at every ratio from 1.02 to 1.5 and in one RTL gate
+  at 2.4.
 - The LDPC hazard proof is bounded at depth 32 (about two iterations of a
   four-block code). Neither PDR nor k-induction completed.
 - The scheduler proofs cover safety only. Liveness is checked by the
@@ -114,10 +115,12 @@ Targets and checks not met or not yet run:
 - Top-level tests for findings R1 (read stream held off for nine sector
   times), R3 (zone write after each gate with both engines busy), R10 and R11
   do not exist yet.
-- CI takes about 25 minutes on an 8-core machine (a full `.ci/run` on a
-  clean clone), not the ten the plan aims at. Most of it is Verilator builds
-  of the whole channel, one per top-level test and per top-level mutant, and
-  the Yosys elaboration of both builds.
+- The time of a whole `make ci` on a quiet 8-core machine has not been
+  measured since the top-level tests moved to one build per configuration.
+  On a shared 8-core machine with a load average of 25 to 44, from an empty
+  build folder, `make test JOBS=4` took 15 min 13 s (992 CPU seconds) and
+  `make mutants JOBS=4` took 18 min 42 s (1,569 CPU seconds). `make elab`
+  took 9 min 30 s under the same load, side by side with the mutants.
 - Six mutant rows survive with neither a killing test nor a proof (M08 in
   timing recovery, M14 in framing, M21 and M22 in the slot store, M23 and
   M24 in commit). They are listed in `dv/mutants/known.txt` with the argument
@@ -140,7 +143,10 @@ Weaknesses found and left:
 - The timing tracking detector uses its own fixed 3-tap filter and slicer,
   and only reader 0 drives the loop in TDMR.
 - The write path queues at most eight write gates whose packets have not
-  arrived. A ninth gate is lost, and an assertion fires in simulation.
+  arrived. A further gate is dropped with `WGATE_DROPPED` and a `DROPPED`
+  write status and still consumes its packet (`make test-write_drop`). Up to
+  255 dropped gates can wait; a gate beyond that is lost without a status or
+  a packet, a limit no test reaches.
 - If no victim exists at a sync mark (more than SLOTS − 2 sectors in their
   line pass at once), the new sector ends itself as `FORCED`.
 - A buffer freed by a commit in the same cycle as a sync mark is not seen,
