@@ -66,8 +66,10 @@ make ci
 
 `make ci` runs `lint` (Verilator `-Wall`, slang and Verible formatting on both
 builds and on every unit), then `elab` (Yosys on both builds, no latch, loop
-or driver fault) together with `formal` (SymbiYosys), then `test` (every
-registered test, closing with a `N passed, N failed` line) and `mutants`.
+or driver fault), `formal` (SymbiYosys) and `test` (every registered test,
+closing with a `N passed, N failed` line) side by side, and then `mutants`.
+Top-level tests share one Verilator build per configuration and pick their
+test with `+test=NAME` (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
 
