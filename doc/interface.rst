@@ -256,11 +256,11 @@ programmed copy only.
      - Write path
      - no
      - :ref:`zone-write`
-   * - 28
+   * - 28, 29
      - Servo
      - no
-     - Reserved, servo is not built
-   * - 9 to 11, 23, 29 to 31
+     - :ref:`zone-servo`
+   * - 9 to 11, 23, 30, 31
      - none
      - no
      - Reserved, read as written
@@ -536,7 +536,42 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
 Servo stream
 ------------
 
-The servo demodulator is not built. ``o_ss_tvalid`` is held low.
+Every servo gate in which the servo address mark is found yields one frame of
+six words on the servo stream, unless the gate falls before the frame's
+last burst word or the frame finds the two-frame servo FIFO full. A dropped
+frame is counted in ``SERVO_DROP``, and a gate without a frame is counted in
+``SERVO_MISS``. Backpressure on the servo stream never holds up the
+demodulator. ``o_ss_tlast`` is high on word 5, and ``o_ss_tdata`` and
+``o_ss_tlast`` hold their values while ``o_ss_tvalid`` is high and
+``i_ss_tready`` is low. The servo field, the detection rules, the frame
+timing and the time stamp are given in the servo specification.
+
+.. list-table:: Servo frame
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0, 19:16
+     - Tag and set of the servo gate, bits 31:20 zero
+   * - 1
+     - 31:0
+     - Time stamp, the number of the ADC word at the mark counted from the
+       cycle in which reset rises
+   * - 2
+     - 15:0, 23:16
+     - Track number, sector number, bits 31:24 zero
+   * - 3
+     - 15:0, 31:16
+     - Burst amplitudes A and B
+   * - 4
+     - 15:0, 31:16
+     - Burst amplitudes C and D
+   * - 5
+     - 15:0, 31:16
+     - PES = (A − B) / (A + B) and QPES = (C − D) / (C + D), Q1.14 two's
+       complement
 
 Errors
 ------
@@ -561,6 +596,12 @@ Errors
      - Zeros written, write status ``UNDERRUN``
    * - Gate rises while another gate is high
      - Later gate ignored, ``GATE_OVERLAP`` set
+   * - No servo address mark in a servo gate
+     - No frame, counted in ``SERVO_MISS``
+   * - Servo gate falls before the frame's last word
+     - No frame, counted in ``SERVO_MISS``
+   * - Servo frame finds the servo FIFO full
+     - Frame dropped whole, counted in ``SERVO_DROP``
    * - Code fails the loader's checks
      - Code invalid, read and write gates refused until a valid code is loaded
    * - APB access outside the map
@@ -612,6 +653,9 @@ Meeting requests
    * - ``CODE_CTRL.LOAD`` in the cycle of a read or write gate edge
      - Load refused, ``CODE_LOAD_REFUSED`` set, the gate is accepted under
        the old code
+   * - Servo frame offered in the cycle the FIFO's head frame leaves, FIFO
+       full
+     - Frame dropped, the leaving frame does not make room
    * - ``ERRORS`` clear in the cycle its cause fires again
      - The bit stays set
    * - FIFO entry arrives in the cycle software removes one
@@ -630,3 +674,4 @@ reserved, read as written and ignored by the units.
 .. include:: zone/det.rst
 .. include:: zone/back.rst
 .. include:: zone/write.rst
+.. include:: zone/servo.rst

@@ -123,6 +123,17 @@ with ``o_pslverr``. Access types are:
      - RO
      - 0
      - 4:0 entries in the statistics FIFO (at most 16)
+   * - ``0x70``
+     - ``SERVO_DROP``
+     - RO
+     - 0
+     - 15:0 servo frames dropped at a full servo FIFO (saturating)
+   * - ``0x74``
+     - ``SERVO_MISS``
+     - RO
+     - 0
+     - 15:0 servo gates without a mark, 31:16 servo gates that fell before
+       the frame's last word (both saturating)
 
 ``CODE_CTRL.LOAD`` starts a load (see `Code lists`_). A write with ``LOAD``
 set ignores ``COMMIT``. ``COMMIT`` written outside a load, or while the checks
