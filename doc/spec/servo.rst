@@ -232,7 +232,7 @@ The frame's last word is *L* = *m* + *E* − 1 with
 ``C_OFFSET`` + ``BURST_LEN``, ``D_OFFSET`` + ``BURST_LEN``). If the gate ends
 with *G*\ :sub:`END` ≤ *L*, the frame is abandoned and counted as truncated
 in ``SERVO_MISS``. Otherwise the frame is offered to the FIFO in the cycle in
-which word *L* + 16 is at the servo input.
+which word *L* + 24 is at the servo input.
 
 The time stamp is a 32-bit count of ADC words. Word *n* of the stamp is the
 ADC word at the ``mk_channel`` pins *n* cycles after the cycle in which reset
