@@ -42,7 +42,7 @@ over one wedge.
      - 48
      - 24 Manchester bits, bit *b* written as two cells *b*, 1 − *b*
    * - Gap and bursts
-     - software layout
+     - software layout, at least one gap cell
      - DC (level 0) except inside the bursts
    * - Burst A, B, C, D
      - a few cells more than ``BURST_LEN``
@@ -131,9 +131,14 @@ detector treats the conditioned channel as dicode, a boundary sample being
 the bit. Bit *b* from state *s* expects *u* = (*b* − *s*) · ``REFERENCE`` and
 *v* = (1 − 2 *b*) · ``REFERENCE``, and leads to state 1 − *b*.
 
-Branch metrics are absolute errors. The path metrics Γ start at
-Γ(0) = Γ(1) = 0 before bit 0. For bit *i* and each next state *n*, with
-*b* = 1 − *n*:
+Branch metrics are absolute errors. The path metrics start from the mark's
+last boundary sample, with the level before it left free, so that the state
+before bit 0 is not a blind guess:
+
+   Γ(0) = min( | *y*\ (*m*) |, | *y*\ (*m*) + ``REFERENCE`` | ),
+   Γ(1) = min( | *y*\ (*m*) |, | *y*\ (*m*) − ``REFERENCE`` | ).
+
+For bit *i* and each next state *n*, with *b* = 1 − *n*:
 
 * cand(*s*) = Γ(*s*) + | *u*\ :sub:`i` − (*b* − *s*) · ``REFERENCE`` | for
   *s* = 0 and 1;
@@ -141,9 +146,11 @@ Branch metrics are absolute errors. The path metrics Γ start at
 * Γ'(*n*) = cand(survivor) + | *v*\ :sub:`i` − (1 − 2 *b*) · ``REFERENCE`` |,
   and the path of *n* is the survivor's path with *b* appended.
 
-After bit 23 the state with the smaller Γ wins, state 0 on a tie, and its
-path gives the 24 decoded bits. Metrics are exact (17 bits are enough), so
-no normalization takes place. The first 16 decoded bits are the Gray code,
+The cell after the field is written at level 0, so the boundary sample
+*y*\ (*m* + 49) closes the trellis. Each state *n* adds
+| *y*\ (*m* + 49) + *n* · ``REFERENCE`` |, then the state with the smaller Γ
+wins, state 0 on a tie, and its path gives the 24 decoded bits. Metrics are
+exact (17 bits are enough), so no normalization takes place. The first 16 decoded bits are the Gray code,
 first bit as bit 15, and the track number is its binary value,
 *T*\ [15] = *G*\ [15] and *T*\ [*k*] = *T*\ [*k* + 1] XOR *G*\ [*k*]. The last
 8 bits are the sector number, first bit as bit 7.
@@ -228,7 +235,7 @@ Frame and time stamp
 --------------------
 
 The frame's last word is *L* = *m* + *E* − 1 with
-*E* = max(49, ``A_OFFSET`` + ``BURST_LEN``, ``B_OFFSET`` + ``BURST_LEN``,
+*E* = max(50, ``A_OFFSET`` + ``BURST_LEN``, ``B_OFFSET`` + ``BURST_LEN``,
 ``C_OFFSET`` + ``BURST_LEN``, ``D_OFFSET`` + ``BURST_LEN``). If the gate ends
 with *G*\ :sub:`END` ≤ *L*, the frame is abandoned and counted as truncated
 in ``SERVO_MISS``. Otherwise the frame is offered to the FIFO in the cycle in

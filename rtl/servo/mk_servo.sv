@@ -250,10 +250,10 @@ module mk_servo
   // Find the last word of the frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      end_r <= REL_W'(FIELD_WORDS);
+      end_r <= REL_W'(FIELD_WORDS + 1);
     end else begin
       logic [REL_W-1:0] last;
-      last = REL_W'(FIELD_WORDS);
+      last = REL_W'(FIELD_WORDS + 1);
       for (int x = 0; x < BURSTS; x++) begin
         if (REL_W'(fields.offset[x]) + REL_W'(fields.burst_len) > last + 1'b1) begin
           last = REL_W'(fields.offset[x]) + REL_W'(fields.burst_len) - 1'b1;
@@ -351,16 +351,17 @@ module mk_servo
   );
 
   mk_servo_viterbi u_viterbi (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_clear  (mark),
-      .i_u_valid(in_field && !mark && rel_r[0] && (rel_r < REL_W'(FIELD_WORDS))),
-      .i_v_valid(in_field && !mark && !rel_r[0] && (rel_r <= REL_W'(FIELD_WORDS))),
-      .i_y      (y7),
-      .i_level  (fields.level),
-      .o_done   (code_done),
-      .o_track  (track),
-      .o_sector (sector)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (mark),
+      .i_u_valid  (in_field && !mark && rel_r[0] && (rel_r < REL_W'(FIELD_WORDS))),
+      .i_v_valid  (in_field && !mark && !rel_r[0] && (rel_r <= REL_W'(FIELD_WORDS))),
+      .i_end_valid(in_field && !mark && (rel_r == REL_W'(FIELD_WORDS + 1))),
+      .i_y        (y7),
+      .i_level    (fields.level),
+      .o_done     (code_done),
+      .o_track    (track),
+      .o_sector   (sector)
   );
 
   // Count words from reset so that the stamp names the word at the pins

@@ -6,10 +6,11 @@ module mk_servo_viterbi
     input logic i_clk,
     input logic i_rst_n,
 
-    // Start of a field, and the two boundary samples of each bit
+    // Mark boundary, the two boundaries of each bit, and the boundary into the gap
     input logic                     i_clear,
     input logic                     i_u_valid,
     input logic                     i_v_valid,
+    input logic                     i_end_valid,
     input logic signed [FILT_W-1:0] i_y,
     input logic        [       9:0] i_level,
 
@@ -74,9 +75,19 @@ module mk_servo_viterbi
       path_r   <= '0;
       bits_r   <= '0;
     end else if (i_clear) begin
-      metric_r <= '0;
-      path_r   <= '0;
-      bits_r   <= '0;
+      logic [BM_W-1:0] fall;
+      logic [BM_W-1:0] flat;
+      logic [BM_W-1:0] rise;
+      fall = error_to(i_y, i_level, -2'sd1);
+      flat = error_to(i_y, i_level, 2'sd0);
+      rise = error_to(i_y, i_level, 2'sd1);
+      metric_r[0] <= METRIC_W'((fall < flat) ? fall : flat);
+      metric_r[1] <= METRIC_W'((rise < flat) ? rise : flat);
+      path_r <= '0;
+      bits_r <= '0;
+    end else if (i_end_valid) begin
+      metric_r[0] <= metric_r[0] + METRIC_W'(error_to(i_y, i_level, 2'sd0));
+      metric_r[1] <= metric_r[1] + METRIC_W'(error_to(i_y, i_level, -2'sd1));
     end else if (i_v_valid) begin
       for (int n = 0; n < 2; n++) begin
         metric_r[n] <= cand_r[n] + METRIC_W'(error_to(i_y, i_level, 2'(1 - 2 * (1 - n))));
@@ -93,7 +104,7 @@ module mk_servo_viterbi
       last_d_r <= 1'b0;
       decided_r <= '0;
     end else begin
-      last_r   <= i_v_valid && !i_clear && (int'(bits_r) == CODE_BITS - 1);
+      last_r   <= i_end_valid && !i_clear && (int'(bits_r) == CODE_BITS);
       last_d_r <= last_r;
       if (last_r) begin
         decided_r <= (metric_r[0] <= metric_r[1]) ? path_r[0] : path_r[1];
@@ -128,9 +139,15 @@ module mk_servo_viterbi
   assign o_sector = sector_r;
 
 `ifndef SYNTHESIS
-  // Bits alternate between the two boundaries
+  // One boundary per cycle
   a_one_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_u_valid && i_v_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_clear, i_u_valid, i_v_valid, i_end_valid}
+  ));
+
+  // The gap boundary follows the last bit
+  a_end_after_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> int'(bits_r) == CODE_BITS);
 
   // Exactly 24 bits per field
   a_bit_count :
