@@ -201,4 +201,14 @@
 #define MK_STATS_LEVEL_WMASK      0x00000000u
 #define MK_STATS_DEPTH            16u
 
+/* SERVO_DROP and SERVO_MISS, saturating servo counters, read only */
+#define MK_SERVO_DROP             0x70u
+#define MK_SERVO_DROP_RESET       0x00000000u
+#define MK_SERVO_DROP_WMASK       0x00000000u
+#define MK_SERVO_MISS             0x74u
+#define MK_SERVO_MISS_RESET       0x00000000u
+#define MK_SERVO_MISS_WMASK       0x00000000u
+#define MK_SERVO_MISS_NOMARK_MASK 0x0000FFFFu
+#define MK_SERVO_MISS_TRUNC_MASK  0xFFFF0000u
+
 #endif

@@ -67,6 +67,11 @@ module mk_regs
     input logic          i_wstat_valid,
     input write_status_t i_wstat,
 
+    // Servo counters
+    input logic [15:0] i_servo_drop,
+    input logic [15:0] i_servo_miss,
+    input logic [15:0] i_servo_trunc,
+
     output logic o_irq
 );
 
@@ -325,6 +330,14 @@ module mk_regs
           REG_STATS_LEVEL: begin
             read_ok = 1'b1;
             rdata   = 32'(stats_level);
+          end
+          REG_SERVO_DROP: begin
+            read_ok = 1'b1;
+            rdata   = {16'd0, i_servo_drop};
+          end
+          REG_SERVO_MISS: begin
+            read_ok = 1'b1;
+            rdata   = {i_servo_trunc, i_servo_miss};
           end
           default: ;
         endcase

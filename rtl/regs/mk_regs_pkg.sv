@@ -49,6 +49,8 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_STATS_LO = 8'h60;
   localparam logic [7:0] REG_STATS_HI = 8'h64;
   localparam logic [7:0] REG_STATS_LEVEL = 8'h68;
+  localparam logic [7:0] REG_SERVO_DROP = 8'h70;
+  localparam logic [7:0] REG_SERVO_MISS = 8'h74;
 
   localparam logic [31:0] ID_VALUE = 32'h4D4B_5244;
 

@@ -105,6 +105,11 @@ module mk_channel
   logic                                     forced;
   logic                                     read_busy;
 
+  // Servo counters
+  logic          [                    15:0] servo_drop;
+  logic          [                    15:0] servo_miss;
+  logic          [                    15:0] servo_trunc;
+
   // Write path results
   logic                                     wpath_busy;
   logic                                     wstat_valid;
@@ -187,6 +192,9 @@ module mk_channel
       .i_stat        (stat),
       .i_wstat_valid (wstat_valid),
       .i_wstat       (wstat),
+      .i_servo_drop  (servo_drop),
+      .i_servo_miss  (servo_miss),
+      .i_servo_trunc (servo_trunc),
       .o_irq         (o_irq)
   );
 
@@ -252,12 +260,16 @@ module mk_channel
       .o_overrun    (overrun),
       .o_overrun_tag(overrun_tag),
       .o_forced     (forced),
-      .o_busy       (read_busy)
+      .o_busy       (read_busy),
+      .i_sv_start   (sv_start),
+      .i_sv_stop    (sv_stop),
+      .o_ss_tvalid  (o_ss_tvalid),
+      .i_ss_tready  (i_ss_tready),
+      .o_ss_tdata   (o_ss_tdata),
+      .o_ss_tlast   (o_ss_tlast),
+      .o_servo_drop (servo_drop),
+      .o_servo_miss (servo_miss),
+      .o_servo_trunc(servo_trunc)
   );
-
-  // Servo stream not built
-  assign o_ss_tvalid = 1'b0;
-  assign o_ss_tdata  = '0;
-  assign o_ss_tlast  = 1'b0;
 
 endmodule

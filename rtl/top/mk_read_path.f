@@ -46,4 +46,12 @@ rtl/wpath/mk_wpath_crc.sv
 rtl/wpath/mk_wpath_scrambler.sv
 rtl/commit/mk_commit_pkg.sv
 rtl/commit/mk_commit.sv
+rtl/servo/mk_servo_pkg.sv
+rtl/servo/mk_servo_rec_pkg.sv
+rtl/servo/mk_servo_phase.sv
+rtl/servo/mk_servo_viterbi.sv
+rtl/servo/mk_servo_dft.sv
+rtl/servo/mk_servo_pes.sv
+rtl/servo/mk_servo_out.sv
+rtl/servo/mk_servo.sv
 rtl/top/mk_read_path.sv

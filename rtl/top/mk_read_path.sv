@@ -52,7 +52,18 @@ module mk_read_path
     output logic                     o_overrun,
     output logic         [TAG_W-1:0] o_overrun_tag,
     output logic                     o_forced,
-    output logic                     o_busy
+    output logic                     o_busy,
+
+    // Servo gate events, one cycle after the pins, and the servo stream
+    input  logic               i_sv_start,
+    input  logic               i_sv_stop,
+    output logic               o_ss_tvalid,
+    input  logic               i_ss_tready,
+    output logic [SERVO_W-1:0] o_ss_tdata,
+    output logic               o_ss_tlast,
+    output logic [       15:0] o_servo_drop,
+    output logic [       15:0] o_servo_miss,
+    output logic [       15:0] o_servo_trunc
 );
 
   // The ADC words wait for the gate events and the first zone rows
@@ -746,6 +757,29 @@ module mk_read_path
   assign o_overrun = gate_refuse;
   assign o_overrun_tag = pending_tag_r;
   assign o_busy = sched_busy || |eng_busy;
+
+  // Demodulate servo wedges from reader 0, whose words reach the servo 11 cycles after the pins
+  mk_servo #(
+      .GATE_LAG (ADC_DELAY + 6),
+      .STAMP_LAG(ADC_DELAY + 7),
+      .FRAMES   (2)
+  ) u_servo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_x          (cond_x[0]),
+      .i_start      (i_sv_start),
+      .i_stop       (i_sv_stop),
+      .i_set        (i_gate_set),
+      .i_tag        (i_gate_tag),
+      .i_zrow       (i_zrow),
+      .o_ss_tvalid  (o_ss_tvalid),
+      .i_ss_tready  (i_ss_tready),
+      .o_ss_tdata   (o_ss_tdata),
+      .o_ss_tlast   (o_ss_tlast),
+      .o_drop_count (o_servo_drop),
+      .o_miss_count (o_servo_miss),
+      .o_trunc_count(o_servo_trunc)
+  );
 
   // Keep status outputs that only the recovery unit and statistics will use
   logic unused_status;

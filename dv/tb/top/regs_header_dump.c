@@ -34,6 +34,8 @@ static const struct reg_line regs[] = {
     REG(STATS_LO, "RO"),
     REG(STATS_HI, "RC"),
     REG(STATS_LEVEL, "RO"),
+    REG(SERVO_DROP, "RO"),
+    REG(SERVO_MISS, "RO"),
 };
 
 /* Print one line per register: offset, access, reset value, writable bits, name */
