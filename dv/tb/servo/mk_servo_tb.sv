@@ -75,6 +75,7 @@ module mk_servo_tb;
   string ready_mode;
   int hold_until;
   int reset_at;
+  int rise_at;
 
   // Received frames
   logic [SERVO_W-1:0] words[MAX_FRAMES][FRAME_WORDS];
@@ -184,7 +185,7 @@ module mk_servo_tb;
     if (!i_rst_n) begin
       word_index <= 0;
       // Reset acts from the cycle after it is first sampled
-      if (o_ss_tvalid && cycle > -4) fail($sformatf("o_ss_tvalid high in reset at cycle %0d", cycle));
+      if (o_ss_tvalid && cycle > -4 && cycle != reset_at) fail($sformatf("o_ss_tvalid high in reset at cycle %0d", cycle));
     end else if (o_ss_tvalid && i_ss_tready) begin
       if (received >= MAX_FRAMES) $fatal(1, "mk_servo_tb: too many frames");
       words[received][word_index] <= o_ss_tdata;
@@ -201,10 +202,25 @@ module mk_servo_tb;
     end
   end
 
-  // Predict which frames leave, from the spec's push time and the hold
+  // Spec time at which a frame is offered to the FIFO
+  function automatic int push_at(input int f);
+    return gate_at[f] + mark_word[f] + LAST_OFFSET + PUSH_LATENCY;
+  endfunction
+
+  // A gate whose frame was not out before a mid-run reset is lost and not counted
+  function automatic bit lost(input int f);
+    return reset_at >= 0 && gate_at[f] <= rise_at && push_at(f) + FRAME_WORDS + 2 >= reset_at;
+  endfunction
+
+  // Predict which frames leave, from the spec's push time, the hold and the reset
   function automatic bit expect_out(input int f, input int first_held, input int last_held);
-    if (kind[f] != "frame") return 1'b0;
+    if (kind[f] != "frame" || lost(f)) return 1'b0;
     return !(f >= first_held + 2 && f <= last_held);
+  endfunction
+
+  // Stamps count from the last reset rise
+  function automatic int stamp_of(input int f);
+    return gate_at[f] + mark_word[f] - ((reset_at >= 0 && gate_at[f] > rise_at) ? rise_at : 0);
   endfunction
 
   initial begin
@@ -218,7 +234,23 @@ module mk_servo_tb;
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "mk_servo_tb: no +case=<prefix>");
     if (!$value$plusargs("ready=%s", ready_mode)) ready_mode = "always";
     if (!$value$plusargs("hold=%d", hold_until)) hold_until = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    rise_at = reset_at + 3;
     load_case();
+
+    // Keep the reset clear of ambiguous instants
+    if (reset_at >= 0) begin
+      for (int f = 0; f < frames; f++) begin
+        if (gate_at[f] >= reset_at && gate_at[f] <= rise_at) begin
+          $fatal(1, "mk_servo_tb: gate %0d starts inside the reset", f);
+        end
+        if (push_at(f) + FRAME_WORDS + 2 >= reset_at - 12 && push_at(f) + FRAME_WORDS + 2 < reset_at) begin
+          $fatal(1, "mk_servo_tb: reset too close to the end of frame %0d", f);
+        end
+      end
+      $display("mk_servo_tb: reset in cycles %0d to %0d, rising in cycle %0d", reset_at,
+               rise_at - 1, rise_at);
+    end
 
     // Work out the frames a hold keeps back, with margin on both sides
     first_held = frames;
@@ -226,7 +258,7 @@ module mk_servo_tb;
     if (ready_mode == "hold") begin
       for (int f = 0; f < frames; f++) begin
         int push;
-        push = gate_at[f] + mark_word[f] + LAST_OFFSET + PUSH_LATENCY;
+        push = push_at(f);
         if (kind[f] != "frame") continue;
         if (push < hold_until) begin
           if (first_held == frames) first_held = f;
@@ -247,6 +279,7 @@ module mk_servo_tb;
     drops = 0;
     for (int f = 0; f < frames; f++) begin
       if (expect_out(f, first_held, last_held)) expected.push_back(f);
+      else if (reset_at >= 0 && gate_at[f] <= rise_at) continue;
       else if (kind[f] == "nomark") misses++;
       else if (kind[f] == "short") truncs++;
       else drops++;
@@ -259,6 +292,14 @@ module mk_servo_tb;
     i_rst_n = 1'b0;
     wait (cycle == 0);
     #0.1 i_rst_n = 1'b1;
+
+    // Reset again in mid-traffic when asked
+    if (reset_at >= 0) begin
+      wait (cycle == reset_at);
+      #0.1 i_rst_n = 1'b0;
+      wait (cycle == rise_at);
+      #0.1 i_rst_n = 1'b1;
+    end
     wait (cycle >= cycles + 200);
     @(posedge i_clk);
 
@@ -275,10 +316,10 @@ module mk_servo_tb;
       $display(
           "mk_servo_tb: frame %0d gate %0d track %0d/%0d sector %0d/%0d stamp %0d/%0d pes %.4f/%.4f qpes %.4f/%.4f",
           r, f, words[r][2][15:0], track[f], words[r][2][23:16], sector[f], words[r][1],
-          gate_at[f] + mark_word[f], pes, pes_true[f], qpes, qpes_true[f]);
+          stamp_of(f), pes, pes_true[f], qpes, qpes_true[f]);
       check(words[r][0] == {12'd0, 4'(f), 16'h5000 + 16'(f)}, $sformatf("gate %0d header %h", f,
                                                                        words[r][0]));
-      check(words[r][1] == 32'(gate_at[f] + mark_word[f]), $sformatf("gate %0d stamp", f));
+      check(words[r][1] == 32'(stamp_of(f)), $sformatf("gate %0d stamp", f));
       check(words[r][2] == {8'd0, 8'(sector[f]), 16'(track[f])}, $sformatf(
             "gate %0d track and sector", f));
       check(pes - pes_true[f] <= PES_TOLERANCE && pes_true[f] - pes <= PES_TOLERANCE,
