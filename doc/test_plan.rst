@@ -112,3 +112,36 @@ is written with the unit.
    * - An asperity spanning two sectors
      -
      - requirements, needs erasure detection
+   * - Servo track and sector numbers at the ends of their ranges, time
+       stamp at the mark
+     - ``test-servo_tracks``
+     - servo
+   * - Servo PES and QPES within 0.03 of the generator's true offset across
+       the track, random backpressure
+     - ``test-servo_offsets``
+     - servo
+   * - A spike on the middle boundary of a Manchester bit that defeats a
+       slicer, first, last and inner bits, corrected by the Viterbi detector
+     - ``test-servo_viterbi``
+     - servo
+   * - No servo mark, and a servo gate that falls inside the bursts: no
+       frame, counted
+     - ``test-servo_missed``
+     - servo
+   * - Servo stream held while frames arrive: frames dropped whole and
+       counted, the demodulator keeps decoding
+     - ``test-servo_full``
+     - servo
+   * - Servo cell rate 0.15% fast at 22 dB
+     - ``test-servo_drift``
+     - servo
+   * - Reset inside a servo frame, and a servo gate in the first cycle after
+       reset
+     - ``test-servo_reset``, ``test-servo_reset_edge``
+     - requirements
+   * - Servo gate between back-to-back read gates at the top level
+     - ``test-rt_servo``
+     - servo
+   * - Servo compared with the bit-exact model
+     -
+     - servo, needs the servo model

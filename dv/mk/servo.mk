@@ -58,3 +58,6 @@ build-$(1): $(BUILD)/$(1)/wedge.samples
 endef
 
 $(foreach t,$(SERVO_TESTS),$(eval $(call servo_case,$(t))))
+
+# Servo gate between back-to-back read gates at the top level
+$(eval $(call rt_test,rt_servo))

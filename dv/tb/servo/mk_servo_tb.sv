@@ -79,6 +79,7 @@ module mk_servo_tb;
 
   // Received frames
   logic [SERVO_W-1:0] words[MAX_FRAMES][FRAME_WORDS];
+  int first_word_at[MAX_FRAMES];
   int received;
   int word_index;
   int cycle = -4;
@@ -189,6 +190,7 @@ module mk_servo_tb;
     end else if (o_ss_tvalid && i_ss_tready) begin
       if (received >= MAX_FRAMES) $fatal(1, "mk_servo_tb: too many frames");
       words[received][word_index] <= o_ss_tdata;
+      if (word_index == 0) first_word_at[received] <= cycle;
       if (o_ss_tlast != (word_index == FRAME_WORDS - 1)) begin
         fail($sformatf("TLAST %0d on word %0d of frame %0d", o_ss_tlast, word_index, received));
       end
@@ -320,6 +322,13 @@ module mk_servo_tb;
       check(words[r][0] == {12'd0, 4'(f), 16'h5000 + 16'(f)}, $sformatf("gate %0d header %h", f,
                                                                        words[r][0]));
       check(words[r][1] == 32'(stamp_of(f)), $sformatf("gate %0d stamp", f));
+
+      // An idle stream shows the first word two cycles after the frame is offered
+      if (ready_mode == "always") begin
+        check(first_word_at[r] == push_at(f) + 2, $sformatf(
+              "gate %0d first word at cycle %0d, expected %0d", f, first_word_at[r], push_at(f) + 2
+              ));
+      end
       check(words[r][2] == {8'd0, 8'(sector[f]), 16'(track[f])}, $sformatf(
             "gate %0d track and sector", f));
       check(pes - pes_true[f] <= PES_TOLERANCE && pes_true[f] - pes <= PES_TOLERANCE,

@@ -1,0 +1,230 @@
+// Servo gate between back-to-back read gates
+
+module rt_servo_tb;
+  import mk_pkg::*;
+
+  localparam int SET_READ = 6;
+  localparam int SET_SERVO = 9;
+  localparam logic [15:0] SERVO_TAG = 16'h5E70;
+  localparam logic [63:0] SEED_PAYLOAD = 64'h52D7_0009_5E70_0001;
+  localparam int SEED_CHANNEL = 2901;
+  localparam int SEED_SERVO = 2902;
+  localparam int GAP = 400;
+  localparam int SERVO_LEAD = 30;
+  localparam int SERVO_AFTER_TAIL = 40;
+  localparam int MARK_WORD = 96;
+  localparam int FRAME_WORDS = 6;
+  localparam real PES_TOLERANCE = 0.03;
+  localparam logic [APB_ADDR_W-1:0] SERVO_DROP = 16'h0070;
+  localparam logic [APB_ADDR_W-1:0] SERVO_MISS = 16'h0074;
+
+  rt_env e ();
+
+  logic [DATA_W-1:0] data[$];
+  logic [SERVO_W-1:0] ss_log[$];
+  longint rise_cycle;
+
+  // Log every servo word taken
+  always @(negedge e.h.clk) begin
+    if (e.h.rst_n && e.h.ss_tvalid && e.h.ss_tready) begin
+      if (e.h.ss_tlast != (ss_log.size() % FRAME_WORDS == FRAME_WORDS - 1)) begin
+        e.h.fail($sformatf("servo TLAST %0b on word %0d", e.h.ss_tlast, ss_log.size()));
+      end
+      ss_log.push_back(e.h.ss_tdata);
+    end
+  end
+
+  // Read a file of sample words at the conditioned scale back to ADC codes
+  task automatic read_words(input string path, output logic [LANES-1:0][ADC_W-1:0] words[$],
+                            output int gate, output int stop);
+    int fd;
+    int cycles;
+    int readers;
+    string line;
+    logic [63:0] word;
+    logic [LANES-1:0][ADC_W-1:0] adc;
+    gate = -1;
+    stop = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) e.h.fail($sformatf("cannot open %s", path));
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0) continue;
+      if (line[0] == "#") begin
+        void'($sscanf(line, "# cycles %d readers %d gate %d stop %d", cycles, readers, gate, stop));
+        continue;
+      end
+      if ($sscanf(line, "%h", word) != 1) e.h.fail($sformatf("unparsed sample line: %s", line));
+      for (int l = 0; l < LANES; l++) begin
+        if (word[8*l+:2] != 2'b00) e.h.fail($sformatf("sample in %s is not an ADC code", path));
+        adc[l] = word[8*l+2+:ADC_W];
+      end
+      words.push_back(adc);
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    logic [LANES-1:0][ADC_W-1:0] read_words_q[$];
+    logic [LANES-1:0][ADC_W-1:0] servo_words[$];
+    int file_gate;
+    int file_stop;
+    int gate;
+    int stop;
+    int next_gate;
+    int next_stop;
+    int servo_first;
+    int servo_gate;
+    int servo_stop;
+    int servo_last;
+    int edges;
+    int fd;
+    string line;
+    string command;
+    logic [127:0] rows[2];
+    int nrows;
+    int truth_gate;
+    int truth_stop;
+    string kind;
+    int track;
+    int sector;
+    int mark;
+    real pes_true;
+    real qpes_true;
+    int spikes;
+    int wrong;
+    int frame;
+    longint servo_rise;
+    logic [APB_DATA_W-1:0] value;
+    real pes;
+    real qpes;
+
+    e.h.watchdog_limit = 300000;
+    e.h.reset(8);
+    @(negedge e.h.clk);
+    rise_cycle = e.h.cycle;
+    e.program_set(SET_READ, 1.5, 16'h1D2C);
+    e.program_set(SET_SERVO, 1.5, 16'h1D2C);
+    e.load("code_23x152");
+    e.make_payload(SEED_PAYLOAD, data);
+    e.write_sector("servo", SET_READ, 16'h5E71, data);
+
+    // Two read gates of one sector with room for a servo wedge between them
+    e.render("servo_rd", $sformatf(
+             "--bits-file %s/servo.bits --ratio 1.5 --next-ratio 1.5 --gap %0d --seed %0d --tail 200",
+             e.outdir,
+             GAP,
+             SEED_CHANNEL
+             ));
+
+    // One servo wedge from the servo generator, with the read channel's asymmetry
+    command = $sformatf(
+        "cd %s && %s dv/gen/servo.py --frames 1 --lead %0d --space 0 --asym 0.05 --seed %0d --out %s/wedge > %s/wedge.gen.log 2>&1",
+        e.root,
+        e.python,
+        SERVO_LEAD,
+        SEED_SERVO,
+        e.outdir,
+        e.outdir
+    );
+    e.h.note($sformatf("rt: %s", command));
+    if ($system(command) != 0) e.h.fail("servo generator failed");
+
+    // Program the servo rows of the servo set
+    fd = $fopen({e.outdir, "/wedge.zone"}, "r");
+    if (fd == 0) e.h.fail("cannot open wedge.zone");
+    nrows = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if (nrows < 2 && $sscanf(line, "%h", rows[nrows]) == 1) nrows++;
+    end
+    $fclose(fd);
+    if (nrows != 2) e.h.fail("wedge.zone needs two rows");
+    e.zone_write(SET_SERVO, ZROW_SERVO, rows[0]);
+    e.zone_write(SET_SERVO, ZROW_SERVO + 1, rows[1]);
+
+    // Read the generator's values for the wedge
+    fd = $fopen({e.outdir, "/wedge.truth"}, "r");
+    if (fd == 0) e.h.fail("cannot open wedge.truth");
+    frame = -1;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %s %d %d %d %f %f %d %d", frame, truth_gate, truth_stop, kind,
+                  track, sector, mark, pes_true, qpes_true, spikes, wrong) != 11) begin
+        e.h.fail($sformatf("unparsed truth line: %s", line));
+      end
+    end
+    $fclose(fd);
+    if (frame != 0 || kind != "frame" || mark != MARK_WORD) e.h.fail("unexpected wedge truth");
+
+    // Splice the wedge into the gap after the first gate's tail
+    read_words({e.outdir, "/servo_rd.samples"}, read_words_q, gate, stop);
+    fd = $fopen({e.outdir, "/servo_rd.samples"}, "r");
+    next_gate = -1;
+    while ($fgets(line, fd) != 0) begin
+      void'($sscanf(line, "# next gate %d stop %d", next_gate, next_stop));
+    end
+    $fclose(fd);
+    read_words({e.outdir, "/wedge.samples"}, servo_words, file_gate, file_stop);
+    if (gate < 0 || next_gate < 0) e.h.fail("read samples lack their gate lines");
+    servo_first = stop + 24 + SERVO_AFTER_TAIL;
+    servo_gate = servo_first + truth_gate;
+    servo_stop = servo_first + truth_stop;
+    servo_last = servo_first + servo_words.size();
+    if (servo_last + 10 > next_gate) e.h.fail("servo wedge does not fit the gap");
+    foreach (servo_words[i]) read_words_q[servo_first+i] = servo_words[i];
+    e.h.note($sformatf("rt: servo wedge spliced over words %0d to %0d, gate %0d to %0d",
+                       servo_first, servo_last - 1, servo_gate, servo_stop - 1));
+
+    // Play the words with read, servo and read gates
+    @(negedge e.h.clk);
+    foreach (read_words_q[i]) e.h.adc_words.push_back(read_words_q[i]);
+    edges = 0;
+    e.gate_words_of(gate, stop + 24 - 1, SET_READ, 16'h5E71, read_words_q[gate], edges);
+    repeat (servo_gate - edges) @(posedge e.h.clk);
+    e.h.gate_rise(e.h.GATE_SERVO, 4'(SET_SERVO), SERVO_TAG);
+    servo_rise = e.h.last_rise_cycle;
+    edges = servo_gate + 2;
+    repeat (servo_stop - 1 + 1 - edges) @(posedge e.h.clk);
+    e.h.gate_fall(e.h.GATE_SERVO);
+    edges = servo_stop + 1;
+    e.gate_words_of(next_gate, next_stop + 24 - 1, SET_READ, 16'h5E72, read_words_q[next_gate],
+                    edges);
+    while (e.h.adc_words.size() != 0) @(posedge e.h.clk);
+
+    // Both sectors decode around the wedge
+    e.expect_record("servo_first", 16'h5E71, e.STATUS_OK, data);
+    e.expect_record("servo_second", 16'h5E72, e.STATUS_OK, data);
+    e.expect_quiet(2000);
+
+    // One servo frame with the generator's numbers
+    if (ss_log.size() != FRAME_WORDS) e.h.fail($sformatf("%0d servo words, expected 6",
+                                                          ss_log.size()));
+    pes = real'($signed(ss_log[5][15:0])) / 16384.0;
+    qpes = real'($signed(ss_log[5][31:16])) / 16384.0;
+    e.h.note($sformatf(
+             "rt: servo frame tag 0x%04x set %0d stamp %0d track %0d sector %0d pes %.4f qpes %.4f",
+             ss_log[0][15:0], ss_log[0][19:16], ss_log[1], ss_log[2][15:0], ss_log[2][23:16], pes,
+             qpes));
+    if (ss_log[0] != {12'd0, 4'(SET_SERVO), SERVO_TAG}) e.h.fail("servo frame header");
+    if (ss_log[1] != 32'(servo_rise + MARK_WORD - rise_cycle)) begin
+      e.h.fail($sformatf("servo stamp %0d, expected %0d", ss_log[1],
+                         servo_rise + MARK_WORD - rise_cycle));
+    end
+    if (ss_log[2] != {8'd0, 8'(sector), 16'(track)}) begin
+      e.h.fail($sformatf("servo track and sector 0x%08x, expected %0d and %0d", ss_log[2], track,
+                         sector));
+    end
+    if (pes - pes_true > PES_TOLERANCE || pes_true - pes > PES_TOLERANCE) begin
+      e.h.fail($sformatf("servo PES %.4f against %.4f", pes, pes_true));
+    end
+    if (qpes - qpes_true > PES_TOLERANCE || qpes_true - qpes > PES_TOLERANCE) begin
+      e.h.fail($sformatf("servo QPES %.4f against %.4f", qpes, qpes_true));
+    end
+    e.h.read_expect(SERVO_DROP, 32'h0);
+    e.h.read_expect(SERVO_MISS, 32'h0);
+
+    e.h.note("rt_servo: PASS");
+    $finish;
+  end
+
+endmodule
