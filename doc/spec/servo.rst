@@ -206,8 +206,10 @@ sums are exact in 24-bit two's complement. The magnitude is approximated as
    *M* = max(|*I*|, |*Q*|) + (min(|*I*|, |*Q*|) >> 2) + (min(|*I*|, |*Q*|) >> 3)
 
 and the burst amplitude is min(65,535, *M* >> ``BURST_SHIFT``). The
-approximation error depends only on the phase of the burst, and A and B (or
-C and D) share that phase, so their ratio is not affected. An even
+approximation error (up to 7%) depends only on the phase of the burst, and
+bursts written in phase share it, so their ratio is not affected. A cell rate
+error turns into a phase step between bursts, and then part of the error
+shows in the ratio, so keep the paired bursts close together. An even
 ``BURST_LEN`` cancels a DC offset exactly.
 
 Position error
