@@ -79,7 +79,7 @@ loops off). Its gain and baseline loops keep running if the last read zone
 enabled them. Software that needs burst ratios free of gain drift between
 bursts must give the zones used before servo gates a slow or disabled AGC.
 
-The servo takes its own zone rows (rows 28 and 29, `Zone fields`_) from the
+The servo takes its own zone rows (rows 28 and 29, :ref:`zone-servo`) from the
 broadcast of its gate. They arrive at words 19 and 20 and are put into use at
 word 24. Nothing before word 24 is used.
 
@@ -150,8 +150,10 @@ The cell after the field is written at level 0, so the boundary sample
 *y*\ (*m* + 49) closes the trellis. Each state *n* adds
 | *y*\ (*m* + 49) + *n* · ``REFERENCE`` |, then the state with the smaller Γ
 wins, state 0 on a tie, and its path gives the 24 decoded bits. Metrics are
-exact (17 bits are enough), so no normalization takes place. The first 16 decoded bits are the Gray code,
-first bit as bit 15, and the track number is its binary value,
+exact (17 bits are enough), so no normalization takes place.
+
+The first 16 decoded bits are the Gray code, first bit as bit 15, and the
+track number is its binary value,
 *T*\ [15] = *G*\ [15] and *T*\ [*k*] = *T*\ [*k* + 1] XOR *G*\ [*k*]. The last
 8 bits are the sector number, first bit as bit 7.
 
