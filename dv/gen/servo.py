@@ -79,6 +79,18 @@ def burst_weights(track, offset):
             band_overlap(lo, hi, -0.5, 1.0), band_overlap(lo, hi, 0.5, 1.0))
 
 
+def exact_ratios(samples, gate):
+    """PES and QPES from an exact floating-point DFT of the quantized samples."""
+    amps = []
+    for first in BURST_STARTS:
+        start = (gate + MARK_CELL + first + WINDOW_SKIP) * LANES
+        window = samples[start:start + BURST_LEN * LANES].astype(np.float64)
+        n = np.arange(len(window))
+        amps.append(abs(np.sum(window * np.exp(-2j * np.pi * n / (2 * CELL)))))
+    a, b, c, d = amps
+    return ((a - b) / (a + b) if a + b > 0 else 0.0, (c - d) / (c + d) if c + d > 0 else 0.0)
+
+
 def lorentz(x, pw50):
     u = 2.0 * x / pw50
     return 1.0 / (1.0 + u * u)
@@ -203,12 +215,14 @@ def main():
     # Write what each gate should yield, judged from the written pattern
     with open(args.out + ".truth", "w", encoding="ascii") as handle:
         handle.write(header)
-        handle.write("# frame gate stop kind track sector mark pes qpes spikes slicer_wrong\n")
+        handle.write("# frame gate stop kind track sector mark pes qpes spikes slicer_wrong "
+                     "pes_dft qpes_dft\n")
         for f, gate, stop, phase, bits, weights, spikes in rows:
             kind = "nomark" if f in nomark else "short" if f in short else "frame"
             a, b, c, d = weights
             pes = (a - b) / (a + b) if a + b > 0 else 0.0
             qpes = (c - d) / (c + d) if c + d > 0 else 0.0
+            dft_pes, dft_qpes = exact_ratios(samples, gate)
             wrong = 0
             for bit, sign in spikes:
                 cell = MARK_CELL + 2 + 2 * bit
@@ -216,7 +230,8 @@ def main():
                 value = sum(w * samples[centre - 1 + i] for i, w in enumerate(FILTER))
                 wrong += int(value * sign < 0)
             handle.write(f"{f} {gate} {stop} {kind} {tracks[f]} {sectors[f]} {MARK_CELL} "
-                         f"{pes:.6f} {qpes:.6f} {len(spikes)} {wrong}\n")
+                         f"{pes:.6f} {qpes:.6f} {len(spikes)} {wrong} "
+                         f"{dft_pes:.6f} {dft_qpes:.6f}\n")
 
     # Write the servo rows the tests program
     row28 = (SAM_PATTERN | 2 << 16 | 4 << 20 | 0 << 24 | 150 << 32 | 300 << 48

@@ -70,6 +70,8 @@ module mk_servo_tb;
   real qpes_true[MAX_FRAMES];
   int slicer_wrong[MAX_FRAMES];
   int spiked[MAX_FRAMES];
+  real pes_dft[MAX_FRAMES];
+  real qpes_dft[MAX_FRAMES];
 
   // Run options
   string ready_mode;
@@ -122,10 +124,11 @@ module mk_servo_tb;
       string k;
       if (line.substr(0, 0) == "#") continue;
       if (frames >= MAX_FRAMES) $fatal(1, "mk_servo_tb: more than %0d frames", MAX_FRAMES);
-      n = $sscanf(line, "%d %d %d %s %d %d %d %f %f %d %d", f, gate_at[frames], stop_at[frames], k,
-                  track[frames], sector[frames], mark_word[frames], pes_true[frames],
-                  qpes_true[frames], spiked[frames], slicer_wrong[frames]);
-      if (n != 11) $fatal(1, "mk_servo_tb: bad truth line: %s", line);
+      n = $sscanf(line, "%d %d %d %s %d %d %d %f %f %d %d %f %f", f, gate_at[frames],
+                  stop_at[frames], k, track[frames], sector[frames], mark_word[frames],
+                  pes_true[frames], qpes_true[frames], spiked[frames], slicer_wrong[frames],
+                  pes_dft[frames], qpes_dft[frames]);
+      if (n != 13) $fatal(1, "mk_servo_tb: bad truth line: %s", line);
       kind[frames] = k;
       frames++;
     end
@@ -319,6 +322,10 @@ module mk_servo_tb;
           "mk_servo_tb: frame %0d gate %0d track %0d/%0d sector %0d/%0d stamp %0d/%0d pes %.4f/%.4f qpes %.4f/%.4f",
           r, f, words[r][2][15:0], track[f], words[r][2][23:16], sector[f], words[r][1],
           stamp_of(f), pes, pes_true[f], qpes, qpes_true[f]);
+
+      // Report an exact DFT of the same samples beside the true offset, not checked
+      $display("mk_servo_tb: frame %0d exact DFT of the samples gives pes %.4f qpes %.4f", r,
+               pes_dft[f], qpes_dft[f]);
       check(words[r][0] == {12'd0, 4'(f), 16'h5000 + 16'(f)}, $sformatf("gate %0d header %h", f,
                                                                        words[r][0]));
       check(words[r][1] == 32'(stamp_of(f)), $sformatf("gate %0d stamp", f));

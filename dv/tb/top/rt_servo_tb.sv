@@ -149,7 +149,7 @@ module rt_servo_tb;
     while ($fgets(line, fd) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%d %d %d %s %d %d %d %f %f %d %d", frame, truth_gate, truth_stop, kind,
-                  track, sector, mark, pes_true, qpes_true, spikes, wrong) != 11) begin
+                  track, sector, mark, pes_true, qpes_true, spikes, wrong) < 11) begin
         e.h.fail($sformatf("unparsed truth line: %s", line));
       end
     end
