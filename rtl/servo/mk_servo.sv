@@ -72,7 +72,6 @@ module mk_servo
   // Boundary stream and mark test
   logic signed [FILT_W-1:0] y4;
   logic flag4;
-  logic [PHASE_W-1:0] phase;
   logic signed [FILT_W-1:0] y_r[3];
   logic [MARK_LEN-1:0] history_r;
   logic [$clog2(MARK_LEN+1)-1:0] mismatch_r;
@@ -192,8 +191,7 @@ module mk_servo
       .i_acq_first(acq_first),
       .i_threshold(fields.threshold),
       .o_y        (y4),
-      .o_flag     (flag4),
-      .o_phase    (phase)
+      .o_flag     (flag4)
   );
 
   // Count mismatches against the mark, newest flag in the top bit
@@ -461,7 +459,7 @@ module mk_servo
   assign o_trunc_count = trunc_count_r;
 
   logic unused_servo;
-  assign unused_servo = ^{rows_set, phase};
+  assign unused_servo = ^rows_set;
 
 `ifndef SYNTHESIS
   // A gate starts only when the previous one has been closed

@@ -18,9 +18,8 @@ module mk_servo_phase
     input logic [9:0] i_threshold,
 
     // Boundary sample and transition flag, three cycles after the word
-    output logic signed [ FILT_W-1:0] o_y,
-    output logic                      o_flag,
-    output logic        [PHASE_W-1:0] o_phase
+    output logic signed [FILT_W-1:0] o_y,
+    output logic                     o_flag
 );
 
   localparam int LEVELS = 3;
@@ -138,7 +137,6 @@ module mk_servo_phase
 
   assign o_y = y_d_r;
   assign o_flag = flag_r;
-  assign o_phase = phase;
 
 `ifndef SYNTHESIS
   // The first window word restarts the sums
