@@ -112,6 +112,7 @@ module mk_servo
   logic [TRACK_BITS-1:0] track;
   logic [SECTOR_BITS-1:0] sector;
   logic complete_r;
+  logic complete_d_r;
   logic result_valid;
   logic [BURSTS-1:0][AMP_W-1:0] amp;
   logic signed [1:0][PES_W-1:0] pes;
@@ -374,16 +375,18 @@ module mk_servo
   // Compute amplitudes and position errors once the windows have closed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      complete_r <= 1'b0;
+      complete_r   <= 1'b0;
+      complete_d_r <= 1'b0;
     end else begin
-      complete_r <= complete;
+      complete_r   <= complete;
+      complete_d_r <= complete_r;
     end
   end
 
   mk_servo_pes u_pes (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(complete_r),
+      .i_valid(complete_d_r),
       .i_i    (sum_i),
       .i_q    (sum_q),
       .i_shift(fields.burst_shift),

@@ -4,7 +4,7 @@ module mk_servo_dft
   import mk_pkg::*;
   import mk_servo_pkg::*;
 #(
-    parameter int DELAY = 4
+    parameter int DELAY = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,7 +12,7 @@ module mk_servo_dft
     // Word at the input stage
     input logic signed [LANES-1:0][SAMPLE_W-1:0] i_x,
 
-    // Window control, DELAY + 2 cycles after the word
+    // Window control, DELAY + 1 cycles after the word
     input logic              i_clear,
     input logic [BURSTS-1:0] i_active,
     input logic [BURSTS-1:0] i_negate,
@@ -31,6 +31,10 @@ module mk_servo_dft
   logic signed [PART_W-1:0] sin_half_r[2];
   logic signed [PART_W-1:0] cos_word_r[DELAY];
   logic signed [PART_W-1:0] sin_word_r[DELAY];
+
+  logic clear_r;
+  logic [BURSTS-1:0] active_r;
+  logic [BURSTS-1:0] negate_r;
 
   logic signed [BURSTS-1:0][ACC_W-1:0] i_acc_r;
   logic signed [BURSTS-1:0][ACC_W-1:0] q_acc_r;
@@ -69,23 +73,38 @@ module mk_servo_dft
     end
   end
 
-  // Accumulate each burst with the alternating sign
+  // Register the window control ahead of the adders
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r  <= 1'b0;
+      active_r <= '0;
+      negate_r <= '0;
+    end else begin
+      clear_r  <= i_clear;
+      active_r <= i_active;
+      negate_r <= i_negate;
+    end
+  end
+
+  // Accumulate each burst with the alternating sign, negating by inversion and carry in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       i_acc_r <= '0;
       q_acc_r <= '0;
     end else begin
       for (int x = 0; x < BURSTS; x++) begin
-        logic signed [ACC_W-1:0] i_base;
-        logic signed [ACC_W-1:0] q_base;
-        logic signed [ACC_W-1:0] i_step;
-        logic signed [ACC_W-1:0] q_step;
-        i_base = i_clear ? '0 : i_acc_r[x];
-        q_base = i_clear ? '0 : q_acc_r[x];
-        i_step = i_negate[x] ? -ACC_W'(cos_word_r[DELAY-1]) : ACC_W'(cos_word_r[DELAY-1]);
-        q_step = i_negate[x] ? -ACC_W'(sin_word_r[DELAY-1]) : ACC_W'(sin_word_r[DELAY-1]);
-        i_acc_r[x] <= i_active[x] ? i_base + i_step : i_base;
-        q_acc_r[x] <= i_active[x] ? q_base + q_step : q_base;
+        logic [ACC_W-1:0] i_base;
+        logic [ACC_W-1:0] q_base;
+        logic [ACC_W-1:0] i_step;
+        logic [ACC_W-1:0] q_step;
+        logic [ACC_W-1:0] carry;
+        i_base = clear_r ? '0 : i_acc_r[x];
+        q_base = clear_r ? '0 : q_acc_r[x];
+        i_step = active_r[x] ? (ACC_W'(cos_word_r[DELAY-1]) ^ {ACC_W{negate_r[x]}}) : '0;
+        q_step = active_r[x] ? (ACC_W'(sin_word_r[DELAY-1]) ^ {ACC_W{negate_r[x]}}) : '0;
+        carry  = ACC_W'(active_r[x] && negate_r[x]);
+        i_acc_r[x] <= i_base + i_step + carry;
+        q_acc_r[x] <= q_base + q_step + carry;
       end
     end
   end
@@ -96,7 +115,7 @@ module mk_servo_dft
 `ifndef SYNTHESIS
   // A burst is negated only inside its window
   a_negate_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_negate & ~i_active) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (negate_r & ~active_r) == '0);
 `endif
 
 endmodule

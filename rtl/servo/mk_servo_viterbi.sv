@@ -22,6 +22,15 @@ module mk_servo_viterbi
 
   localparam int BM_W = FILT_W + 1;
 
+  // Branch metrics against levels -1, 0 and +1, registered with their boundary kind
+  logic [BM_W-1:0] fall_r;
+  logic [BM_W-1:0] flat_r;
+  logic [BM_W-1:0] rise_r;
+  logic clear_r;
+  logic u_valid_r;
+  logic v_valid_r;
+  logic end_valid_r;
+
   // Path metrics and survivors per state
   logic [1:0][METRIC_W-1:0] metric_r;
   logic [1:0][CODE_BITS-1:0] path_r;
@@ -46,17 +55,38 @@ module mk_servo_viterbi
     return (diff < 0) ? BM_W'(-diff) : BM_W'(diff);
   endfunction
 
+  // Take the branch metrics of the boundary
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fall_r      <= '0;
+      flat_r      <= '0;
+      rise_r      <= '0;
+      clear_r     <= 1'b0;
+      u_valid_r   <= 1'b0;
+      v_valid_r   <= 1'b0;
+      end_valid_r <= 1'b0;
+    end else begin
+      fall_r      <= error_to(i_y, i_level, -2'sd1);
+      flat_r      <= error_to(i_y, i_level, 2'sd0);
+      rise_r      <= error_to(i_y, i_level, 2'sd1);
+      clear_r     <= i_clear;
+      u_valid_r   <= i_u_valid;
+      v_valid_r   <= i_v_valid;
+      end_valid_r <= i_end_valid;
+    end
+  end
+
   // Add and compare on the first boundary of a bit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_r <= '0;
       from_r <= '0;
-    end else if (i_u_valid) begin
+    end else if (u_valid_r) begin
       for (int n = 0; n < 2; n++) begin
         logic [METRIC_W-1:0] from_zero;
         logic [METRIC_W-1:0] from_one;
-        from_zero = metric_r[0] + METRIC_W'(error_to(i_y, i_level, 2'((1 - n) - 0)));
-        from_one  = metric_r[1] + METRIC_W'(error_to(i_y, i_level, 2'((1 - n) - 1)));
+        from_zero = metric_r[0] + METRIC_W'((n == 0) ? rise_r : flat_r);
+        from_one  = metric_r[1] + METRIC_W'((n == 0) ? flat_r : fall_r);
         if (from_zero <= from_one) begin
           cand_r[n] <= from_zero;
           from_r[n] <= 1'b0;
@@ -68,29 +98,23 @@ module mk_servo_viterbi
     end
   end
 
-  // Close the bit on the middle boundary and extend the survivors
+  // Start from the mark boundary, close each bit on its middle boundary, end on the gap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       metric_r <= '0;
       path_r   <= '0;
       bits_r   <= '0;
-    end else if (i_clear) begin
-      logic [BM_W-1:0] fall;
-      logic [BM_W-1:0] flat;
-      logic [BM_W-1:0] rise;
-      fall = error_to(i_y, i_level, -2'sd1);
-      flat = error_to(i_y, i_level, 2'sd0);
-      rise = error_to(i_y, i_level, 2'sd1);
-      metric_r[0] <= METRIC_W'((fall < flat) ? fall : flat);
-      metric_r[1] <= METRIC_W'((rise < flat) ? rise : flat);
+    end else if (clear_r) begin
+      metric_r[0] <= METRIC_W'((fall_r < flat_r) ? fall_r : flat_r);
+      metric_r[1] <= METRIC_W'((rise_r < flat_r) ? rise_r : flat_r);
       path_r <= '0;
       bits_r <= '0;
-    end else if (i_end_valid) begin
-      metric_r[0] <= metric_r[0] + METRIC_W'(error_to(i_y, i_level, 2'sd0));
-      metric_r[1] <= metric_r[1] + METRIC_W'(error_to(i_y, i_level, -2'sd1));
-    end else if (i_v_valid) begin
+    end else if (end_valid_r) begin
+      metric_r[0] <= metric_r[0] + METRIC_W'(flat_r);
+      metric_r[1] <= metric_r[1] + METRIC_W'(fall_r);
+    end else if (v_valid_r) begin
       for (int n = 0; n < 2; n++) begin
-        metric_r[n] <= cand_r[n] + METRIC_W'(error_to(i_y, i_level, 2'(1 - 2 * (1 - n))));
+        metric_r[n] <= cand_r[n] + METRIC_W'((n == 0) ? fall_r : rise_r);
         path_r[n]   <= {path_r[from_r[n]][CODE_BITS-2:0], (n == 0)};
       end
       bits_r <= bits_r + 1'b1;
@@ -104,7 +128,7 @@ module mk_servo_viterbi
       last_d_r <= 1'b0;
       decided_r <= '0;
     end else begin
-      last_r   <= i_end_valid && !i_clear && (int'(bits_r) == CODE_BITS);
+      last_r   <= end_valid_r && !clear_r && (int'(bits_r) == CODE_BITS);
       last_d_r <= last_r;
       if (last_r) begin
         decided_r <= (metric_r[0] <= metric_r[1]) ? path_r[0] : path_r[1];
@@ -147,7 +171,7 @@ module mk_servo_viterbi
 
   // The gap boundary follows the last bit
   a_end_after_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> int'(bits_r) == CODE_BITS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_valid_r |-> int'(bits_r) == CODE_BITS);
 
   // Exactly 24 bits per field
   a_bit_count :
