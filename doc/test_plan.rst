@@ -132,6 +132,10 @@ is written with the unit.
        counted, the demodulator keeps decoding
      - ``test-servo_full``
      - servo
+   * - Servo marks with flipped transitions up to and past ``SAM_TOL``,
+       acquisition window moved by ``ACQ_DELAY``
+     - ``test-servo_mark``
+     - servo
    * - Servo cell rate 0.15% fast at 22 dB
      - ``test-servo_drift``
      - servo

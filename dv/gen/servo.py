@@ -33,6 +33,9 @@ def parse():
     p.add_argument("--snr", type=float, default=26.0, help="transition peak over noise rms, dB")
     p.add_argument("--asym", type=float, default=0.0, help="MR asymmetry coefficient")
     p.add_argument("--nomark", default="", help="comma-separated frame indices written without a mark")
+    p.add_argument("--mark-errors", default="", help="frame:count pairs of flipped mark transitions")
+    p.add_argument("--tolerance", type=int, default=2, help="SAM_TOL programmed in the zone row")
+    p.add_argument("--acq-delay", type=int, default=0, help="ACQ_DELAY programmed in the zone row")
     p.add_argument("--short", default="", help="comma-separated frame indices whose gate falls early")
     p.add_argument("--inject", default="", help="frame:bit pairs with a spike on the bit's middle boundary")
     p.add_argument("--spike", type=float, default=1.5, help="spike height against the transition")
@@ -96,24 +99,24 @@ def lorentz(x, pw50):
     return 1.0 / (1.0 + u * u)
 
 
-def mark_levels(last_level):
-    """Cell levels of the mark from its transition flags, bit 0 oldest."""
+def mark_levels(last_level, flips):
+    """Cell levels of the mark from its transition flags, bit 0 oldest, some flipped."""
     levels = []
     level = last_level
     for i in range(16):
-        level ^= (SAM_PATTERN >> i) & 1
+        level ^= ((SAM_PATTERN >> i) & 1) ^ int(i in flips)
         levels.append(level)
     return levels
 
 
-def frame_cells(track, sector, with_mark):
+def frame_cells(track, sector, with_mark, flips):
     """Full-width cell levels from cell PRE_FIRST up to the last field cell."""
     cells = {}
     for k in range(PRE_FIRST, MARK_CELL - 15):
         cells[k] = (k - PRE_FIRST + 1) % 2
     last = cells[MARK_CELL - 16]
     if with_mark:
-        marks = mark_levels(last)
+        marks = mark_levels(last, flips)
     else:
         marks = [(MARK_CELL - 15 + i - PRE_FIRST + 1) % 2 for i in range(16)]
     for i in range(16):
@@ -124,6 +127,20 @@ def frame_cells(track, sector, with_mark):
         cells[MARK_CELL + 1 + 2 * i] = b
         cells[MARK_CELL + 2 + 2 * i] = 1 - b
     return cells, bits
+
+
+def first_mark(cells, tolerance, acq_delay):
+    """First word whose noiseless transition flags match the mark within the tolerance."""
+    first = 24 + acq_delay + 36 + 15
+    for word in range(first, MARK_CELL + 31):
+        errors = 0
+        for i in range(16):
+            k = word - 15 + i
+            flag = int(cells.get(k, 0) != cells.get(k - 1, 0))
+            errors += flag ^ ((SAM_PATTERN >> i) & 1)
+        if errors <= tolerance:
+            return word
+    return None
 
 
 def add_transitions(wave, levels, weight, first_cell, origin, period, args, rng):
@@ -144,6 +161,11 @@ def main():
     args = parse()
     rng = np.random.default_rng(args.seed)
     nomark = index_set(args.nomark)
+    mark_errors = {}
+    for pair in args.mark_errors.split(","):
+        if pair:
+            frame, count = pair.split(":")
+            mark_errors[int(frame)] = int(count)
     short = index_set(args.short)
     inject = {}
     for pair in args.inject.split(","):
@@ -172,7 +194,16 @@ def main():
     # Write each wedge: full-width fields, then the bursts on their bands
     for f, (gate, stop, phase) in enumerate(plans):
         origin = gate * LANES + phase
-        cells, bits = frame_cells(tracks[f], sectors[f], f not in nomark)
+        # Flip inner mark flags only, so the mark's last transition stays in place
+        flips = set()
+        if mark_errors.get(f, 0) > 0:
+            flips = {int(i) for i in rng.choice(np.arange(1, 15), mark_errors[f], replace=False)}
+        cells, bits = frame_cells(tracks[f], sectors[f], f not in nomark, flips)
+        found = first_mark(cells, args.tolerance, args.acq_delay)
+        if found not in (None, MARK_CELL):
+            sys.exit(f"servo: frame {f} mark would match at word {found}, not {MARK_CELL}")
+        if (found is None) != (f in nomark or mark_errors.get(f, 0) > args.tolerance):
+            sys.exit(f"servo: frame {f} mark outcome differs from its layout")
         end_cell = MARK_CELL + BURST_STARTS[-1] + BURST_CELLS + 4
         full = [cells.get(k, 0) for k in range(PRE_FIRST - 1, end_cell)]
         full[0] = 1 - full[1]
@@ -218,7 +249,8 @@ def main():
         handle.write("# frame gate stop kind track sector mark pes qpes spikes slicer_wrong "
                      "pes_dft qpes_dft\n")
         for f, gate, stop, phase, bits, weights, spikes in rows:
-            kind = "nomark" if f in nomark else "short" if f in short else "frame"
+            missed = f in nomark or mark_errors.get(f, 0) > args.tolerance
+            kind = "nomark" if missed else "short" if f in short else "frame"
             a, b, c, d = weights
             pes = (a - b) / (a + b) if a + b > 0 else 0.0
             qpes = (c - d) / (c + d) if c + d > 0 else 0.0
@@ -234,8 +266,8 @@ def main():
                          f"{dft_pes:.6f} {dft_qpes:.6f}\n")
 
     # Write the servo rows the tests program
-    row28 = (SAM_PATTERN | 2 << 16 | 4 << 20 | 0 << 24 | 150 << 32 | 300 << 48
-             | (MARK_CELL + 30) << 64)
+    row28 = (SAM_PATTERN | args.tolerance << 16 | 4 << 20 | args.acq_delay << 24 | 150 << 32
+             | 300 << 48 | (MARK_CELL + 30) << 64)
     row29 = 0
     for x, first in enumerate(BURST_STARTS):
         row29 |= (first + WINDOW_SKIP) << (8 * x)
