@@ -68,6 +68,10 @@ Ports
      - out
      - 1
      - A write gate is still being served
+   * - ``o_dropped``
+     - out
+     - 1
+     - A write gate event was dropped, high in cycle *t* + 2
 
 Every output comes from a register.
 
@@ -304,18 +308,43 @@ cycle. A gate that stays high past *T*\ :sub:`last` writes nothing more.
 Busy
 ~~~~
 
-``o_busy`` is high in a cycle exactly when the queue holds a gate at the
-start of that cycle. It rises in cycle *t* + 2 and falls in the cycle in
-which the last queued gate's status is pushed. It covers the sector on the media, because an accepted gate leaves
+``o_busy`` is high in a cycle exactly when the queue holds a gate or a
+dropped gate waits at the start of that cycle. It rises in cycle *t* + 2 and
+falls in the cycle in which the last gate's status is pushed. It covers the sector on the media, because an accepted gate leaves
 the queue only after its sector has ended. The code loader refuses a load
 while it is high.
 
 Limits and reset
 ----------------
 
-The queue holds eight gates. A ninth gate arriving while eight packets are
-outstanding is lost, and an assertion fires in simulation. The controller
-avoids this by sending each packet before raising further write gates.
+The queue holds eight gates. A write gate event (``i_start`` or
+``i_ignore`` in cycle *t* + 1) is dropped when, among the earlier gates whose
+status is pushed after cycle *t* + 2, there are eight queued gates or at
+least one dropped gate. A gate whose status is pushed in cycle *t* + 2 has
+left the queue in time, so it does not count. A dropped gate is treated as
+an ignored gate that never enters the queue:
+
+* it writes nothing, so ``o_wr_enable`` stays low as for an ignored gate,
+  even when the gate unit accepted it;
+* ``o_dropped`` is high in cycle *t* + 2, and the registers set the sticky
+  error bit ``WGATE_DROPPED``;
+* it consumes exactly one packet, in the order of the gates, after the
+  packets of every earlier gate, and discards every beat of it;
+* its status is pushed in cycle *a* + 2, where *a* is the cycle in which the
+  packet's last beat was transferred, with ``REFUSED`` and ``DROPPED`` set,
+  ``LENGTH`` as for any packet, ``TAG_MISMATCH`` clear, ``UNDERRUN`` and
+  ``EARLY_END`` clear, and ``TAG`` equal to ``i_ws_tuser`` on the packet's
+  first beat.
+
+Dropped gates wait in a counter, not in the queue. Because every gate that
+arrives while a dropped gate waits is dropped as well, the dropped gates are
+always the last gates in the order, and their packets follow those of the
+queued gates. ``o_ws_tready`` treats a waiting dropped gate as the head of
+the queue once the queue is empty. Up to 255 dropped gates can wait. A gate
+event that arrives while 255 wait (none of them pushing its status in cycle
+*t* + 2) is lost: it raises ``o_dropped`` but consumes no packet and pushes
+no status. The controller avoids all of this by sending each packet before
+raising further write gates.
 
 Reset clears the queue, the FIFO, the sector state and every output. It does
 not clear the encoder list RAM, which the code loader writes after reset.
@@ -325,7 +354,7 @@ after it, because the queue is empty.
 Verification
 ------------
 
-The verifier's top-level tests check the pins against the write path model
+The top-level write tests check the pins against the write path model
 bit for bit and precompensation code for code, TREADY included, and check
 *H* · *c* = 0 on the codeword taken from ``o_wr_bits``.
 ``make test-write_basic`` covers both target codes, slow and fast ratios,
@@ -334,11 +363,19 @@ CRC.
 ``make test-write_errors`` covers late words, short, long and one-beat
 packets, tag mismatches, refused, ignored and early-ended gates, a code load
 during a write and reset. ``make test-write_random`` runs sectors with drawn
-fields and pacing from named seeds.
+fields and pacing from named seeds. ``make test-write_drop`` fills the queue
+with eight short gates and no packets, then raises a ninth gate, an ignored
+tenth and an eleventh held for 6,000 cycles, which are dropped and write
+nothing. It raises a twelfth gate once three queued gates have left, which is
+dropped because dropped gates still wait, then sends every packet (one of a
+dropped gate with a first-beat tag unlike its gate's, and one of three beats)
+and checks each status, the pins and ``ERRORS`` against the model before a
+normal sector is written.
 
 ``make formal`` proves the intake invariants of ``mk_wpath_intake`` with
-``dv/formal/wpath_intake.sby`` at 8 beats, a FIFO of 4 words and a queue of
-4 gates (abc pdr, unbounded). The FIFO never holds more than its depth, it
+``dv/formal/wpath_intake.sby`` at 8 beats, a FIFO of 4 words, a queue of
+4 gates and room for 3 dropped gates, with gate events in any cycle
+(abc pdr, unbounded). A gate is never queued while a dropped gate waits. The FIFO never holds more than its depth, it
 holds words only for the sector being written, and those words are exactly
 the beats from the due count up to the next beat to arrive, so no word is
 lost, repeated or shifted. ``dv/formal/wpath_rate.sby`` proves by

@@ -114,6 +114,7 @@ module mk_channel
   logic                                     wpath_busy;
   logic                                     wstat_valid;
   write_status_t                            wstat;
+  logic                                     wgate_drop;
 
   mk_gates u_gates (
       .i_clk       (i_clk),
@@ -195,6 +196,7 @@ module mk_channel
       .i_servo_drop  (servo_drop),
       .i_servo_miss  (servo_miss),
       .i_servo_trunc (servo_trunc),
+      .i_wgate_drop  (wgate_drop),
       .o_irq         (o_irq)
   );
 
@@ -227,7 +229,8 @@ module mk_channel
       .o_wr_precomp  (o_wr_precomp),
       .o_status_valid(wstat_valid),
       .o_status      (wstat),
-      .o_busy        (wpath_busy)
+      .o_busy        (wpath_busy),
+      .o_dropped     (wgate_drop)
   );
 
   mk_read_path #(
