@@ -14,11 +14,14 @@
 #define FRONT_ROW_MARKS 3
 #define FRONT_ROW_FIR 4
 #define FRONT_ROW_TARGET 7
+#define FRONT_ROW_EQ_ADAPT 8
 #define FRONT_EQ_ROWS 4
 #define FRONT_ENERGY_BEATS 4096
 #define FRONT_COND_LATENCY 7
 #define FRONT_EQ_LATENCY 6
 #define FRONT_FRAME_LATENCY 5
+#define FRONT_LMS_DELAY 10
+#define FRONT_LMS_RING 16
 
 // One 128-bit zone row, word 0 holding bits 31:0
 typedef struct {
@@ -97,6 +100,44 @@ typedef struct {
   int record;
 } front_energy_t;
 
+// Equalizer adaptation fields (row 8)
+typedef struct {
+  int mu_fir;
+  int mu_target;
+  int freeze_fir;
+  int freeze_target;
+  int g1_limit;
+  int g2_limit;
+} front_lms_zone_t;
+
+// Working values: taps with 12 and target with 10 extra fraction bits
+typedef struct {
+  int32_t h[FRONT_READERS][FRONT_TAPS];
+  int32_t q[2];
+} front_lms_values_t;
+
+// Gradients of one output beat
+typedef struct {
+  int beat;
+  int known;
+  int32_t g[FRONT_READERS][FRONT_TAPS];
+  int32_t t[2];
+} front_lms_grad_t;
+
+// Final values of a gate at its close beat, and the rows queued for write-back
+typedef struct {
+  int valid;
+  int known;
+  int record;
+  int set;
+  int tag;
+  int tap[FRONT_READERS][FRONT_TAPS];
+  int g1;
+  int g2;
+  int writeback;
+  front_row_t rows[FRONT_EQ_ROWS];
+} front_eq_cap_t;
+
 typedef struct {
   front_row_t rows[FRONT_EQ_ROWS];
   front_eq_zone_t next;
@@ -115,14 +156,44 @@ typedef struct {
   int window_tag;
   int window_record;
   uint64_t window_sum;
+
+  // Adaptation; adapt_enable is ADAPT_CTRL.EQ as the caller drives it
+  int adapt_enable;
+  front_row_t adapt_row;
+  int row_work[FRONT_EQ_ROWS];
+  int out_beats;
+  int loaded_beat;
+  int live_set;
+  int gate_open;
+  int gate_start;
+  int gate_set;
+  int gate_tag;
+  int gate_record;
+  int adapt_on;
+  int superseded;
+  int values_known;
+  front_lms_zone_t lms;
+  front_lms_values_t work;
+  front_row_t loaded_rows[FRONT_EQ_ROWS];
+  front_lms_grad_t grad[FRONT_LMS_RING];
+  front_eq_cap_t cap;
 } front_eq_t;
 
 void front_eq_zone(front_eq_zone_t *zone, const front_row_t rows[FRONT_EQ_ROWS]);
 void front_eq_reset(front_eq_t *eq, int readers);
 void front_eq_row(front_eq_t *eq, int index, const front_row_t *row);
 
+// Row broadcast with its set and, for rows 4 to 7, whether it came from the working copy.
+// A row 4 of the loaded set after the load supersedes the gate's write-back.
+void front_eq_row_from(front_eq_t *eq, int index, const front_row_t *row, int set, int work);
+void front_lms_zone(front_lms_zone_t *zone, const front_row_t *row);
+
+// Rounding shift of the LMS steps
+int64_t front_lms_round_shift(int64_t value, int shift);
+
 // Push one valid input beat. Returns 1 when it completes an output beat (the previous
-// input beat). Energy reports are appended to energy and counted in energy_count.
+// input beat). Energy reports are appended to energy and counted in energy_count. eq->cap.valid
+// is set when the beat's FIR event sees a close beat's marker.
 int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int erase,
                   const front_mark_t *mark,
                   front_eq_beat_t *out, front_energy_t *energy, int *energy_count);

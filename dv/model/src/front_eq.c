@@ -12,6 +12,48 @@ static int64_t shift_right(int64_t value, int shift) {
   return value >= 0 ? value >> shift : -((-value + ((1ll << shift) - 1)) >> shift);
 }
 
+static int64_t clamp64(int64_t value, int64_t low, int64_t high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+int64_t front_lms_round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return shift_right(value + (1ll << (shift - 1)), shift);
+}
+
+// Write a field of a row, at most 32 bits wide
+static void set_field(front_row_t *row, int low, int width, uint32_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = low + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      row->word[bit / 32] |= mask;
+    } else {
+      row->word[bit / 32] &= ~mask;
+    }
+  }
+}
+
+void front_lms_zone(front_lms_zone_t *zone, const front_row_t *row) {
+  zone->mu_fir = (int)front_row_field(row, 0, 4);
+  zone->mu_target = (int)front_row_field(row, 4, 4);
+  zone->freeze_fir = (int)front_row_field(row, 8, 1);
+  zone->freeze_target = (int)front_row_field(row, 9, 1);
+  zone->g1_limit = (int)front_row_field(row, 10, 7);
+  zone->g2_limit = (int)front_row_field(row, 17, 7);
+}
+
+// Values in use from the working values
+static void values_in_use(front_eq_t *eq) {
+  for (int reader = 0; reader < FRONT_READERS; reader++) {
+    for (int tap = 0; tap < FRONT_TAPS; tap++) {
+      eq->current.tap[reader][tap] = (int)shift_right(eq->work.h[reader][tap], 12);
+    }
+  }
+  eq->current.g1 = (int)shift_right(eq->work.q[0], 10);
+  eq->current.g2 = (int)shift_right(eq->work.q[1], 10);
+}
+
 void front_eq_zone(front_eq_zone_t *zone, const front_row_t rows[FRONT_EQ_ROWS]) {
   for (int reader = 0; reader < FRONT_READERS; reader++) {
     for (int tap = 0; tap < FRONT_TAPS; tap++) {
@@ -31,14 +73,121 @@ void front_eq_reset(front_eq_t *eq, int readers) {
   eq->decision[1] = -1;
   eq->decision_known[0] = 1;
   eq->decision_known[1] = 1;
+  eq->live_set = -1;
+  eq->loaded_beat = -1;
+  eq->values_known = 1;
 }
 
 // Keep the tap and target rows, because taps straddle row boundaries
 void front_eq_row(front_eq_t *eq, int index, const front_row_t *row) {
+  front_eq_row_from(eq, index, row, -1, 0);
+}
+
+void front_eq_row_from(front_eq_t *eq, int index, const front_row_t *row, int set, int work) {
   if (index >= FRONT_ROW_FIR && index <= FRONT_ROW_TARGET) {
     eq->rows[index - FRONT_ROW_FIR] = *row;
+    eq->row_work[index - FRONT_ROW_FIR] = work;
     front_eq_zone(&eq->next, eq->rows);
   }
+  if (index == FRONT_ROW_EQ_ADAPT) {
+    eq->adapt_row = *row;
+  }
+
+  // Supersede the loaded gate's write-back
+  if (index == FRONT_ROW_FIR && set >= 0 && set == eq->live_set) {
+    eq->superseded = 1;
+  }
+}
+
+// Load a gate at the FIR event that sees its start marker, or keep the live values
+static void load_gate(front_eq_t *eq, const front_mark_t *mark, int start_beat) {
+  int keep_taps = eq->live_set == mark->set && eq->row_work[0] && eq->row_work[1] &&
+                  eq->row_work[2];
+  int keep_target = eq->live_set == mark->set && eq->row_work[3];
+
+  if (!keep_taps) {
+    for (int reader = 0; reader < FRONT_READERS; reader++) {
+      for (int tap = 0; tap < FRONT_TAPS; tap++) {
+        eq->work.h[reader][tap] = eq->next.tap[reader][tap] * 4096;
+      }
+    }
+  }
+  if (!keep_target) {
+    eq->work.q[0] = eq->next.g1 * 1024;
+    eq->work.q[1] = eq->next.g2 * 1024;
+  }
+  if (!keep_taps && !keep_target) {
+    eq->values_known = 1;
+  }
+  memcpy(eq->loaded_rows, eq->rows, sizeof(eq->loaded_rows));
+  front_lms_zone(&eq->lms, &eq->adapt_row);
+  eq->adapt_on = eq->adapt_enable;
+  eq->live_set = mark->set;
+  eq->superseded = 0;
+  eq->gate_open = 1;
+  eq->gate_start = start_beat;
+  eq->gate_set = mark->set;
+  eq->gate_tag = mark->tag;
+  eq->gate_record = mark->record;
+  eq->loaded_beat = start_beat;
+  eq->taps_known = 1;
+  values_in_use(eq);
+}
+
+// Present the final values and queue rows 4 to 7 for write-back
+static void close_gate(front_eq_t *eq) {
+  front_eq_cap_t *cap = &eq->cap;
+
+  cap->valid = 1;
+  cap->known = eq->values_known;
+  cap->record = eq->gate_record;
+  cap->set = eq->gate_set;
+  cap->tag = eq->gate_tag;
+  for (int reader = 0; reader < FRONT_READERS; reader++) {
+    for (int tap = 0; tap < FRONT_TAPS; tap++) {
+      cap->tap[reader][tap] = eq->current.tap[reader][tap];
+    }
+  }
+  cap->g1 = eq->current.g1;
+  cap->g2 = eq->current.g2;
+  cap->writeback = eq->adapt_on && !eq->superseded;
+  memcpy(cap->rows, eq->loaded_rows, sizeof(cap->rows));
+  for (int reader = 0; reader < FRONT_READERS; reader++) {
+    for (int tap = 0; tap < FRONT_TAPS; tap++) {
+      int low = 12 * (FRONT_TAPS * reader + tap);
+      set_field(&cap->rows[low / 128], low % 128, 12, (uint32_t)cap->tap[reader][tap] & 0xfff);
+    }
+  }
+  set_field(&cap->rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 0, 8, (uint32_t)cap->g1 & 0xff);
+  set_field(&cap->rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 8, 8, (uint32_t)cap->g2 & 0xff);
+  eq->gate_open = 0;
+}
+
+// Apply one beat's gradients to the working values
+static void update_values(front_eq_t *eq, const front_lms_grad_t *grad) {
+  int fir_shift = 15 - eq->lms.mu_fir;
+  int target_shift = 15 - eq->lms.mu_target;
+  int limit[2] = {eq->lms.g1_limit, eq->lms.g2_limit};
+
+  if (!grad->known) {
+    eq->values_known = 0;
+  }
+  if (!eq->lms.freeze_fir) {
+    for (int reader = 0; reader < FRONT_READERS; reader++) {
+      for (int tap = 0; tap < FRONT_TAPS; tap++) {
+        int64_t value = (int64_t)eq->work.h[reader][tap] -
+                        front_lms_round_shift(grad->g[reader][tap], fir_shift);
+        eq->work.h[reader][tap] = (int32_t)clamp64(value, -(1ll << 23), (1ll << 23) - 1);
+      }
+    }
+  }
+  if (!eq->lms.freeze_target) {
+    for (int i = 0; i < 2; i++) {
+      int64_t value = (int64_t)eq->work.q[i] + front_lms_round_shift(grad->t[i], target_shift);
+      eq->work.q[i] = (int32_t)clamp64(value, -1024ll * limit[i], 1024ll * limit[i] + 1023);
+    }
+  }
+  values_in_use(eq);
 }
 
 static void report(front_eq_t *eq, front_energy_t *energy, int *energy_count) {
@@ -71,9 +220,17 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
   eq->mark[1] = eq->mark[2];
   eq->mark[2] = *mark;
   eq->beats++;
+  eq->cap.valid = 0;
   if (eq->beats < 2) {
     return 0;
   }
+  int beat_number = eq->out_beats++;
+  front_lms_grad_t *grad = &eq->grad[beat_number % FRONT_LMS_RING];
+
+  grad->beat = beat_number;
+  grad->known = 1;
+  memset(grad->g, 0, sizeof(grad->g));
+  memset(grad->t, 0, sizeof(grad->t));
 
   // Switch fields and energy windows at the markers
   out->mark = eq->mark[1];
@@ -84,8 +241,9 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
     if (eq->window_open) {
       report(eq, energy, energy_count);
     }
-    eq->current = eq->next;
-    eq->taps_known = 1;
+    if (eq->loaded_beat != beat_number) {
+      load_gate(eq, &out->mark, beat_number);
+    }
     eq->window_open = 1;
     eq->window_beats = 0;
     eq->window_known = 1;
@@ -141,14 +299,26 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
     }
 
     // Sum the squared slicer error
+    int error = 4 * y - 64 * symbol - zone->g1 * eq->decision[0] - zone->g2 * eq->decision[1];
+    int error_known = known && eq->decision_known[0] && eq->decision_known[1];
     if (eq->window_open) {
-      int error = 4 * y - 64 * symbol - zone->g1 * eq->decision[0] - zone->g2 * eq->decision[1];
-
-      if (!known || !eq->decision_known[0] || !eq->decision_known[1]) {
+      if (!error_known) {
         eq->window_known = 0;
       }
       eq->window_sum += (uint64_t)((int64_t)error * error);
     }
+
+    // Accumulate the gradients
+    if (!error_known) {
+      grad->known = 0;
+    }
+    for (int reader = 0; reader < eq->readers; reader++) {
+      for (int tap = 0; tap < FRONT_TAPS; tap++) {
+        grad->g[reader][tap] += error * samples[reader][lane + 2 * FRONT_LANES - tap];
+      }
+    }
+    grad->t[0] += error * eq->decision[0];
+    grad->t[1] += error * eq->decision[1];
 
     eq->decision[1] = eq->decision[0];
     eq->decision_known[1] = eq->decision_known[0];
@@ -156,6 +326,17 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
     eq->decision_known[0] = known;
   }
   out->erase = eq->erase[1];
+
+  // Close, update or load for the next beat
+  const front_mark_t *next_mark = &eq->mark[2];
+  if (eq->gate_open && (next_mark->start || next_mark->stop)) {
+    close_gate(eq);
+  } else if (eq->gate_open && eq->adapt_on && beat_number - (FRONT_LMS_DELAY - 1) >= eq->gate_start) {
+    update_values(eq, &eq->grad[(beat_number - (FRONT_LMS_DELAY - 1)) % FRONT_LMS_RING]);
+  }
+  if (next_mark->start) {
+    load_gate(eq, next_mark, beat_number + 1);
+  }
 
   // Close a full window
   if (eq->window_open && ++eq->window_beats == FRONT_ENERGY_BEATS) {
