@@ -5,6 +5,7 @@ module mk_read_path
   import mk_sched_pkg::*;
   import mk_slot_pkg::*;
   import mk_det_pkg::det_param_t;
+  import mk_engine_pkg::PASS_BEATS_MAX;
   import mk_commit_pkg::commit_job_t;
 #(
     parameter  int READERS        = 1,
@@ -31,6 +32,16 @@ module mk_read_path
     input logic [TAG_W-1:0] i_gate_tag,
 
     input zrow_t i_zrow,
+
+    // Adaptation enables, copy flag of the broadcast and write-back of adapted rows
+    input  logic                  i_zrow_work,
+    input  logic                  i_adapt_eq,
+    input  logic                  i_adapt_det,
+    output logic                  o_wb_valid,
+    input  logic                  i_wb_ready,
+    output logic [     SET_W-1:0] o_wb_set,
+    output logic [ZROW_IDX_W-1:0] o_wb_row,
+    output logic [    ZROW_W-1:0] o_wb_data,
 
     // Decoder list writes and code shape
     input logic                            i_dec_we,
@@ -73,6 +84,10 @@ module mk_read_path
   localparam int ID_DEPTH = 4;
   localparam int BACK_ROWS = 2;
   localparam int DET_ROWS = ZROW_DET_CTRL - ZROW_DET + 1;
+  localparam int TAPS = 16;
+  localparam int TAP_W = 12;
+  localparam int CAPTURE_DEPTH = 4;
+  localparam int SAMPLE_ADDR_ENG_W = $clog2(PASS_BEATS_MAX);
 
   // Input delay and markers
   logic [READERS-1:0][LANES-1:0][ADC_W-1:0] adc_r[ADC_DELAY];
@@ -111,6 +126,27 @@ module mk_read_path
   logic [15:0] energy;
   logic [TAG_W-1:0] energy_tag;
   logic [RECORD_W-1:0] energy_record;
+
+  // Adaptation write-back and captures
+  logic eq_wb_valid;
+  logic eq_wb_ready;
+  logic [SET_W-1:0] eq_wb_set;
+  logic [ZROW_IDX_W-1:0] eq_wb_row;
+  logic [ZROW_W-1:0] eq_wb_data;
+  logic da_wb_valid;
+  logic da_wb_ready;
+  logic [SET_W-1:0] da_wb_set;
+  logic [ZROW_IDX_W-1:0] da_wb_row;
+  logic [ZROW_W-1:0] da_wb_data;
+  logic eq_cap_valid;
+  logic [RECORD_W-1:0] eq_cap_record;
+  logic [SET_W-1:0] eq_cap_set;
+  logic [READERS-1:0][mk_eq_pkg::TAPS-1:0][mk_eq_pkg::TAP_W-1:0] eq_cap_taps;
+  logic [mk_eq_pkg::TARGET_W-1:0] eq_cap_g1;
+  logic [mk_eq_pkg::TARGET_W-1:0] eq_cap_g2;
+  logic da_cap_valid;
+  logic [RECORD_W-1:0] da_cap_record;
+  logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] da_cap_rows;
 
   // Framing
   logic cw_valid;
@@ -176,7 +212,7 @@ module mk_read_path
   logic [REC_W-1:0] param_record;
   logic [BUF_W-1:0] param_buffer;
   logic [SET_W-1:0] param_set;
-  param_t [BUFFERS-1:0] buffer_param;
+  logic [BUFFERS-1:0][15:0] buffer_seed;
   logic [ENGINES-1:0] dispatch_valid;
   logic [REC_W-1:0] dispatch_record;
   logic [BUF_W-1:0] dispatch_buffer;
@@ -189,6 +225,8 @@ module mk_read_path
   status_e [ENGINES-1:0] done_status;
   logic [ENGINES-1:0][ITER_W-1:0] done_iterations;
   logic [ENGINES-1:0][CYCLES_W-1:0] done_cycles;
+  logic [ENGINES-1:0][GLOBAL_W-1:0] done_globals;
+  logic [ENGINES-1:0] global_start;
   logic [ENGINES-1:0] global_ok;
   logic commit_valid;
   logic [REC_W-1:0] commit_record;
@@ -215,7 +253,40 @@ module mk_read_path
   logic sched_busy;
   logic signed [CREDIT_W-1:0] credit;
 
+  // Equalizer and detector values of the sector in framing, and their captures
+  logic [ZROW_FIR_ROWS*ZROW_W-1:0] fir_rows;
+  logic [SET_W-1:0] fir_set;
+  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] sector_taps_r;
+  logic [15:0] sector_target_r;
+  det_param_t sector_det_r;
+  capture_t capture_in;
+  capture_t capture;
+  logic capture_push;
+  logic capture_pop;
+  logic capture_valid;
+  logic capture_room;
+  logic [$clog2(CAPTURE_DEPTH+1)-1:0] capture_level;
+
+  // Parameter area writer
+  logic line_end_r;
+  logic area_busy_r;
+  logic [AREA_ADDR_W-1:0] area_word_r;
+  logic [REC_W-1:0] area_record_r;
+  logic [BUF_W-1:0] area_buffer_r;
+  area_t area_image;
+  logic [AREA_WORDS-1:0][AREA_WORD_W-1:0] area_words;
+  logic area_valid;
+  logic area_done;
+  logic [REC_W-1:0] area_record;
+  logic [BUF_W-1:0] area_buffer;
+  logic [AREA_ADDR_W-1:0] area_word;
+
   // Engine slot ports
+  logic [ENGINES-1:0] eng_prd_valid;
+  logic [ENGINES-1:0][AREA_ADDR_W-1:0] eng_prd_addr;
+  logic [ENGINES-1:0][AREA_WORD_W-1:0] eng_prd_data;
+  logic [ENGINES-1:0] eng_srd_valid;
+  logic [ENGINES-1:0][SAMPLE_ADDR_ENG_W-1:0] eng_srd_addr;
   logic [ENGINES-1:0] eng_rd_valid;
   logic [ENGINES-1:0][LLR_ADDR_W-1:0] eng_rd_addr;
   logic [ENGINES-1:0][LLR_WORD_W-1:0] eng_rd_data;
@@ -343,6 +414,8 @@ module mk_read_path
       .i_erase        (itr_erase_any),
       .i_mark         (itr_mark),
       .i_zrow         (i_zrow),
+      .i_zrow_work    (i_zrow_work),
+      .i_adapt        (i_adapt_eq),
       .o_valid        (eq_valid),
       .o_y            (eq_y),
       .o_bits         (eq_bits),
@@ -352,7 +425,18 @@ module mk_read_path
       .o_energy_valid (energy_valid),
       .o_energy       (energy),
       .o_energy_tag   (energy_tag),
-      .o_energy_record(energy_record)
+      .o_energy_record(energy_record),
+      .o_wb_valid     (eq_wb_valid),
+      .i_wb_ready     (eq_wb_ready),
+      .o_wb_set       (eq_wb_set),
+      .o_wb_row       (eq_wb_row),
+      .o_wb_data      (eq_wb_data),
+      .o_cap_valid    (eq_cap_valid),
+      .o_cap_record   (eq_cap_record),
+      .o_cap_set      (eq_cap_set),
+      .o_cap_taps     (eq_cap_taps),
+      .o_cap_g1       (eq_cap_g1),
+      .o_cap_g2       (eq_cap_g2)
   );
 
   mk_frame #(
@@ -454,6 +538,98 @@ module mk_read_path
       .o_llr    (det_llr)
   );
 
+  // Adapt the detector's predictors and biases from the line decisions
+  mk_det_adapt u_det_adapt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_zrow      (i_zrow),
+      .i_zrow_work (i_zrow_work),
+      .i_gate_mark (eq_valid && eq_mark.start),
+      .i_adapt     (i_adapt_det),
+      .i_rows      (det_rows[DET_ROWS-2:0]),
+      .i_target    (target_row),
+      .i_line_valid(cw_valid),
+      .i_line_start(cw_first),
+      .i_line_y    (cw_y),
+      .i_line_erase(cw_erase),
+      .i_det_valid (det_valid),
+      .i_det_start (det_start),
+      .i_det_stop  (det_stop),
+      .i_det_llr   (det_llr),
+      .i_record    (RECORD_W'(llr_record)),
+      .o_wb_valid  (da_wb_valid),
+      .i_wb_ready  (da_wb_ready),
+      .o_wb_set    (da_wb_set),
+      .o_wb_row    (da_wb_row),
+      .o_wb_data   (da_wb_data),
+      .o_cap_valid (da_cap_valid),
+      .o_cap_record(da_cap_record),
+      .o_cap_rows  (da_cap_rows)
+  );
+
+  // Give the equalizer's write-back priority over the detector's
+  assign o_wb_valid = eq_wb_valid || da_wb_valid;
+  assign o_wb_set = eq_wb_valid ? eq_wb_set : da_wb_set;
+  assign o_wb_row = eq_wb_valid ? eq_wb_row : da_wb_row;
+  assign o_wb_data = eq_wb_valid ? eq_wb_data : da_wb_data;
+  assign eq_wb_ready = i_wb_ready;
+  assign da_wb_ready = i_wb_ready && !eq_wb_valid;
+
+  // Take the equalizer's taps of the gate with the detector's rows
+  mk_zone_hold #(
+      .ROW_FIRST(ZROW_FIR),
+      .ROWS     (ZROW_FIR_ROWS)
+  ) u_fir_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_zrow (i_zrow),
+      .i_mark (eq_valid && eq_mark.start),
+      .o_rows (fir_rows),
+      .o_set  (fir_set)
+  );
+
+  // Hold the values the line units use for the sector in framing. Adapted equalizer and detector
+  // values replace these sources, so the capture below always takes what the units hold.
+  always_ff @(posedge i_clk) begin
+    if (cw_valid && cw_first) begin
+      for (int r = 0; r < READERS; r++) begin
+        for (int j = 0; j < TAPS; j++) begin
+          sector_taps_r[r][j] <= fir_rows[TAP_W*(TAPS*r+j)+:TAP_W];
+        end
+      end
+      sector_target_r <= target_row[15:0];
+      sector_det_r <= det_param_r;
+    end
+  end
+
+  // Capture equalizer and detector values as the sector's stop beat leaves framing
+  always_comb begin
+    capture_in = '0;
+    for (int r = 0; r < READERS; r++) begin
+      capture_in.taps[r] = sector_taps_r[r];
+    end
+    capture_in.det = sector_det_r;
+    capture_in.det.g1 = sector_target_r[7:0];
+    capture_in.det.g2 = sector_target_r[15:8];
+  end
+
+  assign capture_push = cw_valid && cw_last;
+
+  mk_fifo #(
+      .WIDTH($bits(capture_t)),
+      .DEPTH(CAPTURE_DEPTH)
+  ) u_captures (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(capture_push),
+      .o_ready(capture_room),
+      .i_data (capture_in),
+      .o_valid(capture_valid),
+      .i_ready(capture_pop),
+      .o_data (capture),
+      .o_level(capture_level)
+  );
+
   // Follow the buffer the scheduler gives the sector at its sync mark
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -545,6 +721,59 @@ module mk_read_path
     end
   end
 
+  // Write the area from the captures and the gate's back-end fields, one word per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_end_r <= 1'b0;
+      area_busy_r <= 1'b0;
+      area_word_r <= '0;
+      area_record_r <= '0;
+      area_buffer_r <= '0;
+    end else begin
+      line_end_r <= line_end;
+      if (param_valid) begin
+        area_busy_r   <= 1'b1;
+        area_word_r   <= AREA_ADDR_W'(1);
+        area_record_r <= param_record;
+        area_buffer_r <= param_buffer;
+      end else if (area_busy_r) begin
+        area_word_r <= area_word_r + 1'b1;
+        if (area_done) area_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    area_image = '0;
+    area_image.seed = record_param_r[area_record].seed;
+    area_image.iteration_limit = record_param_r[area_record].iteration_limit;
+    area_image.global_limit = record_param_r[area_record].global_limit;
+    area_image.set = record_param_r[area_record].set;
+    area_image.tag = record_param_r[area_record].tag;
+    area_image.head_known = capture.det.head_known;
+    area_image.pad_known = capture.det.pad_known;
+    area_image.head = capture.det.head;
+    area_image.pad = capture.det.pad;
+
+    // Take the adapted values the equalizer and the detector adaptation captured for the sector
+    for (int r = 0; r < READERS; r++) begin
+      area_image.taps[r] = eq_cap_taps[r];
+    end
+    area_image.g1   = eq_cap_g1;
+    area_image.g2   = eq_cap_g2;
+    area_image.cond = da_cap_rows;
+  end
+
+  assign area_record = param_valid ? param_record : area_record_r;
+  assign area_buffer = param_valid ? param_buffer : area_buffer_r;
+  assign area_word   = param_valid ? '0 : area_word_r;
+  assign area_words  = area_image;
+  assign area_valid  = param_valid || area_busy_r;
+  assign area_done   = area_busy_r && area_word_r == AREA_ADDR_W'(AREA_WORDS - 1);
+
+  // Drop the capture after its area is written, or at once for a line end without a request
+  assign capture_pop = area_done || (line_end_r && !param_valid);
+
   mk_sched #(
       .SLOTS         (SLOTS),
       .RECOVERY_SLOTS(RECOVERY_SLOTS),
@@ -582,8 +811,8 @@ module mk_read_path
       .o_param_record           (param_record),
       .o_param_buffer           (param_buffer),
       .o_param_set              (param_set),
-      .i_param_done             (param_valid),
-      .i_param_done_record      (param_record),
+      .i_param_done             (area_done),
+      .i_param_done_record      (area_record_r),
       .o_dispatch_valid         (dispatch_valid),
       .o_dispatch_record        (dispatch_record),
       .o_dispatch_buffer        (dispatch_buffer),
@@ -596,7 +825,7 @@ module mk_read_path
       .i_done_status            (done_status),
       .i_done_iterations        (done_iterations),
       .i_done_cycles            (done_cycles),
-      .i_global_start           ('0),
+      .i_global_start           (global_start),
       .o_global_ok              (global_ok),
       .o_commit_valid           (commit_valid),
       .o_commit_record          (commit_record),
@@ -658,16 +887,20 @@ module mk_read_path
       .i_llr_record   (llr_record),
       .i_llr_buffer   (llr_buffer),
       .i_llr          (det_llr),
-      .i_param_valid  (param_valid),
-      .i_param_record (param_record),
-      .i_param_buffer (param_buffer),
-      .i_param        (record_param_r[param_record]),
-      .o_param        (buffer_param),
+      .i_param_valid  (area_valid),
+      .i_param_record (area_record),
+      .i_param_buffer (area_buffer),
+      .i_param_addr   (area_word),
+      .i_param_word   (area_words[area_word]),
+      .o_seed         (buffer_seed),
+      .i_eng_prd_valid(eng_prd_valid),
+      .i_eng_prd_addr (eng_prd_addr),
+      .o_eng_prd_data (eng_prd_data),
       .i_eng_rd_valid (eng_rd_valid),
       .i_eng_rd_addr  (eng_rd_addr),
       .o_eng_rd_data  (eng_rd_data),
-      .i_eng_srd_valid('0),
-      .i_eng_srd_addr ('0),
+      .i_eng_srd_valid(eng_srd_valid),
+      .i_eng_srd_addr (eng_srd_addr),
       .o_eng_srd_data (eng_srd_data),
       .i_eng_wr_valid (eng_wr_valid),
       .i_eng_wr_record(eng_wr_record),
@@ -684,36 +917,46 @@ module mk_read_path
   // Decode one sector per engine
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     mk_engine #(
-        .Z    (Z),
-        .REC_W(REC_W)
+        .READERS(READERS),
+        .Z      (Z),
+        .REC_W  (REC_W)
     ) u_engine (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_code_we        (i_dec_we),
-        .i_code_addr      (i_dec_addr),
-        .i_code_entry     (i_dec_entry),
-        .i_code_mb        (i_code_mb),
-        .i_code_nb        (i_code_nb),
-        .i_dispatch_valid (dispatch_valid[e]),
-        .i_dispatch_record(dispatch_record),
-        .i_dispatch_gen   (dispatch_gen[e]),
-        .i_dispatch_limit (buffer_param[dispatch_buffer].iteration_limit),
-        .i_abort          (abort[e]),
-        .o_abort_done     (abort_done[e]),
-        .o_busy           (eng_busy[e]),
-        .o_done           (done[e]),
-        .o_done_record    (done_record[e]),
-        .o_done_gen       (done_gen[e]),
-        .o_done_status    (done_status[e]),
-        .o_done_iterations(done_iterations[e]),
-        .o_done_cycles    (done_cycles[e]),
-        .o_rd_valid       (eng_rd_valid[e]),
-        .o_rd_addr        (eng_rd_addr[e]),
-        .i_rd_data        (eng_rd_data[e]),
-        .o_wr_valid       (eng_wr_valid[e]),
-        .o_wr_record      (eng_wr_record[e]),
-        .o_wr_addr        (eng_wr_addr[e]),
-        .o_wr_data        (eng_wr_data[e])
+        .i_clk                  (i_clk),
+        .i_rst_n                (i_rst_n),
+        .i_code_we              (i_dec_we),
+        .i_code_addr            (i_dec_addr),
+        .i_code_entry           (i_dec_entry),
+        .i_code_mb              (i_code_mb),
+        .i_code_nb              (i_code_nb),
+        .i_dispatch_valid       (dispatch_valid[e]),
+        .i_dispatch_record      (dispatch_record),
+        .i_dispatch_gen         (dispatch_gen[e]),
+        .i_dispatch_from_samples(1'b0),
+        .i_abort                (abort[e]),
+        .o_abort_done           (abort_done[e]),
+        .o_busy                 (eng_busy[e]),
+        .i_global_ok            (global_ok[e]),
+        .o_global_start         (global_start[e]),
+        .o_done                 (done[e]),
+        .o_done_record          (done_record[e]),
+        .o_done_gen             (done_gen[e]),
+        .o_done_status          (done_status[e]),
+        .o_done_iterations      (done_iterations[e]),
+        .o_done_globals         (done_globals[e]),
+        .o_done_cycles          (done_cycles[e]),
+        .o_prd_valid            (eng_prd_valid[e]),
+        .o_prd_addr             (eng_prd_addr[e]),
+        .i_prd_data             (eng_prd_data[e]),
+        .o_rd_valid             (eng_rd_valid[e]),
+        .o_rd_addr              (eng_rd_addr[e]),
+        .i_rd_data              (eng_rd_data[e]),
+        .o_srd_valid            (eng_srd_valid[e]),
+        .o_srd_addr             (eng_srd_addr[e]),
+        .i_srd_data             (eng_srd_data[e]),
+        .o_wr_valid             (eng_wr_valid[e]),
+        .o_wr_record            (eng_wr_record[e]),
+        .o_wr_addr              (eng_wr_addr[e]),
+        .o_wr_data              (eng_wr_data[e])
     );
   end
 
@@ -728,7 +971,7 @@ module mk_read_path
     job.iterations = commit_iterations;
     // Report energy only with data, because a status-only record can commit before its window ends
     job.energy = commit_has_data ? record_energy_r[commit_record] : '0;
-    job.seed = buffer_param[commit_buffer].seed;
+    job.seed = buffer_seed[commit_buffer];
   end
 
   mk_commit u_commit (
@@ -786,11 +1029,23 @@ module mk_read_path
   assign unused_status = ^{gate_refuse, overrun_count, overrun_tag, itr_start_lane, itr_stop_lane,
                            eq_bits, energy_tag, frame_tag, frame_done, line_end, dropped,
                            recovery_tag, recovery_status, param_set, commit_set, commit_cycles,
-                           commit_record, global_ok, credit, eng_srd_data, id_valid, job_ready,
+                           commit_record, credit, id_valid, job_ready, done_globals, fir_set,
+                           capture_level, dispatch_buffer,
                            id_level, det_set, target_set, format_set, back_set, energy_record,
-                           frame_record, target_row[ZROW_W-1:16], back_rows[0], cond_mark};
+                           frame_record, target_row[ZROW_W-1:16], back_rows[0], cond_mark,
+                           eq_cap_valid, eq_cap_set, da_cap_valid, capture.taps,
+                           capture.det.g1, capture.det.g2, capture.det.cond};
 
 `ifndef SYNTHESIS
+  // Check that both adapted captures belong to the sector whose parameter area is written. The
+  // equalizer's capture comes at its gate's close, so the gate must close before the line end.
+  a_eq_capture_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      param_valid |-> eq_cap_record == RECORD_W'(param_record));
+  a_det_capture_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      param_valid |-> da_cap_record == RECORD_W'(param_record));
+
   // Check that the scheduler answers every read gate
   a_gate_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_start |=> gate_admit || gate_refuse);
@@ -802,6 +1057,16 @@ module mk_read_path
   // Check that the buffer queue never overflows
   a_id_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_push |-> id_room);
+
+  // Check that the capture queue never overflows and meets every line end
+  a_capture_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_push |-> capture_room);
+  a_capture_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_end |-> capture_valid);
+
+  // Check that an area write ends before the next line end
+  a_area_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_end |-> !area_busy_r);
 
   // Check that commit takes a job only when idle
   a_commit_idle :
