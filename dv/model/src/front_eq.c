@@ -21,17 +21,28 @@ int64_t front_lms_round_shift(int64_t value, int shift) {
   return shift_right(value + (1ll << (shift - 1)), shift);
 }
 
-// Write a field of a row, at most 32 bits wide
-static void set_field(front_row_t *row, int low, int width, uint32_t value) {
+// Write a field of consecutive rows, bit 128 being bit 0 of the next row
+static void set_field(front_row_t *rows, int low, int width, uint32_t value) {
   for (int i = 0; i < width; i++) {
     int bit = low + i;
+    uint32_t *word = &rows[bit / 128].word[(bit % 128) / 32];
     uint32_t mask = 1u << (bit % 32);
     if ((value >> i) & 1) {
-      row->word[bit / 32] |= mask;
+      *word |= mask;
     } else {
-      row->word[bit / 32] &= ~mask;
+      *word &= ~mask;
     }
   }
+}
+
+// Read a 12-bit tap of rows 4 to 6, which may straddle two rows
+static int tap_get(const front_row_t *rows, int low) {
+  int value = 0;
+  for (int i = 0; i < 12; i++) {
+    int bit = low + i;
+    value |= (int)((rows[bit / 128].word[(bit % 128) / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value >= 2048 ? value - 4096 : value;
 }
 
 void front_lms_zone(front_lms_zone_t *zone, const front_row_t *row) {
@@ -57,9 +68,7 @@ static void values_in_use(front_eq_t *eq) {
 void front_eq_zone(front_eq_zone_t *zone, const front_row_t rows[FRONT_EQ_ROWS]) {
   for (int reader = 0; reader < FRONT_READERS; reader++) {
     for (int tap = 0; tap < FRONT_TAPS; tap++) {
-      int low = 12 * (FRONT_TAPS * reader + tap);
-
-      zone->tap[reader][tap] = front_row_signed(&rows[low / 128], low % 128, 12);
+      zone->tap[reader][tap] = tap_get(rows, 12 * (FRONT_TAPS * reader + tap));
     }
   }
   zone->g1 = front_row_signed(&rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 0, 8);
@@ -154,8 +163,8 @@ static void close_gate(front_eq_t *eq) {
   memcpy(cap->rows, eq->loaded_rows, sizeof(cap->rows));
   for (int reader = 0; reader < FRONT_READERS; reader++) {
     for (int tap = 0; tap < FRONT_TAPS; tap++) {
-      int low = 12 * (FRONT_TAPS * reader + tap);
-      set_field(&cap->rows[low / 128], low % 128, 12, (uint32_t)cap->tap[reader][tap] & 0xfff);
+      set_field(cap->rows, 12 * (FRONT_TAPS * reader + tap), 12,
+                (uint32_t)cap->tap[reader][tap] & 0xfff);
     }
   }
   set_field(&cap->rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 0, 8, (uint32_t)cap->g1 & 0xff);
