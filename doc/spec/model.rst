@@ -1051,3 +1051,93 @@ case line ``case INDEX FROM_SAMPLES GRANT ABORT`` tells the testbench to
 dispatch from samples or not, to allow ``GRANT`` global iterations and to
 abort in cycle ``ABORT`` after the dispatch. Cases cycle through all grants,
 no grant, a dispatch from samples and an abort.
+
+Adaptation model
+----------------
+
+The equalizer LMS is part of the front-end model (``front_eq.c``), and the
+detector adaptation is ``dv/model/src/det_adapt.c`` with the header
+``mk_model_dadapt.h``. Both follow the adaptation sections of the equalizer
+and detector adaptation specifications: working values with extra fraction
+bits, gradients per beat, rounding shifts, saturation and limits, update
+instants, keep-live loading, capture and write-back. Neither shares code with
+the RTL.
+
+For the equalizer, ``front_eq_row_from`` takes a broadcast row with its set
+and copy flag, and the caller sets ``adapt_enable`` before each beat. After a
+beat whose FIR event sees a close marker, ``eq.cap`` holds the final taps and
+target, and the four write-back rows when they are queued. A row 4 of the
+loaded set after the load marks the gate as superseded. With
+``adapt_enable`` clear and no copy flags the model behaves as before, and the
+front-end vectors are unchanged.
+
+For the detector, ``dadapt_row`` takes the broadcast (rows 12 to 21 with
+their copy flags, row 23), ``dadapt_mark`` switches to the gate's rows when
+its start marker leaves the equalizer, and ``dadapt_beat`` takes one valid
+detector output beat with the samples and erasure flags of the same beat.
+The errors of beat *r* are computed after beat *r* + 1's action, as the
+specification states.
+
+.. list-table:: Readings where the specifications leave a case open
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Start marker on the first equalizer beat after reset, with no FIR
+       event of an earlier beat
+     - The gate loads at its start beat
+   * - Cycle of the equalizer's FIR event
+     - The cycle after the input beat that completes the window, so
+       ``o_cap_valid`` comes two cycles after input beat *c*
+   * - Weights and offsets captured by a detector sector that keeps live
+       values
+     - Those of the sector's own rows. The tests keep them equal on both
+       copies of a set
+   * - Detector output against its input beat at ``mk_det_adapt``
+     - 129 cycles after the input beat
+   * - Decisions and samples before a gate's first load
+     - Unknown, and the vector tool fails if a capture depends on them
+
+``eq_adapt_vectors <folder> <readers> <seed> [lead beats]`` writes
+``eq_adapt_stim.txt``, one line per cycle with the input beat, marker, zone
+row, copy flag and ``i_adapt``, and ``eq_adapt_expect.txt`` with every output
+beat (cycle, samples, bits, known masks), every capture, every write-back row
+and every energy report. Its ten gates cover a load from the programmed copy,
+keep-live back to back, restore, keep-live after a write-back, freeze,
+adaptation off, target limits, a working copy of another set and fast steps.
+``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
+(broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
+output beats) and ``det_adapt_expect.txt`` with every capture and write-back
+row. Its eight sectors cover flat predictors, keep-live back to back,
+restore, freeze, adaptation off, a working copy of another set, erasure
+bursts and fast steps.
+
+The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
+``mk_model_lms.h``) runs the same gradients, update instants, loads and
+target limits on real values, with no rounding shift, floor or saturation.
+``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
+and prints both gates' final values, for information only. The detector
+adaptation has no double-precision path yet, and neither path is used by an
+accuracy measurement yet.
+
+Servo model
+-----------
+
+The servo model (``dv/model/src/servo_demod.c``, ``mk_model_servo.h``)
+follows the servo specification and the servo rows of the zone tables. It
+demodulates one gate at a time from its words (phase pick, boundary samples,
+mark search, two-state Viterbi, burst DFTs, reciprocal normalization) and
+packs the six stream words. ``mks_stream`` runs the two-frame FIFO and the
+output register cycle by cycle for a given ready pattern, with the drop rule
+and the two-cycle latency of the specification. ``mks_exact_ratios`` gives
+the burst ratios from an exact floating-point DFT of the same samples, for
+comparison only.
+
+``servo_vectors <prefix> [always|hold=CYCLE|random]`` reads the ``.samples``,
+``.truth`` and ``.zone`` files of ``dv/gen/servo.py`` and writes
+``<prefix>.expect``: each gate's outcome, every frame that leaves with the
+cycle of its first word, and the drop, miss and truncation counts. Cycle 0 is
+the reset rise and the gate lag is zero, as in the unit testbench. Gate *f*
+has set *f* mod 16 and tag 0x5000 + *f*. With random ready the tool gives no
+cycles and refuses frames offered less than 64 cycles apart, so no drop can
+depend on the ready pattern.

@@ -7,6 +7,7 @@
 
 #include "mk_model_chan.h"
 #include "mk_model_front.h"
+#include "mk_model_lms.h"
 
 #define CYCLES_MAX 120000
 #define GATES_MAX 16
@@ -193,7 +194,9 @@ int main(int argc, char **argv) {
 
   // Run the model
   static front_eq_t eq;
+  static lms_eq_double_t real_eq;
   front_eq_reset(&eq, readers);
+  lms_eq_double_reset(&real_eq, readers);
   char name[512];
   snprintf(name, sizeof name, "%s/eq_adapt_expect.txt", dir);
   FILE *expect = fopen(name, "w");
@@ -212,6 +215,22 @@ int main(int argc, char **argv) {
     if (!cycles[c].valid) continue;
     eq.adapt_enable = cycles[c].adapt;
     if (energy_count + 2 > ENERGY_MAX) fail("too many energy reports");
+
+    // Run the double-precision path on the same samples and loads
+    lms_eq_load_t load;
+    double real_x[FRONT_READERS][FRONT_LANES];
+    double real_y[FRONT_LANES];
+    int real_bits;
+    load.zone = eq.next;
+    front_lms_zone(&load.lms, &eq.adapt_row);
+    load.keep_taps = eq.live_set == cycles[c].mark.set && eq.row_work[0] && eq.row_work[1] &&
+                     eq.row_work[2];
+    load.keep_target = eq.live_set == cycles[c].mark.set && eq.row_work[3];
+    load.adapt = cycles[c].adapt;
+    for (int reader = 0; reader < FRONT_READERS; reader++) {
+      for (int lane = 0; lane < FRONT_LANES; lane++) real_x[reader][lane] = cycles[c].x[reader][lane];
+    }
+    lms_eq_double_beat(&real_eq, real_x, &cycles[c].mark, &load, real_y, &real_bits);
     if (front_eq_beat(&eq, cycles[c].x, 0, &cycles[c].mark, &out_beats[out_count], energy,
                       &energy_count)) {
       out_cycles[out_count++] = c + FRONT_EQ_LATENCY;
@@ -229,6 +248,8 @@ int main(int argc, char **argv) {
       printf("eq_adapt_vectors: gate record %d set %d closed at cycle %d, g1 %d g2 %d centre %d%s\n",
              cap->record, cap->set, c + FIR_EVENT_LAG + 1, cap->g1, cap->g2, cap->tap[0][8],
              cap->writeback ? ", written back" : "");
+      printf("eq_adapt_vectors:   double precision g1 %.2f g2 %.2f centre %.2f\n", real_eq.closed_g[0],
+             real_eq.closed_g[1], real_eq.closed_h[0][8]);
       if (!cap->known) fail("a capture depends on state before the first gate");
       caps++;
       if (cap->writeback) {
