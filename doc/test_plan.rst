@@ -101,9 +101,29 @@ is written with the unit.
      -
      - R3
    * - Back-to-back gates on one set with restore and a software write in
-       mid-gate
+       mid-gate, adapted rows written back after a single gate
+     - ``test-rt_adapt_rules``
+     - R5
+   * - Equalizer adaptation compared with the bit-exact model: every beat,
+       capture, write-back row and energy report, keep-live, restore, freeze,
+       limits, adaptation off, SR and TDMR
+     - ``test-eq_model``, ``test-eq_model_tdmr``
+     - equalizer
+   * - Equalizer gate whose start marker rides on the first beat after reset
+     - ``test-eq_model_first_beat`` (known failure)
+     - equalizer
+   * - Detector adaptation compared with the bit-exact model: every capture
+       and write-back row, keep-live, restore, freeze, erasures, adaptation
+       off
+     - ``test-det_adapt_model``
+     - detector adaptation
+   * - Adaptation convergence at the top level from mistuned taps and target
+       and from flat predictors, compared with the model sector by sector
      -
-     - R5, needs adaptation
+     - needs the adaptation in the read-chain model
+   * - Zone switch between back-to-back gates with adaptation on
+     -
+     - requirements
    * - A sector that needs a global iteration after the next sector switched
        the equalizer to another set keeps its own taps
      -
@@ -151,6 +171,8 @@ is written with the unit.
    * - Servo gate between back-to-back read gates at the top level
      - ``test-rt_servo``
      - servo
-   * - Servo compared with the bit-exact model
-     -
-     - servo, needs the servo model
+   * - Every servo stream word, first-word cycle, drop, miss and truncation
+       count compared with the bit-exact model, including weak signal, gates
+       ending at the mark and at the frame end
+     - ``test-servo_model_tracks`` and the other ``servo_model_*`` targets
+     - servo

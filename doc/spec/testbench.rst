@@ -257,5 +257,64 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        the reset rise, the generator's track and sector, and PES and QPES
        within 0.03 of the true offset
 
+   * - ``make test-rt_adapt_rules``
+     - Set 5 with adaptation of both units on. One gate alone must bring
+       adapted equalizer and detector rows back into the working copy. Then
+       two pairs of back-to-back gates: in the first gate of one pair
+       software sets ``RESTORE`` and the freeze bits of rows 8 and 23, and
+       the working copy must equal the programmed copy afterwards; in the
+       first gate of the other pair software writes row 4, and afterwards
+       the working copy must hold that row and the programmed copy of every
+       other adaptive row, with no software-write mark left. Every record
+       must be ``OK``
+
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
+
+Model comparison benches
+------------------------
+
+Three unit testbenches compare an RTL unit with the reference model, value
+for value. Each reads a stimulus and an expected file written by a model
+tool (see the reference model description) and fails on the first line it
+cannot parse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Unit
+     - Compared
+   * - ``dv/tb/servo/mk_servo_model_tb.sv``
+     - ``mk_servo``
+     - Every stream word in order, the cycle of each frame's first word when
+       ``TREADY`` is always high or held, ``TLAST``, words held while
+       stalled, and the drop, miss and truncation counters
+   * - ``dv/tb/eq/mk_eq_model_tb.sv``
+     - ``mk_eq``, SR and TDMR
+     - Every output beat's cycle, samples and known bits, every capture
+       (cycle, record, set, taps, target), every write-back row and every
+       energy report
+   * - ``dv/tb/det/mk_det_adapt_model_tb.sv``
+     - ``mk_det_adapt``
+     - Every capture (cycle, record, all 32 conditions) and every write-back
+       row. The detector output beats are driven 129 cycles after their
+       input beats, with decisions from the vector tool rather than from a
+       detector
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-servo_model_tracks``, ``_offsets``, ``_viterbi``,
+       ``_missed``, ``_full``, ``_drift``, ``_mark``, ``_noisy``, ``_weak``,
+       ``_edge``
+     - Pass, all ten
+   * - ``make test-eq_model``, ``make test-eq_model_tdmr``
+     - Pass, 114,304 and 114,464 checks
+   * - ``make test-eq_model_first_beat``
+     - Known failure: a start marker on the first beat after reset is not
+       loaded, so the first gate keeps other taps and has no capture
+   * - ``make test-det_adapt_model``
+     - Pass, 324 checks
