@@ -134,9 +134,12 @@ module mk_det_adapt_model_tb;
     adapt_level = 0;
     adapt_from = 0;
     for (int i = 0; i < MAX_CYCLES; i++) stim[i] = '0;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.substr(0, 0) == "#") continue;
-      if ($sscanf(line, "%s %d", key, c) != 2) $fatal(1, "mk_det_adapt_model_tb: bad line: %s", line);
+      if ($sscanf(line, "%s %d", key, c) != 2)
+        $fatal(1, "mk_det_adapt_model_tb: bad line: %s", line);
       if (key == "cycles") begin
         cycles = c;
         if (cycles > MAX_CYCLES) $fatal(1, "mk_det_adapt_model_tb: run too long");
@@ -166,7 +169,7 @@ module mk_det_adapt_model_tb;
         if (n != 2) $fatal(1, "mk_det_adapt_model_tb: bad a line: %s", line);
         for (int i = adapt_from; i < c; i++) stim[i].adapt = 1'(adapt_level);
         adapt_level = level;
-        adapt_from = c;
+        adapt_from  = c;
       end else if (key == "l") begin
         int start;
         logic [63:0] y;
@@ -196,7 +199,9 @@ module mk_det_adapt_model_tb;
 
     fd = $fopen({dir, "/det_adapt_expect.txt"}, "r");
     if (fd == 0) $fatal(1, "mk_det_adapt_model_tb: cannot open %s/det_adapt_expect.txt", dir);
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%s", key) != 1) continue;
       if (key == "cap") begin
@@ -256,17 +261,17 @@ module mk_det_adapt_model_tb;
       end else begin
         cap_t cp;
         cp = caps[cap_index];
-        check(cycle == cp.cycle, $sformatf("capture %0d at cycle %0d, model %0d", cap_index, cycle,
-                                           cp.cycle));
-        check(int'(cap_record) == cp.record, $sformatf("capture %0d record %0d, model %0d",
-                                                       cap_index, cap_record, cp.record));
+        check(cycle == cp.cycle, $sformatf(
+              "capture %0d at cycle %0d, model %0d", cap_index, cycle, cp.cycle));
+        check(int'(cap_record) == cp.record, $sformatf(
+              "capture %0d record %0d, model %0d", cap_index, cap_record, cp.record));
         for (int c = 0; c < 32; c++) begin
           logic [39:0] seen;
           logic [39:0] model;
-          seen = 40'(cap_flat >> (40 * c));
+          seen  = 40'(cap_flat >> (40 * c));
           model = 40'(cp.rows >> (40 * c));
-          check(seen == model, $sformatf("capture %0d condition %0d is %h, model %h", cap_index, c,
-                                         seen, model));
+          check(seen == model, $sformatf(
+                "capture %0d condition %0d is %h, model %h", cap_index, c, seen, model));
         end
         $display("mk_det_adapt_model_tb: capture %0d record %0d at cycle %0d", cap_index,
                  cap_record, cycle);
@@ -275,14 +280,21 @@ module mk_det_adapt_model_tb;
     end
     if (rst_n && wb_valid) begin
       if (wb_index >= wbs.size()) begin
-        check(1'b0, $sformatf("extra write-back set %0d row %0d at cycle %0d", wb_set, wb_row,
-                              cycle));
+        check(1'b0, $sformatf("extra write-back set %0d row %0d at cycle %0d", wb_set, wb_row, cycle
+              ));
       end else begin
         wb_t w;
         w = wbs[wb_index];
         check(int'(wb_set) == w.set && int'(wb_row) == w.row && wb_data == w.data, $sformatf(
-              "write-back %0d set %0d row %0d data %h, model %0d %0d %h", wb_index, wb_set,
-              wb_row, wb_data, w.set, w.row, w.data));
+              "write-back %0d set %0d row %0d data %h, model %0d %0d %h",
+              wb_index,
+              wb_set,
+              wb_row,
+              wb_data,
+              w.set,
+              w.row,
+              w.data
+              ));
       end
       wb_index <= wb_index + 1;
     end
@@ -305,7 +317,8 @@ module mk_det_adapt_model_tb;
     @(posedge clk);
 
     check(cap_index == caps.size(), $sformatf("%0d captures, model %0d", cap_index, caps.size()));
-    check(wb_index == wbs.size(), $sformatf("%0d write-back rows, model %0d", wb_index, wbs.size()));
+    check(wb_index == wbs.size(), $sformatf("%0d write-back rows, model %0d", wb_index, wbs.size()
+          ));
     if (errors == 0 && checks > 0) begin
       $display("mk_det_adapt_model_tb: PASS, %0d checks", checks);
       $finish;

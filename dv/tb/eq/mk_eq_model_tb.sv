@@ -152,21 +152,47 @@ module mk_eq_model_tb;
     fd = $fopen({dir, "/eq_adapt_stim.txt"}, "r");
     if (fd == 0) $fatal(1, "mk_eq_model_tb: cannot open %s/eq_adapt_stim.txt", dir);
     cycles = 0;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       int v, start, stop, set, tag, record, row_valid, row_set, row_index, work, adapt_bit;
       logic [2*LANES*SAMPLE_W-1:0] samples;
       logic [ZROW_W-1:0] row;
       if (line.substr(0, 0) == "#") continue;
       if (cycles >= MAX_CYCLES) $fatal(1, "mk_eq_model_tb: stimulus too long");
-      n = $sscanf(line, "%d %h %d %d %d %h %d %d %d %d %d %h %d", v, samples, start, stop, set,
-                  tag, record, row_valid, row_set, row_index, work, row, adapt_bit);
+      n = $sscanf(
+          line,
+          "%d %h %d %d %d %h %d %d %d %d %d %h %d",
+          v,
+          samples,
+          start,
+          stop,
+          set,
+          tag,
+          record,
+          row_valid,
+          row_set,
+          row_index,
+          work,
+          row,
+          adapt_bit
+      );
       if (n != 13) $fatal(1, "mk_eq_model_tb: bad stimulus line %0d", cycles);
       stim[cycles].valid = 1'(v);
       stim[cycles].x = samples;
-      stim[cycles].mark = '{start: 1'(start), stop: 1'(stop), set: SET_W'(set), tag: TAG_W'(tag),
-                            record: RECORD_W'(record)};
-      stim[cycles].zrow = '{valid: 1'(row_valid), set: SET_W'(row_set),
-                            index: ZROW_IDX_W'(row_index), data: row};
+      stim[cycles].mark = '{
+          start: 1'(start),
+          stop: 1'(stop),
+          set: SET_W'(set),
+          tag: TAG_W'(tag),
+          record: RECORD_W'(record)
+      };
+      stim[cycles].zrow = '{
+          valid: 1'(row_valid),
+          set: SET_W'(row_set),
+          index: ZROW_IDX_W'(row_index),
+          data: row
+      };
       stim[cycles].work = 1'(work);
       stim[cycles].adapt = 1'(adapt_bit);
       cycles++;
@@ -175,13 +201,29 @@ module mk_eq_model_tb;
 
     fd = $fopen({dir, "/eq_adapt_expect.txt"}, "r");
     if (fd == 0) $fatal(1, "mk_eq_model_tb: cannot open %s/eq_adapt_expect.txt", dir);
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.substr(0, 0) == "#") continue;
       if ($sscanf(line, "%s", key) != 1) continue;
       if (key == "y") begin
         beat_t b;
-        n = $sscanf(line, "y %d %d %h %h %d %d %d %d %d %d %d %d", b.cycle, b.known, b.bits,
-                    b.bits_known, b.y[0], b.y[1], b.y[2], b.y[3], b.y[4], b.y[5], b.y[6], b.y[7]);
+        n = $sscanf(
+            line,
+            "y %d %d %h %h %d %d %d %d %d %d %d %d",
+            b.cycle,
+            b.known,
+            b.bits,
+            b.bits_known,
+            b.y[0],
+            b.y[1],
+            b.y[2],
+            b.y[3],
+            b.y[4],
+            b.y[5],
+            b.y[6],
+            b.y[7]
+        );
         if (n != 12) $fatal(1, "mk_eq_model_tb: bad y line: %s", line);
         beats.push_back(b);
       end else if (key == "cap") begin
@@ -223,8 +265,9 @@ module mk_eq_model_tb;
     end
     $fclose(fd);
     if (beats.size() == 0 || caps.size() == 0) $fatal(1, "mk_eq_model_tb: empty expected file");
-    $display("mk_eq_model_tb: %0d reader(s), %0d cycles, %0d beats, %0d captures, %0d write-back rows",
-             READERS, cycles, beats.size(), caps.size(), wbs.size());
+    $display(
+        "mk_eq_model_tb: %0d reader(s), %0d cycles, %0d beats, %0d captures, %0d write-back rows",
+        READERS, cycles, beats.size(), caps.size(), wbs.size());
   endtask
 
   // Drive one cycle of stimulus
@@ -255,17 +298,20 @@ module mk_eq_model_tb;
       end else begin
         beat_t b;
         b = beats[beat_index];
-        check(cycle == b.cycle, $sformatf("beat %0d at cycle %0d, model %0d", beat_index, cycle,
-                                          b.cycle));
+        check(cycle == b.cycle, $sformatf(
+              "beat %0d at cycle %0d, model %0d", beat_index, cycle, b.cycle));
         if (b.known != 0) begin
           for (int l = 0; l < LANES; l++) begin
-            check(sext(32'(o_y[l]), EQ_W) == b.y[l], $sformatf(
-                  "beat %0d lane %0d y %0d, model %0d", beat_index, l, sext(32'(o_y[l]), EQ_W), b.y[l]));
+            check(
+                sext(32'(o_y[l]), EQ_W) == b.y[l], $sformatf(
+                "beat %0d lane %0d y %0d, model %0d", beat_index, l, sext(32'(o_y[l]), EQ_W), b.y[l]
+                ));
           end
         end
-        check((o_bits & b.bits_known) == (b.bits & b.bits_known), $sformatf(
-              "beat %0d bits %02h, model %02h (known %02h)", beat_index, o_bits, b.bits,
-              b.bits_known));
+        check(
+            (o_bits & b.bits_known) == (b.bits & b.bits_known), $sformatf(
+            "beat %0d bits %02h, model %02h (known %02h)", beat_index, o_bits, b.bits, b.bits_known
+            ));
       end
       beat_index <= beat_index + 1;
     end
@@ -275,37 +321,65 @@ module mk_eq_model_tb;
       end else begin
         cap_t c;
         c = caps[cap_index];
-        check(cycle == c.cycle, $sformatf("capture %0d at cycle %0d, model %0d", cap_index, cycle,
-                                          c.cycle));
+        check(cycle == c.cycle, $sformatf(
+              "capture %0d at cycle %0d, model %0d", cap_index, cycle, c.cycle));
         check(int'(cap_record) == c.record && int'(cap_set) == c.set, $sformatf(
-              "capture %0d record %0d set %0d, model %0d %0d", cap_index, cap_record, cap_set,
-              c.record, c.set));
+              "capture %0d record %0d set %0d, model %0d %0d",
+              cap_index,
+              cap_record,
+              cap_set,
+              c.record,
+              c.set
+              ));
         check(sext(32'(cap_g1), TARGET_W) == c.g1 && sext(32'(cap_g2), TARGET_W) == c.g2, $sformatf(
-              "capture %0d target %0d %0d, model %0d %0d", cap_index, sext(32'(cap_g1), TARGET_W),
-              sext(32'(cap_g2), TARGET_W), c.g1, c.g2));
+              "capture %0d target %0d %0d, model %0d %0d",
+              cap_index,
+              sext(
+                  32'(cap_g1), TARGET_W
+              ),
+              sext(
+                  32'(cap_g2), TARGET_W
+              ),
+              c.g1,
+              c.g2
+              ));
         for (int r = 0; r < READERS; r++) begin
           for (int j = 0; j < TAPS; j++) begin
             check(sext(32'(cap_taps[r][j]), TAP_W) == c.taps[r][j], $sformatf(
-                  "capture %0d reader %0d tap %0d is %0d, model %0d", cap_index, r, j,
-                  sext(32'(cap_taps[r][j]), TAP_W), c.taps[r][j]));
+                  "capture %0d reader %0d tap %0d is %0d, model %0d",
+                  cap_index,
+                  r,
+                  j,
+                  sext(
+                      32'(cap_taps[r][j]), TAP_W
+                  ),
+                  c.taps[r][j]
+                  ));
           end
         end
         $display("mk_eq_model_tb: capture %0d record %0d set %0d g1 %0d g2 %0d centre %0d",
-                 cap_index, cap_record, cap_set, sext(32'(cap_g1), TARGET_W),
-                 sext(32'(cap_g2), TARGET_W), sext(32'(cap_taps[0][8]), TAP_W));
+                 cap_index, cap_record, cap_set, sext(32'(cap_g1), TARGET_W), sext(
+                 32'(cap_g2), TARGET_W), sext(32'(cap_taps[0][8]), TAP_W));
       end
       cap_index <= cap_index + 1;
     end
     if (rst_n && wb_valid) begin
       if (wb_index >= wbs.size()) begin
-        check(1'b0, $sformatf("extra write-back set %0d row %0d at cycle %0d", wb_set, wb_row,
-                              cycle));
+        check(1'b0, $sformatf("extra write-back set %0d row %0d at cycle %0d", wb_set, wb_row, cycle
+              ));
       end else begin
         wb_t w;
         w = wbs[wb_index];
         check(int'(wb_set) == w.set && int'(wb_row) == w.row && wb_data == w.data, $sformatf(
-              "write-back %0d set %0d row %0d data %h, model %0d %0d %h", wb_index, wb_set,
-              wb_row, wb_data, w.set, w.row, w.data));
+              "write-back %0d set %0d row %0d data %h, model %0d %0d %h",
+              wb_index,
+              wb_set,
+              wb_row,
+              wb_data,
+              w.set,
+              w.row,
+              w.data
+              ));
       end
       wb_index <= wb_index + 1;
     end
@@ -316,10 +390,19 @@ module mk_eq_model_tb;
         energy_t e;
         e = energies[energy_index];
         if (e.known != 0) begin
-          check(int'(energy) == e.value && int'(energy_tag) == e.tag &&
-                int'(energy_record) == e.record, $sformatf(
-                "energy %0d is %0d tag %h record %0d, model %0d %h %0d", energy_index, energy,
-                energy_tag, energy_record, e.value, e.tag, e.record));
+          check(
+              int'(energy) == e.value && int'(energy_tag) == e.tag &&
+                int'(energy_record) == e.record,
+              $sformatf(
+              "energy %0d is %0d tag %h record %0d, model %0d %h %0d",
+              energy_index,
+              energy,
+              energy_tag,
+              energy_record,
+              e.value,
+              e.tag,
+              e.record
+              ));
         end
       end
       energy_index <= energy_index + 1;
@@ -344,12 +427,13 @@ module mk_eq_model_tb;
     wait (cycle >= cycles + 50);
     @(posedge clk);
 
-    check(beat_index == beats.size(), $sformatf("%0d beats out, model %0d", beat_index,
-                                                beats.size()));
+    check(beat_index == beats.size(), $sformatf("%0d beats out, model %0d", beat_index, beats.size()
+          ));
     check(cap_index == caps.size(), $sformatf("%0d captures, model %0d", cap_index, caps.size()));
-    check(wb_index == wbs.size(), $sformatf("%0d write-back rows, model %0d", wb_index, wbs.size()));
-    check(energy_index == energies.size(), $sformatf("%0d energy reports, model %0d",
-                                                     energy_index, energies.size()));
+    check(wb_index == wbs.size(), $sformatf("%0d write-back rows, model %0d", wb_index, wbs.size()
+          ));
+    check(energy_index == energies.size(), $sformatf(
+          "%0d energy reports, model %0d", energy_index, energies.size()));
     if (errors == 0 && checks > 0) begin
       $display("mk_eq_model_tb: PASS, %0d checks", checks);
       $finish;

@@ -95,10 +95,14 @@ module mk_servo_model_tb;
     fd = $fopen({case_name, ".samples"}, "r");
     if (fd == 0) $fatal(1, "mk_servo_model_tb: cannot open %s.samples", case_name);
     cycles = 0;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.substr(0, 0) == "#") continue;
-      if ($sscanf(line, "%h", word) != 1) $fatal(1, "mk_servo_model_tb: bad sample line %0d", cycles);
-      if (cycles >= MAX_CYCLES) $fatal(1, "mk_servo_model_tb: case longer than %0d cycles", MAX_CYCLES);
+      if ($sscanf(line, "%h", word) != 1)
+        $fatal(1, "mk_servo_model_tb: bad sample line %0d", cycles);
+      if (cycles >= MAX_CYCLES)
+        $fatal(1, "mk_servo_model_tb: case longer than %0d cycles", MAX_CYCLES);
       samples[cycles] = word;
       cycles++;
     end
@@ -107,7 +111,9 @@ module mk_servo_model_tb;
     fd = $fopen({case_name, ".zone"}, "r");
     if (fd == 0) $fatal(1, "mk_servo_model_tb: cannot open %s.zone", case_name);
     n = 0;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.substr(0, 0) == "#") continue;
       if (n < 2 && $sscanf(line, "%h", rows[n]) == 1) n++;
     end
@@ -119,7 +125,9 @@ module mk_servo_model_tb;
     gates = 0;
     expected = 0;
     expect_drops = -1;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       int index;
       int kind;
       int mark;
@@ -128,15 +136,33 @@ module mk_servo_model_tb;
       if ($sscanf(line, "%s", key) != 1) continue;
       if (key == "gate") begin
         if (gates >= MAX_GATES) $fatal(1, "mk_servo_model_tb: more than %0d gates", MAX_GATES);
-        n = $sscanf(line, "gate %d %d %d %d %d %d %d %d", index, gate_start[gates], gate_stop[gates],
-                    gate_set[gates], gate_tag[gates], kind, mark, phase);
+        n = $sscanf(
+            line,
+            "gate %d %d %d %d %d %d %d %d",
+            index,
+            gate_start[gates],
+            gate_stop[gates],
+            gate_set[gates],
+            gate_tag[gates],
+            kind,
+            mark,
+            phase
+        );
         if (n != 8 || index != gates) $fatal(1, "mk_servo_model_tb: bad gate line: %s", line);
         gates++;
       end else if (key == "frame") begin
-        n = $sscanf(line, "frame %d %d %h %h %h %h %h %h", expect_gate[expected],
-                    expect_first[expected], expect_word[expected][0], expect_word[expected][1],
-                    expect_word[expected][2], expect_word[expected][3], expect_word[expected][4],
-                    expect_word[expected][5]);
+        n = $sscanf(
+            line,
+            "frame %d %d %h %h %h %h %h %h",
+            expect_gate[expected],
+            expect_first[expected],
+            expect_word[expected][0],
+            expect_word[expected][1],
+            expect_word[expected][2],
+            expect_word[expected][3],
+            expect_word[expected][4],
+            expect_word[expected][5]
+        );
         if (n != 8) $fatal(1, "mk_servo_model_tb: bad frame line: %s", line);
         expected++;
       end else if (key == "count") begin
@@ -147,7 +173,8 @@ module mk_servo_model_tb;
       end
     end
     $fclose(fd);
-    if (gates == 0 || expect_drops < 0) $fatal(1, "mk_servo_model_tb: %s.expect incomplete", case_name);
+    if (gates == 0 || expect_drops < 0)
+      $fatal(1, "mk_servo_model_tb: %s.expect incomplete", case_name);
     $display("mk_servo_model_tb: case %s, %0d cycles, %0d gates, %0d frames expected, ready %s",
              case_name, cycles, gates, expected, ready_mode);
   endtask
@@ -167,8 +194,8 @@ module mk_servo_model_tb;
     for (int f = 0; f < gates; f++) begin
       if (cycle == gate_start[f]) begin
         i_start = 1'b1;
-        i_set = SET_W'(gate_set[f]);
-        i_tag = TAG_W'(gate_tag[f]);
+        i_set   = SET_W'(gate_set[f]);
+        i_tag   = TAG_W'(gate_tag[f]);
       end
       if (cycle == gate_stop[f]) i_stop = 1'b1;
 
@@ -195,16 +222,23 @@ module mk_servo_model_tb;
       word_index <= 0;
     end else if (o_ss_tvalid && i_ss_tready) begin
       if (received >= expected) begin
-        check(1'b0, $sformatf("word %h at cycle %0d beyond the %0d expected frames", o_ss_tdata,
-                              cycle, expected));
+        check(1'b0, $sformatf(
+              "word %h at cycle %0d beyond the %0d expected frames", o_ss_tdata, cycle, expected));
       end else begin
         check(o_ss_tdata == expect_word[received][word_index], $sformatf(
-              "gate %0d word %0d is %h, model %h", expect_gate[received], word_index, o_ss_tdata,
-              expect_word[received][word_index]));
+              "gate %0d word %0d is %h, model %h",
+              expect_gate[received],
+              word_index,
+              o_ss_tdata,
+              expect_word[received][word_index]
+              ));
         if (word_index == 0 && expect_first[received] >= 0) begin
           check(cycle == expect_first[received], $sformatf(
-                "gate %0d first word at cycle %0d, model %0d", expect_gate[received], cycle,
-                expect_first[received]));
+                "gate %0d first word at cycle %0d, model %0d",
+                expect_gate[received],
+                cycle,
+                expect_first[received]
+                ));
         end
       end
       check(o_ss_tlast == (word_index == FRAME_WORDS - 1), $sformatf(
@@ -212,7 +246,7 @@ module mk_servo_model_tb;
       if (word_index == FRAME_WORDS - 1) begin
         $display("mk_servo_model_tb: frame %0d out at cycle %0d", received, cycle);
         word_index <= 0;
-        received <= received + 1;
+        received   <= received + 1;
       end else begin
         word_index <= word_index + 1;
       end
@@ -228,8 +262,8 @@ module mk_servo_model_tb;
       stalled <= 1'b0;
     end else begin
       if (stalled) begin
-        check(o_ss_tvalid && o_ss_tdata == stalled_data && o_ss_tlast == stalled_last,
-              $sformatf("stalled word changed at cycle %0d", cycle));
+        check(o_ss_tvalid && o_ss_tdata == stalled_data && o_ss_tlast == stalled_last, $sformatf(
+              "stalled word changed at cycle %0d", cycle));
       end
       stalled <= o_ss_tvalid && !i_ss_tready;
       stalled_data <= o_ss_tdata;
@@ -244,11 +278,11 @@ module mk_servo_model_tb;
     if (!$value$plusargs("hold=%d", hold_until)) hold_until = 0;
     load_case();
     received = 0;
-    errors = 0;
-    checks = 0;
+    errors   = 0;
+    checks   = 0;
 
     // Leave reset at cycle 0
-    i_rst_n = 1'b0;
+    i_rst_n  = 1'b0;
     wait (cycle == 0);
     #0.1 i_rst_n = 1'b1;
     last_gate_end = gate_stop[gates-1];
@@ -270,8 +304,8 @@ module mk_servo_model_tb;
       $display("mk_servo_model_tb: PASS %s, %0d checks, %0d frames", case_name, checks, received);
       $finish;
     end else begin
-      $fatal(1, "mk_servo_model_tb: %0d of %0d checks failed, %0d frames expected", errors,
-             checks, expected);
+      $fatal(1, "mk_servo_model_tb: %0d of %0d checks failed, %0d frames expected", errors, checks,
+             expected);
     end
   end
 
