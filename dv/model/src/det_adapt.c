@@ -97,7 +97,8 @@ void dadapt_mark(dadapt_t *st, int set, const dadapt_rows_t *rows, const uint32_
 
 // Load a sector, or keep the live values
 static void load_sector(dadapt_t *st, const dadapt_beat_t *beat, int number, int adapt) {
-  int keep = st->live_set == st->gate_set;
+  // A restart inside an open sector always loads, since the live values hold its updates
+  int keep = st->live_set == st->gate_set && !st->open;
   for (int r = 0; r < DADAPT_ROWS; r++) keep = keep && st->gate_work[r];
   if (!keep) {
     for (int c = 0; c < DADAPT_CONDS; c++) {

@@ -35,17 +35,19 @@ typedef struct {
   int freeze_pred;
   int freeze_bias;
   int erasures;      // erased bursts in the sector
+  int restart;       // beat of a second start beat inside the sector, 0 for none
 } sector_t;
 
 static const sector_t plan[] = {
-    {"set 1 flat predictors from the programmed copy", 1, 0, 1, 1400, 1, 0, 0, 13, 12, 0, 0, 0},
-    {"set 1 back to back, live values kept", 1, 1, 1, 900, 0, 9, 2, 13, 12, 0, 0, 0},
-    {"set 1 restore", 1, 0, 1, 700, 0, 12, -3, 12, 11, 0, 0, 0},
-    {"set 2 frozen", 2, 0, 1, 500, 0, 20, 5, 13, 12, 1, 1, 0},
-    {"set 2 adaptation off, live values kept", 2, 1, 0, 500, 0, 0, 0, 13, 12, 0, 0, 0},
-    {"set 1 working copy, other set live", 1, 1, 1, 700, 0, -7, 1, 14, 13, 0, 0, 0},
-    {"set 3 erasures, fast steps", 3, 0, 1, 900, 1, 0, 0, 14, 14, 0, 0, 6},
-    {"set 3 back to back, live values kept", 3, 1, 1, 300, 0, 0, 0, 14, 14, 0, 0, 0},
+    {"set 1 flat predictors from the programmed copy", 1, 0, 1, 1400, 1, 0, 0, 13, 12, 0, 0, 0, 0},
+    {"set 1 back to back, live values kept", 1, 1, 1, 900, 0, 9, 2, 13, 12, 0, 0, 0, 0},
+    {"set 1 restore", 1, 0, 1, 700, 0, 12, -3, 12, 11, 0, 0, 0, 0},
+    {"set 2 frozen", 2, 0, 1, 500, 0, 20, 5, 13, 12, 1, 1, 0, 0},
+    {"set 2 adaptation off, live values kept", 2, 1, 0, 500, 0, 0, 0, 13, 12, 0, 0, 0, 0},
+    {"set 1 working copy, other set live", 1, 1, 1, 700, 0, -7, 1, 14, 13, 0, 0, 0, 0},
+    {"set 3 erasures, fast steps", 3, 0, 1, 900, 1, 0, 0, 14, 14, 0, 0, 6, 0},
+    {"set 3 back to back, live values kept", 3, 1, 1, 300, 0, 0, 0, 14, 14, 0, 0, 0, 0},
+    {"set 3 restarted by a better sync match", 3, 1, 1, 700, 0, 6, 1, 13, 12, 0, 0, 0, 240},
 };
 #define SECTORS ((int)(sizeof(plan) / sizeof(plan[0])))
 
@@ -170,7 +172,7 @@ int main(int argc, char **argv) {
       if (cycle + DET_LATENCY + 400 >= CYCLES_MAX) fail("run too long");
       cycle_t *slot = &cycles[cycle];
       slot->line = 1;
-      slot->start = b == 0;
+      slot->start = b == 0 || (sector->restart > 0 && b == sector->restart);
       slot->stop = b == sector->beats;
       slot->record = (s + 3) % 32;
       for (int lane = 0; lane < DADAPT_LANES; lane++) {
