@@ -1108,9 +1108,9 @@ adaptation off, target limits, a working copy of another set and fast steps.
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back
-row. Its eight sectors cover flat predictors, keep-live back to back,
+row. Its nine sectors cover flat predictors, keep-live back to back,
 restore, freeze, adaptation off, a working copy of another set, erasure
-bursts and fast steps.
+bursts, fast steps and a restart by a better sync match, which always loads.
 
 The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and

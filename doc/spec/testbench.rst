@@ -317,4 +317,4 @@ cannot parse.
      - Known failure: a start marker on the first beat after reset is not
        loaded, so the first gate keeps other taps and has no capture
    * - ``make test-det_adapt_model``
-     - Pass, 324 checks
+     - Pass, 368 checks (nine sectors)
