@@ -1117,8 +1117,11 @@ The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 target limits on real values, with no rounding shift, floor or saturation.
 ``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
 and prints both gates' final values, for information only. The detector
-adaptation has no double-precision path yet, and neither path is used by an
-accuracy measurement yet.
+adaptation has its double-precision path in
+``dv/model/src/det_adapt_double.c``, on real predictor taps and biases with
+no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
+the fixed-point values in the same way. Neither path is used by an accuracy
+measurement yet.
 
 Servo model
 -----------

@@ -107,6 +107,29 @@ typedef struct {
   dadapt_cap_t cap;
 } dadapt_t;
 
+// Double-precision path of the same loop: real taps and biases in LSBs of P and BIAS, no
+// rounding, floor or error clamp; loads, instants, freeze and ranges as in the fixed path
+typedef struct {
+  int beat;
+  double d[DADAPT_CONDS][3];
+  double e[DADAPT_CONDS];
+} dadapt_real_grad_t;
+
+typedef struct {
+  dadapt_t fixed_view;  // load, mark and history bookkeeping shared with the fixed path
+  double a[DADAPT_CONDS][3];
+  double b[DADAPT_CONDS];
+  double closed_a[DADAPT_CONDS][3];
+  double closed_b[DADAPT_CONDS];
+  dadapt_real_grad_t grad[DADAPT_RING];
+} dadapt_real_t;
+
+void dadapt_real_reset(dadapt_real_t *st);
+void dadapt_real_row(dadapt_real_t *st, int index, const uint32_t row[4], int set, int work);
+void dadapt_real_mark(dadapt_real_t *st, int set, const dadapt_rows_t *rows,
+                      const uint32_t target[4]);
+void dadapt_real_beat(dadapt_real_t *st, const dadapt_beat_t *beat, int adapt);
+
 // Condition c of a row vector
 void dadapt_cond_get(const dadapt_rows_t *rows, int c, dadapt_cond_t *cond);
 void dadapt_cond_set(dadapt_rows_t *rows, int c, const dadapt_cond_t *cond);

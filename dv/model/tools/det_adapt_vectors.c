@@ -215,7 +215,9 @@ int main(int argc, char **argv) {
 
   // Run the model on the detector output beats
   static dadapt_t st;
+  static dadapt_real_t real_st;
   dadapt_reset(&st);
+  dadapt_real_reset(&real_st);
   char name[512];
   snprintf(name, sizeof name, "%s/det_adapt_expect.txt", dir);
   FILE *expect = fopen(name, "w");
@@ -225,10 +227,14 @@ int main(int argc, char **argv) {
   int writebacks = 0;
   for (int c = 0; c < run_cycles; c++) {
     const cycle_t *slot = &cycles[c];
-    if (slot->row) dadapt_row(&st, slot->row_index, slot->row_data, slot->row_set, slot->row_work);
+    if (slot->row) {
+      dadapt_row(&st, slot->row_index, slot->row_data, slot->row_set, slot->row_work);
+      dadapt_real_row(&real_st, slot->row_index, slot->row_data, slot->row_set, slot->row_work);
+    }
     if (slot->mark) {
       int s = slot->mark_sector;
       dadapt_mark(&st, plan[s].set, &sector_rows[s], sector_target[s]);
+      dadapt_real_mark(&real_st, plan[s].set, &sector_rows[s], sector_target[s]);
     }
     if (c < DET_LATENCY || !cycles[c - DET_LATENCY].line) continue;
 
@@ -242,6 +248,7 @@ int main(int argc, char **argv) {
     memcpy(beat.llr, in->llr, sizeof(beat.llr));
     memcpy(beat.y, in->y, sizeof(beat.y));
     dadapt_beat(&st, &beat, slot->adapt);
+    dadapt_real_beat(&real_st, &beat, slot->adapt);
     if (st.cap.valid) {
       fprintf(expect, "cap %d %d ", c + 1, st.cap.record);
       print_words(expect, st.cap.rows.word, DADAPT_WORDS);
@@ -252,6 +259,9 @@ int main(int argc, char **argv) {
              "P %d %d %d bias %d%s\n",
              st.cap.record, st.cap.set, c + 1, cond.p[0], cond.p[1], cond.p[2], cond.bias,
              st.cap.writeback ? ", written back" : "");
+      printf("det_adapt_vectors:   double precision condition 5 P %.2f %.2f %.2f bias %.2f\n",
+             real_st.closed_a[5][0], real_st.closed_a[5][1], real_st.closed_a[5][2],
+             real_st.closed_b[5]);
       caps++;
       if (st.cap.writeback) {
         for (int r = 0; r < DADAPT_ROWS; r++) {
