@@ -1116,7 +1116,7 @@ The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and
 target limits on real values, with no rounding shift, floor or saturation.
 ``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
-and prints both gates' final values, for information only. The detector
+and prints the final values of every gate from both paths, for information only. The detector
 adaptation has its double-precision path in
 ``dv/model/src/det_adapt_double.c``, on real predictor taps and biases with
 no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
