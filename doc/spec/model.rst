@@ -1104,13 +1104,15 @@ row, copy flag and ``i_adapt``, and ``eq_adapt_expect.txt`` with every output
 beat (cycle, samples, bits, known masks), every capture, every write-back row
 and every energy report. Its ten gates cover a load from the programmed copy,
 keep-live back to back, restore, keep-live after a write-back, freeze,
-adaptation off, target limits, a working copy of another set and fast steps.
+adaptation off, target limits, a working copy of another set with
+``i_adapt`` dropped after the load, and fast steps.
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back
 row. Its nine sectors cover flat predictors, keep-live back to back,
-restore, freeze, adaptation off, a working copy of another set, erasure
-bursts, fast steps and a restart by a better sync match, which always loads.
+restore, freeze, adaptation off, a working copy of another set with
+``i_adapt`` dropped after the load, erasure bursts, fast steps and a restart
+by a better sync match, which always loads.
 
 The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and

@@ -14,6 +14,10 @@
 #define MARK_LEAD 24
 #define GAP_MIN 260
 
+// i_adapt flips inside this sector, after its load, which must change nothing
+#define FLIP_SECTOR 5
+#define FLIP_BEAT 300
+
 // Named seeds
 #define SEED_BITS 0xda0a1001u
 #define SEED_NOISE 0xda0a2002u
@@ -44,7 +48,7 @@ static const sector_t plan[] = {
     {"set 1 restore", 1, 0, 1, 700, 0, 12, -3, 12, 11, 0, 0, 0, 0},
     {"set 2 frozen", 2, 0, 1, 500, 0, 20, 5, 13, 12, 1, 1, 0, 0},
     {"set 2 adaptation off, live values kept", 2, 1, 0, 500, 0, 0, 0, 13, 12, 0, 0, 0, 0},
-    {"set 1 working copy, other set live", 1, 1, 1, 700, 0, -7, 1, 14, 13, 0, 0, 0, 0},
+    {"set 1 working copy, other set live, i_adapt dropped after the load", 1, 1, 1, 700, 0, -7, 1, 14, 13, 0, 0, 0, 0},
     {"set 3 erasures, fast steps", 3, 0, 1, 900, 1, 0, 0, 14, 14, 0, 0, 6, 0},
     {"set 3 back to back, live values kept", 3, 1, 1, 300, 0, 0, 0, 14, 14, 0, 0, 0, 0},
     {"set 3 restarted by a better sync match", 3, 1, 1, 700, 0, 6, 1, 13, 12, 0, 0, 0, 240},
@@ -172,6 +176,9 @@ int main(int argc, char **argv) {
       if (cycle + DET_LATENCY + 400 >= CYCLES_MAX) fail("run too long");
       cycle_t *slot = &cycles[cycle];
       slot->line = 1;
+      if (s == FLIP_SECTOR && b == FLIP_BEAT) {
+        for (int c = cycle; c < CYCLES_MAX; c++) cycles[c].adapt = !sector->adapt;
+      }
       slot->start = b == 0 || (sector->restart > 0 && b == sector->restart);
       slot->stop = b == sector->beats;
       slot->record = (s + 3) % 32;

@@ -15,6 +15,10 @@
 #define CHANNEL_TAPS 5
 #define ENERGY_MAX 64
 
+// i_adapt flips inside this gate, after its load, which must change nothing
+#define FLIP_GATE 8
+#define FLIP_BEAT 300
+
 // The FIR event of a beat is taken as the cycle after the input beat that completes its
 // window was presented, the window then sitting in the input registers. The equalizer
 // specification does not tie the FIR event to the input cycle.
@@ -73,7 +77,7 @@ static const gate_t plan[] = {
     {"set 2 frozen", 2, 0, 1, 600, 1, 120, 240, 12, -6, 10, 10, 1, 1, 64, 64},
     {"set 2 adaptation off, live values kept", 2, 1, 0, 600, 1, 120, 256, 0, 0, 10, 10, 0, 0, 64, 64},
     {"set 3 target limits", 3, 0, 1, 1200, 1, 120, 256, 20, -9, 8, 12, 0, 0, 4, 2},
-    {"set 1 working copy, other set live", 1, 1, 1, 1000, 1, 120, 270, 8, 2, 11, 13, 0, 0, 64, 64},
+    {"set 1 working copy, other set live, i_adapt dropped after the load", 1, 1, 1, 1000, 1, 120, 270, 8, 2, 11, 13, 0, 0, 64, 64},
     {"set 4 fast steps", 4, 0, 1, 1500, 1, 120, 180, -4, 3, 13, 14, 0, 0, 64, 64},
 };
 #define PLAN_GATES ((int)(sizeof(plan) / sizeof(plan[0])))
@@ -163,6 +167,9 @@ int main(int argc, char **argv) {
       if (cycle + ROW_LEAD + 10 >= CYCLES_MAX) fail("run too long");
       cycle_t *slot = &cycles[cycle];
       slot->valid = 1;
+      if (g == FLIP_GATE && b == FLIP_BEAT) {
+        for (int c = cycle; c < CYCLES_MAX; c++) cycles[c].adapt = !gate->adapt;
+      }
       if (b == 0) {
         slot->mark.start = 1;
         slot->mark.set = gate->set;
