@@ -122,7 +122,7 @@ is written with the unit.
      -
      - needs the adaptation in the read-chain model
    * - Zone switch between back-to-back gates with adaptation on
-     -
+     - ``test-rt_adapt_switch``
      - requirements
    * - A sector that needs a global iteration after the next sector switched
        the equalizer to another set keeps its own taps
@@ -168,7 +168,8 @@ is written with the unit.
        reset
      - ``test-servo_reset``, ``test-servo_reset_edge``
      - requirements
-   * - Servo gate between back-to-back read gates at the top level
+   * - Servo gate between back-to-back read gates at the top level, the
+       frame compared with the model word for word
      - ``test-rt_servo``
      - servo
    * - Every servo stream word, first-word cycle, drop, miss and truncation

@@ -255,7 +255,10 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        its own set. Both records must be ``OK``, and the servo frame must
        carry the gate's tag and set, the stamp of the mark word counted from
        the reset rise, the generator's track and sector, and PES and QPES
-       within 0.03 of the true offset
+       within 0.03 of the true offset. All six words must also equal the
+       servo model's frame, computed by ``servo_chain_vectors`` from the
+       wedge's ADC codes through the conditioning model under the read set's
+       row 1
 
    * - ``make test-rt_adapt_rules``
      - Set 5 with adaptation of both units on. One gate alone must bring
@@ -267,6 +270,12 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        the working copy must hold that row and the programmed copy of every
        other adaptive row, with no software-write mark left. Every record
        must be ``OK``
+   * - ``make test-rt_adapt_switch``
+     - Sets 7 and 9 with adaptation on, set 9 frozen, read by back-to-back
+       gates that switch from set 7 to set 9. Both records must be ``OK``,
+       set 7's adapted rows must reach its working copy, and set 9's working
+       copy must equal its programmed copy, which shows that the second gate
+       loaded its own set
 
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
