@@ -64,3 +64,6 @@ build-$(1): $(BUILD)/$(1)/wedge.expect
 endef
 
 $(foreach t,$(SERVO_MODEL_TESTS),$(eval $(call servo_model_case,$(t))))
+
+# The top-level servo test compares its frame with the model through the conditioning
+build-rt_servo: $(BUILD)/model/bin/servo_chain_vectors

@@ -229,6 +229,46 @@ module rt_servo_tb;
     h.read_expect(SERVO_DROP, 32'h0);
     h.read_expect(SERVO_MISS, 32'h0);
 
+    // Compare the frame with the servo model fed through the conditioning model
+    begin
+      logic [127:0] cond_row;
+      logic [SERVO_W-1:0] model_words[FRAME_WORDS];
+      int model_mark;
+      cond_row = '0;
+      cond_row[15:8] = 8'(rt.ASYM);
+      cond_row[23:16] = 8'(rt.AGC_GAIN0);
+      command = $sformatf(
+          "%s/../model/bin/servo_chain_vectors %s/wedge %032x 0x%04x %0d %s/wedge.model > %s/wedge.model.log 2>&1",
+          rt.outdir, rt.outdir, cond_row, SERVO_TAG, SET_SERVO, rt.outdir, rt.outdir);
+      h.note($sformatf("rt: %s", command));
+      if ($system(command) != 0) h.fail("servo model failed");
+      fd = $fopen({rt.outdir, "/wedge.model"}, "r");
+      if (fd == 0) h.fail("cannot open wedge.model");
+      if ($fgets(line, fd) == 0 || $sscanf(line, "mark %d", model_mark) != 1) begin
+        h.fail("unparsed mark line in wedge.model");
+      end
+      if ($fgets(line, fd) == 0 || $sscanf(
+              line,
+              "words %h %h %h %h %h %h",
+              model_words[0],
+              model_words[1],
+              model_words[2],
+              model_words[3],
+              model_words[4],
+              model_words[5]
+          ) != 6) begin
+        h.fail("unparsed words line in wedge.model");
+      end
+      $fclose(fd);
+      model_words[1] = model_words[1] + 32'(servo_rise - rise_cycle);
+      for (int w = 0; w < FRAME_WORDS; w++) begin
+        if (ss_log[w] !== model_words[w]) begin
+          h.fail($sformatf("servo word %0d is 0x%08x, model 0x%08x", w, ss_log[w], model_words[w]));
+        end
+      end
+      h.note($sformatf("rt: servo frame equals the model word for word, mark word %0d", model_mark));
+    end
+
     h.note("rt_servo: PASS");
     $finish;
   end
