@@ -318,8 +318,8 @@ cannot parse.
      - Result
    * - ``make test-servo_model_tracks``, ``_offsets``, ``_viterbi``,
        ``_missed``, ``_full``, ``_drift``, ``_mark``, ``_noisy``, ``_weak``,
-       ``_edge``
-     - Pass, all ten
+       ``_edge``, ``_random``
+     - Pass, all eleven
    * - ``make test-eq_model``, ``make test-eq_model_tdmr``
      - Pass, 114,304 and 114,464 checks
    * - ``make test-eq_model_first_beat``

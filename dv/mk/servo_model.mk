@@ -40,9 +40,13 @@ SM_GEN_servo_model_edge := --frames 4 --seed 23
 SM_READY_servo_model_edge := always
 SM_STOPS_servo_model_edge := 96 97 230 231
 
+# Twenty random wedges at a middling SNR with drift, asymmetry and a moved acquisition window
+SM_GEN_servo_model_random := --frames 20 --seed 31 --snr 18 --drift 0.0008 --asym 0.08 --acq-delay 5
+SM_READY_servo_model_random := random
+
 SERVO_MODEL_TESTS := servo_model_tracks servo_model_offsets servo_model_viterbi servo_model_missed \
 	servo_model_full servo_model_drift servo_model_mark servo_model_noisy servo_model_weak \
-	servo_model_edge
+	servo_model_edge servo_model_random
 
 # Move gate ends to the given word counts after each gate's start
 sm_stops = $(if $(SM_STOPS_$(1)),awk -v stops="$(SM_STOPS_$(1))" \
