@@ -320,10 +320,11 @@ cannot parse.
        ``_missed``, ``_full``, ``_drift``, ``_mark``, ``_noisy``, ``_weak``,
        ``_edge``, ``_random``
      - Pass, all eleven
-   * - ``make test-eq_model``, ``make test-eq_model_tdmr``
-     - Pass, 114,304 and 114,464 checks
+   * - ``make test-eq_model``, ``make test-eq_model_tdmr``,
+       ``make test-eq_model_seed7``
+     - Pass, 114,304, 114,464 and 114,314 checks
    * - ``make test-eq_model_first_beat``
      - Known failure: a start marker on the first beat after reset is not
        loaded, so the first gate keeps other taps and has no capture
-   * - ``make test-det_adapt_model``
-     - Pass, 368 checks (nine sectors)
+   * - ``make test-det_adapt_model``, ``make test-det_adapt_model_seed7``
+     - Pass, 368 checks each (nine sectors)

@@ -3,9 +3,13 @@
 DET_ADAPT_MODEL_TB_F := dv/tb/det/mk_det_adapt_model_tb.f
 DET_ADAPT_TOOL := $(BUILD)/model/bin/det_adapt_vectors
 
-$(BUILD)/det_adapt_model/det_adapt_expect.txt: $(DET_ADAPT_TOOL)
-	@mkdir -p $(dir $@)
-	$(DET_ADAPT_TOOL) $(BUILD)/det_adapt_model 1
+define det_adapt_model_case
+$(BUILD)/$(1)/det_adapt_expect.txt: $(DET_ADAPT_TOOL)
+	@mkdir -p $$(dir $$@)
+	$(DET_ADAPT_TOOL) $(BUILD)/$(1) $(2)
+$$(eval $$(call vtest,$(1),mk_det_adapt_model_tb,$(DET_ADAPT_MODEL_TB_F),,+case=.))
+build-$(1): $(BUILD)/$(1)/det_adapt_expect.txt
+endef
 
-$(eval $(call vtest,det_adapt_model,mk_det_adapt_model_tb,$(DET_ADAPT_MODEL_TB_F),,+case=.))
-build-det_adapt_model: $(BUILD)/det_adapt_model/det_adapt_expect.txt
+$(eval $(call det_adapt_model_case,det_adapt_model,1))
+$(eval $(call det_adapt_model_case,det_adapt_model_seed7,7))

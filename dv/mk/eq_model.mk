@@ -13,6 +13,7 @@ endef
 
 $(eval $(call eq_model_case,eq_model,1,1,4))
 $(eval $(call eq_model_case,eq_model_tdmr,2,2,4))
+$(eval $(call eq_model_case,eq_model_seed7,1,7,9))
 
 # The first gate's start marker on the first beat after reset
 $(eval $(call eq_model_case,eq_model_first_beat,1,3,0))
