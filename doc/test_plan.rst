@@ -129,9 +129,29 @@ is written with the unit.
      - ``test-rt_zone_write``
      - R3
    * - Back-to-back gates on one set with restore and a software write in
-       mid-gate
+       mid-gate, adapted rows written back after a single gate
+     - ``test-rt_adapt_rules``
+     - R5
+   * - Equalizer adaptation compared with the bit-exact model: every beat,
+       capture, write-back row and energy report, keep-live, restore, freeze,
+       limits, adaptation off, SR and TDMR
+     - ``test-eq_model``, ``test-eq_model_tdmr``
+     - equalizer
+   * - Equalizer gate whose start marker rides on the first beat after reset
+     - ``test-eq_model_first_beat`` (known failure)
+     - equalizer
+   * - Detector adaptation compared with the bit-exact model: every capture
+       and write-back row, keep-live, restore, freeze, erasures, adaptation
+       off
+     - ``test-det_adapt_model``
+     - detector adaptation
+   * - Adaptation convergence at the top level from mistuned taps and target
+       and from flat predictors, compared with the model sector by sector
      -
-     - R5, needs adaptation
+     - needs the adaptation in the read-chain model
+   * - Zone switch between back-to-back gates with adaptation on
+     - ``test-rt_adapt_switch``
+     - requirements
    * - A sector that needs a global iteration after the next sector switched
        the equalizer to another set keeps its own taps
      -
@@ -149,3 +169,43 @@ is written with the unit.
    * - An asperity spanning two sectors
      -
      - requirements, needs erasure detection
+   * - Servo track and sector numbers at the ends of their ranges, time
+       stamp at the mark
+     - ``test-servo_tracks``
+     - servo
+   * - Servo PES and QPES within 0.03 of the generator's true offset across
+       the track, random backpressure
+     - ``test-servo_offsets``
+     - servo
+   * - A spike on the middle boundary of a Manchester bit that defeats a
+       slicer, first, last and inner bits, corrected by the Viterbi detector
+     - ``test-servo_viterbi``
+     - servo
+   * - No servo mark, and a servo gate that falls inside the bursts: no
+       frame, counted
+     - ``test-servo_missed``
+     - servo
+   * - Servo stream held while frames arrive: frames dropped whole and
+       counted, the demodulator keeps decoding
+     - ``test-servo_full``
+     - servo
+   * - Servo marks with flipped transitions up to and past ``SAM_TOL``,
+       acquisition window moved by ``ACQ_DELAY``
+     - ``test-servo_mark``
+     - servo
+   * - Servo cell rate 0.15% fast at 22 dB
+     - ``test-servo_drift``
+     - servo
+   * - Reset inside a servo frame, and a servo gate in the first cycle after
+       reset
+     - ``test-servo_reset``, ``test-servo_reset_edge``
+     - requirements
+   * - Servo gate between back-to-back read gates at the top level, the
+       frame compared with the model word for word
+     - ``test-rt_servo``
+     - servo
+   * - Every servo stream word, first-word cycle, drop, miss and truncation
+       count compared with the bit-exact model, including weak signal, gates
+       ending at the mark and at the frame end
+     - ``test-servo_model_tracks`` and the other ``servo_model_*`` targets
+     - servo

@@ -259,6 +259,33 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
      - Reset after 100 beats of a record, a read gate in the first cycle
        after reset (refused, ``GATE_REFUSED`` alone, no record), a code
        reload and the sector read again
+   * - ``make test-rt_servo``
+     - One sector read by two gates 400 cycles apart with a servo wedge from
+       the servo generator spliced into the gap and read by a servo gate on
+       its own set. Both records must be ``OK``, and the servo frame must
+       carry the gate's tag and set, the stamp of the mark word counted from
+       the reset rise, the generator's track and sector, and PES and QPES
+       within 0.03 of the true offset. All six words must also equal the
+       servo model's frame, computed by ``servo_chain_vectors`` from the
+       wedge's ADC codes through the conditioning model under the read set's
+       row 1
+
+   * - ``make test-rt_adapt_rules``
+     - Set 5 with adaptation of both units on. One gate alone must bring
+       adapted equalizer and detector rows back into the working copy. Then
+       two pairs of back-to-back gates: in the first gate of one pair
+       software sets ``RESTORE`` and the freeze bits of rows 8 and 23, and
+       the working copy must equal the programmed copy afterwards; in the
+       first gate of the other pair software writes row 4, and afterwards
+       the working copy must hold that row and the programmed copy of every
+       other adaptive row, with no software-write mark left. Every record
+       must be ``OK``
+   * - ``make test-rt_adapt_switch``
+     - Sets 7 and 9 with adaptation on, set 9 frozen, read by back-to-back
+       gates that switch from set 7 to set 9. Both records must be ``OK``,
+       set 7's adapted rows must reach its working copy, and set 9's working
+       copy must equal its programmed copy, which shows that the second gate
+       loaded its own set
 
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
@@ -397,3 +424,52 @@ the scheduler's two-engine rules added to the RTL, the four tests pass.
 
 The Verilator build of the ``sr`` configuration takes about 9 minutes on the
 same machine and is shared with every other top-level test.
+
+Model comparison benches
+------------------------
+
+Three unit testbenches compare an RTL unit with the reference model, value
+for value. Each reads a stimulus and an expected file written by a model
+tool (see the reference model description) and fails on the first line it
+cannot parse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Unit
+     - Compared
+   * - ``dv/tb/servo/mk_servo_model_tb.sv``
+     - ``mk_servo``
+     - Every stream word in order, the cycle of each frame's first word when
+       ``TREADY`` is always high or held, ``TLAST``, words held while
+       stalled, and the drop, miss and truncation counters
+   * - ``dv/tb/eq/mk_eq_model_tb.sv``
+     - ``mk_eq``, SR and TDMR
+     - Every output beat's cycle, samples and known bits, every capture
+       (cycle, record, set, taps, target), every write-back row and every
+       energy report
+   * - ``dv/tb/det/mk_det_adapt_model_tb.sv``
+     - ``mk_det_adapt``
+     - Every capture (cycle, record, all 32 conditions) and every write-back
+       row. The detector output beats are driven 129 cycles after their
+       input beats, with decisions from the vector tool rather than from a
+       detector
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-servo_model_tracks``, ``_offsets``, ``_viterbi``,
+       ``_missed``, ``_full``, ``_drift``, ``_mark``, ``_noisy``, ``_weak``,
+       ``_edge``, ``_random``
+     - Pass, all eleven
+   * - ``make test-eq_model``, ``make test-eq_model_tdmr``,
+       ``make test-eq_model_seed7``
+     - Pass, 114,304, 114,464 and 114,314 checks
+   * - ``make test-eq_model_first_beat``
+     - Known failure: a start marker on the first beat after reset is not
+       loaded, so the first gate keeps other taps and has no capture
+   * - ``make test-det_adapt_model``, ``make test-det_adapt_model_seed7``
+     - Pass, 368 checks each (nine sectors)
