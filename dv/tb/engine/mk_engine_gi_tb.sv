@@ -279,10 +279,13 @@ module mk_engine_gi_tb
     return (t % 2);
   endfunction
 
-  // Build the slot contents and the area of one case
+  // Build the slot contents and the area of one case, a negative window start counting from
+  // the first parity bit
+  int window_start;
   task automatic build_sector(input case_t c);
     area_t area;
     int symbol[3];
+    window_start = c.erase_start < 0 ? k_columns * 256 + c.erase_start : c.erase_start;
     if (eng_codeword(c.seed) != 0) $fatal(1, "engine_gi: model encoder failed");
     for (int j = 0; j < nb * Z; j++) codeword[j] = eng_bit(j);
 
@@ -330,7 +333,7 @@ module mk_engine_gi_tb
     area.global_limit = 3'(c.global_limit);
     area.tag = 16'(c.seed);
     area.erase_mode = 2'(c.erase_mode);
-    area.erase_start = 16'(c.erase_start);
+    area.erase_start = 16'(window_start);
     area.erase_length = 16'(c.erase_length);
     area.g1 = 8'd32;
     area.g2 = 8'd8;
@@ -546,9 +549,23 @@ module mk_engine_gi_tb
             bad++;
             if (bad < 4) $display("engine_gi: FAIL %s bit %0d never written by a pass", c.name, j);
           end
-          if (c.erase_mode == 2 && j >= c.erase_start && j < c.erase_start + c.erase_length) begin
+          if (c.erase_mode == 2 && j >= window_start && j < window_start + c.erase_length) begin
             seen_inside += channel_seen[j];
             zero_inside += channel_zero[j];
+          end else if (c.erase_mode != 0 && t % 8 == 7) begin
+            int beat_zero;
+            beat_zero = 1;
+            for (int l = 0; l < 8; l++) begin
+              int jl;
+              jl = (t - l) < PAYLOAD_BITS ? t - l : t - l + k_columns * 256 - PAYLOAD_BITS;
+              if (channel_zero[jl] != channel_seen[jl] ||
+                  (jl >= window_start && jl < window_start + c.erase_length))
+                beat_zero = 0;
+            end
+            if (beat_zero != 0) begin
+              bad++;
+              if (bad < 4) $display("engine_gi: FAIL %s beat of bit %0d erased outside the window", c.name, j);
+            end
           end
           if (t >= c.flag_start && t < c.flag_start + c.flag_length) begin
             seen_flags += channel_seen[j];
@@ -804,6 +821,10 @@ module mk_engine_gi_tb
     list[$].erase_mode = 2;
     list[$].erase_start = 32700;
     list[$].erase_length = 600;
+    add("forced_window_parity", 34, FIRST_GARBAGE, 1, 30, 20, 0, 1, ABORT_NONE, 0, 1);
+    list[$].erase_mode = 2;
+    list[$].erase_start = -8;
+    list[$].erase_length = 24;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
