@@ -391,20 +391,21 @@ Verification
        case, and the ``o_abort_done`` cycle of the aborted ones
      - 15 cases, all equal
    * - ``make test-engine_global``
-     - 23 cases per target code built from codewords of the model's encoder,
+     - 24 cases per target code built from codewords of the model's encoder,
        with samples on a known target and an identity FIR: a first-pass
        decode, one and two global iterations from garbage first-pass LLRs,
        no grant, the global limit reached, a dispatch from samples, an abort
        in the area, load, decode, pass (three points) and write-back phases,
        each followed by a dispatch in the cycle of ``o_abort_done``, and the
-       three erasure modes
-     - 46 cases, no mismatch
+       three erasure modes with a forced window across the payload end and
+       one at the first parity bit
+     - 48 cases, no mismatch
    * - ``make test-engine_global_tdmr``
      - The same model vectors and encoder cases on a two-reader engine. In
        the model vectors the second reader has zero taps and carries random
        samples, and in the encoder cases both readers carry the sector's
        samples with half the centre tap each
-     - 15 and 46 cases, no mismatch
+     - 15 and 48 cases, no mismatch
    * - ``make test-ldpc_engine``
      - The decoder's vector files for both target codes through the engine
        with a model of the slot buffer and no grant, as a first-pass decode
