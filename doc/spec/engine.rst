@@ -424,8 +424,9 @@ unconverged ``o_done`` while a grant and the limit allow it, the resumed
 start *N* + 135 cycles later, ``o_done_cycles``, ``o_done_iterations``,
 ``o_done_globals`` and the status. They check that every transmitted bit
 receives a channel LLR in every pass, that erased bits get a zero LLR in the
-normal and forced-window modes and that flagged bits do not in the
-ignore-flags mode, that no slot word is written after an abort and that
+normal and forced-window modes, that flagged bits do not in the
+ignore-flags and forced-window modes and that no whole beat outside the
+window is erased, that no slot word is written after an abort and that
 ``o_abort_done`` follows the decoder's by two cycles, and four cycles after
 an abort outside decoding. The number of global iterations of the two
 global-iteration cases is checked as a lower bound only, because it depends
