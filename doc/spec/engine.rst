@@ -363,12 +363,12 @@ Structure
    * - Module
      - Function
    * - ``mk_engine``
-     - Sequencer, area registers, load and write-back, decoder
+     - Sequencer, area registers, load and write-back, the channel and
+       extrinsic memories, decoder
    * - ``mk_engine_pass``
      - Sample reads, FIR window, erasure modes, a priori feeder, detector
    * - ``mk_engine_update``
-     - Column collection, channel memory, extrinsic memory and the APP or load
-       writes
+     - Column collection and the APP, load and channel writes
 
 The a priori of a column is taken from one APP read and one channel read in
 the cycles before its first beat reaches the detector, and the difference
