@@ -77,9 +77,8 @@ and writes back its best decisions (the hard decisions of the last
 iteration) otherwise. ``i_global_ok`` comes from the scheduler's credit pool
 and deadline (see the scheduler's specification, "Credit pool"). When the
 engine starts a global iteration it raises ``o_global_start`` for one cycle,
-in the cycle of the decoder's ``o_done``, so the pulse always meets a high
-``i_global_ok``. The pass begins in the next cycle, cycle *P* = 0 of the
-pass.
+the cycle after the decoder's ``o_done``, whatever ``i_global_ok`` is in
+that cycle. That cycle is cycle *P* = 0 of the pass.
 
 The pass streams one beat per cycle with no stall. In the pass cycles below,
 beat *b* runs from 0 to *N* − 1, and beat *N* − 1 is the pad beat.
@@ -294,7 +293,7 @@ Ports
    * - ``o_global_start``
      - out
      - 1
-     - A global iteration starts (one-cycle pulse, in the cycle of the
+     - A global iteration starts (one-cycle pulse, the cycle after the
        decision)
    * - ``o_done``
      - out
@@ -419,7 +418,7 @@ The encoder cases need no model of the engine. They check every decoded
 word against the encoded codeword wherever the engine reports convergence,
 and require convergence where the stimulus allows it. They check the
 sequence rules of this specification against the decoder's own port timing:
-the first decoder start, ``o_global_start`` in the cycle of each
+the first decoder start, ``o_global_start`` one cycle after each
 unconverged ``o_done`` while a grant and the limit allow it, the resumed
 start *N* + 135 cycles later, ``o_done_cycles``, ``o_done_iterations``,
 ``o_done_globals`` and the status. They check that every transmitted bit

@@ -182,6 +182,7 @@ module mk_engine
   logic [ITER_W-1:0] iterations_r;
   logic [GLOBAL_W-1:0] globals_r;
   logic go_global;
+  logic global_start_r;
 
   // Abort tracking
   logic abort_seen_r;
@@ -453,8 +454,7 @@ module mk_engine
   assign ldpc_start = ((state_r == ENG_FILL) && fill_done && !i_abort) || pass_end;
   assign ldpc_resume = pass_end && !from_samples_r;
 
-  // Go on with a global iteration while the scheduler and the limit allow it. The start pulse
-  // leaves in the decision cycle, so the scheduler sees it only in a cycle of its own grant.
+  // Go on with a global iteration while the scheduler and the limit allow it
   assign go_global = ldpc_done && !ldpc_converged && i_global_ok && (globals_r < area.global_limit)
       && !i_abort;
 
@@ -523,12 +523,14 @@ module mk_engine
       pass_count_r <= '0;
       abort_seen_r <= 1'b0;
       ldpc_aborted_r <= 1'b0;
+      global_start_r <= 1'b0;
       o_done <= 1'b0;
       o_abort_done <= 1'b0;
     end else begin
       state_r <= state_nxt;
       o_done <= done_nxt;
       o_abort_done <= abort_done_nxt;
+      global_start_r <= go_global;
 
       // Take the dispatch fields
       if (dispatch) begin
@@ -594,7 +596,7 @@ module mk_engine
   end
 
   assign o_busy = (state_r != ENG_IDLE);
-  assign o_global_start = go_global;
+  assign o_global_start = global_start_r;
   assign o_done_record = record_r;
   assign o_done_gen = gen_r;
   assign o_done_status = converged_r ? ST_OK : ST_ITER;

@@ -483,8 +483,8 @@ module mk_engine_gi_tb
           more = r + 1 < ldpc_done_cycles.size();
           if (more) begin
             expect_cycles += beats + 136;
-            if (ldpc_done_converged[r] != 0 || global_cycles[r] != ldpc_done_cycles[r] ||
-                start_cycles[r+1] != global_cycles[r] + longint'(beats + 136) || start_resume[r+1] != 1) begin
+            if (ldpc_done_converged[r] != 0 || global_cycles[r] != ldpc_done_cycles[r] + 1 ||
+                start_cycles[r+1] != global_cycles[r] + longint'(beats + 135) || start_resume[r+1] != 1) begin
               $display("engine_gi: FAIL %s global iteration %0d out of sequence", c.name, r + 1);
               bad++;
             end
