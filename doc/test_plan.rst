@@ -70,6 +70,10 @@ is written with the unit.
        by a dispatch in the cycle of abort-done
      - ``test-engine_global``, ``test-engine_global_tdmr``
      - R2
+   * - Round trip through a global iteration with the parameter area of the
+       read path
+     - ``test-rt_global``
+     - R3
    * - No layer reads a column before the previous layer writes it
      - ``make formal`` (``ldpc_hazard``, bounded)
      - requirements

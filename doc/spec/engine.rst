@@ -405,6 +405,12 @@ Verification
        samples, and in the encoder cases both readers carry the sector's
        samples with half the centre tap each
      - 15 and 48 cases, no mismatch
+   * - ``make test-rt_global``
+     - Two written sectors (one per target code) read back at 23 dB at the
+       top level with an iteration limit of 1 and a global limit of 7: the
+       payload, status OK, at least one global iteration and one iteration
+       per decoder run
+     - 2 sectors, each decoded after 1 global iteration
    * - ``make test-ldpc_engine``
      - The decoder's vector files for both target codes through the engine
        with a model of the slot buffer and no grant, as a first-pass decode
@@ -437,9 +443,7 @@ Not verified
 
 The model vectors have one reader and abort only while the decoder runs, so
 aborts in the other phases are checked against the stated cycle rules only.
-No committed top-level test runs a global iteration, because the round-trip
-tests program a global limit of 0. So no test checks that the area the read
-path writes drives a global pass correctly, and the unit tests take their
-area words from the model or the testbench. Dispatches from samples are not
-yet issued by the scheduler, which ties ``i_dispatch_from_samples`` low until
-recovery jobs use it.
+The top-level test runs one global iteration per sector on a single reader
+and does not compare the engine's fields with the model. Dispatches from
+samples are not yet issued by the scheduler, which ties
+``i_dispatch_from_samples`` low until recovery jobs use it.
