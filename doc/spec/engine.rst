@@ -77,9 +77,8 @@ and writes back its best decisions (the hard decisions of the last
 iteration) otherwise. ``i_global_ok`` comes from the scheduler's credit pool
 and deadline (see the scheduler's specification, "Credit pool"). When the
 engine starts a global iteration it raises ``o_global_start`` for one cycle,
-in the cycle of the decoder's ``o_done``, so the pulse always meets a high
-``i_global_ok``. The pass begins in the next cycle, cycle *P* = 0 of the
-pass.
+the cycle after the decoder's ``o_done``, whatever ``i_global_ok`` is in
+that cycle. That cycle is cycle *P* = 0 of the pass.
 
 The pass streams one beat per cycle with no stall. In the pass cycles below,
 beat *b* runs from 0 to *N* − 1, and beat *N* − 1 is the pad beat.
@@ -294,7 +293,7 @@ Ports
    * - ``o_global_start``
      - out
      - 1
-     - A global iteration starts (one-cycle pulse, in the cycle of the
+     - A global iteration starts (one-cycle pulse, the cycle after the
        decision)
    * - ``o_done``
      - out
@@ -363,12 +362,12 @@ Structure
    * - Module
      - Function
    * - ``mk_engine``
-     - Sequencer, area registers, load and write-back, decoder
+     - Sequencer, area registers, load and write-back, the channel and
+       extrinsic memories, decoder
    * - ``mk_engine_pass``
      - Sample reads, FIR window, erasure modes, a priori feeder, detector
    * - ``mk_engine_update``
-     - Column collection, channel memory, extrinsic memory and the APP or load
-       writes
+     - Column collection and the APP, load and channel writes
 
 The a priori of a column is taken from one APP read and one channel read in
 the cycles before its first beat reaches the detector, and the difference
@@ -391,20 +390,27 @@ Verification
        case, and the ``o_abort_done`` cycle of the aborted ones
      - 15 cases, all equal
    * - ``make test-engine_global``
-     - 23 cases per target code built from codewords of the model's encoder,
+     - 24 cases per target code built from codewords of the model's encoder,
        with samples on a known target and an identity FIR: a first-pass
        decode, one and two global iterations from garbage first-pass LLRs,
        no grant, the global limit reached, a dispatch from samples, an abort
        in the area, load, decode, pass (three points) and write-back phases,
        each followed by a dispatch in the cycle of ``o_abort_done``, and the
-       three erasure modes
-     - 46 cases, no mismatch
+       three erasure modes with a forced window across the payload end and
+       one at the first parity bit
+     - 48 cases, no mismatch
    * - ``make test-engine_global_tdmr``
      - The same model vectors and encoder cases on a two-reader engine. In
        the model vectors the second reader has zero taps and carries random
        samples, and in the encoder cases both readers carry the sector's
        samples with half the centre tap each
-     - 15 and 46 cases, no mismatch
+     - 15 and 48 cases, no mismatch
+   * - ``make test-rt_global``
+     - Two written sectors (one per target code) read back at 23 dB at the
+       top level with an iteration limit of 1 and a global limit of 7: the
+       payload, status OK, at least one global iteration and one iteration
+       per decoder run
+     - 2 sectors, each decoded after 1 global iteration
    * - ``make test-ldpc_engine``
      - The decoder's vector files for both target codes through the engine
        with a model of the slot buffer and no grant, as a first-pass decode
@@ -418,13 +424,14 @@ The encoder cases need no model of the engine. They check every decoded
 word against the encoded codeword wherever the engine reports convergence,
 and require convergence where the stimulus allows it. They check the
 sequence rules of this specification against the decoder's own port timing:
-the first decoder start, ``o_global_start`` in the cycle of each
+the first decoder start, ``o_global_start`` one cycle after each
 unconverged ``o_done`` while a grant and the limit allow it, the resumed
 start *N* + 135 cycles later, ``o_done_cycles``, ``o_done_iterations``,
 ``o_done_globals`` and the status. They check that every transmitted bit
 receives a channel LLR in every pass, that erased bits get a zero LLR in the
-normal and forced-window modes and that flagged bits do not in the
-ignore-flags mode, that no slot word is written after an abort and that
+normal and forced-window modes, that flagged bits do not in the
+ignore-flags and forced-window modes and that no whole beat outside the
+window is erased, that no slot word is written after an abort and that
 ``o_abort_done`` follows the decoder's by two cycles, and four cycles after
 an abort outside decoding. The number of global iterations of the two
 global-iteration cases is checked as a lower bound only, because it depends
@@ -436,6 +443,7 @@ Not verified
 
 The model vectors have one reader and abort only while the decoder runs, so
 aborts in the other phases are checked against the stated cycle rules only.
-Dispatches from samples are not yet
-issued by the scheduler, which ties ``i_dispatch_from_samples`` low until
-recovery jobs use it.
+The top-level test runs one global iteration per sector on a single reader
+and does not compare the engine's fields with the model. Dispatches from
+samples are not yet issued by the scheduler, which ties
+``i_dispatch_from_samples`` low until recovery jobs use it.
