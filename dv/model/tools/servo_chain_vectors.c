@@ -74,7 +74,9 @@ int main(int argc, char **argv) {
     }
     front_mark_t mark = {0};
     mark.start = words == 0;
-    front_cond_word(&cond, adc, &mark, out);
+    int erase = 0;
+    int erase_valid = 0;
+    front_cond_word(&cond, adc, &mark, out, &erase, &erase_valid);
     for (int i = 0; i < FRONT_LANES; i++) conditioned[words][i] = (int8_t)out[i];
     words++;
   }
