@@ -123,6 +123,17 @@ with ``o_pslverr``. Access types are:
      - RO
      - 0
      - 4:0 entries in the statistics FIFO (at most 16)
+   * - ``0x80``
+     - ``ERASE_STAT``
+     - RC
+     - 0
+     - 15:0 tag, 30:16 erased bits of the codeword (saturating at 32,767),
+       31 ``VALID`` (not built)
+   * - ``0x84``
+     - ``ERASE_LEVEL``
+     - RO
+     - 0
+     - 4:0 entries in the erasure FIFO, at most 16 (not built)
 
 ``CODE_CTRL.LOAD`` starts a load (see `Code lists`_). A write with ``LOAD``
 set ignores ``COMMIT``. ``COMMIT`` written outside a load, or while the checks
@@ -141,6 +152,15 @@ entry that arrives at a full FIFO is dropped and sets ``WSTAT_OVERFLOW`` or
 entry is one status beat (see `Read stream`_). Read ``STATS_LO`` first and
 then ``STATS_HI``, which removes the entry. Both read as zero when the FIFO is
 empty.
+
+The erasure FIFO holds 16 entries, one for every sector whose codeword
+reached the slot store, in the order of the gates. Its count is the number of
+codeword bits (bits 0 to the codeword length minus one) whose erasure flag was
+set when they were written into the slot. A read of ``ERASE_STAT`` returns the
+oldest entry with ``VALID`` set and removes it, or zero when the FIFO is
+empty. An entry that arrives at a full FIFO is dropped. The erasure FIFO and
+its count are not built yet, so both offsets still behave as gaps and
+complete with ``o_pslverr``.
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` is set
 in the same position. It follows a cause with one cycle of delay.

@@ -70,5 +70,86 @@ in every cycle after reset.
 Erasure flags
 -------------
 
-The thermal-asperity and drop-out detectors are not built. The unit carries
-an erasure flag per sample, and every flag is zero.
+Two detectors mark thermal asperities and drop-outs. Both work on whole
+words, so the eight flags of a word are always equal, and both read each word
+near the entry of the datapath. The flag of word *n* leaves with word *n* in
+cycle *c* + 7, so the seven-cycle datapath is the delay that makes the leading
+extension possible. This delay is the same for every gate and with the
+detectors on or off.
+
+For word *n* the detectors form, from the values of the datapath table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+   * - Excursion
+     - *E*\ (*n*) = \|Σ\ :sub:`i` *x*\ :sub:`i`\ \|
+   * - Amplitude
+     - *M*\ (*n*) = Σ\ :sub:`i` \|\ *x*\ :sub:`i`\ \|
+   * - Asperity hit
+     - *h*\ :sub:`TA`\ (*n*) = ``TA_EN`` and *E*\ (*n*) > 8 · ``TA_THRESHOLD``
+   * - Drop-out hit
+     - *h*\ :sub:`DO`\ (*n*) = ``DROP_EN`` and
+       *M*\ (*n*) · *G*\ (*n* − 3) < 128 · ``AGC_TARGET`` · ``DROP_THRESHOLD``
+
+The drop-out test compares the pre-gain amplitude, scaled by the gain that
+was applied to word *n* − 3, with ``DROP_THRESHOLD``/256 of the target. At a
+gate's first word *g* the fields of the new set are used from word *g* on,
+but *G*\ (*g* − 3) to *G*\ (*g* − 1) are still the gains of the words before
+the gate.
+
+Each detector keeps its own state. With *C* = ``TA_COUNT`` + 1 (or
+``DROP_COUNT`` + 1) the state of word *n* is:
+
+* run length *r*\ (*n*) = min(*r*\ (*n* − 1) + 1, 4) if *h*\ (*n*), else 0
+* window end *w*\ (*n*) = (*r*\ (*n*) ≥ *C*)
+* trailing count *t*\ (*n*) = ``ERASE_POST`` if *w*\ (*n*), else
+  max(*t*\ (*n* − 1) − 1, 0)
+
+so *w*\ (*n*) marks the last word of *C* consecutive hits. The lead of a
+detector is *S* = min(``ERASE_PRE`` + *C* − 1, 3) words. The detector's flag
+of word *n* is
+
+  *f*\ (*n*) = *w*\ (*n*) or *w*\ (*n* + 1) … or *w*\ (*n* + *S*) or
+  *t*\ (*n* − 1) > 0
+
+and the word's erasure flag is the OR of both detectors' flags. An event of
+*C* or more hit words is therefore flagged from ``ERASE_PRE`` words before
+its first hit word to ``ERASE_POST`` words after its last hit word, provided
+``ERASE_PRE`` + *C* ≤ 4. A larger sum shortens the leading extension to
+4 − *C* words. The count, lead and ``ERASE_POST`` used for *w*\ (*n*),
+*t*\ (*n*) and *f*\ (*n* − 3) are the fields in effect at word *n*.
+
+The state runs across gates and between them. It is not cleared at a gate
+edge, so an event that spans the end of one gate and the start of the next is
+flagged in both. After reset *r*, *t* and every *w* are 0 and both detectors
+are off until the first gate loads its fields.
+
+Loop hold
+~~~~~~~~~
+
+Both loops stand still while an event is seen, so they do not follow it:
+
+* The baseline step of word *n* is dropped, that is *B*\ (*n* + 2) =
+  *B*\ (*n* + 1), when *h*\ :sub:`TA`\ (*n*) or *h*\ :sub:`DO`\ (*n*) is set
+  or when either detector's *t*\ (*n* − 1) is above 0.
+* The gain step of word *n* is dropped, that is *G*\ (*n* + 3) =
+  *G*\ (*n* + 2), when the erasure flag of word *n* is set.
+
+A gate restart takes precedence over a hold. With both ``TA_EN`` and
+``DROP_EN`` clear, every flag is 0 and the loops behave exactly as described
+under Loops.
+
+Erased-bit count
+~~~~~~~~~~~~~~~~
+
+Timing recovery carries the flags to the baud samples (see the timing
+recovery specification, section Interpolator). The detector sets the channel
+metric of every flagged bit to zero on the first pass, and the engines apply
+the flags kept in the slot on every global iteration.
+
+The number of flagged bits among a sector's codeword bits is its erased-bit
+count. It is specified to be read from the ``ERASE_STAT`` register (see
+Control and status registers). The counter and the register are not built.

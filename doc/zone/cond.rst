@@ -31,8 +31,26 @@ Conditioning (row 1)
      - ``AGC_EN``, gain loop on
      - Bit
    * - 47:40
-     - ``TA_THRESHOLD``, thermal-asperity threshold (not built)
+     - ``TA_THRESHOLD``, thermal-asperity threshold on the word mean of *x*
      - Unsigned
    * - 55:48
-     - ``DROP_THRESHOLD``, drop-out threshold (not built)
+     - ``DROP_THRESHOLD``, drop-out amplitude as a fraction of ``AGC_TARGET``
+     - Unsigned Q0.8
+   * - 56
+     - ``TA_EN``, thermal-asperity detector on
+     - Bit
+   * - 57
+     - ``DROP_EN``, drop-out detector on
+     - Bit
+   * - 59:58
+     - ``TA_COUNT``, hit words before an asperity is declared, minus one
+     - Unsigned
+   * - 61:60
+     - ``DROP_COUNT``, hit words before a drop-out is declared, minus one
+     - Unsigned
+   * - 63:62
+     - ``ERASE_PRE``, words flagged ahead of an event
+     - Unsigned
+   * - 71:64
+     - ``ERASE_POST``, words flagged after an event
      - Unsigned
