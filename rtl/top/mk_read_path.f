@@ -4,6 +4,7 @@ rtl/common/mk_ram_1r1w.sv
 rtl/common/mk_fifo.sv
 rtl/common/mk_zone_hold.sv
 rtl/cond/mk_cond_pkg.sv
+rtl/cond/mk_cond_event.sv
 rtl/cond/mk_cond.sv
 rtl/itr/mk_itr_pkg.sv
 rtl/itr/mk_itr_coef_pkg.sv
