@@ -778,6 +778,8 @@ static int cond(const char *dir) {
     set_field(&zone, 24, 7, (uint32_t)gate->target);
     set_field(&zone, 32, 4, (uint32_t)gate->agc_shift);
     set_field(&zone, 36, 1, (uint32_t)gate->agc_en);
+    // Keep both erasure detectors off, which the model does not cover
+    set_field(&zone, 56, 16, 0);
 
     // Broadcast every row after the edge, with random rows around row 1
     for (int row = 0; row < FRONT_ROWS; row++) {
