@@ -39,6 +39,11 @@ def parse():
     p.add_argument("--next-phase", type=float, default=0.25)
     p.add_argument("--next-pattern", type=int, default=3)
     p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
+    p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY",
+                   help="baseline pulse from bit BIT of gate GATE (from 1) for BITS bits, HEIGHT "
+                   "in transition peaks, decaying with a time constant of DECAY bits")
+    p.add_argument("--dropout", action="append", default=[], metavar="GATE:BIT:BITS:DEPTH",
+                   help="signal scaled by 1 - DEPTH from bit BIT of gate GATE for BITS bits")
     p.add_argument("--out", required=True, help="output prefix")
     return p.parse_args()
 
@@ -106,6 +111,29 @@ def zone_row(args, ratio):
             | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
 
 
+def parse_event(text, fields):
+    """Split one event option into gate, bit, bits and the remaining numbers."""
+    parts = text.split(":")
+    if len(parts) != fields:
+        raise SystemExit(f"channel: event '{text}' needs {fields} fields")
+    return int(parts[0]), int(parts[1]), int(parts[2]), [float(v) for v in parts[3:]]
+
+
+def place_events(args, plans):
+    """Turn each event into a sample span on the file's grid."""
+    events = []
+    for kind, texts, fields in (("asperity", args.asperity, 5), ("dropout", args.dropout, 4)):
+        for text in texts:
+            gate, bit, bits, values = parse_event(text, fields)
+            if not 1 <= gate <= len(plans) or bit < 0 or bits <= 0:
+                raise SystemExit(f"channel: event '{text}' is outside the gates")
+            period, phase, first = plans[gate - 1][1], plans[gate - 1][2], plans[gate - 1][5]
+            begin = first * LANES + int(math.ceil((phase + bit) * period))
+            end = first * LANES + int(math.ceil((phase + bit + bits) * period))
+            events.append((kind, gate, bit, bits, begin, end, values, period))
+    return events
+
+
 def main():
     args = parse()
     rng = np.random.default_rng(args.seed)
@@ -127,6 +155,7 @@ def main():
         start += length + args.gap
     cycles = plans[-1][6] + args.tail
     sigma = 10.0 ** (-args.snr / 20.0)
+    events = place_events(args, plans)
 
     # Render each reader, switching sectors at the next gate's first sample
     readers = []
@@ -139,7 +168,19 @@ def main():
             symbols = np.array([2.0 * b - 1.0 for b in payload])
             wave[begin:end] = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
                                      begin - first * LANES, end - begin, lag)
+
+        # Fade the signal over each drop-out
+        for kind, gate, bit, bits, begin, end, values, period in events:
+            if kind == "dropout":
+                wave[begin:min(end, len(wave))] *= 1.0 - values[0]
         y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+
+        # Add each asperity as a decaying baseline pulse
+        for kind, gate, bit, bits, begin, end, values, period in events:
+            if kind == "asperity":
+                stop = min(end, len(y))
+                elapsed = np.arange(stop - begin, dtype=np.float64) / (values[1] * period)
+                y[begin:stop] += values[0] * np.exp(-elapsed)
         q = np.clip(np.floor(ADC_SCALE * y + 0.5), -32, 31).astype(np.int64)
         readers.append(4 * q)
 
@@ -171,14 +212,22 @@ def main():
             for k in range(count):
                 handle.write(f"{(phase + k) * period:.6f}\n")
 
+    # Write the sample span of every event
+    if events:
+        with open(args.out + ".events", "w", encoding="ascii") as handle:
+            handle.write(header)
+            handle.write("# kind gate bit bits first_sample end_sample (end excluded)\n")
+            for kind, gate, bit, bits, begin, end, values, period in events:
+                handle.write(f"{kind} {gate} {bit} {bits} {begin} {end}\n")
+
     # Write one zone row per gate
     with open(args.out + ".zone", "w", encoding="ascii") as handle:
         handle.write(header)
         for plan in plans:
             handle.write(f"{zone_row(args, plan[0]):032x}\n")
 
-    print(f"channel: {cycles} cycles, {len(plans)} gate(s), ratio {args.ratio}, "
-          f"offset {args.offset:+.4f}, written {args.out}.samples/.truth/.zone")
+    print(f"channel: {cycles} cycles, {len(plans)} gate(s), {len(events)} event(s), "
+          f"ratio {args.ratio}, offset {args.offset:+.4f}, written {args.out}.samples/.truth/.zone")
 
 
 if __name__ == "__main__":
