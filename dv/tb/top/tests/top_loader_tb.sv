@@ -1,9 +1,13 @@
 // Code loader test through the top
 
-module tb_top_loader;
+module top_loader_tb;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("top_loader");
+  end
 
   string codes_dir;
   logic [31:0] dec_seen[$];
@@ -15,7 +19,7 @@ module tb_top_loader;
   logic valid_q = 1'b0;
 
   // Capture the code store writes and the commit timing
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n) begin
       if (h.dut.dec_we) begin
         if (int'(h.dut.dec_addr) != dec_seen.size()) h.fail("decoder store address out of order");
@@ -199,7 +203,9 @@ module tb_top_loader;
     mk_tb_pkg::mk_tb_code bad;
     logic [31:0] value;
 
-    h.note("tb_top_loader: start");
+    wait (active);
+
+    h.note("top_loader: start");
     if (!$value$plusargs("codes=%s", codes_dir)) h.fail("missing +codes=<folder>");
     h.reset(4);
     h.ws_auto = 1'b1;
@@ -338,8 +344,10 @@ module tb_top_loader;
     h.note("reset during the checks leaves the code invalid");
     load_expect(good[1], 0, "load after a reset during the checks");
 
-    h.note("tb_top_loader: PASS");
+    h.note("top_loader: PASS");
     $finish;
   end
 
 endmodule
+
+bind mk_tb_top top_loader_tb test_top_loader ();

@@ -1,15 +1,19 @@
 // Gate rule test through the top
 
-module tb_top_gates;
+module top_gates_tb;
   import mk_pkg::*;
 
-  mk_tb_harness h ();
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("top_gates");
+  end
 
   string events[$];
   string codes_dir;
 
   // Log gate events as "cycle name set tag"
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n) begin
       if (h.dut.rd_start) events.push_back(event_text("rd_start", 1'b1));
       if (h.dut.wr_start) events.push_back(event_text("wr_start", 1'b1));
@@ -60,7 +64,7 @@ module tb_top_gates;
   endtask
 
   // Every start is followed by the row broadcast from the next cycle
-  always @(negedge h.clk) begin
+  always @(negedge h.clk iff active) begin
     if (h.rst_n && (h.dut.rd_start || h.dut.wr_start || h.dut.sv_start)) begin
       automatic int set = int'(h.dut.gate_set);
       fork
@@ -81,7 +85,9 @@ module tb_top_gates;
     longint edge_cycle;
     string expected[$];
 
-    h.note("tb_top_gates: start");
+    wait (active);
+
+    h.note("top_gates: start");
     h.ws_auto = 1'b1;
     if (!$value$plusargs("codes=%s", codes_dir)) h.fail("missing +codes=<folder>");
 
@@ -236,8 +242,10 @@ module tb_top_gates;
     expect_events(expected, "read gate after reset");
     expect_errors(32'h4, "read gate after reset");
 
-    h.note("tb_top_gates: PASS");
+    h.note("top_gates: PASS");
     $finish;
   end
 
 endmodule
+
+bind mk_tb_top top_gates_tb test_top_gates ();
