@@ -40,8 +40,8 @@ def parse():
     p.add_argument("--next-pattern", type=int, default=3)
     p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
     p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY",
-                   help="baseline pulse from bit BIT of gate GATE (from 1) for BITS bits, HEIGHT "
-                   "in transition peaks, decaying with a time constant of DECAY bits")
+                   help="baseline pulse from bit BIT of gate GATE (from 1, BIT may be negative) for "
+                   "BITS bits, HEIGHT in transition peaks, decaying with a time constant of DECAY bits")
     p.add_argument("--dropout", action="append", default=[], metavar="GATE:BIT:BITS:DEPTH",
                    help="signal scaled by 1 - DEPTH from bit BIT of gate GATE for BITS bits")
     p.add_argument("--out", required=True, help="output prefix")
@@ -125,11 +125,13 @@ def place_events(args, plans):
     for kind, texts, fields in (("asperity", args.asperity, 5), ("dropout", args.dropout, 4)):
         for text in texts:
             gate, bit, bits, values = parse_event(text, fields)
-            if not 1 <= gate <= len(plans) or bit < 0 or bits <= 0:
-                raise SystemExit(f"channel: event '{text}' is outside the gates")
+            if not 1 <= gate <= len(plans) or bits <= 0:
+                raise SystemExit(f"channel: event '{text}' names no gate")
             period, phase, first = plans[gate - 1][1], plans[gate - 1][2], plans[gate - 1][5]
             begin = first * LANES + int(math.ceil((phase + bit) * period))
             end = first * LANES + int(math.ceil((phase + bit + bits) * period))
+            if begin < 0:
+                raise SystemExit(f"channel: event '{text}' starts before the file")
             events.append((kind, gate, bit, bits, begin, end, values, period))
     return events
 
