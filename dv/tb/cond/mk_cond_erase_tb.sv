@@ -142,8 +142,12 @@ module mk_cond_erase_tb;
       if (out_erase[0] != expect_flag[out_index]) begin
         errors++;
         if (errors <= 20)
-          $display("cond_erase: word %0d: flag %0d, expected %0d", out_index, out_erase[0],
-                   expect_flag[out_index]);
+          $display(
+              "cond_erase: word %0d: flag %0d, expected %0d",
+              out_index,
+              out_erase[0],
+              expect_flag[out_index]
+          );
       end
     end
   end
@@ -216,8 +220,12 @@ module mk_cond_erase_tb;
           zrow <= '0;
           for (int g = 0; g < gate_word.size(); g++) begin
             if (w == gate_word[g] - 4) begin
-              zrow <= '{valid: 1'b1, set: '0, index: ZROW_IDX_W'(ZROW_COND),
-                        data: cond_row(gate_detect[g])};
+              zrow <= '{
+                  valid: 1'b1,
+                  set: '0,
+                  index: ZROW_IDX_W'(ZROW_COND),
+                  data: cond_row(gate_detect[g])
+              };
             end
             if (w == gate_word[g]) begin
               in_mark <= '{start: 1'b1, stop: 1'b0, set: '0, tag: TAG_W'(g), record: '0};
