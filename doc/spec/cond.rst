@@ -153,3 +153,52 @@ the flags kept in the slot on every global iteration.
 The number of flagged bits among a sector's codeword bits is its erased-bit
 count. It is specified to be read from the ``ERASE_STAT`` register (see
 Control and status registers). The counter and the register are not built.
+
+Verification
+------------
+
+``test-front_cond`` compares every conditioned word, marker and flag with the
+C model, with both detectors off, because the model does not cover them yet.
+The detectors are checked without a model. Expected flags and counts come
+from where each event was placed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``test-cond_erase``
+     - ``mk_cond`` alone with words that sum to zero, and asperities and
+       drop-outs of 1 to 40 words on word boundaries, one of them across a
+       gate start, then the same events with both detectors off
+     - The flag of every output word against the extension rule, including a
+       cut lead and events shorter than the count, and the baseline and gain
+       before and after each event (equal with the detectors on, changed with
+       them off)
+   * - ``test-rt_dropout``
+     - Round trip at ratio 1.5 with a 150-bit drop-out of depth 0.9 at
+       codeword bit 20,000
+     - Sector decodes with status ``OK``, and the flagged codeword bits at the
+       slot write lie between the bits inside the event shrunk by one word at
+       each end and the bits inside the event grown by ``ERASE_PRE`` + 1 words
+       before and ``ERASE_POST`` + 1 words after, plus one sample either side
+   * - ``test-rt_asperity``
+     - Two back-to-back gates at ratio 1.5, 40 cycles apart, with a saturating
+       asperity from 400 bits before the second gate to its bit 7
+     - Both sectors decode with status ``OK`` and each sector's flagged
+       codeword bits lie in the same range as above
+
+The top-level tests count flags on the framed codeword beats
+(``cw_erase`` inside ``mk_read_path``), because the ``ERASE_STAT`` FIFO is not
+built.
+
+The channel generator places events by bit index. ``--asperity
+GATE:BIT:BITS:HEIGHT:DECAY`` adds a pulse of ``HEIGHT`` transition peaks at
+the centre of bit ``BIT`` of gate ``GATE`` (counted from 1), which decays with
+a time constant of ``DECAY`` bits and ends after ``BITS`` bits. ``BIT`` can be
+negative, so an event can start in the previous gate. ``--dropout
+GATE:BIT:BITS:DEPTH`` scales the written signal by 1 − ``DEPTH`` over the
+same kind of span, and the noise is left as it is. Both options can be
+repeated, and the sample span of every event is written to
+``<out>.events``.

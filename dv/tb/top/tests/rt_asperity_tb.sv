@@ -28,6 +28,11 @@ module rt_asperity_tb;
   localparam int TA_BIT = -400;
   localparam int TA_BITS = 408;
 
+  // Diagnosis overrides, never a pass: +ta_bits=N shortens the asperity, +detect_off clears TA_EN
+  int ta_bits = TA_BITS;
+  bit detect = 1'b1;
+  bit diagnosis = 1'b0;
+
   // Detector fields
   localparam int TA_THRESHOLD = 112;
   localparam int TA_COUNT = 1;
@@ -50,13 +55,24 @@ module rt_asperity_tb;
     end
   end
 
+  // Report every status beat as it leaves
+  always @(negedge h.clk iff active) begin
+    if (h.rst_n && h.rs_tvalid && h.rs_tready && h.rs_tuser)
+      h.note($sformatf(
+             "rt_asperity: status beat 0x%016x, tag 0x%04x, status %0d",
+             h.rs_tdata,
+             h.rs_tdata[15:0],
+             h.rs_tdata[19:16]
+             ));
+  end
+
   function automatic logic [127:0] cond_row();
     logic [127:0] row;
     row = '0;
     row[15:8] = 8'(rt.ASYM);
     row[23:16] = 8'(rt.AGC_GAIN0);
     row[47:40] = 8'(TA_THRESHOLD);
-    row[56] = 1'b1;
+    row[56] = detect;
     row[59:58] = 2'(TA_COUNT);
     row[63:62] = 2'(PRE);
     row[71:64] = 8'(POST);
@@ -122,6 +138,11 @@ module rt_asperity_tb;
     int inner[2];
     int outer[2];
     wait (active);
+    if ($value$plusargs("ta_bits=%d", ta_bits)) diagnosis = 1'b1;
+    if ($test$plusargs("detect_off")) begin
+      detect = 1'b0;
+      diagnosis = 1'b1;
+    end
     h.watchdog_limit = 400000;
     h.reset(8);
     rt.program_set(SET_ERASE, PERIOD, SCRAMBLER);
@@ -135,7 +156,7 @@ module rt_asperity_tb;
               GAP,
               SEED_CHANNEL,
               TA_BIT,
-              TA_BITS
+              ta_bits
               ));
     placement("asperity", gate_word, next_word, first, last);
     bounds(gate_word, first, last, inner[0], outer[0]);
@@ -168,6 +189,7 @@ module rt_asperity_tb;
                outer[s]
                ));
     end
+    if (diagnosis) h.fail("rt_asperity: diagnosis run with overrides, not a pass");
     h.note("rt_asperity: PASS");
     $finish;
   end
