@@ -27,7 +27,6 @@ module mk_cond_event
   logic [LOOKAHEAD-1:0] end_r;
   logic [LOOKAHEAD:0] busy_r;
   logic [LOOKAHEAD:0] ends;
-  logic [LEAD_W-1:0] lead_sum;
   logic [LEAD_W-1:0] lead;
 
   // Count consecutive hit words
@@ -70,9 +69,8 @@ module mk_cond_event
     end
   end
 
-  // Cut the lead to the words already seen
-  assign lead_sum = LEAD_W'(i_pre) + LEAD_W'(i_count);
-  assign lead = (lead_sum > LEAD_W'(LOOKAHEAD)) ? LEAD_W'(LOOKAHEAD) : lead_sum;
+  // Add the lead, which reaches no further than the newest word
+  assign lead = LEAD_W'(i_pre) + LEAD_W'(i_count);
 
   // Flag the word LOOKAHEAD behind the newest one
   always_comb begin
