@@ -192,8 +192,9 @@ from where each event was placed.
 ``test-rt_asperity`` fails and is listed as a known issue. Its first sector
 decodes, but the second sector ends with status ``ITER`` with the detectors on
 or off, because the asperity covers the first eight bits of its gate and with
-them the first window of the acquisition estimator. An asperity that ends ten
-bits before the gate leaves both sectors decoded.
+them the first window of the acquisition estimator. Run with ``+ta_bits=390``
+(a diagnosis option that never passes), the asperity ends ten bits before the
+gate and both sectors decode.
 
 The top-level tests count flags on the framed codeword beats
 (``cw_erase`` inside ``mk_read_path``), because the ``ERASE_STAT`` FIFO is not
