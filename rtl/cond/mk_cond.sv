@@ -177,7 +177,7 @@ module mk_cond
     excursion = (sum_x < 0) ? SUM_X_W'(-sum_x) : SUM_X_W'(sum_x);
     ta_hit = det_use.ta_en && excursion > {2'b00, det_use.ta_threshold, 3'b000};
 
-    // Scale the amplitude by the gain of the word three ahead
+    // Weight by the gain three words downstream
     level = LEVEL_W'(amp_r) * LEVEL_W'(g_use);
     limit = LIMIT_W'(LIMIT_W'(det_use.agc_target) * LIMIT_W'(det_use.drop_threshold)) << 7;
     drop_hit = det_use.drop_en && level < LEVEL_W'(limit);
