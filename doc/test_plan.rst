@@ -110,5 +110,11 @@ is written with the unit.
      -
      - R11, needs recovery
    * - An asperity spanning two sectors
-     -
-     - requirements, needs erasure detection
+     - ``test-rt_asperity`` (known failure)
+     - requirements
+   * - A drop-out inside the codeword, flagged bits against the placement
+     - ``test-rt_dropout``
+     - erasure detection
+   * - Erasure flags, extensions and loop hold against the placement
+     - ``test-cond_erase``
+     - erasure detection
