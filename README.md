@@ -85,13 +85,22 @@ Features not built yet:
 - Recovery (`mk_recovery`). Buffers handed to recovery are given back at once.
 - Servo (`mk_servo`). The servo stream is held idle and a servo gate only
   broadcasts its zone set.
-- Thermal-asperity and drop-out detection. Every erasure flag is zero.
+- The erasure FIFO (`ERASE_STAT`, `ERASE_LEVEL`) with each sector's
+  erased-bit count. Both offsets are still gaps. The C model does not cover
+  the erasure detectors, so `test-front_cond` runs with them off.
 - RAM macro mapping for synthesis, and with it `make synth` and `make pnr`.
   The wrappers hold behavioural arrays, which the ASAP7 flow refuses above
   4,096 bits.
 - The coverage target.
 
 Targets and checks not met or not yet run:
+
+- `test-rt_asperity` fails (in `KNOWN_FAIL`). Its second sector ends with
+  status `ITER`, with the erasure detectors on or off, because the asperity
+  covers the first eight bits of that gate, where acquisition takes its first
+  phase estimate.
+- The erasure detectors see three words ahead, so an event's leading
+  extension is cut to 4 − count words when `ERASE_PRE` + count exceeds 4.
 
 - Throughput (48 back-to-back sectors with two engines) is not measured.
 - Accuracy is measured for the decoder alone over 2,000 frames per point, and
