@@ -171,8 +171,8 @@ is written with the unit.
      -
      - R11, needs recovery
    * - An asperity spanning two sectors
-     -
-     - requirements, needs erasure detection
+     - ``test-rt_asperity`` (known failure)
+     - requirements
    * - Servo track and sector numbers at the ends of their ranges, time
        stamp at the mark
      - ``test-servo_tracks``
@@ -213,3 +213,9 @@ is written with the unit.
        ending at the mark and at the frame end
      - ``test-servo_model_tracks`` and the other ``servo_model_*`` targets
      - servo
+   * - A drop-out inside the codeword, flagged bits against the placement
+     - ``test-rt_dropout``
+     - erasure detection
+   * - Erasure flags, extensions and loop hold against the placement
+     - ``test-cond_erase``
+     - erasure detection
