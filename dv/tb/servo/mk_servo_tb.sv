@@ -362,8 +362,9 @@ module mk_servo_tb;
     if (errors == 0 && checks > 0) begin
       $display("mk_servo_tb: PASS %s, %0d checks, %0d frames", case_name, checks, received);
       $finish;
+    end else begin
+      $fatal(1, "mk_servo_tb: %0d of %0d checks failed", errors, checks);
     end
-    $fatal(1, "mk_servo_tb: %0d of %0d checks failed", errors, checks);
   end
 
 endmodule
