@@ -35,6 +35,3 @@ run-model_be:
 test-model_be: build-model_be
 	@$(MAKE) --no-print-directory run-model_be
 
-# The decoder model follows the per-layer stop rule and writes resumed cases, which mk_ldpc and the
-# engine testbench take with the decoder's new RTL. Until that RTL is in the same tree, these fail.
-KNOWN_FAIL += ldpc_codes ldpc_small ldpc_engine

@@ -43,11 +43,3 @@ $(eval $(call model_top,rt_deadline,18,32,$(MTOP_SEED_DEADLINE),0x7000,40,2))
 $(eval $(call model_top,rt_zone_write,$(DESIGN_SNR),12,$(MTOP_SEED_ZONE_WRITE),0x3300,4,2))
 $(eval $(call model_top,rt_held,22,16,$(MTOP_SEED_HELD),0x1100,4,2,--ready 3 0 $(MTOP_HELD_WORDS)))
 
-# Known failures, each with its line in the README's known issues. The engines run no global
-# iteration yet and mk_ldpc keeps the earlier stop rule, so sectors that the model decodes after a
-# global iteration come out ITER, and the status fields differ.
-KNOWN_FAIL += rt_throughput rt_zone_write
-
-# rt_held: every status and both force-ends agree, but one record's LDPC iteration count differs,
-# from the earlier stop rule of mk_ldpc or the unstated detector phase
-KNOWN_FAIL += rt_held
