@@ -25,6 +25,12 @@ BUILD_tdmr_P := -GREADERS=2
 VTB_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
 
+# Simulate the RAM wrappers on the macro models, as synthesis maps them
+RAM_MACROS ?= 0
+ifeq ($(RAM_MACROS),1)
+VTB_FLAGS += +define+MK_RAM_MACROS -f dv/macros/macros.f
+endif
+
 # Registries filled by the unit fragments
 TESTS :=
 KNOWN_FAIL :=

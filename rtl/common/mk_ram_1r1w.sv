@@ -14,21 +14,159 @@ module mk_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // Behavioural array, replaced by a macro in synthesis when over 4,096 bits
-  logic [WIDTH-1:0] mem_r[DEPTH];
+`ifdef MK_RAM_MACROS
+  // Arrays up to this size stay in flops
+  localparam int MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Write port
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
-    end
-  end
+  // Register file shapes: 0 is 32x46, 1 is 64x64, 2 is 128x64
+  localparam int SHAPES = 3;
+  localparam int SHAPE_DEPTH[SHAPES] = '{32, 64, 128};
+  localparam int SHAPE_WIDTH[SHAPES] = '{46, 64, 64};
 
-  // Read port returns the old word when both ports meet on one address
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      o_rdata <= mem_r[i_raddr];
+  // Footprint of each shape with a 2 um halo on every side, in um2
+  localparam int SHAPE_SITE[SHAPES] = '{210, 396, 465};
+
+  // Pick the shape whose tiles take the least footprint
+  function automatic int best_shape();
+    int best;
+    int best_cost;
+    int rows;
+    int cols;
+    int cost;
+    best = 0;
+    best_cost = 0;
+    for (int s = 0; s < SHAPES; s++) begin
+      rows = (DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
+      cols = (WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
+      cost = rows * cols * SHAPE_SITE[s];
+      if (s == 0 || cost < best_cost) begin
+        best = s;
+        best_cost = cost;
+      end
     end
+    return best;
+  endfunction
+
+  if (!USE_MACRO) begin : g_array
+
+    // Behavioural array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    // Write port
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
+    end
+
+    // Read port returns the old word when both ports meet on one address
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        o_rdata <= mem_r[i_raddr];
+      end
+    end
+
+  end else begin : g_macro
+
+    localparam int SHAPE = best_shape();
+    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int FULL_ADDR_W = (ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
+    localparam int ROW_W = (ROWS > 1) ? FULL_ADDR_W - TILE_ADDR_W : 1;
+
+    logic [    FULL_ADDR_W-1:0]                      waddr;
+    logic [    FULL_ADDR_W-1:0]                      raddr;
+    logic [          ROW_W-1:0]                      wrow;
+    logic [          ROW_W-1:0]                      rrow;
+    logic [          ROW_W-1:0]                      read_row_r;
+    logic                                            read_r;
+    logic [          WIDTH-1:0]                      hold_r;
+    logic [          WIDTH-1:0]                      tile_rdata;
+    logic [COLS*TILE_WIDTH-1:0]                      wdata;
+    logic [           ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
+
+    // Split addresses into tile row and tile word
+    assign waddr = FULL_ADDR_W'(i_waddr);
+    assign raddr = FULL_ADDR_W'(i_raddr);
+    if (ROWS > 1) begin : g_rows
+      assign wrow = waddr[FULL_ADDR_W-1:TILE_ADDR_W];
+      assign rrow = raddr[FULL_ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign wrow = '0;
+      assign rrow = '0;
+    end
+    assign wdata = (COLS * TILE_WIDTH)'(i_wdata);
+
+    // Tile array
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (SHAPE == 0) begin : g_32x46
+          fakeregfile_32x46 u_tile (
+              .rclk     (i_clk),
+              .ren_in   (i_re && (rrow == ROW_W'(r))),
+              .raddr_in (raddr[TILE_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (i_we && (wrow == ROW_W'(r))),
+              .waddr_in (waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ('1)
+          );
+        end else if (SHAPE == 1) begin : g_64x64
+          fakeregfile_64x64 u_tile (
+              .rclk     (i_clk),
+              .ren_in   (i_re && (rrow == ROW_W'(r))),
+              .raddr_in (raddr[TILE_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (i_we && (wrow == ROW_W'(r))),
+              .waddr_in (waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ('1)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_tile (
+              .rclk     (i_clk),
+              .ren_in   (i_re && (rrow == ROW_W'(r))),
+              .raddr_in (raddr[TILE_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (i_clk),
+              .wen_in   (i_we && (wrow == ROW_W'(r))),
+              .waddr_in (waddr[TILE_ADDR_W-1:0]),
+              .wdata_in (wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+
+    // Remember which row answered the last read
+    always_ff @(posedge i_clk) begin
+      read_r <= i_re;
+      if (i_re) begin
+        read_row_r <= rrow;
+      end
+    end
+
+    // Select the answering row
+    assign tile_rdata = row_rdata[read_row_r][WIDTH-1:0];
+
+    // Keep the last word, because the macro output is defined only in the cycle after
+    // a read while users may sample o_rdata until their next read
+    always_ff @(posedge i_clk) begin
+      if (read_r) begin
+        hold_r <= tile_rdata;
+      end
+    end
+    assign o_rdata = read_r ? tile_rdata : hold_r;
+
   end
 
 `ifndef SYNTHESIS

@@ -1,0 +1,26 @@
+// Single-port RAM macro model, 512 words of 8 bits
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  logic [7:0] mem_r[512];
+
+  // Leave the output unknown on a cycle without a read
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
