@@ -55,7 +55,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci lint test elab formal mutants model clean
+.PHONY: all ci lint test elab formal mutants model clean synth synth-units
 
 all: ci
 
@@ -126,6 +126,30 @@ proof-%:
 # Apply each active mutant to a copy and run its test
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
+FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+NUM_CORES ?= $(shell nproc)
+SYN_MEMORY ?= 12000000000
+SYN_UNITS := det ldpc sched slot commit cond itr eq frame wpath regs engine
+
+synth: synth-channel
+
+synth-units:
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
+
+synth-%:
+	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*
+	@echo "synth: yosys $*"
+	@prlimit --as=$(SYN_MEMORY) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* WORK_HOME=$(CURDIR)/$(BUILD)/syn/$* \
+	  NUM_CORES=$(NUM_CORES) synth > $(BUILD)/syn/$*/flow.log 2>&1 \
+	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
+	@echo "synth: sta $*"
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* $(STA) -no_init -exit syn/timing.tcl \
+	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL sta $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
+	@$(PYTHON) syn/summary.py $(BUILD)/syn/$*
 
 clean:
 	rm -rf $(BUILD)

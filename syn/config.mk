@@ -1,0 +1,67 @@
+# ASAP7 synthesis of the SR build or of one unit
+
+export PLATFORM = asap7
+export REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Unit top modules and file lists
+UNIT ?= channel
+TOP_channel := mk_channel
+FILES_channel := rtl/mk_channel_sr.f
+TOP_read := mk_read_path
+FILES_read := rtl/top/mk_read_path.f
+TOP_engine := mk_engine
+FILES_engine := rtl/engine/mk_engine.f
+TOP_ldpc := mk_ldpc
+FILES_ldpc := rtl/ldpc/mk_ldpc.f
+TOP_det := mk_det
+FILES_det := rtl/det/mk_det.f
+TOP_sched := mk_sched
+FILES_sched := rtl/sched/mk_sched.f
+TOP_slot := mk_slot_store
+FILES_slot := rtl/slot/mk_slot_store.f
+TOP_commit := mk_commit
+FILES_commit := rtl/commit/mk_commit.f
+TOP_cond := mk_cond
+FILES_cond := rtl/cond/mk_cond.f
+TOP_itr := mk_itr
+FILES_itr := rtl/itr/mk_itr.f
+TOP_eq := mk_eq
+FILES_eq := rtl/eq/mk_eq.f
+TOP_frame := mk_frame
+FILES_frame := rtl/frame/mk_frame.f
+TOP_wpath := mk_wpath
+FILES_wpath := rtl/wpath/mk_wpath.f
+TOP_regs := mk_regs
+FILES_regs := rtl/regs/mk_regs.f
+
+export DESIGN_NAME = $(TOP_$(UNIT))
+export DESIGN_NICKNAME = $(UNIT)
+
+# SR build at full size
+ifeq ($(UNIT),channel)
+export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
+endif
+
+# Sources come through the file list, read from the repository root
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(sort $(wildcard $(REPO_DIR)/dv/macros/*.sv))
+export SYNTH_SLANG_ARGS = -D MK_RAM_MACROS -f $(FILES_$(UNIT))
+export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
+
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE :=
+
+# Slow corner, with the fast corner kept for layout
+export CORNER = WC
+export CORNERS = WC BC
+
+# Macros the RAM wrappers can map to
+MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+	fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,17 @@
+# 360 MHz on one clock
+
+set period 2778
+set io_max [expr {$period * 0.2}]
+
+create_clock -name clk -period $period [get_ports i_clk]
+
+# Ports
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -clock clk -max $io_max $inputs
+set_input_delay -clock clk -min 0 $inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min 0 [all_outputs]
+
+# Time no path from the reset pin before placement, because the reset net is
+# not buffered until then
+set_false_path -from [get_ports i_rst_n]

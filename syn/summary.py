@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+"""Summarize one synthesis run: cells, area, macros and the worst paths per unit."""
+import re
+import sys
+from pathlib import Path
+
+PERIOD_PS = 2778
+
+
+def unit_of(pin):
+    """Group an endpoint by its first two instance levels."""
+    levels = []
+    for part in pin.replace("\\", "").split("/")[0].split(".")[:-1]:
+        if not part.startswith(("u_", "g_")) or len(levels) == 2:
+            break
+        levels.append(part)
+    return ".".join(levels) if levels else "(top)"
+
+
+def main():
+    run = Path(sys.argv[1])
+    stat = next(run.glob("reports/asap7/*/base/synth_stat.txt"), None)
+    if stat is None:
+        sys.exit(f"summary: no synth_stat.txt under {run}")
+    text = stat.read_text()
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M) or re.search(r"Number of cells:\s+(\d+)", text)
+    area = re.search(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", text)
+    if not cells or not area:
+        sys.exit(f"summary: cannot read cells or area in {stat}")
+    macros = {}
+    for m in re.finditer(r"^\s*(\d+)\s+(?:\S+\s+)?(fake\w+)\s*$", text, re.M):
+        macros[m.group(2)] = int(m.group(1))
+    for m in re.finditer(r"^\s*(fake\w+)\s+(\d+)\s*$", text, re.M):
+        macros[m.group(1)] = int(m.group(2))
+
+    ends = run / "endpoints.txt"
+    if not ends.exists():
+        sys.exit(f"summary: no endpoints.txt in {run}")
+    worst = {}
+    failing = {}
+    count = 0
+    for line in ends.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            sys.exit(f"summary: unparsed endpoint line: {line}")
+        slack, end, start = float(fields[0]), fields[1], fields[2]
+        count += 1
+        unit = unit_of(end)
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, start, end)
+        if slack < 0:
+            failing[unit] = failing.get(unit, 0) + 1
+    if count == 0:
+        sys.exit("summary: no endpoints timed")
+
+    lines = [f"cells {cells.group(1)}", f"area_um2 {float(area.group(1)):.0f}",
+             f"macros {sum(macros.values())} " + " ".join(f"{k}={v}" for k, v in sorted(macros.items())),
+             f"endpoints {count}", f"period_ps {PERIOD_PS}"]
+    for unit in sorted(worst, key=lambda u: worst[u][0]):
+        slack, start, end = worst[unit]
+        lines.append(f"unit {unit} wns {slack:.1f} failing {failing.get(unit, 0)} from {start} to {end}")
+    (run / "summary.txt").write_text("\n".join(lines) + "\n")
+    for line in lines[:25]:
+        print(f"synth: {line}")
+
+
+if __name__ == "__main__":
+    main()
