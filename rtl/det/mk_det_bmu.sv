@@ -46,10 +46,10 @@ module mk_det_bmu
   logic       [       3:0][LEVEL_W-1:0]           level3_r;
 
   // Slot flags per stage
-  det_slot_t                                      flags_r       [  2:LAST];
+  det_slot_t                                      flags_r       [2:LAST];
 
-  // Condition fields per stage
-  det_cond_t  [ CONDS-1:0]                        cond_r        [2:LAST-1];
+  // Condition fields per stage, packed so that synthesis keeps them in flops
+  det_cond_t  [  LAST-1:2][  CONDS-1:0]           cond_r;
   logic       [ LANES-1:0][  CONDS-1:0][BM_W-1:0] metric;
 
   // Symbol of a bit times a tap
