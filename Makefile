@@ -129,12 +129,17 @@ mutants:
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow
-STA ?= sta
+OPENROAD ?= openroad
 NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
 SYN_UNITS := det ldpc sched slot commit cond itr eq frame wpath regs engine
 
-synth: synth-channel
+# Synthesize the largest units on their own, then the rest of the channel around them
+SYN_PARTS := engine det slot
+
+synth:
+	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYN_PARTS))
+	@$(MAKE) --no-print-directory synth-channel
 
 synth-units:
 	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
@@ -144,11 +149,12 @@ synth-%:
 	@echo "synth: yosys $*"
 	@prlimit --as=$(SYN_MEMORY) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* WORK_HOME=$(CURDIR)/$(BUILD)/syn/$* \
-	  NUM_CORES=$(NUM_CORES) synth > $(BUILD)/syn/$*/flow.log 2>&1 \
+	  NUM_CORES=$(NUM_CORES) $(CURDIR)/$(BUILD)/syn/$*/results/asap7/$*/base/1_2_yosys.v \
+	  > $(BUILD)/syn/$*/flow.log 2>&1 \
 	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
-	@echo "synth: sta $*"
-	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* $(STA) -no_init -exit syn/timing.tcl \
-	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL sta $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
+	@echo "synth: openroad $*"
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(if $(filter channel,$*),$(SYN_PARTS))" $(OPENROAD) -no_init -exit syn/timing.tcl \
+	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$*
 
 clean:

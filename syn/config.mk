@@ -37,9 +37,12 @@ FILES_regs := rtl/regs/mk_regs.f
 export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 
-# SR build at full size
+# SR build at full size, with the engines, the detector and the slot store
+# taken from their own runs, because one flat run needs more memory than the
+# machines have
 ifeq ($(UNIT),channel)
 export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
+export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
 endif
 
 # Sources come through the file list, read from the repository root

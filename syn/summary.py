@@ -53,9 +53,16 @@ def main():
     if count == 0:
         sys.exit("summary: no endpoints timed")
 
+    raw = run / "raw.txt"
+    if not raw.exists():
+        sys.exit(f"summary: no raw.txt in {run}")
+    raw_fields = dict(line.split() for line in raw.read_text().splitlines())
+
     lines = [f"cells {cells.group(1)}", f"area_um2 {float(area.group(1)):.0f}",
              f"macros {sum(macros.values())} " + " ".join(f"{k}={v}" for k, v in sorted(macros.items())),
-             f"endpoints {count}", f"period_ps {PERIOD_PS}"]
+             f"endpoints {count}", f"period_ps {PERIOD_PS}",
+             f"raw_wns {raw_fields['raw_wns']} raw_tns {raw_fields['raw_tns']}",
+             f"wns {min(w[0] for w in worst.values()):.1f} failing {sum(failing.values())}"]
     for unit in sorted(worst, key=lambda u: worst[u][0]):
         slack, start, end = worst[unit]
         lines.append(f"unit {unit} wns {slack:.1f} failing {failing.get(unit, 0)} from {start} to {end}")

@@ -3,7 +3,6 @@
 set unit $::env(UNIT)
 set run_dir $::env(RUN_DIR)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set results $run_dir/results/asap7/$unit/base
 set repo [file dirname [file dirname [file normalize [info script]]]]
 
 # Read the slow-corner cells and the macros
@@ -15,15 +14,43 @@ foreach lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
   read_liberty $lib
 }
 
-# Link the netlist on its only module
-set netlist $results/1_2_yosys.v
-set handle [open $netlist]
+# Read the cell and macro views
+set platform $::env(FLOW_HOME)/platforms/asap7
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lef [glob $platform/lef/fakeram*.lef $platform/lef/fakeregfile*.lef] {
+  read_lef $lef
+}
+
+# Read the netlist and the netlists of the units it takes whole
+proc netlist {dir name} {
+  return $dir/../$name/results/asap7/$name/base/1_2_yosys.v
+}
+set top_netlist [netlist $run_dir $unit]
+foreach part [split [string trim [expr {[info exists ::env(PARTS)] ? $::env(PARTS) : ""}]]] {
+  if {$part ne ""} {
+    puts "timing: reading $part"
+    read_verilog [netlist $run_dir $part]
+  }
+}
+set handle [open $top_netlist]
 regexp -line {^module\s+([A-Za-z0-9_$]+)} [read $handle] -> top
 close $handle
 puts "timing: $unit, top $top"
-read_verilog $netlist
+read_verilog $top_netlist
 link_design $top
 read_sdc $repo/syn/constraint.sdc
+
+# Time the netlist as Yosys wrote it
+set out [open $run_dir/raw.txt w]
+puts $out [format "raw_wns %.1f" [expr {[sta::worst_slack_cmd max] * 1e12}]]
+puts $out [format "raw_tns %.1f" [expr {[sta::total_negative_slack_cmd max] * 1e12}]]
+close $out
+
+# Buffer and size for fanout, slew and load, as placement will, but without wires
+puts "timing: repairing fanout"
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+repair_design
 
 # Write the slack of every endpoint with its startpoint
 puts "timing: searching endpoints"
