@@ -132,17 +132,20 @@ FLOW_HOME ?= /opt/orfs/flow
 OPENROAD ?= openroad
 NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
-SYN_UNITS := det ldpc sched slot commit cond itr eq frame wpath regs engine
+SYN_UNITS := ldpc det sched slot commit cond itr eq frame wpath regs
 
 # Synthesize the largest units on their own, then the rest of the channel around them
-SYN_PARTS := engine det slot
+SYN_PARTS_channel := engine ldpc det slot
+SYN_PARTS_engine := ldpc
 
 synth:
-	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYN_PARTS))
+	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det synth-slot
+	@$(MAKE) --no-print-directory synth-engine
 	@$(MAKE) --no-print-directory synth-channel
 
 synth-units:
 	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
+	@$(MAKE) --no-print-directory synth-engine
 
 synth-%:
 	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*
@@ -153,7 +156,7 @@ synth-%:
 	  > $(BUILD)/syn/$*/flow.log 2>&1 \
 	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
 	@echo "synth: openroad $*"
-	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(if $(filter channel,$*),$(SYN_PARTS))" $(OPENROAD) -no_init -exit syn/timing.tcl \
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$*
 

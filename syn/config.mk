@@ -45,6 +45,11 @@ export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
 export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
 endif
 
+# Engine around the decoder's own netlist
+ifeq ($(UNIT),engine)
+export SYNTH_BLACKBOXES = mk_ldpc
+endif
+
 # Sources come through the file list, read from the repository root
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(sort $(wildcard $(REPO_DIR)/dv/macros/*.sv))

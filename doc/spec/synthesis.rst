@@ -1,0 +1,189 @@
+Synthesis
+=========
+
+The full-size SR build (one reader, two engines, eight slots, two recovery
+slots, Z = 256) is synthesized for ASAP7 at 360 MHz with the stock OpenROAD
+flow's Yosys step and the slang frontend, and the netlist is timed with
+OpenROAD at the slow corner. One config (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``) serve the whole channel and every unit. Neither run
+is part of ``make ci``.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+   * - ``make synth``
+     - Engine, detector and slot store on their own (two at a time), then the
+       rest of the channel around their netlists, then timing of the
+       assembled netlist
+   * - ``make synth-<unit>``
+     - One unit: ``engine``, ``ldpc``, ``det``, ``sched``, ``slot``,
+       ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``, ``regs``
+   * - ``make synth-units``
+     - Every unit, two at a time
+
+Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
+count, the area, the macros, the worst slack before and after fanout repair,
+and the worst path of each instance group, ``paths.txt`` gives the 20 worst
+paths in full and ``endpoints.txt`` the slack of every endpoint. You can set
+``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` and ``SYN_MEMORY``, the
+address-space limit of one Yosys run (12 GB).
+
+The channel is not synthesized flat. A flat run of the SR build stopped in
+technology mapping at the 12 GB limit (10.2 GB resident), so ``make synth``
+takes ``mk_engine``, ``mk_det`` and ``mk_slot_store`` as black boxes and links
+their own netlists in for timing. Both engines use one netlist because their
+parameters are identical. Note that no optimization crosses the boundaries of
+these three units.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Clock
+     - ``i_clk``, 2,778 ps, ideal
+   * - Inputs and outputs
+     - 556 ps (20% of the period) maximum and 0 ps minimum delay
+   * - Reset
+     - No path is timed from ``i_rst_n``, because the reset net is not
+       buffered before placement
+   * - Cells
+     - RVT, slow corner (SS NLDM, 0.63 V, 100 C)
+   * - Macros
+     - The platform's single-corner views: 218 ps clock to output, 50 ps
+       setup, 5 fF per input pin
+
+Yosys does not buffer nets, and a net that drives many macro pins carries
+hundreds of femtofarads. Before the slack is reported, OpenROAD's
+``repair_design`` therefore buffers and sizes every net to the library's
+fanout, slew and capacitance limits, as placement will, but with no wire
+load. The summary also gives the worst slack of the netlist as Yosys wrote
+it. The figures are pre-placement figures without wires and clock skew.
+
+RAM macros
+----------
+
+The RAM wrappers (``mk_ram_1p``, ``mk_ram_1r1w``) keep their behavioural
+arrays in simulation. When ``MK_RAM_MACROS`` is defined, as the synthesis
+config does, an array over 4,096 bits is tiled in width and depth over one
+macro shape, and smaller arrays stay in flops. The shape is the one whose
+tiles take the least footprint, counting a 2 um halo on every side. Single
+port arrays go to the platform's fakeram (no write mask) and 1R1W arrays to
+its fakeregfile (write mask tied high).
+
+.. list-table:: Macro shapes
+   :header-rows: 1
+
+   * - Wrapper
+     - Shapes (words x bits)
+   * - ``mk_ram_1r1w``
+     - 32 x 46, 64 x 64, 128 x 64
+   * - ``mk_ram_1p``
+     - 2048 x 39, 256 x 256, 64 x 256, 256 x 32, 512 x 8
+
+The read latency at the wrapper ports stays one cycle. The upper address
+bits pick the tile row, and a register of the row of the last read steers the
+output. A macro's output is defined only in the cycle after a read, but
+several users keep sampling ``o_rdata`` until their next read (the LDPC
+controller holds its code store entry this way). The tiled path therefore
+keeps the last word in a hold register and selects it in every cycle without
+a fresh read, so the ports behave exactly as the behavioural array does. The
+hold registers cost one flop per data bit of every mapped RAM, about 61,000
+flops in the SR build.
+
+The macro simulation models are in ``dv/macros``. They leave the output
+unknown on a cycle without a read. You run any test on them with
+``RAM_MACROS=1``, for example ``make test-ldpc_codes RAM_MACROS=1
+BUILD=build/macros``.
+
+.. list-table:: Mapping of the SR build
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Copies
+     - Shape
+     - Tiles per copy
+   * - LDPC APP
+     - 152 x 2,048
+     - 2
+     - 128 x 64
+     - 64
+   * - LDPC code store
+     - 768 x 17
+     - 2
+     - 128 x 64
+     - 6
+   * - LDPC write FIFO
+     - 64 x 2,576
+     - 2
+     - 64 x 64
+     - 41
+   * - LDPC check messages
+     - 24 x 4,352
+     - 2
+     - 32 x 46
+     - 95
+   * - LDPC signs
+     - 768 x 256
+     - 2
+     - 128 x 64
+     - 24
+   * - Detector store
+     - 16 x 2,654
+     - 8
+     - 32 x 46
+     - 58
+   * - Detector forward store
+     - 32 x 256
+     - 8
+     - 32 x 46
+     - 6
+   * - Timing recovery line
+     - 32 x 146
+     - 1
+     - 32 x 46
+     - 4
+   * - Slot samples
+     - 4,837 x 72
+     - 10
+     - 2048 x 39
+     - 6
+   * - Slot LLRs
+     - 152 x 1,536
+     - 10
+     - 256 x 256
+     - 6
+   * - Slot decoded bits
+     - 129 x 256
+     - 10
+     - 256 x 256
+     - 1
+   * - Zone table, programmed
+     - 256 x 32
+     - 8
+     - 128 x 64
+     - 2
+   * - Zone table, working
+     - 112 x 128
+     - 2
+     - 128 x 64
+     - 2
+   * - Encoder layer parities
+     - 24 x 256
+     - 1
+     - 32 x 46
+     - 6
+   * - Encoder list
+     - 768 x 14
+     - 1
+     - 128 x 64
+     - 6
