@@ -137,6 +137,8 @@ SYN_UNITS := ldpc det sched slot commit cond itr eq frame wpath regs
 # Synthesize the largest units on their own, then the rest of the channel around them
 SYN_PARTS_channel := engine ldpc det slot
 SYN_PARTS_engine := ldpc
+SYN_COPIES_channel := engine:2 ldpc:2 det:1 slot:1
+SYN_COPIES_engine := ldpc:1
 
 synth:
 	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det synth-slot
@@ -158,7 +160,7 @@ synth-%:
 	@echo "synth: openroad $*"
 	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
-	@$(PYTHON) syn/summary.py $(BUILD)/syn/$*
+	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,28 +10,41 @@ PERIOD_PS = 2778
 def unit_of(pin):
     """Group an endpoint by its first two instance levels."""
     levels = []
-    for part in pin.replace("\\", "").split("/")[0].split(".")[:-1]:
+    for part in pin.replace("\\", "").rsplit("/", 1)[0].replace("/", ".").split(".")[:-1]:
         if not part.startswith(("u_", "g_")) or len(levels) == 2:
             break
         levels.append(part)
     return ".".join(levels) if levels else "(top)"
 
 
-def main():
-    run = Path(sys.argv[1])
+def read_stat(run):
+    """Cells, area and macros of one run's own netlist."""
     stat = next(run.glob("reports/asap7/*/base/synth_stat.txt"), None)
     if stat is None:
         sys.exit(f"summary: no synth_stat.txt under {run}")
     text = stat.read_text()
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M) or re.search(r"Number of cells:\s+(\d+)", text)
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M)
     area = re.search(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", text)
     if not cells or not area:
         sys.exit(f"summary: cannot read cells or area in {stat}")
     macros = {}
-    for m in re.finditer(r"^\s*(\d+)\s+(?:\S+\s+)?(fake\w+)\s*$", text, re.M):
+    for m in re.finditer(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$", text, re.M):
         macros[m.group(2)] = int(m.group(1))
-    for m in re.finditer(r"^\s*(fake\w+)\s+(\d+)\s*$", text, re.M):
-        macros[m.group(1)] = int(m.group(2))
+    return int(cells.group(1)), float(area.group(1)), macros
+
+
+def main():
+    run = Path(sys.argv[1])
+    cells, area, macros = read_stat(run)
+
+    # Add the netlists linked in, each as often as it is instantiated
+    for part in sys.argv[2:]:
+        name, copies = part.split(":")
+        part_cells, part_area, part_macros = read_stat(run.parent / name)
+        cells += int(copies) * part_cells
+        area += int(copies) * part_area
+        for macro, count in part_macros.items():
+            macros[macro] = macros.get(macro, 0) + int(copies) * count
 
     ends = run / "endpoints.txt"
     if not ends.exists():
@@ -58,7 +71,7 @@ def main():
         sys.exit(f"summary: no raw.txt in {run}")
     raw_fields = dict(line.split() for line in raw.read_text().splitlines())
 
-    lines = [f"cells {cells.group(1)}", f"area_um2 {float(area.group(1)):.0f}",
+    lines = [f"cells {cells}", f"area_um2 {area:.0f}",
              f"macros {sum(macros.values())} " + " ".join(f"{k}={v}" for k, v in sorted(macros.items())),
              f"endpoints {count}", f"period_ps {PERIOD_PS}",
              f"raw_wns {raw_fields['raw_wns']} raw_tns {raw_fields['raw_tns']}",

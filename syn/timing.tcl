@@ -22,9 +22,18 @@ foreach lef [glob $platform/lef/fakeram*.lef $platform/lef/fakeregfile*.lef] {
   read_lef $lef
 }
 
-# Read the netlist and the netlists of the units it takes whole
+# Read the netlist and the netlists of the units it takes whole, dropping the
+# parameters that Yosys writes on black-box instances, which the reader refuses
 proc netlist {dir name} {
-  return $dir/../$name/results/asap7/$name/base/1_2_yosys.v
+  set handle [open $dir/../$name/results/asap7/$name/base/1_2_yosys.v]
+  set text [read $handle]
+  close $handle
+  regsub -all {#\(\s*(?:\.[A-Za-z0-9_$]+\([^()]*\)\s*,?\s*)*\)} $text {} text
+  set path $dir/linked_$name.v
+  set handle [open $path w]
+  puts -nonewline $handle $text
+  close $handle
+  return $path
 }
 set top_netlist [netlist $run_dir $unit]
 foreach part [split [string trim [expr {[info exists ::env(PARTS)] ? $::env(PARTS) : ""}]]] {
