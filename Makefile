@@ -132,22 +132,24 @@ FLOW_HOME ?= /opt/orfs/flow
 OPENROAD ?= openroad
 NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
-SYN_UNITS := ldpc det sched slot commit cond itr eq frame wpath regs
+SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs
 
 # Synthesize the largest units on their own, then the rest of the channel around them
-SYN_PARTS_channel := engine ldpc det slot
+SYN_PARTS_channel := engine ldpc det det_lane slot
 SYN_PARTS_engine := ldpc
-SYN_COPIES_channel := engine:2 ldpc:2 det:1 slot:1
+SYN_PARTS_det := det_lane
+SYN_COPIES_channel := engine:2 ldpc:2 det:1 det_lane:8 slot:1
 SYN_COPIES_engine := ldpc:1
+SYN_COPIES_det := det_lane:8
 
 synth:
-	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det synth-slot
-	@$(MAKE) --no-print-directory synth-engine
+	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot
+	@$(MAKE) --no-print-directory -j2 synth-engine synth-det
 	@$(MAKE) --no-print-directory synth-channel
 
 synth-units:
 	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
-	@$(MAKE) --no-print-directory synth-engine
+	@$(MAKE) --no-print-directory -k -j2 synth-engine synth-det
 
 synth-%:
 	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*

@@ -15,6 +15,8 @@ TOP_ldpc := mk_ldpc
 FILES_ldpc := rtl/ldpc/mk_ldpc.f
 TOP_det := mk_det
 FILES_det := rtl/det/mk_det.f
+TOP_det_lane := mk_det_bm_lane
+FILES_det_lane := rtl/det/mk_det.f
 TOP_sched := mk_sched
 FILES_sched := rtl/sched/mk_sched.f
 TOP_slot := mk_slot_store
@@ -45,9 +47,13 @@ export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
 export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
 endif
 
-# Engine around the decoder's own netlist
+# Engine around the decoder's own netlist, and the detector around one branch
+# metric lane, which all eight lanes share
 ifeq ($(UNIT),engine)
 export SYNTH_BLACKBOXES = mk_ldpc
+endif
+ifeq ($(UNIT),det)
+export SYNTH_BLACKBOXES = mk_det_bm_lane
 endif
 
 # Sources come through the file list, read from the repository root
