@@ -21,8 +21,9 @@ Running
        rest of the channel around their netlists, then timing of the
        assembled netlist
    * - ``make synth-<unit>``
-     - One unit: ``engine``, ``ldpc``, ``det``, ``sched``, ``slot``,
-       ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``, ``regs``
+     - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
+       ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
+       ``regs``
    * - ``make synth-units``
      - Every unit, two at a time
 
@@ -34,11 +35,15 @@ paths in full and ``endpoints.txt`` the slack of every endpoint. You can set
 address-space limit of one Yosys run (12 GB).
 
 The channel is not synthesized flat. A flat run of the SR build stopped in
-technology mapping at the 12 GB limit (10.2 GB resident), so ``make synth``
-takes ``mk_engine``, ``mk_det`` and ``mk_slot_store`` as black boxes and links
-their own netlists in for timing. Both engines use one netlist because their
-parameters are identical. Note that no optimization crosses the boundaries of
-these three units.
+technology mapping at the 12 GB limit (10.2 GB resident), and a flat run of
+the detector was killed by the kernel at 6.6 GB while other builds shared the
+machine. ``make synth`` therefore takes ``mk_engine``, ``mk_det`` and
+``mk_slot_store`` as black boxes and links their own netlists in for timing.
+The engine run in turn takes the LDPC decoder (``synth-ldpc``) whole, and the
+detector run takes one branch metric lane (``synth-det_lane``), which has no
+parameters and serves all eight lanes. Both engines use one netlist because
+their parameters are identical. Note that no optimization crosses these
+boundaries.
 
 Constraints
 -----------
@@ -187,3 +192,92 @@ BUILD=build/macros``.
      - 1
      - 128 x 64
      - 6
+
+Results
+-------
+
+The table gives each unit run at the SR sizes, with the unit's ports
+constrained as above. The worst slack is taken after fanout repair, and the
+raw column is the worst slack of the netlist as Yosys wrote it. Area
+includes the macros.
+
+.. list-table:: Units at 2,778 ps, slow corner, before placement
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Area (um2)
+     - Macros
+     - Raw worst slack (ps)
+     - Worst slack (ps)
+     - Worst path
+   * - ``make synth-ldpc``
+     - 278,120
+     - 78,188
+     - 230
+     - -1,015.7
+     - 524.0
+     - Layer end to the unsatisfied-check flag (OR over 256 lanes)
+   * - ``make synth-engine`` (with the decoder)
+     - 280,507
+     - 78,505
+     - 230
+     - -1,015.7
+     - 524.0
+     - The decoder's path above
+   * - ``make synth-det_lane`` (one of eight)
+     - 102,578
+     - 12,763
+     - 0
+     - 942.0
+     - 942.0
+     - Condition weight to the weighted squared error
+   * - ``make synth-slot``
+     - 175,495
+     - 415,382
+     - 130
+     - 1,153.7
+     - 1,153.7
+     - Owner map (``i_owner``) to ``o_dropped``
+   * - ``make synth-sched``
+     - 16,084
+     - 1,982
+     - 0
+     - 957.0
+     - 957.0
+     - Budget input to the credit pool
+   * - ``make synth-commit``
+     - 14,824
+     - 2,073
+     - 0
+     - 1,364.2
+     - 1,364.2
+     - Corrected-bit count
+   * - ``make synth-cond``
+     - 19,428
+     - 2,442
+     - 0
+     - 1,164.7
+     - 1,164.7
+     - AGC output sample to the AGC gain update
+   * - ``make synth-itr``
+     - 93,070
+     - 11,697
+     - 4
+     - 837.3
+     - 837.3
+     - NCO phase register around its own loop
+   * - ``make synth-frame``
+     - 13,323
+     - 1,948
+     - 0
+     - 1,179.3
+     - 1,179.3
+     - Second sync-mark position
+   * - ``make synth-eq``
+     - 97,305
+     - 12,455
+     - 0
+     - 372.7
+     - 372.7
+     - Target tap g1 to the error energy sum
