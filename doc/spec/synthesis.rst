@@ -281,3 +281,17 @@ includes the macros.
      - 372.7
      - 372.7
      - Target tap g1 to the error energy sum
+   * - ``make synth-wpath``
+     - 49,207
+     - 8,742
+     - 12
+     - 1,668.8
+     - 1,668.8
+     - Write gate ignore to the write stream ready
+   * - ``make synth-regs``
+     - 28,226
+     - 9,317
+     - 20
+     - 1,257.6
+     - 1,257.6
+     - APB address to the code loader's column counts
