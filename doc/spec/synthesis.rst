@@ -232,6 +232,13 @@ includes the macros.
      - 942.0
      - 942.0
      - Condition weight to the weighted squared error
+   * - ``make synth-det`` (with eight lanes)
+     - 1,688,590
+     - 268,658
+     - 512
+     - -17,223.7
+     - -7,217.8
+     - Schedule edge counter to the detector store addresses (fails)
    * - ``make synth-slot``
      - 175,495
      - 415,382
@@ -295,3 +302,70 @@ includes the macros.
      - 1,257.6
      - 1,257.6
      - APB address to the code loader's column counts
+
+.. list-table:: Paths that were expected to be long
+   :header-rows: 1
+
+   * - Path
+     - Target
+     - Worst slack (ps)
+   * - LDPC circulant rotation, read and write rotators
+     - ``make synth-ldpc``
+     - 2,090.8 and 2,230.5
+   * - LDPC minimum search over 256 lanes
+     - ``make synth-ldpc``
+     - 2,017.0
+   * - LDPC unsatisfied-check flag over 256 lanes
+     - ``make synth-ldpc``
+     - 524.0
+   * - Scheduler, every path including the two pickers over 16 records
+     - ``make synth-sched``
+     - 957.0
+   * - Timing loop, NCO phase register around its loop
+     - ``make synth-itr``
+     - 837.3
+   * - Timing loop, loop filter to the frequency word
+     - ``make synth-itr``
+     - 876.8
+   * - Slot store, owner map to the drop flag
+     - ``make synth-slot``
+     - 1,153.7
+   * - Slot store, owner map to the macro enables
+     - ``make synth-slot``
+     - 1,306.1
+   * - Detector branch metric lane
+     - ``make synth-det_lane``
+     - 942.0
+   * - Detector branch metrics in the detector, level register into a lane
+     - ``make synth-det``
+     - 411.7
+   * - Detector add-compare-select, forward and backward units
+     - ``make synth-det``
+     - 1,429.8 and 1,463.4
+   * - Detector LLR trees
+     - ``make synth-det``
+     - 1,588.3
+
+Failing paths
+-------------
+
+Every unit except the detector meets 2,778 ps after fanout repair. Before
+repair, the LDPC decoder fails by up to 1,015.7 ps on nets that drive many
+macro pins (the check-message read enable drives 95 tiles), and buffering
+alone closes them.
+
+The detector fails by 7,217.8 ps at 2,605 endpoints, and every one of them
+starts at the edge counter of the detector schedule (``u_sched.o_edge``). The
+counter selects the addresses of the eight stores, the eight forward stores
+and the LLR position registers. Yosys duplicated the address logic per
+macro tile, so one net of the counter's decode drives 465 loads (2.3 pF), and
+``repair_design`` left it unbuffered. The add-compare-select units, the LLR
+trees and the branch metric lanes have at least 411.7 ps of slack. This path
+is not fixed. The intended cut registers each store's address and enable one
+cycle ahead, near its store, with the schedule moved one cycle earlier so
+that the store timing stays as specified.
+
+The full channel (``make synth``) was synthesized (329,471 cells and 36
+macros outside the engines, detector and slot store, 1,138 macros in all),
+but the timing of the assembled netlist did not finish, so no slack is given
+for it.
