@@ -357,8 +357,8 @@ alone closes them.
 The detector fails by 7,217.8 ps at 2,605 endpoints, and every one of them
 starts at the edge counter of the detector schedule (``u_sched.o_edge``). The
 counter selects the addresses of the eight stores, the eight forward stores
-and the LLR position registers. Yosys duplicated the address logic per
-macro tile, so one net of the counter's decode drives 465 loads (2.3 pF), and
+and the LLR position registers. On the worst path one net of the counter's
+decode drives 465 loads (2.3 pF) on its way to the store address pins, and
 ``repair_design`` left it unbuffered. The add-compare-select units, the LLR
 trees and the branch metric lanes have at least 411.7 ps of slack. This path
 is not fixed. The intended cut registers each store's address and enable one
