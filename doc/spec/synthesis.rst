@@ -17,9 +17,9 @@ Running
    * - Target
      - Run
    * - ``make synth``
-     - Engine, detector and slot store on their own (two at a time), then the
-       rest of the channel around their netlists, then timing of the
-       assembled netlist
+     - LDPC decoder, branch metric lane and slot store on their own (two at
+       a time), then engine and detector around them, then the rest of the
+       channel around all of them, then timing of the assembled netlist
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
@@ -66,11 +66,11 @@ Constraints
      - The platform's single-corner views: 218 ps clock to output, 50 ps
        setup, 5 fF per input pin
 
-Yosys does not buffer nets, and a net that drives many macro pins carries
-hundreds of femtofarads. Before the slack is reported, OpenROAD's
-``repair_design`` therefore buffers and sizes every net to the library's
-fanout, slew and capacitance limits, as placement will, but with no wire
-load. The summary also gives the worst slack of the netlist as Yosys wrote
+Yosys does not buffer for the load of macro pins, and a net that drives many
+of them carries hundreds of femtofarads. Before the slack is reported,
+OpenROAD's ``repair_design`` therefore buffers and sizes the nets that break
+the library's slew and capacitance limits, as placement will, but with no
+wire load. The summary also gives the worst slack of the netlist as Yosys wrote
 it. The figures are pre-placement figures without wires and clock skew.
 
 RAM macros
