@@ -349,7 +349,8 @@ includes the macros.
 Failing paths
 -------------
 
-Every unit except the detector meets 2,778 ps after fanout repair. Before
+Every unit except the detector meets 2,778 ps after fanout repair, in its
+own run and in the channel. Before
 repair, the LDPC decoder fails by up to 1,015.7 ps on nets that drive many
 macro pins (the check-message read enable drives 95 tiles), and buffering
 alone closes them.
@@ -365,7 +366,47 @@ is not fixed. The intended cut registers each store's address and enable one
 cycle ahead, near its store, with the schedule moved one cycle earlier so
 that the store timing stays as specified.
 
-The full channel (``make synth``) was synthesized (329,471 cells and 36
-macros outside the engines, detector and slot store, 1,138 macros in all),
-but the timing of the assembled netlist did not finish, so no slack is given
-for it.
+Channel
+-------
+
+The assembled SR build has 2,754,570 cells, 892,477 um2 including macros and
+1,138 macros (60 of 2048 x 39, 70 of 256 x 256, 214 of 128 x 64, 82 of
+64 x 64 and 712 of 32 x 46), all measured by ``make synth``. Its worst slack
+is -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
+endpoints are the detector's, as in its own run. Inside the channel, where
+the unit ports are driven by registers of the neighbouring units and not by
+the 20% input delay, the smallest margins of the other units are these.
+
+.. list-table:: Channel, ``make synth``, worst slack per unit
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_read.u_det``
+     - -7,217.8
+     - Schedule edge counter to the store addresses
+   * - ``u_read.u_eq``
+     - 172.9
+     - Target tap g2 to the error energy sum
+   * - ``u_read.u_frame``
+     - 360.6
+     - Second sync-mark position
+   * - ``u_read.u_itr``
+     - 369.9
+     - Interpolator window to the NCO phase register
+   * - ``u_read.g_engine[0]``, ``[1]``
+     - 524.0
+     - Unsatisfied-check flag over 256 lanes
+   * - ``u_read.g_reader[0]`` (conditioning)
+     - 614.5
+     - AGC output sample to the AGC gain update
+   * - ``u_read.u_commit``
+     - 884.4
+     - Corrected-bit count
+   * - ``u_read.u_sched``
+     - 1,009.6
+     - Record head to the busy flag
+   * - ``u_read.u_slots``
+     - 1,720.9
+     - Line write valid to the sample macro enables
