@@ -350,10 +350,11 @@ Failing paths
 -------------
 
 Every unit except the detector meets 2,778 ps after fanout repair, in its
-own run and in the channel. Before
-repair, the LDPC decoder fails by up to 1,015.7 ps on nets that drive many
-macro pins (the check-message read enable drives 95 tiles), and buffering
-alone closes them.
+own run and in the channel. Before repair, the LDPC decoder fails by up to
+1,015.7 ps on nets that drive many macro pins (the check-message read
+enable drives 95 tiles), and buffering alone closes them. Note that the
+figures carry no wire delay, so the equalizer's 172.9 ps in the channel is
+the margin most at risk after placement.
 
 The detector fails by 7,217.8 ps at 2,605 endpoints, and every one of them
 starts at the edge counter of the detector schedule (``u_sched.o_edge``). The
