@@ -28,6 +28,12 @@ VJOBS ?= 0
 VTB_FLAGS := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
 
+# Simulate the RAM wrappers on the macro models, as synthesis maps them
+RAM_MACROS ?= 0
+ifeq ($(RAM_MACROS),1)
+VTB_FLAGS += +define+MK_RAM_MACROS -f dv/macros/macros.f
+endif
+
 # Registries filled by the unit fragments
 TESTS :=
 KNOWN_FAIL :=
@@ -110,7 +116,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci lint test elab formal mutants model clean
+.PHONY: all ci lint test elab formal mutants model clean synth synth-units
 
 all: ci
 
@@ -189,6 +195,43 @@ proof-%:
 # Apply each active mutant to a copy and run its test
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
+FLOW_HOME ?= /opt/orfs/flow
+OPENROAD ?= openroad
+NUM_CORES ?= $(shell nproc)
+SYN_MEMORY ?= 12000000000
+SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs
+
+# Synthesize the largest units on their own, then the rest of the channel around them
+SYN_PARTS_channel := engine ldpc det det_lane slot
+SYN_PARTS_engine := ldpc
+SYN_PARTS_det := det_lane
+SYN_COPIES_channel := engine:2 ldpc:2 det:1 det_lane:8 slot:1
+SYN_COPIES_engine := ldpc:1
+SYN_COPIES_det := det_lane:8
+
+synth:
+	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot
+	@$(MAKE) --no-print-directory -j2 synth-engine synth-det
+	@$(MAKE) --no-print-directory synth-channel
+
+synth-units:
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
+	@$(MAKE) --no-print-directory -k -j2 synth-engine synth-det
+
+synth-%:
+	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*
+	@echo "synth: yosys $*"
+	@prlimit --as=$(SYN_MEMORY) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* WORK_HOME=$(CURDIR)/$(BUILD)/syn/$* \
+	  NUM_CORES=$(NUM_CORES) $(CURDIR)/$(BUILD)/syn/$*/results/asap7/$*/base/1_2_yosys.v \
+	  > $(BUILD)/syn/$*/flow.log 2>&1 \
+	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
+	@echo "synth: openroad $*"
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
+	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
+	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,413 @@
+Synthesis
+=========
+
+The full-size SR build (one reader, two engines, eight slots, two recovery
+slots, Z = 256) is synthesized for ASAP7 at 360 MHz with the stock OpenROAD
+flow's Yosys step and the slang frontend, and the netlist is timed with
+OpenROAD at the slow corner. One config (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``) serve the whole channel and every unit. Neither run
+is part of ``make ci``.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+   * - ``make synth``
+     - LDPC decoder, branch metric lane and slot store on their own (two at
+       a time), then engine and detector around them, then the rest of the
+       channel around all of them, then timing of the assembled netlist
+   * - ``make synth-<unit>``
+     - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
+       ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
+       ``regs``
+   * - ``make synth-units``
+     - Every unit, two at a time
+
+Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
+count, the area, the macros, the worst slack before and after fanout repair,
+and the worst path of each instance group, ``paths.txt`` gives the 20 worst
+paths in full and ``endpoints.txt`` the slack of every endpoint. You can set
+``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` and ``SYN_MEMORY``, the
+address-space limit of one Yosys run (12 GB).
+
+The channel is not synthesized flat. A flat run of the SR build stopped in
+technology mapping at the 12 GB limit (10.2 GB resident), and a flat run of
+the detector was killed by the kernel at 6.6 GB while other builds shared the
+machine. ``make synth`` therefore takes ``mk_engine``, ``mk_det`` and
+``mk_slot_store`` as black boxes and links their own netlists in for timing.
+The engine run in turn takes the LDPC decoder (``synth-ldpc``) whole, and the
+detector run takes one branch metric lane (``synth-det_lane``), which has no
+parameters and serves all eight lanes. Both engines use one netlist because
+their parameters are identical. Note that no optimization crosses these
+boundaries.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Clock
+     - ``i_clk``, 2,778 ps, ideal
+   * - Inputs and outputs
+     - 556 ps (20% of the period) maximum and 0 ps minimum delay
+   * - Reset
+     - No path is timed from ``i_rst_n``, because the reset net is not
+       buffered before placement
+   * - Cells
+     - RVT, slow corner (SS NLDM, 0.63 V, 100 C)
+   * - Macros
+     - The platform's single-corner views: 218 ps clock to output, 50 ps
+       setup, 5 fF per input pin
+
+Yosys does not buffer for the load of macro pins, and a net that drives many
+of them carries hundreds of femtofarads. Before the slack is reported,
+OpenROAD's ``repair_design`` therefore buffers and sizes the nets that break
+the library's slew and capacitance limits, as placement will, but with no
+wire load. The summary also gives the worst slack of the netlist as Yosys wrote
+it. The figures are pre-placement figures without wires and clock skew.
+
+RAM macros
+----------
+
+The RAM wrappers (``mk_ram_1p``, ``mk_ram_1r1w``) keep their behavioural
+arrays in simulation. When ``MK_RAM_MACROS`` is defined, as the synthesis
+config does, an array over 4,096 bits is tiled in width and depth over one
+macro shape, and smaller arrays stay in flops. The shape is the one whose
+tiles take the least footprint, counting a 2 um halo on every side. Single
+port arrays go to the platform's fakeram (no write mask) and 1R1W arrays to
+its fakeregfile (write mask tied high).
+
+.. list-table:: Macro shapes
+   :header-rows: 1
+
+   * - Wrapper
+     - Shapes (words x bits)
+   * - ``mk_ram_1r1w``
+     - 32 x 46, 64 x 64, 128 x 64
+   * - ``mk_ram_1p``
+     - 2048 x 39, 256 x 256, 64 x 256, 256 x 32, 512 x 8
+
+The read latency at the wrapper ports stays one cycle. The upper address
+bits pick the tile row, and a register of the row of the last read steers the
+output. A macro's output is defined only in the cycle after a read, but
+several users keep sampling ``o_rdata`` until their next read (the LDPC
+controller holds its code store entry this way). The tiled path therefore
+keeps the last word in a hold register and selects it in every cycle without
+a fresh read, so the ports behave exactly as the behavioural array does. The
+hold registers cost one flop per data bit of every mapped RAM, about 61,000
+flops in the SR build.
+
+The macro simulation models are in ``dv/macros``. They leave the output
+unknown on a cycle without a read. You run any test on them with
+``RAM_MACROS=1``, for example ``make test-ldpc_codes RAM_MACROS=1
+BUILD=build/macros``.
+
+.. list-table:: Mapping of the SR build
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Copies
+     - Shape
+     - Tiles per copy
+   * - LDPC APP
+     - 152 x 2,048
+     - 2
+     - 128 x 64
+     - 64
+   * - LDPC code store
+     - 768 x 17
+     - 2
+     - 128 x 64
+     - 6
+   * - LDPC write FIFO
+     - 64 x 2,576
+     - 2
+     - 64 x 64
+     - 41
+   * - LDPC check messages
+     - 24 x 4,352
+     - 2
+     - 32 x 46
+     - 95
+   * - LDPC signs
+     - 768 x 256
+     - 2
+     - 128 x 64
+     - 24
+   * - Detector store
+     - 16 x 2,654
+     - 8
+     - 32 x 46
+     - 58
+   * - Detector forward store
+     - 32 x 256
+     - 8
+     - 32 x 46
+     - 6
+   * - Timing recovery line
+     - 32 x 146
+     - 1
+     - 32 x 46
+     - 4
+   * - Slot samples
+     - 4,837 x 72
+     - 10
+     - 2048 x 39
+     - 6
+   * - Slot LLRs
+     - 152 x 1,536
+     - 10
+     - 256 x 256
+     - 6
+   * - Slot decoded bits
+     - 129 x 256
+     - 10
+     - 256 x 256
+     - 1
+   * - Zone table, programmed
+     - 256 x 32
+     - 8
+     - 128 x 64
+     - 2
+   * - Zone table, working
+     - 112 x 128
+     - 2
+     - 128 x 64
+     - 2
+   * - Encoder layer parities
+     - 24 x 256
+     - 1
+     - 32 x 46
+     - 6
+   * - Encoder list
+     - 768 x 14
+     - 1
+     - 128 x 64
+     - 6
+
+Results
+-------
+
+The table gives each unit run at the SR sizes, with the unit's ports
+constrained as above. The worst slack is taken after fanout repair, and the
+raw column is the worst slack of the netlist as Yosys wrote it. Area
+includes the macros.
+
+.. list-table:: Units at 2,778 ps, slow corner, before placement
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Area (um2)
+     - Macros
+     - Raw worst slack (ps)
+     - Worst slack (ps)
+     - Worst path
+   * - ``make synth-ldpc``
+     - 278,120
+     - 78,188
+     - 230
+     - -1,015.7
+     - 524.0
+     - Layer end to the unsatisfied-check flag (OR over 256 lanes)
+   * - ``make synth-engine`` (with the decoder)
+     - 280,507
+     - 78,505
+     - 230
+     - -1,015.7
+     - 524.0
+     - The decoder's path above
+   * - ``make synth-det_lane`` (one of eight)
+     - 102,578
+     - 12,763
+     - 0
+     - 942.0
+     - 942.0
+     - Condition weight to the weighted squared error
+   * - ``make synth-det`` (with eight lanes)
+     - 1,688,590
+     - 268,658
+     - 512
+     - -17,223.7
+     - -7,217.8
+     - Schedule edge counter to the detector store addresses (fails)
+   * - ``make synth-slot``
+     - 175,495
+     - 415,382
+     - 130
+     - 1,153.7
+     - 1,153.7
+     - Owner map (``i_owner``) to ``o_dropped``
+   * - ``make synth-sched``
+     - 16,084
+     - 1,982
+     - 0
+     - 957.0
+     - 957.0
+     - Budget input to the credit pool
+   * - ``make synth-commit``
+     - 14,824
+     - 2,073
+     - 0
+     - 1,364.2
+     - 1,364.2
+     - Corrected-bit count
+   * - ``make synth-cond``
+     - 19,428
+     - 2,442
+     - 0
+     - 1,164.7
+     - 1,164.7
+     - AGC output sample to the AGC gain update
+   * - ``make synth-itr``
+     - 93,070
+     - 11,697
+     - 4
+     - 837.3
+     - 837.3
+     - NCO phase register around its own loop
+   * - ``make synth-frame``
+     - 13,323
+     - 1,948
+     - 0
+     - 1,179.3
+     - 1,179.3
+     - Second sync-mark position
+   * - ``make synth-eq``
+     - 97,305
+     - 12,455
+     - 0
+     - 372.7
+     - 372.7
+     - Target tap g1 to the error energy sum
+   * - ``make synth-wpath``
+     - 49,207
+     - 8,742
+     - 12
+     - 1,668.8
+     - 1,668.8
+     - Write gate ignore to the write stream ready
+   * - ``make synth-regs``
+     - 28,226
+     - 9,317
+     - 20
+     - 1,257.6
+     - 1,257.6
+     - APB address to the code loader's column counts
+
+.. list-table:: Paths that were expected to be long
+   :header-rows: 1
+
+   * - Path
+     - Target
+     - Worst slack (ps)
+   * - LDPC circulant rotation, read and write rotators
+     - ``make synth-ldpc``
+     - 2,090.8 and 2,230.5
+   * - LDPC minimum search over 256 lanes
+     - ``make synth-ldpc``
+     - 2,017.0
+   * - LDPC unsatisfied-check flag over 256 lanes
+     - ``make synth-ldpc``
+     - 524.0
+   * - Scheduler, every path including the two pickers over 16 records
+     - ``make synth-sched``
+     - 957.0
+   * - Timing loop, NCO phase register around its loop
+     - ``make synth-itr``
+     - 837.3
+   * - Timing loop, loop filter to the frequency word
+     - ``make synth-itr``
+     - 876.8
+   * - Slot store, owner map to the drop flag
+     - ``make synth-slot``
+     - 1,153.7
+   * - Slot store, owner map to the macro enables
+     - ``make synth-slot``
+     - 1,306.1
+   * - Detector branch metric lane
+     - ``make synth-det_lane``
+     - 942.0
+   * - Detector branch metrics in the detector, level register into a lane
+     - ``make synth-det``
+     - 411.7
+   * - Detector add-compare-select, forward and backward units
+     - ``make synth-det``
+     - 1,429.8 and 1,463.4
+   * - Detector LLR trees
+     - ``make synth-det``
+     - 1,588.3
+
+Failing paths
+-------------
+
+Every unit except the detector meets 2,778 ps after fanout repair, in its
+own run and in the channel. Before repair, the LDPC decoder fails by up to
+1,015.7 ps on nets that drive many macro pins (the check-message read
+enable drives 95 tiles), and buffering alone closes them. Note that the
+figures carry no wire delay, so the equalizer's 172.9 ps in the channel is
+the margin most at risk after placement.
+
+The detector fails by 7,217.8 ps at 2,605 endpoints, and every one of them
+starts at the edge counter of the detector schedule (``u_sched.o_edge``). The
+counter selects the addresses of the eight stores, the eight forward stores
+and the LLR position registers. On the worst path one net of the counter's
+decode drives 465 loads (2.3 pF) on its way to the store address pins, and
+``repair_design`` left it unbuffered. The add-compare-select units, the LLR
+trees and the branch metric lanes have at least 411.7 ps of slack. This path
+is not fixed. The intended cut registers each store's address and enable one
+cycle ahead, near its store, with the schedule moved one cycle earlier so
+that the store timing stays as specified.
+
+Channel
+-------
+
+The assembled SR build has 2,754,570 cells, 892,477 um2 including macros and
+1,138 macros (60 of 2048 x 39, 70 of 256 x 256, 214 of 128 x 64, 82 of
+64 x 64 and 712 of 32 x 46), all measured by ``make synth``. Its worst slack
+is -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
+endpoints are the detector's, as in its own run. Inside the channel, where
+the unit ports are driven by registers of the neighbouring units and not by
+the 20% input delay, the smallest margins of the other units are these.
+
+.. list-table:: Channel, ``make synth``, worst slack per unit
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_read.u_det``
+     - -7,217.8
+     - Schedule edge counter to the store addresses
+   * - ``u_read.u_eq``
+     - 172.9
+     - Target tap g2 to the error energy sum
+   * - ``u_read.u_frame``
+     - 360.6
+     - Second sync-mark position
+   * - ``u_read.u_itr``
+     - 369.9
+     - Interpolator window to the NCO phase register
+   * - ``u_read.g_engine[0]``, ``[1]``
+     - 524.0
+     - Unsatisfied-check flag over 256 lanes
+   * - ``u_read.g_reader[0]`` (conditioning)
+     - 614.5
+     - AGC output sample to the AGC gain update
+   * - ``u_read.u_commit``
+     - 884.4
+     - Corrected-bit count
+   * - ``u_read.u_sched``
+     - 1,009.6
+     - Record head to the busy flag
+   * - ``u_read.u_slots``
+     - 1,720.9
+     - Line write valid to the sample macro enables
