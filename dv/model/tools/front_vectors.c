@@ -724,12 +724,91 @@ typedef struct {
   double bend;
   int ones;
   int reset_word;
+  int ta_en;
+  int drop_en;
+  int ta_threshold;
+  int drop_threshold;
+  int ta_count;
+  int drop_count;
+  int erase_pre;
+  int erase_post;
 } cond_gate_t;
+
+enum { EVENT_ASPERITY, EVENT_DROPOUT };
+
+// One event of the erasure test, placed by word from its gate's first word
+typedef struct {
+  int gate;
+  int offset;
+  int words;
+  int kind;
+  int size;
+  int declared;
+} cond_event_t;
+
+// Gates of the erasure test, both loops running
+static const cond_gate_t erase_gates[] = {
+    {"asperity count 1, drop-out count 2, lead 2, post 4", 2, 0x0b01, 4, 1, -12, 64, 40, 11, 1, 700,
+     16.0, 3.0, 0.0, 8, 0, 1, 1, 30, 64, 0, 1, 2, 4},
+    {"counts 3 and 4, lead cut, no post", 9, 0x0b02, 3, 1, 20, 90, 48, 10, 1, 700, 14.0, -4.0,
+     0.0, 8, 0, 1, 1, 36, 60, 2, 3, 3, 0},
+    {"count 4 and count 1 with no pre, post 40", 5, 0x0b03, 2, 1, 0, 70, 36, 9, 1, 700, 16.0, 2.0,
+     0.0, 8, 0, 1, 1, 32, 70, 3, 0, 0, 40},
+    {"counts 2 and 3, pre 1, post 255 into the next gate", 12, 0x0b04, 4, 1, -8, 64, 40, 11, 1,
+     700, 16.0, 3.0, 0.0, 8, 0, 1, 1, 30, 64, 1, 2, 1, 255},
+    {"asperity detector alone, pre 3, post 17", 7, 0x0b05, 5, 1, 8, 64, 44, 10, 1, 700, 15.0, -2.0,
+     0.0, 8, 0, 1, 0, 28, 128, 0, 0, 3, 17},
+    {"drop-out detector alone, pre 1, post 2", 0, 0x0b06, 4, 1, 0, 64, 40, 8, 1, 700, 16.0, 1.0,
+     0.0, 8, 0, 0, 1, 30, 80, 0, 1, 1, 2},
+    {"asperity across the gate start, partly seen, locks the baseline", 15, 0x0b07, 3, 1, 20, 90,
+     48, 10, 1, 400, 14.0, -4.0, 0.0, 8, 0, 1, 1, 36, 60, 2, 3, 3, 0},
+};
+
+// Events: gate, offset, words, kind, height in ADC steps or depth in sixteenths, declared
+static const cond_event_t erase_events[] = {
+    {0, 0, 3, EVENT_ASPERITY, 14, 1},
+    {0, 100, 1, EVENT_ASPERITY, 14, 1},
+    {0, 200, 8, EVENT_ASPERITY, 40, 1},
+    {0, 300, 1, EVENT_DROPOUT, 15, 0},
+    {0, 400, 2, EVENT_DROPOUT, 15, 1},
+    {0, 500, 20, EVENT_DROPOUT, 14, 1},
+    {0, 600, 3, EVENT_ASPERITY, 14, 1},
+    {0, 604, 5, EVENT_DROPOUT, 15, 1},
+    {0, 697, 6, EVENT_ASPERITY, 14, 1},
+    {1, -25, 40, EVENT_ASPERITY, 20, 1},
+    {1, 100, 4, EVENT_DROPOUT, 15, 1},
+    {1, 200, 2, EVENT_ASPERITY, 14, 0},
+    {1, 250, 3, EVENT_ASPERITY, 14, 1},
+    {1, 350, 4, EVENT_DROPOUT, 15, 1},
+    {1, 450, 3, EVENT_DROPOUT, 15, 0},
+    {1, 550, 30, EVENT_DROPOUT, 15, 1},
+    {1, 699, 10, EVENT_ASPERITY, 40, 1},
+    {2, 0, 6, EVENT_DROPOUT, 15, 1},
+    {2, 100, 3, EVENT_ASPERITY, 14, 0},
+    {2, 200, 4, EVENT_ASPERITY, 14, 1},
+    {2, 300, 1, EVENT_DROPOUT, 15, 1},
+    {2, 400, 12, EVENT_ASPERITY, 14, 1},
+    {2, 500, 2, EVENT_DROPOUT, 15, 1},
+    {2, 690, 5, EVENT_DROPOUT, 15, 1},
+    {3, 2, 1, EVENT_ASPERITY, 14, 0},
+    {3, 100, 2, EVENT_ASPERITY, 14, 1},
+    {3, 400, 3, EVENT_DROPOUT, 15, 1},
+    {3, 690, 4, EVENT_ASPERITY, 14, 1},
+    {4, 50, 1, EVENT_ASPERITY, 14, 1},
+    {4, 150, 25, EVENT_DROPOUT, 15, 0},
+    {4, 300, 16, EVENT_ASPERITY, 40, 1},
+    {5, -10, 14, EVENT_DROPOUT, 15, 1},
+    {5, 100, 1, EVENT_DROPOUT, 15, 0},
+    {5, 200, 40, EVENT_ASPERITY, 14, 0},
+    {5, 300, 2, EVENT_DROPOUT, 15, 1},
+    {5, 699, 3, EVENT_DROPOUT, 15, 1},
+    {6, -25, 40, EVENT_ASPERITY, 14, 1},
+};
 
 // Erasure flag of the word of each cycle, -1 while unknown
 static int flag_of[CYCLES_MAX];
 
-static int cond(const char *dir) {
+static int cond(const char *dir, int erase) {
   static int adc[CYCLES_MAX][FRONT_LANES];
   static front_mark_t marks[CYCLES_MAX];
   static int row_index[CYCLES_MAX];
@@ -737,36 +816,62 @@ static int cond(const char *dir) {
   static front_row_t rows[CYCLES_MAX];
   static front_cond_t model;
   static int reset[CYCLES_MAX];
+  static int asperity[CYCLES_MAX];
+  static int dropout[CYCLES_MAX];
   const cond_gate_t gates[] = {
-      {"tracking loops", 2, 0x0a01, 4, 1, -12, 64, 40, 11, 1, 1500, 18.0, 5.0, 0.02, 8, 0},
+      {"tracking loops", 2, 0x0a01, 4, 1, -12, 64, 40, 11, 1, 1500, 18.0, 5.0, 0.02, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       {"back-to-back, stronger loops", 9, 0x0a02, 2, 1, 25, 100, 56, 9, 1, 1500, 12.0, -7.0, -0.03,
-       8, 0},
-      {"loops held", 5, 0x0a03, 3, 0, 0, 80, 30, 6, 0, 800, 15.0, 3.0, 0.0, 8, 0},
-      {"every clamp at once", 14, 0x0a04, 0, 1, 127, 255, 127, 0, 1, 800, 20.0, -4.0, 0.05, 8, 0},
-      {"gain clamps low", 1, 0x0a05, 15, 1, -128, 20, 0, 0, 1, 800, 16.0, 9.0, -0.05, 8, 0},
+       8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      {"loops held", 5, 0x0a03, 3, 0, 0, 80, 30, 6, 0, 800, 15.0, 3.0, 0.0, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      {"every clamp at once", 14, 0x0a04, 0, 1, 127, 255, 127, 0, 1, 800, 20.0, -4.0, 0.05, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      {"gain clamps low", 1, 0x0a05, 15, 1, -128, 20, 0, 0, 1, 800, 16.0, 9.0, -0.05, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       {"asymmetry sum saturates, gain held", 6, 0x0a06, 3, 1, 127, 8, 0, 0, 0, 600, 30.0, 0.0, 0.0,
-       2, 0},
+       2, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       {"negative asymmetry sum saturates, gain held", 13, 0x0a09, 3, 1, -128, 8, 0, 0, 0, 600,
-       30.0, 0.0, 0.0, 14, 0},
+       30.0, 0.0, 0.0, 14, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       {"baseline loop clamps, gain held", 10, 0x0a07, 0, 1, 0, 16, 0, 0, 0, 600, 10.0, 20.0, 0.0,
-       8, 0},
+       8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
       {"gain loop clamps high, baseline held", 11, 0x0a08, 0, 0, 0, 255, 127, 0, 1, 600, 6.0, 0.0,
-       0.0, 8, 0},
-      {"reset in mid-gate", 3, 0x0a0a, 4, 1, -12, 64, 40, 11, 1, 800, 18.0, 5.0, 0.02, 8, 300},
+       0.0, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+      {"reset in mid-gate", 3, 0x0a0a, 4, 1, -12, 64, 40, 11, 1, 800, 18.0, 5.0, 0.02, 8, 300, 0, 0, 0, 0, 0, 0, 0, 0},
       {"tracking after the reset", 4, 0x0a0b, 2, 1, 25, 100, 56, 9, 1, 600, 12.0, -7.0, -0.03, 8,
-       0},
+       0, 0, 0, 0, 0, 0, 0, 0, 0},
   };
-  int gate_count = (int)(sizeof(gates) / sizeof(gates[0]));
-  int cycle = 0, expected = 0, prev[2] = {0, 0};
+  const cond_gate_t *table = erase ? erase_gates : gates;
+  int gate_count = erase ? (int)(sizeof(erase_gates) / sizeof(erase_gates[0]))
+                         : (int)(sizeof(gates) / sizeof(gates[0]));
+  int event_count = erase ? (int)(sizeof(erase_events) / sizeof(erase_events[0])) : 0;
+  int gate_start[GATES_MAX];
+  int cycle = 0, expected = 0, prev[2] = {0, 0}, flagged = 0, mismatch = 0;
   FILE *stim, *out;
 
   chan_rng_seed(&rng, SEED_COND_SIGNAL);
   memset(row_index, -1, sizeof(row_index));
 
+  // Find each gate's first word and the events on every word
+  cycle = 60;
+  for (int g = 0; g < gate_count && erase; g++) {
+    gate_start[g] = cycle;
+    cycle += table[g].words + ROW_LEAD + 1;
+  }
+  for (int e = 0; e < event_count; e++) {
+    const cond_event_t *event = &erase_events[e];
+
+    for (int word = 0; word < event->words; word++) {
+      int c = gate_start[event->gate] + event->offset + word;
+
+      if (event->kind == EVENT_ASPERITY) {
+        asperity[c] = event->size;
+      } else {
+        dropout[c] = event->size;
+      }
+    }
+  }
+
   // Lay out gates: zero words until the first gate, which leave the held loops at zero output
   cycle = 60;
   for (int g = 0; g < gate_count; g++) {
-    const cond_gate_t *gate = &gates[g];
+    const cond_gate_t *gate = &table[g];
     int start = cycle;
     front_mark_t mark = {0, 0, gate->set, gate->tag, (7 * g + 2) % 32};
     front_row_t zone;
@@ -781,8 +886,18 @@ static int cond(const char *dir) {
     set_field(&zone, 24, 7, (uint32_t)gate->target);
     set_field(&zone, 32, 4, (uint32_t)gate->agc_shift);
     set_field(&zone, 36, 1, (uint32_t)gate->agc_en);
-    // Keep both erasure detectors off, which the model does not cover
+    // Keep both erasure detectors off unless this is the erasure test
     set_field(&zone, 56, 16, 0);
+    if (erase) {
+      set_field(&zone, 40, 8, (uint32_t)gate->ta_threshold);
+      set_field(&zone, 48, 8, (uint32_t)gate->drop_threshold);
+      set_field(&zone, 56, 1, (uint32_t)gate->ta_en);
+      set_field(&zone, 57, 1, (uint32_t)gate->drop_en);
+      set_field(&zone, 58, 2, (uint32_t)gate->ta_count);
+      set_field(&zone, 60, 2, (uint32_t)gate->drop_count);
+      set_field(&zone, 62, 2, (uint32_t)gate->erase_pre);
+      set_field(&zone, 64, 8, (uint32_t)gate->erase_post);
+    }
 
     // Broadcast every row after the edge, with random rows around row 1
     for (int row = 0; row < FRONT_ROWS; row++) {
@@ -808,10 +923,29 @@ static int cond(const char *dir) {
           reset[cycle++] = 1;
         }
       }
+      int balanced[FRONT_LANES];
+
+      // Draw words with four ones in the erasure test, so a word sums to near zero
+      if (erase) {
+        for (int lane = 0; lane < FRONT_LANES; lane++) balanced[lane] = lane < 4 ? 1 : -1;
+        for (int lane = FRONT_LANES - 1; lane > 0; lane--) {
+          int other = (int)(chan_rng_bits(&rng, 16) % (uint32_t)(lane + 1));
+          int keep = balanced[lane];
+
+          balanced[lane] = balanced[other];
+          balanced[other] = keep;
+        }
+      }
       for (int lane = 0; lane < FRONT_LANES; lane++) {
         int bit = (int)chan_rng_bits(&rng, 4) < gate->ones ? 1 : -1;
+
+        if (erase) bit = balanced[lane];
         double level = gate->amplitude * (bit + 0.5 * prev[0] - 0.2 * prev[1]);
-        double value = level + gate->bend * level * level + gate->offset + chan_rng_gauss(&rng);
+        double value;
+
+        // Scale the written signal in a drop-out and add the asperity pulse
+        value = (level + gate->bend * level * level) * (16 - dropout[cycle]) / 16.0 +
+                gate->offset + chan_rng_gauss(&rng) + asperity[cycle];
         int sample = (int)floor(value + 0.5);
 
         adc[cycle][lane] = sample > 31 ? 31 : (sample < -32 ? -32 : sample);
@@ -895,9 +1029,31 @@ static int cond(const char *dir) {
   // Write the flags, one line per cycle in which a word leaves
   FILE *flags = open_file(dir, "cond_flags.txt");
   fprintf(flags, "// Generated by front_vectors: output cycle and erasure flag of each word, -1 unknown\n");
-  for (int c = 0; c < cycle; c++) fprintf(flags, "%d %d\n", c + FRONT_COND_LATENCY, flag_of[c]);
+  for (int c = 0; c < cycle; c++) {
+    fprintf(flags, "%d %d\n", c + FRONT_COND_LATENCY, flag_of[c]);
+    flagged += flag_of[c] == 1;
+  }
   fclose(flags);
-  return 0;
+
+  // Check that every event shows the case it was placed for
+  for (int e = 0; e < event_count; e++) {
+    const cond_event_t *event = &erase_events[e];
+    int first = gate_start[event->gate] + event->offset;
+    int last = first + event->words - 1;
+    int any = 0;
+
+    for (int c = first; c <= last; c++) any |= flag_of[c] == 1;
+    printf("front_vectors: cond event %d, gate tag %04x word %d, %d words of %s: %s\n", e,
+           table[event->gate].tag, event->offset, event->words,
+           event->kind == EVENT_ASPERITY ? "asperity" : "drop-out",
+           flag_of[last] == 1 ? "flagged" : (any ? "partly flagged" : "not flagged"));
+    if ((flag_of[last] == 1) != event->declared || (!event->declared && any)) {
+      fprintf(stderr, "front_vectors: cond event %d is not the case it was built for\n", e);
+      mismatch = 1;
+    }
+  }
+  printf("front_vectors: %d words flagged\n", flagged);
+  return mismatch;
 }
 
 int main(int argc, char **argv) {
@@ -909,8 +1065,12 @@ int main(int argc, char **argv) {
     return chain(argv[2], argv[3]);
   }
   if (argc == 3 && !strcmp(argv[1], "cond")) {
-    return cond(argv[2]);
+    return cond(argv[2], 0);
   }
-  fprintf(stderr, "usage: front_vectors chain <dir> <codes dir> [readers] | cond <dir>\n");
+  if (argc == 3 && !strcmp(argv[1], "cond_erase")) {
+    return cond(argv[2], 1);
+  }
+  fprintf(stderr,
+          "usage: front_vectors chain <dir> <codes dir> [readers] | cond <dir> | cond_erase <dir>\n");
   return 2;
 }
