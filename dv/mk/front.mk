@@ -29,3 +29,13 @@ front-chain-tdmr-vectors: $(FRONT_VECTORS)
 front-cond-vectors: $(FRONT_VECTORS)
 	@mkdir -p $(BUILD)/front_cond
 	$(FRONT_VECTORS) cond $(BUILD)/front_cond
+
+# Conditioning with both erasure detectors on, flags compared with the model
+$(eval $(call vtest,front_cond_erase,mk_front_cond_tb,dv/tb/front/mk_front_cond_tb.f,,+vectors=. +erase_model))
+
+.PHONY: front-cond-erase-vectors
+build-front_cond_erase: front-cond-erase-vectors
+
+front-cond-erase-vectors: $(FRONT_VECTORS)
+	@mkdir -p $(BUILD)/front_cond_erase
+	$(FRONT_VECTORS) cond_erase $(BUILD)/front_cond_erase

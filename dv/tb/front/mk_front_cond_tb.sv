@@ -2,7 +2,8 @@
 
 // This bench stands in for the top-level front-end tests until the read path runs at the top
 // level. It drives mk_cond with the ADC words of front_vectors and compares every conditioned
-// word and marker with the model.
+// word and marker with the model. With +erase_model it also compares every erasure flag with
+// cond_flags.txt, otherwise it expects no flag.
 module mk_front_cond_tb;
 
   import mk_pkg::*;
@@ -60,6 +61,12 @@ module mk_front_cond_tb;
   int erase_errors = 0;
   int gate_errors = 0;
   int gate_words = 0;
+  bit erase_model = 1'b0;
+  int expected_flag[int];
+  int flags_checked = 0;
+  int flags_set = 0;
+  int flags_unknown = 0;
+  int gate_flags = 0;
   logic [TAG_W-1:0] gate_tag = '0;
 
   // Cycle watchdog
@@ -134,6 +141,22 @@ module mk_front_cond_tb;
     end
     $fclose(fd);
 
+    // Read the model's erasure flag of every output cycle
+    if (erase_model) begin
+      int flag_cycle, flag;
+      fd = open_vectors("cond_flags.txt");
+      while ($fscanf(
+          fd, "%d %d\n", flag_cycle, flag
+      ) == 2) begin
+        expected_flag[flag_cycle] = flag;
+      end
+      $fclose(fd);
+      $display("front_cond: %0d erasure flags from the model", expected_flag.num());
+      if (expected_flag.num() == 0) begin
+        $fatal(1, "front_cond: empty flag file");
+      end
+    end
+
     $display("front_cond: %0d cycles of stimulus, %0d expected words", stim.size(),
              expected.size());
     expected_words = expected.size();
@@ -169,10 +192,11 @@ module mk_front_cond_tb;
 
   // Report the words since the previous start marker
   task automatic report_gate();
-    $display("front_cond: cycle %0d: %0d words under tag %h, %0d of them wrong", cycle, gate_words,
-             gate_tag, gate_errors);
+    $display("front_cond: cycle %0d: %0d words under tag %h, %0d flagged, %0d of them wrong",
+             cycle, gate_words, gate_tag, gate_flags, gate_errors);
     gate_words  = 0;
     gate_errors = 0;
+    gate_flags  = 0;
   endtask
 
   // Compare the word of the cycle that just ended
@@ -197,7 +221,30 @@ module mk_front_cond_tb;
       if (mark_errors <= report_limit)
         $display("front_cond: cycle %0d: marker %p, expected %p", cycle, out_mark, e.mark);
     end
-    if (out_erase != '0) begin
+    if (out_erase != '0) gate_flags++;
+
+    // Compare the flags with the model, or expect none with the detectors off
+    if (erase_model) begin
+      int flag;
+      if (!expected_flag.exists(cycle)) begin
+        $fatal(1, "front_cond: cycle %0d: no model flag for an expected word", cycle);
+      end
+      flag = expected_flag[cycle];
+      if (flag < 0) begin
+        flags_unknown++;
+      end else begin
+        flags_checked++;
+        flags_set += flag;
+        if (out_erase != {LANES{flag[0]}}) begin
+          erase_errors++;
+          gate_errors++;
+          if (erase_errors <= report_limit)
+            $display(
+                "front_cond: cycle %0d: erasure flags %b, expected %0d", cycle, out_erase, flag
+            );
+        end
+      end
+    end else if (out_erase != '0) begin
       erase_errors++;
       if (erase_errors <= report_limit)
         $display("front_cond: cycle %0d: erasure flags %b, expected none", cycle, out_erase);
@@ -208,6 +255,7 @@ module mk_front_cond_tb;
     int total;
     void'($value$plusargs("vectors=%s", vectors));
     void'($value$plusargs("report_limit=%d", report_limit));
+    erase_model = $test$plusargs("erase_model");
     load_vectors();
     total = stim.size() + DRAIN;
     watchdog = longint'(total) + 100;
@@ -233,8 +281,17 @@ module mk_front_cond_tb;
     report_gate();
     $display("front_cond: %0d words compared, errors: words %0d, markers %0d, erasure flags %0d",
              checked, word_errors, mark_errors, erase_errors);
+    if (erase_model) begin
+      $display("front_cond: %0d flags compared with the model, %0d of them set, %0d unknown",
+               flags_checked, flags_set, flags_unknown);
+    end
     if (checked != expected_words || word_errors + mark_errors + erase_errors != 0) begin
       $fatal(1, "front_cond: FAIL");
+    end
+
+    // Fail a flag comparison that saw no set or no clear flag
+    if (erase_model && (flags_set == 0 || flags_set == flags_checked)) begin
+      $fatal(1, "front_cond: FAIL, the model flags are all equal");
     end
     $display("front_cond: PASS");
     $finish;
