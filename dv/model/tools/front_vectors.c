@@ -760,8 +760,10 @@ static const cond_gate_t erase_gates[] = {
      0.0, 8, 0, 1, 0, 28, 128, 0, 0, 3, 17},
     {"drop-out detector alone, pre 1, post 2", 0, 0x0b06, 4, 1, 0, 64, 40, 8, 1, 700, 16.0, 1.0,
      0.0, 8, 0, 0, 1, 30, 80, 0, 1, 1, 2},
-    {"asperity across the gate start, partly seen, locks the baseline", 15, 0x0b07, 3, 1, 20, 90,
-     48, 10, 1, 400, 14.0, -4.0, 0.0, 8, 0, 1, 1, 36, 60, 2, 3, 3, 0},
+    {"asperity across the gate start, partly seen, locks the baseline, post 255", 15, 0x0b07, 3, 1,
+     20, 90, 48, 10, 1, 400, 14.0, -4.0, 0.0, 8, 0, 1, 1, 36, 60, 2, 3, 3, 255},
+    {"both detectors off while the trailing count runs", 8, 0x0b08, 4, 1, 0, 64, 40, 9, 1, 400,
+     16.0, 2.0, 0.0, 8, 0, 0, 0, 30, 64, 0, 0, 0, 0},
 };
 
 // Events: gate, offset, words, kind, height in ADC steps or depth in sixteenths, declared
