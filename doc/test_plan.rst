@@ -219,3 +219,7 @@ is written with the unit.
    * - Erasure flags, extensions and loop hold against the placement
      - ``test-cond_erase``
      - erasure detection
+   * - Erasure flags and conditioned words with both detectors on and both
+       loops running, compared with the model word by word
+     - ``test-front_cond_erase``
+     - erasure detection

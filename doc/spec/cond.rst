@@ -158,9 +158,9 @@ Verification
 ------------
 
 ``test-front_cond`` compares every conditioned word, marker and flag with the
-C model, with both detectors off, because the model does not cover them yet.
-The detectors are checked without a model. Expected flags and counts come
-from where each event was placed.
+C model with both detectors off, and ``test-front_cond_erase`` does the same
+with them on. The tests below check the detectors without a model. Their
+expected flags and counts come from where each event was placed.
 
 .. list-table::
    :header-rows: 1

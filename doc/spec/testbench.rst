@@ -456,6 +456,12 @@ cannot parse.
        input beats, with decisions from the vector tool rather than from a
        detector
 
+The conditioning bench ``mk_front_cond_tb`` (see the reference model
+description) works the same way. With ``+erase_model``, as in
+``make test-front_cond_erase``, it also compares the erasure flag of every
+output word with ``cond_flags.txt`` and fails when the model's flags are all
+set or all clear.
+
 .. list-table::
    :header-rows: 1
 
@@ -473,3 +479,5 @@ cannot parse.
        loaded, so the first gate keeps other taps and has no capture
    * - ``make test-det_adapt_model``, ``make test-det_adapt_model_seed7``
      - Pass, 368 checks each (nine sectors)
+   * - ``make test-front_cond_erase``
+     - Pass, 5,408 words and 5,405 known flags (1,829 set) over eight gates
