@@ -351,7 +351,7 @@ Front-end tests
 erasure flag of every word (−1 where the model does not know it). Its gates
 keep both detectors off.
 
-``front_vectors cond_erase <folder>`` writes the same three files for eight
+``front_vectors cond_erase <folder>`` writes the same three files for ten
 gates with both loops running and the detectors on. Its words carry four ones
 and four zeros, so a word sums to near zero, and asperities (a step added to
 every sample) and drop-outs (the written signal scaled down, the noise left)
@@ -359,13 +359,14 @@ are placed by word. They are 1 to 40 words long and lie at the start and the
 end of gates, across a gate start and across a stop marker, some shorter than
 the count. The gates cover ``TA_COUNT``, ``DROP_COUNT`` and ``ERASE_PRE`` over
 0 to 3, a cut lead, ``ERASE_POST`` of 0 and 255, each detector alone, and a
-gate with both detectors off that starts while a trailing count runs. One
+gate with both detectors off that starts while a trailing count runs, and a
+reset while a trailing count of 255 runs, followed by a gate. One
 asperity across a gate start is partly below the threshold, so the baseline
 loop follows part of it and is then held for the rest of the gate by the hits
 that its own offset causes. The tool reports whether each event is flagged at
 its last word and fails when an event does not show the case it was placed
 for. With the gain hold or the baseline hold removed from a copy of the model,
-3,775 or 2,555 of the 5,408 conditioned words change.
+4,041 or 2,701 of the 6,283 conditioned words change.
 
 ``front_vectors chain <folder> <codes> [readers]`` and
 ``front_vectors cond <folder>`` write the stimulus of one run, one line per
@@ -416,7 +417,7 @@ recovery sits between the two and is not modelled.
    * - ``make test-front_chain_tdmr``
      - The same gates with two readers, each with its own noise and taps
    * - ``make test-front_cond_erase``
-     - The eight gates of ``front_vectors cond_erase``, compared word by word
+     - The ten gates of ``front_vectors cond_erase``, compared word by word
        and flag by flag
    * - ``make test-front_cond``
      - Two tracking gates on different sets, one with both loops held, one

@@ -480,4 +480,4 @@ set or all clear.
    * - ``make test-det_adapt_model``, ``make test-det_adapt_model_seed7``
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
-     - Pass, 5,408 words and 5,405 known flags (1,829 set) over eight gates
+     - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates

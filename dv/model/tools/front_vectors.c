@@ -764,6 +764,10 @@ static const cond_gate_t erase_gates[] = {
      20, 90, 48, 10, 1, 400, 14.0, -4.0, 0.0, 8, 0, 1, 1, 36, 60, 2, 3, 3, 255},
     {"both detectors off while the trailing count runs", 8, 0x0b08, 4, 1, 0, 64, 40, 9, 1, 400,
      16.0, 2.0, 0.0, 8, 0, 0, 0, 30, 64, 0, 0, 0, 0},
+    {"reset while the trailing count runs", 3, 0x0b09, 4, 1, 0, 64, 40, 11, 1, 400, 16.0, 3.0, 0.0,
+     8, 150, 1, 1, 30, 64, 0, 1, 2, 255},
+    {"first gate after the reset", 4, 0x0b0a, 4, 1, -12, 64, 40, 11, 1, 400, 16.0, 0.0, 0.0, 8, 0,
+     1, 1, 30, 64, 0, 1, 2, 4},
 };
 
 // Events: gate, offset, words, kind, height in ADC steps or depth in sixteenths, declared
@@ -805,6 +809,9 @@ static const cond_event_t erase_events[] = {
     {5, 300, 2, EVENT_DROPOUT, 15, 1},
     {5, 699, 3, EVENT_DROPOUT, 15, 1},
     {6, -25, 40, EVENT_ASPERITY, 14, 1},
+    {8, 100, 10, EVENT_ASPERITY, 14, 1},
+    {9, 0, 2, EVENT_DROPOUT, 15, 1},
+    {9, 50, 3, EVENT_ASPERITY, 14, 1},
 };
 
 // Erasure flag of the word of each cycle, -1 while unknown
@@ -854,7 +861,7 @@ static int cond(const char *dir, int erase) {
   cycle = 60;
   for (int g = 0; g < gate_count && erase; g++) {
     gate_start[g] = cycle;
-    cycle += table[g].words + ROW_LEAD + 1;
+    cycle += table[g].words + ROW_LEAD + 1 + (table[g].reset_word ? RESET_CYCLES : 0);
   }
   for (int e = 0; e < event_count; e++) {
     const cond_event_t *event = &erase_events[e];
