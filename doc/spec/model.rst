@@ -352,8 +352,8 @@ erasure flag of every word (−1 where the model does not know it). Its gates
 keep both detectors off.
 
 ``front_vectors cond_erase <folder>`` writes the same three files for ten
-gates with both loops running and the detectors on. Its words carry four ones
-and four zeros, so a word sums to near zero, and asperities (a step added to
+gates with both loops running and the detectors on. Each word is written from four
+positive and four negative bits, so it sums to near zero, and asperities (a step added to
 every sample) and drop-outs (the written signal scaled down, the noise left)
 are placed by word. They are 1 to 40 words long and lie at the start and the
 end of gates, across a gate start and across a stop marker, some shorter than
