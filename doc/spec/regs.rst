@@ -4,9 +4,9 @@ Registers and gates
 The register unit sits between the controller's gates and APB4 port and the
 rest of the channel. ``mk_gates`` applies the gate rules of the interface
 description and turns accepted edges into one-cycle events. ``mk_regs`` is the
-APB4 slave. It holds the control registers, the 16 zone sets with their
-working copies, the statistics and write status FIFOs, and the code loader
-``mk_code_loader``. Two small shared blocks come with it: ``mk_fifo``, a
+APB4 slave. It holds the control registers, the statistics and write status
+FIFOs, the 16 zone sets with their working copies in ``mk_regs_zone``, and
+the code loader ``mk_code_loader``. Two small shared blocks come with it: ``mk_fifo``, a
 synchronous FIFO, and ``mk_zone_hold``, which every unit uses to keep its zone
 rows.
 
@@ -113,12 +113,15 @@ and set. A software write in the cycle of a pair's read keeps the mark set.
 Write-back port
 ---------------
 
-Adaptation is not built. ``mk_regs`` has the port that it will drive, and
-``mk_channel`` holds it idle. A write-back is taken in a cycle with
-``i_wb_valid`` and ``o_wb_ready`` high. It writes the working copy of the row
-unless the row is fixed or marked as written by software, in which case it
-is dropped. ``o_wb_ready`` is low from the start event to the last row of a
-broadcast, so write-back never meets the broadcast's copy.
+The equalizer and the detector adaptation write their adapted rows through
+one port. A write-back is taken in a cycle with ``i_wb_valid`` and
+``o_wb_ready`` high. It writes the working copy of the row unless the row is
+fixed or marked as written by software (a software write to the row in the
+same cycle does not count), in which case it is dropped. ``o_wb_ready`` is
+low from the start event to the last row of a broadcast, so write-back never
+meets the broadcast's copy. ``o_zrow_work`` is high with a broadcast row that
+was sent from the working copy. ``ADAPT_CTRL`` leaves on ``o_adapt_eq`` and
+``o_adapt_det``.
 
 .. list-table:: Write-back port
    :header-rows: 1
@@ -203,8 +206,8 @@ Verification
      - Every register of ``sw/mk_regs.h`` (reset value, writable bits,
        ``o_pslverr`` on writes to read-only registers and on partial strobes),
        all 45 gaps of the control block, unmapped regions, zone sets read and
-       written over APB, the broadcast of every row against a model of the
-       copy choice, write-back, ``RESTORE``, software-write marks, zone reads
+       written over APB, the broadcast of every row and its copy flag against a
+       model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses, both FIFOs with overflow,
        the counters, the interrupt, an access held through reset, an access
        cut by reset, an access in the first cycle after reset, and a
@@ -229,5 +232,4 @@ gate is open, no two events share a cycle, start events are at least 64
 cycles apart, and a read or write start follows a cycle with a valid code.
 
 The write-back port, the statistics FIFO, the write status FIFO input and the
-scheduler counters are driven by ``force`` in ``top_regs``, because no unit
-drives them yet.
+scheduler counters are driven by ``force`` in ``top_regs``.

@@ -15,6 +15,7 @@ rtl/itr/mk_elastic.sv
 rtl/itr/mk_itr.sv
 rtl/eq/mk_eq_pkg.sv
 rtl/eq/mk_fir.sv
+rtl/eq/mk_eq_lms.sv
 rtl/eq/mk_eq.sv
 rtl/frame/mk_frame_pkg.sv
 rtl/frame/mk_frame.sv
@@ -28,6 +29,9 @@ rtl/det/mk_det_llr.sv
 rtl/det/mk_det_sub.sv
 rtl/det/mk_det_sched.sv
 rtl/det/mk_det.sv
+rtl/det/mk_det_adapt_pkg.sv
+rtl/det/mk_det_adapt_grad.sv
+rtl/det/mk_det_adapt.sv
 rtl/sched/mk_sched_pkg.sv
 rtl/sched/mk_sched_pick.sv
 rtl/sched/mk_sched_records.sv
