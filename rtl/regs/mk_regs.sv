@@ -64,6 +64,18 @@ module mk_regs
     input logic [TAG_W-1:0] i_overrun_tag,
     input logic             i_forced,
 
+    // Credit pool cap and read-back
+    output logic [ CREDIT_CAP_W-1:0] o_credit_cap,
+    input  logic [CREDIT_POOL_W-1:0] i_credit,
+
+    // Recovery region, answered in the cycle after the access
+    output logic                  o_rec_valid,
+    output logic                  o_rec_write,
+    output logic [          11:0] o_rec_addr,
+    output logic [APB_DATA_W-1:0] o_rec_wdata,
+    input  logic [APB_DATA_W-1:0] i_rec_rdata,
+    input  logic                  i_rec_error,
+
     // Sector statistics and write status
     input logic          i_stat_valid,
     input status_beat_t  i_stat,
@@ -90,7 +102,8 @@ module mk_regs
     REGION_PROG,
     REGION_WORK,
     REGION_DEC,
-    REGION_ENC
+    REGION_ENC,
+    REGION_REC
   } region_e;
 
   // APB access state
@@ -101,6 +114,7 @@ module mk_regs
   logic                        early_r;
   logic                        late_r;
   logic                        error_r;
+  logic                        rec_r;
   logic    [   APB_DATA_W-1:0] rdata_r;
   logic    [   APB_DATA_W-1:0] rdata;
   logic                        error;
@@ -133,6 +147,7 @@ module mk_regs
   logic    [COUNT_FIELD_W-1:0] overrun_count_r;
   logic    [        TAG_W-1:0] overrun_tag_r;
   logic    [COUNT_FIELD_W-1:0] forced_count_r;
+  logic    [ CREDIT_CAP_W-1:0] credit_cap_r;
   logic    [         SETS-1:0] written_any;
 
   // Loader requests
@@ -187,6 +202,8 @@ module mk_regs
       region = REGION_PROG;
     end else if (i_paddr[15:13] == 3'b010) begin
       region = REGION_WORK;
+    end else if (i_paddr[15:12] == 4'h1) begin
+      region = REGION_REC;
     end else if ((i_paddr[15:12] == 4'h8) && (int'(entry_index) < NNZ_MAX)) begin
       region = REGION_DEC;
     end else if ((i_paddr[15:12] == 4'hA) && (int'(entry_index) < NNZ_MAX)) begin
@@ -253,6 +270,15 @@ module mk_regs
             read_ok = 1'b1;
             rdata   = 32'(forced_count_r);
           end
+          REG_CREDIT_CAP: begin
+            read_ok  = 1'b1;
+            write_ok = 1'b1;
+            rdata    = 32'(credit_cap_r);
+          end
+          REG_CREDIT: begin
+            read_ok = 1'b1;
+            rdata   = 32'(signed'(i_credit));
+          end
           REG_RESTORE: begin
             read_ok  = 1'b1;
             write_ok = 1'b1;
@@ -303,6 +329,10 @@ module mk_regs
       REGION_ENC: begin
         write_ok = loading && !checking && (entry_index == enc_count);
       end
+      REGION_REC: begin
+        read_ok  = 1'b1;
+        write_ok = 1'b1;
+      end
       default: ;
     endcase
   end
@@ -319,6 +349,12 @@ module mk_regs
       && (offset == REG_CODE_SHAPE);
   assign dec_we = access && i_pwrite && !error && (region == REGION_DEC);
   assign enc_we = access && i_pwrite && !error && (region == REGION_ENC);
+
+  // Forward recovery accesses that pass the strobe check
+  assign o_rec_valid = access && !error && (region == REGION_REC);
+  assign o_rec_write = i_pwrite;
+  assign o_rec_addr = i_paddr[11:0];
+  assign o_rec_wdata = i_pwdata;
   assign stats_pop = access && !i_pwrite && (region == REGION_CTRL)
       && (offset == REG_STATS_HI) && stats_out_valid;
   assign wstat_pop = access && !i_pwrite && (region == REGION_CTRL)
@@ -345,10 +381,12 @@ module mk_regs
       early_r  <= 1'b0;
       late_r   <= 1'b0;
       error_r  <= 1'b0;
+      rec_r    <= 1'b0;
     end else begin
       access_r <= access;
       early_r  <= zone_read_early;
       late_r   <= zone_read_late;
+      rec_r    <= o_rec_valid;
       if (access) begin
         error_r <= error;
       end
@@ -362,9 +400,10 @@ module mk_regs
   end
 
 
-  assign o_pready  = access_r;
-  assign o_pslverr = access_r && error_r;
-  assign o_prdata  = late_r ? zone_rdata : rdata_r;
+  assign o_pready = access_r;
+  assign o_pslverr = access_r && (error_r || (rec_r && i_rec_error));
+  assign o_credit_cap = credit_cap_r;
+  assign o_prdata = late_r ? zone_rdata : rec_r ? i_rec_rdata : rdata_r;
 
   // Control registers
   always_comb begin
@@ -384,6 +423,7 @@ module mk_regs
       errors_r <= '0;
       irq_enable_r <= '0;
       restore_r <= '0;
+      credit_cap_r <= '0;
       adapt_eq_r <= 1'b0;
       adapt_det_r <= 1'b0;
     end else begin
@@ -392,6 +432,7 @@ module mk_regs
           REG_SCRATCH: scratch_r <= i_pwdata;
           REG_IRQ_ENABLE: irq_enable_r <= i_pwdata[9:0] & IRQ_MASK[9:0];
           REG_RESTORE: restore_r <= i_pwdata[SETS-1:0];
+          REG_CREDIT_CAP: credit_cap_r <= i_pwdata[CREDIT_CAP_W-1:0];
           REG_ADAPT_CTRL: {adapt_det_r, adapt_eq_r} <= i_pwdata[1:0];
           default: ;
         endcase

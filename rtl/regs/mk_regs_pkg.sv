@@ -42,6 +42,12 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_IRQ_STATUS = 8'h28;
   localparam logic [7:0] REG_OVERRUN = 8'h30;
   localparam logic [7:0] REG_FORCED = 8'h34;
+  localparam logic [7:0] REG_CREDIT_CAP = 8'h38;
+  localparam logic [7:0] REG_CREDIT = 8'h3C;
+
+  // Credit pool and cap widths of the scheduler
+  localparam int CREDIT_POOL_W = 24;
+  localparam int CREDIT_CAP_W = CREDIT_POOL_W - 1;
   localparam logic [7:0] REG_RESTORE = 8'h40;
   localparam logic [7:0] REG_SW_WRITTEN = 8'h44;
   localparam logic [7:0] REG_ADAPT_CTRL = 8'h48;

@@ -66,6 +66,18 @@ module mk_slot_store
     output logic [BITS_WORD_W-1:0] o_com_rsp_bits,
     output logic [BITS_WORD_W-1:0] o_com_rsp_signs,
 
+    // Recovery: area port of the buffers it holds, and result reads by commit
+    input  logic                   i_rec_rd_valid,
+    input  logic [      BUF_W-1:0] i_rec_rd_buffer,
+    input  logic [AREA_ADDR_W-1:0] i_rec_rd_addr,
+    output logic [AREA_WORD_W-1:0] o_rec_rd_data,
+    input  logic                   i_rec_wr_valid,
+    input  logic [      BUF_W-1:0] i_rec_wr_buffer,
+    input  logic [AREA_ADDR_W-1:0] i_rec_wr_addr,
+    input  logic [AREA_WORD_W-1:0] i_rec_wr_word,
+    input  logic                   i_com_rec,
+    input  logic [      BUF_W-1:0] i_com_rec_buffer,
+
     // Writes dropped because the record no longer owns the buffer
     output logic o_dropped
 );
@@ -107,6 +119,7 @@ module mk_slot_store
   logic [BUFFERS-1:0] area_en;
   logic [BUFFERS-1:0] area_we;
   logic [BUFFERS-1:0][AREA_ADDR_W-1:0] area_addr;
+  logic [BUFFERS-1:0][AREA_WORD_W-1:0] area_wdata;
   logic [BUFFERS-1:0][AREA_WORD_W-1:0] area_rdata;
 
   // Read returns
@@ -114,6 +127,7 @@ module mk_slot_store
   logic [ENGINES-1:0][BUF_W-1:0] eng_srd_buffer_r;
   logic [ENGINES-1:0][BUF_W-1:0] eng_prd_buffer_r;
   logic [BUF_W-1:0] com_buffer_r;
+  logic [BUF_W-1:0] rec_rd_buffer_r;
   logic [1:0] com_valid_r;
   logic [BUFFERS-1:0][15:0] seed_r;
 
@@ -122,12 +136,17 @@ module mk_slot_store
     eng_buffer = '0;
     com_buffer = '0;
     for (int b = 0; b < BUFFERS; b++) begin
-      if (i_owner[b] == OWN_ENGINE) begin
+      if (i_owner[b] == OWN_ENGINE || i_owner[b] == OWN_RJOB) begin
         eng_buffer[i_owner_engine[b]] = BUF_W'(b);
       end
-      if (i_owner[b] == OWN_COMMIT) begin
+      if (i_owner[b] == OWN_COMMIT && !i_com_rec) begin
         com_buffer = BUF_W'(b);
       end
+    end
+
+    // Read a recovery result from the buffer recovery holds
+    if (i_com_rec) begin
+      com_buffer = i_com_rec_buffer;
     end
   end
 
@@ -139,9 +158,11 @@ module mk_slot_store
       && i_owner_record[i_param_buffer] == i_param_record;
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
-      eng_ok[e] = i_owner[eng_buffer[e]] == OWN_ENGINE
-          && i_owner_engine[eng_buffer[e]] == ENG_W'(e)
-          && i_owner_record[eng_buffer[e]] == i_eng_wr_record[e];
+      // Accept a job's writes whatever their record, because a job has none
+      eng_ok[e] = i_owner_engine[eng_buffer[e]] == ENG_W'(e)
+          && ((i_owner[eng_buffer[e]] == OWN_ENGINE
+          && i_owner_record[eng_buffer[e]] == i_eng_wr_record[e])
+          || i_owner[eng_buffer[e]] == OWN_RJOB);
     end
   end
 
@@ -213,6 +234,7 @@ module mk_slot_store
       area_en[b] = 1'b0;
       area_we[b] = 1'b0;
       area_addr[b] = '0;
+      area_wdata[b] = i_param_word;
 
       case (i_owner[b])
         OWN_LINE: begin
@@ -228,7 +250,7 @@ module mk_slot_store
           area_we[b]   = area_en[b];
           area_addr[b] = i_param_addr;
         end
-        OWN_ENGINE: begin
+        OWN_ENGINE, OWN_RJOB: begin
           area_en[b] = i_eng_prd_valid[e];
           area_addr[b] = i_eng_prd_addr[e];
           smp_en[b] = i_eng_srd_valid[e];
@@ -240,9 +262,24 @@ module mk_slot_store
           bits_addr[b] = i_eng_wr_addr[e];
         end
         OWN_COMMIT: begin
-          llr_en[b] = i_com_rd_valid;
+          llr_en[b] = i_com_rd_valid && !i_com_rec;
           llr_addr[b] = LLR_ADDR_W'(i_com_rd_addr);
-          bits_en[b] = i_com_rd_valid;
+          bits_en[b] = i_com_rd_valid && !i_com_rec;
+          bits_addr[b] = i_com_rd_addr;
+        end
+        OWN_RECOVERY: begin
+          area_wdata[b] = i_rec_wr_word;
+          if (i_rec_wr_valid && i_rec_wr_buffer == BUF_W'(b)) begin
+            area_en[b]   = 1'b1;
+            area_we[b]   = 1'b1;
+            area_addr[b] = i_rec_wr_addr;
+          end else if (i_rec_rd_valid && i_rec_rd_buffer == BUF_W'(b)) begin
+            area_en[b]   = 1'b1;
+            area_addr[b] = i_rec_rd_addr;
+          end
+          llr_en[b] = i_com_rd_valid && i_com_rec && i_com_rec_buffer == BUF_W'(b);
+          llr_addr[b] = LLR_ADDR_W'(i_com_rd_addr);
+          bits_en[b] = llr_en[b];
           bits_addr[b] = i_com_rd_addr;
         end
         default: begin
@@ -297,7 +334,7 @@ module mk_slot_store
         .i_en   (area_en[b]),
         .i_we   (area_we[b]),
         .i_addr (area_addr[b]),
-        .i_wdata(i_param_word),
+        .i_wdata(area_wdata[b]),
         .o_rdata(area_rdata[b])
     );
   end
@@ -312,7 +349,9 @@ module mk_slot_store
       o_eng_rd_data[e]    <= llr_rdata[eng_rd_buffer_r[e]];
       o_eng_srd_data[e]   <= smp_rdata[eng_srd_buffer_r[e]];
     end
-    com_buffer_r   <= com_buffer;
+    com_buffer_r <= com_buffer;
+    rec_rd_buffer_r <= i_rec_rd_buffer;
+    o_rec_rd_data <= area_rdata[rec_rd_buffer_r];
     o_com_rsp_bits <= bits_rdata[com_buffer_r];
     for (int l = 0; l < Z_MAX; l++) begin
       o_com_rsp_signs[l] <= llr_rdata[com_buffer_r][LLR_W*l+LLR_W-1];
@@ -334,6 +373,9 @@ module mk_slot_store
     if (i_param_valid && param_ok && i_param_addr == '0) begin
       seed_r[i_param_buffer] <= i_param_word[15:0];
     end
+    if (i_rec_wr_valid && i_owner[i_rec_wr_buffer] == OWN_RECOVERY && i_rec_wr_addr == '0) begin
+      seed_r[i_rec_wr_buffer] <= i_rec_wr_word[15:0];
+    end
   end
 
   assign o_seed = seed_r;
@@ -351,7 +393,7 @@ module mk_slot_store
       if (i_owner[b] == OWN_COMMIT) begin
         commit_holders++;
       end
-      if (i_owner[b] == OWN_ENGINE) begin
+      if (i_owner[b] == OWN_ENGINE || i_owner[b] == OWN_RJOB) begin
         engine_holders[i_owner_engine[b]]++;
       end
     end
@@ -368,7 +410,16 @@ module mk_slot_store
 
   // Check that commit reads only while it holds a buffer
   a_commit_owns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_com_rd_valid |-> commit_holders == 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_com_rd_valid && !i_com_rec |-> commit_holders == 1);
+
+  // Check that a result read and the recovery area port meet a recovery buffer
+  a_result_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_com_rd_valid && i_com_rec |-> i_owner[i_com_rec_buffer] == OWN_RECOVERY);
+  a_rec_area_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_wr_valid |-> i_owner[i_rec_wr_buffer] == OWN_RECOVERY);
 `endif
 
 endmodule

@@ -65,57 +65,67 @@ module mk_channel
 );
 
   // Gate events
-  logic                                     rd_start;
-  logic                                     rd_stop;
-  logic                                     wr_start;
-  logic                                     wr_stop;
-  logic                                     wr_ignore;
-  logic                                     sv_start;
-  logic                                     sv_stop;
-  logic          [               SET_W-1:0] gate_set;
-  logic          [               TAG_W-1:0] gate_tag;
-  logic                                     gate_edge;
-  logic                                     gate_open;
-  logic                                     gate_overlap;
-  logic                                     gate_close;
-  logic                                     gate_refused;
+  logic                                           rd_start;
+  logic                                           rd_stop;
+  logic                                           wr_start;
+  logic                                           wr_stop;
+  logic                                           wr_ignore;
+  logic                                           sv_start;
+  logic                                           sv_stop;
+  logic          [                     SET_W-1:0] gate_set;
+  logic          [                     TAG_W-1:0] gate_tag;
+  logic                                           gate_edge;
+  logic                                           gate_open;
+  logic                                           gate_overlap;
+  logic                                           gate_close;
+  logic                                           gate_refused;
 
   // Zone rows and code
-  zrow_t                                    zrow;
-  logic                                     code_valid;
-  logic          [             LAYER_W-1:0] code_mb;
-  logic          [               COL_W-1:0] code_nb;
-  logic          [               COL_W-1:0] code_k;
-  logic          [             SHIFT_W-1:0] code_x;
-  logic          [             LAYER_W-1:0] code_m;
-  logic                                     dec_we;
-  logic          [               NNZ_W-1:0] dec_addr;
-  logic          [mk_regs_pkg::ENTRY_W-1:0] dec_entry;
-  logic                                     enc_we;
-  logic          [               NNZ_W-1:0] enc_addr;
-  logic          [mk_regs_pkg::ENTRY_W-1:0] enc_entry;
-  logic                                     wb_ready;
-  logic                                     wb_valid;
-  logic          [               SET_W-1:0] wb_set;
-  logic          [          ZROW_IDX_W-1:0] wb_row;
-  logic          [              ZROW_W-1:0] wb_data;
-  logic                                     zrow_work;
-  logic                                     adapt_eq;
-  logic                                     adapt_det;
-  logic                                     loader_busy;
+  zrow_t                                          zrow;
+  logic                                           code_valid;
+  logic          [                   LAYER_W-1:0] code_mb;
+  logic          [                     COL_W-1:0] code_nb;
+  logic          [                     COL_W-1:0] code_k;
+  logic          [                   SHIFT_W-1:0] code_x;
+  logic          [                   LAYER_W-1:0] code_m;
+  logic                                           dec_we;
+  logic          [                     NNZ_W-1:0] dec_addr;
+  logic          [      mk_regs_pkg::ENTRY_W-1:0] dec_entry;
+  logic                                           enc_we;
+  logic          [                     NNZ_W-1:0] enc_addr;
+  logic          [      mk_regs_pkg::ENTRY_W-1:0] enc_entry;
+  logic                                           wb_ready;
+  logic                                           wb_valid;
+  logic          [                     SET_W-1:0] wb_set;
+  logic          [                ZROW_IDX_W-1:0] wb_row;
+  logic          [                    ZROW_W-1:0] wb_data;
+  logic                                           zrow_work;
+  logic                                           adapt_eq;
+  logic                                           adapt_det;
+  logic                                           loader_busy;
 
   // Read path results
-  logic                                     stat_valid;
-  status_beat_t                             stat;
-  logic                                     overrun;
-  logic          [               TAG_W-1:0] overrun_tag;
-  logic                                     forced;
-  logic                                     read_busy;
+  logic                                           stat_valid;
+  status_beat_t                                   stat;
+  logic                                           overrun;
+  logic          [                     TAG_W-1:0] overrun_tag;
+  logic                                           forced;
+
+  // Credit pool and recovery region
+  logic          [ mk_regs_pkg::CREDIT_CAP_W-1:0] credit_cap;
+  logic          [mk_regs_pkg::CREDIT_POOL_W-1:0] credit;
+  logic                                           rec_valid;
+  logic                                           rec_write;
+  logic          [                          11:0] rec_addr;
+  logic          [                APB_DATA_W-1:0] rec_wdata;
+  logic          [                APB_DATA_W-1:0] rec_rdata;
+  logic                                           rec_error;
+  logic                                           read_busy;
 
   // Write path results
-  logic                                     wpath_busy;
-  logic                                     wstat_valid;
-  write_status_t                            wstat;
+  logic                                           wpath_busy;
+  logic                                           wstat_valid;
+  write_status_t                                  wstat;
 
   mk_gates u_gates (
       .i_clk       (i_clk),
@@ -193,6 +203,14 @@ module mk_channel
       .i_overrun     (overrun),
       .i_overrun_tag (overrun_tag),
       .i_forced      (forced),
+      .o_credit_cap  (credit_cap),
+      .i_credit      (credit),
+      .o_rec_valid   (rec_valid),
+      .o_rec_write   (rec_write),
+      .o_rec_addr    (rec_addr),
+      .o_rec_wdata   (rec_wdata),
+      .i_rec_rdata   (rec_rdata),
+      .i_rec_error   (rec_error),
       .i_stat_valid  (stat_valid),
       .i_stat        (stat),
       .i_wstat_valid (wstat_valid),
@@ -260,6 +278,15 @@ module mk_channel
       .i_dec_entry  (dec_entry),
       .i_code_mb    (code_mb),
       .i_code_nb    (code_nb),
+      .i_code_valid (code_valid),
+      .i_credit_cap (credit_cap),
+      .o_credit     (credit),
+      .i_rec_valid  (rec_valid),
+      .i_rec_write  (rec_write),
+      .i_rec_addr   (rec_addr),
+      .i_rec_wdata  (rec_wdata),
+      .o_rec_rdata  (rec_rdata),
+      .o_rec_error  (rec_error),
       .o_rs_tvalid  (o_rs_tvalid),
       .i_rs_tready  (i_rs_tready),
       .o_rs_tdata   (o_rs_tdata),

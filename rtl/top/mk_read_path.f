@@ -58,4 +58,6 @@ rtl/wpath/mk_wpath_crc.sv
 rtl/wpath/mk_wpath_scrambler.sv
 rtl/commit/mk_commit_pkg.sv
 rtl/commit/mk_commit.sv
+rtl/recovery/mk_recovery_pkg.sv
+rtl/recovery/mk_recovery.sv
 rtl/top/mk_read_path.sv

@@ -49,6 +49,19 @@ module mk_read_path
     input logic [mk_ldpc_pkg::ENTRY_W-1:0] i_dec_entry,
     input logic [             LAYER_W-1:0] i_code_mb,
     input logic [               COL_W-1:0] i_code_nb,
+    input logic                            i_code_valid,
+
+    // Credit pool cap and read-back
+    input  logic        [CREDIT_W-2:0] i_credit_cap,
+    output logic signed [CREDIT_W-1:0] o_credit,
+
+    // Recovery register region
+    input  logic                  i_rec_valid,
+    input  logic                  i_rec_write,
+    input  logic [          11:0] i_rec_addr,
+    input  logic [APB_DATA_W-1:0] i_rec_wdata,
+    output logic [APB_DATA_W-1:0] o_rec_rdata,
+    output logic                  o_rec_error,
 
     // Read stream
     output logic              o_rs_tvalid,
@@ -234,25 +247,50 @@ module mk_read_path
   logic [BUF_W-1:0] recovery_buffer;
   logic [TAG_W-1:0] recovery_tag;
   status_e recovery_status;
-  logic recovery_release_r;
-  logic [BUF_W-1:0] recovery_release_buffer_r;
+  logic recovery_release;
+  logic [BUF_W-1:0] recovery_release_buffer;
 
-  // Recovery job results, unused until the recovery unit joins
+  // Recovery jobs and results
   logic dispatch_recovery;
+  logic rjob_request;
+  logic [BUF_W-1:0] rjob_request_buffer;
   logic [ENGINES-1:0] rjob_done;
   logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer;
   status_e [ENGINES-1:0] rjob_status;
   logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations;
   logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals;
   logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles;
-  logic unused_rjob;
-  assign unused_rjob = ^{dispatch_recovery, rjob_done, rjob_buffer, rjob_status, rjob_iterations,
-                         rjob_globals, rjob_cycles};
+  logic rec_area_rd_valid;
+  logic [BUF_W-1:0] rec_area_rd_buffer;
+  logic [AREA_ADDR_W-1:0] rec_area_rd_word;
+  logic [AREA_WORD_W-1:0] rec_area_rd_data;
+  logic rec_area_wr_valid;
+  logic [BUF_W-1:0] rec_area_wr_buffer;
+  logic [AREA_ADDR_W-1:0] rec_area_wr_word;
+  logic [AREA_WORD_W-1:0] rec_area_wr_data;
+  logic result_valid;
+  logic [BUF_W-1:0] result_buffer;
+  status_beat_t result_beat;
+  logic result_has_data;
+  logic result_taken;
+  mk_recovery_pkg::rslot_e [RECOVERY_SLOTS-1:0] rslot_state;
+
+  // Commit arbitration between records and recovery results
+  logic held_valid_r;
+  commit_job_t held_job_r;
+  logic result_run_r;
+  logic [BUF_W-1:0] result_run_buffer_r;
+  logic normal_idle;
+  logic result_start;
+  logic commit_take;
+  commit_job_t commit_job;
+  commit_job_t result_job;
 
   owner_e [BUFFERS-1:0] owner;
   logic [BUFFERS-1:0][REC_W-1:0] owner_record;
   logic [BUFFERS-1:0][ENG_W-1:0] owner_engine;
   logic sched_busy;
+  logic rec_reg_ready;
   logic signed [CREDIT_W-1:0] credit;
 
   // Equalizer and detector values of the sector in framing, and their captures
@@ -800,7 +838,7 @@ module mk_read_path
       .i_line_end               (line_end),
       .i_line_end_record        (llr_record),
       .i_budget                 (back_rows[1][27:8]),
-      .i_credit_cap             ('0),
+      .i_credit_cap             (i_credit_cap),
       .i_sector_time            (back_rows[1][43:28]),
       .i_commit_time            (back_rows[1][59:44]),
       .i_global_cost            (back_rows[1][75:60]),
@@ -840,24 +878,23 @@ module mk_read_path
       .o_commit_iterations      (commit_iterations),
       .o_commit_globals         (commit_globals),
       .o_commit_cycles          (commit_cycles),
-      .i_commit_done            (commit_done),
+      .i_commit_done            (commit_done && !result_run_r),
       .i_commit_crc_fail        (commit_done_status == ST_CRC),
       .o_recovery_valid         (recovery_valid),
       .o_recovery_buffer        (recovery_buffer),
       .o_recovery_tag           (recovery_tag),
       .o_recovery_status        (recovery_status),
-      .i_recovery_release       (recovery_release_r),
-      .i_recovery_release_buffer(recovery_release_buffer_r),
+      .i_recovery_release       (recovery_release),
+      .i_recovery_release_buffer(recovery_release_buffer),
       .o_owner                  (owner),
       .o_owner_record           (owner_record),
       .o_owner_engine           (owner_engine),
       .o_forced                 (o_forced),
       .o_busy                   (sched_busy),
       .o_credit                 (credit),
-      // Recovery jobs, idle until the recovery unit joins the read path
       .o_dispatch_recovery      (dispatch_recovery),
-      .i_rjob_request           (1'b0),
-      .i_rjob_buffer            ('0),
+      .i_rjob_request           (rjob_request),
+      .i_rjob_buffer            (rjob_request_buffer),
       .o_rjob_done              (rjob_done),
       .o_rjob_buffer            (rjob_buffer),
       .o_rjob_status            (rjob_status),
@@ -866,16 +903,51 @@ module mk_read_path
       .o_rjob_cycles            (rjob_cycles)
   );
 
-  // Give recovery buffers back at once, because recovery is not built
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recovery_release_r <= 1'b0;
-      recovery_release_buffer_r <= '0;
-    end else begin
-      recovery_release_r <= recovery_valid;
-      recovery_release_buffer_r <= recovery_buffer;
-    end
-  end
+  assign o_credit = credit;
+
+  mk_recovery #(
+      .RECOVERY_SLOTS(RECOVERY_SLOTS),
+      .BUFFERS       (BUFFERS),
+      .ENGINES       (ENGINES)
+  ) u_recovery (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_reg_valid      (i_rec_valid),
+      .i_reg_write      (i_rec_write),
+      .i_reg_addr       (i_rec_addr),
+      .i_reg_wdata      (i_rec_wdata),
+      .o_reg_ready      (rec_reg_ready),
+      .o_reg_rdata      (o_rec_rdata),
+      .o_reg_error      (o_rec_error),
+      .i_code_valid     (i_code_valid),
+      .i_hand_valid     (recovery_valid),
+      .i_hand_buffer    (recovery_buffer),
+      .i_hand_tag       (recovery_tag),
+      .i_hand_status    (recovery_status),
+      .o_release        (recovery_release),
+      .o_release_buffer (recovery_release_buffer),
+      .o_area_rd_valid  (rec_area_rd_valid),
+      .o_area_rd_buffer (rec_area_rd_buffer),
+      .o_area_rd_word   (rec_area_rd_word),
+      .i_area_rd_data   (rec_area_rd_data),
+      .o_area_wr_valid  (rec_area_wr_valid),
+      .o_area_wr_buffer (rec_area_wr_buffer),
+      .o_area_wr_word   (rec_area_wr_word),
+      .o_area_wr_data   (rec_area_wr_data),
+      .o_rjob_request   (rjob_request),
+      .o_rjob_buffer    (rjob_request_buffer),
+      .i_rjob_done      (rjob_done),
+      .i_rjob_buffer    (rjob_buffer),
+      .i_rjob_status    (rjob_status),
+      .i_rjob_iterations(rjob_iterations),
+      .i_rjob_globals   (rjob_globals),
+      .o_result_valid   (result_valid),
+      .o_result_buffer  (result_buffer),
+      .o_result_beat    (result_beat),
+      .o_result_has_data(result_has_data),
+      .i_result_taken   (result_taken),
+      .o_slot_state     (rslot_state)
+  );
 
   mk_slot_store #(
       .READERS(READERS),
@@ -883,47 +955,57 @@ module mk_read_path
       .BUFFERS(BUFFERS),
       .REC_W  (REC_W)
   ) u_slots (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_owner        (owner),
-      .i_owner_record (owner_record),
-      .i_owner_engine (owner_engine),
-      .i_smp_valid    (cw_valid && smp_has_buffer),
-      .i_smp_first    (cw_first),
-      .i_smp_record   (smp_record),
-      .i_smp_buffer   (smp_buffer),
-      .i_smp_x        (cw_x),
-      .i_smp_erase    (cw_erase),
-      .i_llr_valid    (det_valid && llr_has_buffer),
-      .i_llr_first    (det_start),
-      .i_llr_record   (llr_record),
-      .i_llr_buffer   (llr_buffer),
-      .i_llr          (det_llr),
-      .i_param_valid  (area_valid),
-      .i_param_record (area_record),
-      .i_param_buffer (area_buffer),
-      .i_param_addr   (area_word),
-      .i_param_word   (area_words[area_word]),
-      .o_seed         (buffer_seed),
-      .i_eng_prd_valid(eng_prd_valid),
-      .i_eng_prd_addr (eng_prd_addr),
-      .o_eng_prd_data (eng_prd_data),
-      .i_eng_rd_valid (eng_rd_valid),
-      .i_eng_rd_addr  (eng_rd_addr),
-      .o_eng_rd_data  (eng_rd_data),
-      .i_eng_srd_valid(eng_srd_valid),
-      .i_eng_srd_addr (eng_srd_addr),
-      .o_eng_srd_data (eng_srd_data),
-      .i_eng_wr_valid (eng_wr_valid),
-      .i_eng_wr_record(eng_wr_record),
-      .i_eng_wr_addr  (eng_wr_addr),
-      .i_eng_wr_data  (eng_wr_data),
-      .i_com_rd_valid (com_rd_valid),
-      .i_com_rd_addr  (com_rd_addr),
-      .o_com_rsp_valid(com_rsp_valid),
-      .o_com_rsp_bits (com_rsp_bits),
-      .o_com_rsp_signs(com_rsp_signs),
-      .o_dropped      (dropped)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_owner         (owner),
+      .i_owner_record  (owner_record),
+      .i_owner_engine  (owner_engine),
+      .i_smp_valid     (cw_valid && smp_has_buffer),
+      .i_smp_first     (cw_first),
+      .i_smp_record    (smp_record),
+      .i_smp_buffer    (smp_buffer),
+      .i_smp_x         (cw_x),
+      .i_smp_erase     (cw_erase),
+      .i_llr_valid     (det_valid && llr_has_buffer),
+      .i_llr_first     (det_start),
+      .i_llr_record    (llr_record),
+      .i_llr_buffer    (llr_buffer),
+      .i_llr           (det_llr),
+      .i_param_valid   (area_valid),
+      .i_param_record  (area_record),
+      .i_param_buffer  (area_buffer),
+      .i_param_addr    (area_word),
+      .i_param_word    (area_words[area_word]),
+      .o_seed          (buffer_seed),
+      .i_rec_rd_valid  (rec_area_rd_valid),
+      .i_rec_rd_buffer (rec_area_rd_buffer),
+      .i_rec_rd_addr   (rec_area_rd_word),
+      .o_rec_rd_data   (rec_area_rd_data),
+      .i_rec_wr_valid  (rec_area_wr_valid),
+      .i_rec_wr_buffer (rec_area_wr_buffer),
+      .i_rec_wr_addr   (rec_area_wr_word),
+      .i_rec_wr_word   (rec_area_wr_data),
+      .i_com_rec       (result_run_r),
+      .i_com_rec_buffer(result_run_buffer_r),
+      .i_eng_prd_valid (eng_prd_valid),
+      .i_eng_prd_addr  (eng_prd_addr),
+      .o_eng_prd_data  (eng_prd_data),
+      .i_eng_rd_valid  (eng_rd_valid),
+      .i_eng_rd_addr   (eng_rd_addr),
+      .o_eng_rd_data   (eng_rd_data),
+      .i_eng_srd_valid (eng_srd_valid),
+      .i_eng_srd_addr  (eng_srd_addr),
+      .o_eng_srd_data  (eng_srd_data),
+      .i_eng_wr_valid  (eng_wr_valid),
+      .i_eng_wr_record (eng_wr_record),
+      .i_eng_wr_addr   (eng_wr_addr),
+      .i_eng_wr_data   (eng_wr_data),
+      .i_com_rd_valid  (com_rd_valid),
+      .i_com_rd_addr   (com_rd_addr),
+      .o_com_rsp_valid (com_rsp_valid),
+      .o_com_rsp_bits  (com_rsp_bits),
+      .o_com_rsp_signs (com_rsp_signs),
+      .o_dropped       (dropped)
   );
 
   // Decode one sector per engine
@@ -943,7 +1025,7 @@ module mk_read_path
         .i_dispatch_valid       (dispatch_valid[e]),
         .i_dispatch_record      (dispatch_record),
         .i_dispatch_gen         (dispatch_gen[e]),
-        .i_dispatch_from_samples(1'b0),
+        .i_dispatch_from_samples(dispatch_recovery),
         .i_abort                (abort[e]),
         .o_abort_done           (abort_done[e]),
         .o_busy                 (eng_busy[e]),
@@ -986,12 +1068,70 @@ module mk_read_path
     job.seed = buffer_seed[commit_buffer];
   end
 
+  // Build a recovery result's job
+  always_comb begin
+    result_job = '0;
+    result_job.tag = result_beat.tag;
+    result_job.status = result_beat.status;
+    result_job.has_data = result_has_data;
+    result_job.decoded = result_has_data;
+    result_job.recovery = 1'b1;
+    result_job.global_iterations = result_beat.global_iterations;
+    result_job.iterations = result_beat.iterations;
+    result_job.seed = buffer_seed[result_buffer];
+  end
+
+  // Find whether the normal path holds any buffer or gate
+  always_comb begin
+    normal_idle = !open_r && !held_valid_r && !commit_valid;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (!(owner[b] inside {OWN_FREE, OWN_RECOVERY, OWN_RJOB})) begin
+        normal_idle = 1'b0;
+      end
+    end
+  end
+
+  // Hold a record that arrives while a result is on the stream. Start a result only while the
+  // normal path is empty, so a record waits at most for one result's beats.
+  assign result_start = result_valid && !result_run_r && job_ready && normal_idle;
+  assign commit_take  = job_ready && (held_valid_r || commit_valid || result_start);
+  assign commit_job   = held_valid_r ? held_job_r : commit_valid ? job : result_job;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+      result_run_r <= 1'b0;
+      result_run_buffer_r <= '0;
+    end else begin
+      if (commit_valid && !job_ready) begin
+        held_valid_r <= 1'b1;
+      end else if (held_valid_r && job_ready) begin
+        held_valid_r <= 1'b0;
+      end
+      if (result_start) begin
+        result_run_r <= 1'b1;
+        result_run_buffer_r <= result_buffer;
+      end else if (commit_done) begin
+        result_run_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit_valid && !job_ready) begin
+      held_job_r <= job;
+    end
+  end
+
+  // Return the result's slot to recovery once its status beat is queued
+  assign result_taken = commit_done && result_run_r;
+
   mk_commit u_commit (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_job_valid  (commit_valid),
+      .i_job_valid  (commit_take),
       .o_job_ready  (job_ready),
-      .i_job        (job),
+      .i_job        (commit_job),
       .o_rd_valid   (com_rd_valid),
       .i_rd_ready   (1'b1),
       .o_rd_word    (com_rd_addr),
@@ -1017,7 +1157,9 @@ module mk_read_path
   logic unused_status;
   assign unused_status = ^{gate_refuse, overrun_count, overrun_tag, itr_start_lane, itr_stop_lane,
                            eq_bits, energy_tag, frame_tag, frame_done, line_end, dropped,
-                           recovery_tag, recovery_status, param_set, commit_set, commit_cycles,
+                           param_set, commit_set, commit_cycles, rec_reg_ready, rslot_state,
+                           dispatch_recovery, rjob_cycles, result_beat.energy, result_beat.corrected,
+                           result_beat.recovery,
                            commit_record, credit, id_valid, job_ready, done_globals, fir_set,
                            capture_level, dispatch_buffer,
                            id_level, det_set, target_set, format_set, back_set, energy_record,
@@ -1057,9 +1199,14 @@ module mk_read_path
   a_area_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_end |-> !area_busy_r);
 
-  // Check that commit takes a job only when idle
-  a_commit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid |-> job_ready);
+  // Check that a held record is never overwritten
+  a_commit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_valid |-> !held_valid_r);
+
+  // Check that a result starts only on an idle commit and an empty normal path
+  a_result_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_start |-> !commit_valid && !held_valid_r);
 `endif
 
 endmodule
