@@ -337,8 +337,7 @@ outside the map.
    * - ``0x0000`` to ``0x00FF``
      - Control and status registers
    * - ``0x1000`` to ``0x1FFF``
-     - Recovery slots and commands, laid out in the recovery specification
-       (the recovery unit is not yet connected, so every access errors)
+     - Recovery slots and commands (see `Recovery`_)
    * - ``0x2000`` to ``0x3FFF``
      - Zone sets, programmed copy, set *s* row *r* word *w* at
        ``0x2000 + 0x200*s + 0x10*r + 4*w``
@@ -561,6 +560,52 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
      - ``TRUNC``
      - 0
      - Gate fell before the codeword ended
+
+Recovery
+--------
+
+A sector whose record has data but is not ``OK`` with a good CRC, and a
+force-ended sector, keep its buffer in a recovery slot when one of the
+``RECOVERY_SLOTS`` slots is empty, and its record still goes out in its place
+on the read stream. Otherwise the buffer is freed at once. A held buffer
+stays in its slot until you release it, so it is not available to new
+sectors, and with both slots held the next failed sector's buffer is freed.
+The recovery registers at ``0x1000 + 0x100*s`` (slot *s*) give the held
+sector's tag and first status, take the settings to change and take the
+commands. Their layout, the command outcomes in ``RERROR`` and the rewrite of
+the buffer's parameter area are given in the recovery specification
+("Registers", "Commands"). An access to any other word of the region, a
+write to a read-only register and a read of ``RCMD`` complete with
+``o_pslverr``.
+
+A re-decode runs on an engine that no normal sector needs. It starts from
+the buffer's kept samples with the area's settings, and it is aborted and
+later restarted from the samples whenever a normal sector waits for an
+engine, so it never delays a normal sector's decoding and it never causes a
+force-end.
+
+Each finished re-decode yields one result record on the read stream, in the
+same format as a normal record: 512 data beats and a status beat when the
+result's status is ``OK``, else the status beat alone. The status beat
+carries the held sector's tag, the job's status, ``Recovery result`` set, the
+job's LDPC and global iterations, the corrected bits against the sector's
+first-pass signs, and an energy of zero. The CRC is checked as for a normal
+record, so a result whose job ended ``OK`` but whose CRC fails comes out with
+its data beats and ``CRC``. The status beat also enters the statistics FIFO.
+
+A result record is started only in a cycle in which no read gate is open, no
+buffer is held by a sector on its way to the read stream (line pass,
+parameter write, waiting, decoding or committing) and no record waits for
+commit. It is never placed inside another record. A record that becomes
+ready while a result is on the stream follows the result's status beat, so
+it waits at most for one result record. With back-to-back reads, results
+therefore come out once the reads stop. The slot returns to ``HELD`` in the
+cycle after the result's status beat is queued, and you can then command the
+slot again or release it.
+
+At the channel level a re-decode never sees ``CODE`` in ``RERROR``, because
+a code load is refused while any recovery slot holds a buffer (see `Code
+lists`_).
 
 Servo stream
 ------------

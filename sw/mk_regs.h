@@ -159,6 +159,16 @@
 #define MK_FORCED_WMASK           0x00000000u
 #define MK_FORCED_COUNT_MASK      0x0000FFFFu
 
+/* CREDIT_CAP, credit pool cap in engine cycles, 0 for the default cap */
+#define MK_CREDIT_CAP             0x38u
+#define MK_CREDIT_CAP_RESET       0x00000000u
+#define MK_CREDIT_CAP_WMASK       0x007FFFFFu
+
+/* CREDIT, credit pool, two's complement, read only */
+#define MK_CREDIT                 0x3Cu
+#define MK_CREDIT_RESET           0x00000000u
+#define MK_CREDIT_WMASK           0x00000000u
+
 /* RESTORE, one bit per set */
 #define MK_RESTORE                0x40u
 #define MK_RESTORE_RESET          0x00000000u
@@ -208,5 +218,39 @@
 #define MK_STATS_LEVEL_RESET      0x00000000u
 #define MK_STATS_LEVEL_WMASK      0x00000000u
 #define MK_STATS_DEPTH            16u
+
+/* Recovery slot s at MK_RECOVERY_BASE + MK_RSLOT_STRIDE * s */
+#define MK_RSLOT_STRIDE           0x100u
+#define MK_RSTATUS                0x00u
+#define MK_RSTATUS_STATE_MASK     0x00000007u
+#define MK_RSTATUS_TAG_SHIFT      16u
+#define MK_RSTATUS_TAG_MASK       0xFFFF0000u
+#define MK_RFIRST                 0x04u
+#define MK_RFIRST_FIRST_MASK      0x0000000Fu
+#define MK_RFIRST_LAST_SHIFT      4u
+#define MK_RFIRST_LAST_MASK       0x000000F0u
+#define MK_RFIRST_ITER_SHIFT      8u
+#define MK_RFIRST_ITER_MASK       0x0000FF00u
+#define MK_RFIRST_GLOBALS_SHIFT   16u
+#define MK_RFIRST_GLOBALS_MASK    0x00070000u
+#define MK_RFIRST_HAS_RESULT      (1u << 19)
+#define MK_RCMD                   0x08u
+#define MK_RCMD_OP_REDECODE       0x1u
+#define MK_RCMD_OP_RELEASE        0x2u
+#define MK_RCMD_SET_FIR           (1u << 8)
+#define MK_RCMD_SET_TARGET        (1u << 9)
+#define MK_RCMD_SET_ERASE         (1u << 10)
+#define MK_RCMD_SET_LIMITS        (1u << 11)
+#define MK_RERROR                 0x0Cu
+#define MK_RERROR_NONE            0u
+#define MK_RERROR_EMPTY           1u
+#define MK_RERROR_BUSY            2u
+#define MK_RERROR_CODE            3u
+#define MK_RERROR_OP              4u
+#define MK_RLIMITS                0x10u
+#define MK_RERASE                 0x14u
+#define MK_RWINDOW                0x18u
+#define MK_RTARGET                0x1Cu
+#define MK_RTAP(reader, tap)      (0x40u + 4u * (16u * (reader) + (tap)))
 
 #endif

@@ -87,6 +87,18 @@ with ``o_pslverr``. Access types are:
      - RO
      - 0
      - 15:0 ``COUNT`` of force-ended sectors (saturating)
+   * - ``0x38``
+     - ``CREDIT_CAP``
+     - RW
+     - 0
+     - 22:0 ``CAP``, the credit pool's cap in engine cycles, 0 for the
+       default cap
+   * - ``0x3C``
+     - ``CREDIT``
+     - RO
+     - 0
+     - 31:0 the credit pool in engine cycles, two's complement (the 24-bit
+       pool sign-extended)
    * - ``0x40``
      - ``RESTORE``
      - RW
@@ -157,3 +169,12 @@ The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
 ``FORCED`` come from the scheduler, and the statistics entries come from the
 commit unit. Until those units are connected, the counters stay at zero and the
 statistics FIFO stays empty.
+
+``CREDIT_CAP`` drives the scheduler's pool cap. The cap takes effect one
+cycle after the write completes, and a nonzero value replaces the default
+cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET`` (see the
+scheduler specification, "Credit pool"). Lowering the cap below the pool
+brings the pool down to the cap in the next cycle. ``CREDIT`` reads the pool
+of the cycle in which the access completes. It is 0 after reset and stays
+within −2\ :sup:`23` and the cap. A statistics entry of a recovery result has
+``RECOVERY`` set, as its status beat does.

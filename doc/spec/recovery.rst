@@ -254,6 +254,27 @@ results, and drops every output pulse. The scheduler must be reset with the
 unit, because a buffer that recovery held before the reset is free again
 in the scheduler's owner map after it.
 
+Channel connection
+------------------
+
+In the read path the unit takes the scheduler's handovers, releases, job
+requests and results directly. Its area port reaches the slot store, which
+gives it the area of every buffer whose owner is ``OWN_RECOVERY``, and the
+engine that runs a job reads the buffer (area, samples) and writes its
+decoded bits as it does for a record, through ``OWN_RJOB``. The scheduler's
+``o_dispatch_recovery`` drives the engine's ``i_dispatch_from_samples``.
+``mk_regs`` forwards every access of ``0x1000`` to ``0x1FFF`` that passes its
+alignment and strobe checks, and answers with the unit's data and error.
+
+The read path offers a result to ``mk_commit`` as a job with the recovery
+flag, has-data and decoded set when the status is ``OK``, and the seed of the
+buffer's area. It starts a result only when commit is idle, no record waits
+and the normal path holds no buffer and no open gate. A record that the
+scheduler starts while a result is on the stream is held in a one-entry
+register until commit is idle, and the commit's done of a result goes to
+``i_result_taken`` instead of the scheduler. The read stream rules are in the
+interface description, "Recovery".
+
 Tests
 -----
 
@@ -263,11 +284,14 @@ outcome, the area read, merge and writes of each ``SET_*`` combination,
 job results, result hand-off and releases, with random access timing and a
 reset in mid-traffic.
 
-Not built
----------
-
-The unit is not yet part of the read path. The register hook in
-``mk_regs`` (the region still answers every access with ``PSLVERR``), the
-slot store's area port for ``OWN_RECOVERY`` and ``OWN_RJOB`` buffers, the
-engine's start from samples for a job, and the insertion of results
-between normal sectors in ``mk_commit`` are not built.
+At the top, ``make test-rec_redecode`` fails a sector at the line by
+limiting its set to one LDPC iteration, then re-decodes it twice with the
+usual limit, checking the result records against the written payload, the
+slot registers, every command outcome that the channel can produce, the
+refused code load and the release. ``make test-rec_b2b`` commands a
+re-decode during back-to-back reads and checks that every normal record
+comes out in order, with no force-end, and the result exactly once.
+``make test-rec_reset`` resets the channel in mid-job and checks that the
+slots are cleared, that no result appears, and that recovery works again.
+The expected data is the written payload. The job's iteration count is not
+compared with the C model, which has no recovery jobs.

@@ -27,6 +27,8 @@ static const struct reg_line regs[] = {
     REG(IRQ_STATUS, "RO"),
     REG(OVERRUN, "RO"),
     REG(FORCED, "RO"),
+    REG(CREDIT_CAP, "RW"),
+    REG(CREDIT, "RO"),
     REG(RESTORE, "RW"),
     REG(SW_WRITTEN, "RO"),
     REG(ADAPT_CTRL, "RW"),
