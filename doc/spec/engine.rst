@@ -440,6 +440,6 @@ aborts in the other phases are checked against the stated cycle rules only.
 No committed top-level test runs a global iteration, because the round-trip
 tests program a global limit of 0. So no test checks that the area the read
 path writes drives a global pass correctly, and the unit tests take their
-area words from the model or the testbench. Dispatches from samples are not
-yet issued by the scheduler, which ties ``i_dispatch_from_samples`` low until
-recovery jobs use it.
+area words from the model or the testbench. The scheduler's
+``o_dispatch_recovery`` drives ``i_dispatch_from_samples``, so only recovery
+jobs dispatch from samples.

@@ -744,13 +744,6 @@ sector at its own sync mark.
 Not built
 ---------
 
-* Recovery in the read path. The scheduler runs recovery jobs as
-  specified above, and ``mk_recovery`` is built and tested alone, but the
-  read path does not instantiate it yet. It ties ``i_rjob_request`` low and
-  releases every recovery buffer at once, and the slot store does not yet
-  route ``OWN_RJOB`` buffers to their engine.
 * The engine side of global iterations. ``o_global_ok`` is computed and
   checked here, but the engine in this tree does not yet start global
   iterations, so the read path ties ``i_global_start`` low.
-* The ``CREDIT_CAP`` register. The read path ties ``i_credit_cap`` to zero,
-  so the pool always uses the default cap.

@@ -184,6 +184,41 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
 
+Recovery and credit tests
+-------------------------
+
+These tests use the round-trip tasks at 23 dB. A sector fails at the line on
+a set whose back-end row limits the decoder to one LDPC iteration, and the
+test requires the failure, since otherwise it shows nothing. A re-decode then
+runs with ``RLIMITS`` set to 20 iterations and ``SET_LIMITS``. The expected
+result is the written payload with ``OK``, the recovery flag and an energy of
+zero. Statuses and register values follow the recovery specification and the
+interface description. The job's iteration count is compared only with
+``RFIRST``, because the model has no recovery jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-rec_redecode``
+     - The empty region, unmapped words, settings registers, a refused code
+       load while a slot is held, ``OP``, ``EMPTY`` and ``BUSY`` outcomes, two
+       re-decodes of one slot, a release and a release of the empty slot
+   * - ``make test-rec_b2b``
+     - A re-decode commanded 100 cycles into the first of three back-to-back
+       pairs on another set. Every normal record comes out ``OK`` in gate
+       order, the result exactly once, and ``FORCED`` stays zero
+   * - ``make test-rec_reset``
+     - Reset while the job runs, every slot register read from the first
+       cycle after reset, no result on the stream, then a new failure held
+       and re-decoded
+   * - ``make test-top_credit``
+     - ``CREDIT_CAP`` and ``CREDIT`` reset values and access types, the pool
+       polled during a read under a cap of 64 (never above the cap, below
+       zero once the engine runs) and under the default cap, an idle pool
+       lowered to a new cap, and reset
+
 Read runs checked against the model
 -----------------------------------
 

@@ -42,7 +42,7 @@ in use at a time. The table gives each unit and its verification.
 | Slot store | `mk_slot_store` | yes | top-level round-trip tests (`test-rt_*`) |
 | Commit | `mk_commit` | yes | top-level round-trip tests (`test-rt_*`) |
 | Detector adaptation | `mk_det_adapt` | no | |
-| Recovery | `mk_recovery` | no | |
+| Recovery | `mk_recovery` | yes | `test-recovery` alone, `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset` at the top |
 | Servo | `mk_servo` | no | |
 
 ## Measured results
@@ -80,7 +80,6 @@ Features not built yet:
   adapted values. The registers already accept write-back.
 - Global iterations. Engines decode the first-pass LLRs only, and the
   engine's own FIR and detector are not instantiated.
-- Recovery (`mk_recovery`). Buffers handed to recovery are given back at once.
 - Servo (`mk_servo`). The servo stream is held idle and a servo gate only
   broadcasts its zone set.
 - Thermal-asperity and drop-out detection. Every erasure flag is zero.
