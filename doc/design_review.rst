@@ -129,10 +129,9 @@ result, the fix now in the design, and the test or run that covers it.
      - A running recovery job is aborted and requeued whenever a normal
        sector is ready and no engine is free.
      - ``test-sched_directed`` (a job yields its engine to a ready sector and
-       runs again), ``test-sched_random``, and the job ownership in
-       ``make formal``. The top-level test that commands recovery during
-       back-to-back reads does not exist yet, because recovery is not in the
-       read path.
+       runs again), ``test-sched_random``, the job ownership in
+       ``make formal``, and ``test-rec_b2b`` (recovery commanded during
+       back-to-back reads, no force-end, the result delivered once).
    * - S1
      - After a late write word, the intake shifts every later word and every
        later sector by one word, with good parity, CRC and status. An

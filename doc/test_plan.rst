@@ -98,6 +98,14 @@ is written with the unit.
        results, with a reset in mid-traffic
      - ``test-recovery``
      - R11, unit only
+   * - Recovery at the top: a sector failed at the line and re-decoded, command
+       outcomes, release and re-command, a job during back-to-back reads, reset
+       in mid-job
+     - ``test-rec_redecode``, ``test-rec_b2b``, ``test-rec_reset``
+     - R11
+   * - Credit pool cap and read-back registers
+     - ``test-top_credit``
+     - interface
    * - Commit cycle timing without backpressure
      - ``test-commit_timing``
      - throughput model

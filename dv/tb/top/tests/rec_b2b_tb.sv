@@ -43,6 +43,12 @@ module rec_b2b_tb;
   localparam int JOB_ITER_LIMIT = 20;
 
   logic [DATA_W-1:0] data[$];
+  int job_dispatches = 0;
+
+  // Count job dispatches, so that a restarted job shows in the log
+  always @(negedge h.clk iff active) begin
+    if (|h.dut.u_read.dispatch_valid && h.dut.u_read.dispatch_recovery) job_dispatches++;
+  end
 
   // Take the next record off the read stream
   task automatic next_record(input string name, input int limit, output logic [DATA_W-1:0] beats[$],
@@ -179,7 +185,9 @@ module rec_b2b_tb;
     h.wait_cycles(10);
     h.read_expect(SLOT0 + RSTATUS, {TAG, 13'd0, 3'(STATE_HELD)});
     rt.expect_quiet(20000);
-    h.note($sformatf("rec_b2b: %0d normal records and %0d result", normals, results));
+    h.note($sformatf(
+           "rec_b2b: %0d normal records, %0d result, %0d job dispatches", normals, results, job_dispatches
+           ));
     h.note("rec_b2b: PASS");
     $finish;
   end

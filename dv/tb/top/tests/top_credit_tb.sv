@@ -46,7 +46,7 @@ module top_credit_tb;
     fork
       poll_credit();
       begin
-        rt.play(name, SET_NORMAL, tag, 0);
+        rt.play("credit", SET_NORMAL, tag, 0);
         rt.expect_record(name, tag, rt.STATUS_OK, data);
         h.wait_cycles(200);
         polling = 1'b0;
