@@ -206,9 +206,11 @@ interface description. The job's iteration count is compared only with
        load while a slot is held, ``OP``, ``EMPTY`` and ``BUSY`` outcomes, two
        re-decodes of one slot, a release and a release of the empty slot
    * - ``make test-rec_b2b``
-     - A re-decode commanded 100 cycles into the first of three back-to-back
-       pairs on another set. Every normal record comes out ``OK`` in gate
-       order, the result exactly once, and ``FORCED`` stays zero
+     - Two held sectors re-decoded, commanded 4,000 cycles into the first of
+       three back-to-back pairs on another set, so that both engines run jobs
+       when its first sector becomes ready. At least one job must be aborted
+       and run again, every normal record comes out ``OK`` in gate order, each
+       result exactly once, and ``FORCED`` stays zero
    * - ``make test-rec_reset``
      - Reset while the job runs, every slot register read from the first
        cycle after reset, no result on the stream, then a new failure held

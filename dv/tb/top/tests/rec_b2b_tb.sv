@@ -14,6 +14,7 @@ module rec_b2b_tb;
   localparam int SET_NORMAL = 4;
   localparam int PAIRS = 3;
   localparam int SEED_PAIRS = 7401;
+  localparam int JOB_DELAY = 4000;
   localparam logic [15:0] SCRAMBLER = 16'h1D2C;
   localparam logic [63:0] SEED_PAYLOAD = 64'h52D7_00EC_0DE0_0001;
   localparam int SEED_CHANNEL = 7301;
@@ -44,10 +45,13 @@ module rec_b2b_tb;
 
   logic [DATA_W-1:0] data[$];
   int job_dispatches = 0;
+  int aborts = 0;
+  bit results_seen[2] = '{1'b0, 1'b0};
 
-  // Count job dispatches, so that a restarted job shows in the log
+  // Count job dispatches and aborts, so that a restarted job shows
   always @(negedge h.clk iff active) begin
     if (|h.dut.u_read.dispatch_valid && h.dut.u_read.dispatch_recovery) job_dispatches++;
+    if (|h.dut.u_read.abort) aborts++;
   end
 
   // Take the next record off the read stream
@@ -118,21 +122,26 @@ module rec_b2b_tb;
     rt.zone_write(SET_STARVED, 25, row);
     rt.load("code_23x152");
 
-    // Fail a sector at the line and hold it
+    // Fail a sector twice at the line and hold it in both slots
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
     rt.render("starved", $sformatf(
               "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
               ));
-    rt.play("starved", SET_STARVED, TAG, 0);
-    next_record("line", 200000, beats, status);
-    line_status = int'(status[19:16]);
-    if (line_status == 0) h.fail("the starved line decode passed, so the test shows nothing");
+    for (int s = 0; s < 2; s++) begin
+      rt.play("starved", SET_STARVED, TAG + 16'(s), 0);
+      next_record($sformatf("line%0d", s), 200000, beats, status);
+      line_status = int'(status[19:16]);
+      if (line_status == 0) h.fail("the starved line decode passed, so the test shows nothing");
+    end
     h.wait_cycles(10);
     h.read_expect(SLOT0 + RSTATUS, {TAG, 13'd0, 3'(STATE_HELD)});
+    h.read_expect(SLOT1 + RSTATUS, {TAG + 16'd1, 13'd0, 3'(STATE_HELD)});
     h.write_ok(SLOT0 + RLIMITS, 32'(JOB_ITER_LIMIT));
+    h.write_ok(SLOT1 + RLIMITS, 32'(JOB_ITER_LIMIT));
 
-    // Command the re-decode just after the first gate of back-to-back pairs rises
+    // Command both re-decodes 4,000 cycles into the first of the back-to-back pairs, so that both
+    // engines run jobs when its first sector becomes ready about 8,300 cycles after its gate rises
     expected_tags = {};
     for (int p = 0; p < PAIRS; p++) begin
       string name;
@@ -148,23 +157,25 @@ module rec_b2b_tb;
         rt.play(name, SET_NORMAL, 16'hB200 + 16'(2 * p), 0, 24, 16'hB201 + 16'(2 * p), 1'b1);
         if (p == 0) begin
           wait (h.rd_gate);
-          h.wait_cycles(100);
+          h.wait_cycles(JOB_DELAY);
           command(SLOT0, CMD_REDECODE_LIMITS, ERR_NONE);
-          h.note("rec_b2b: re-decode commanded during the first read gate");
+          command(SLOT1, CMD_REDECODE_LIMITS, ERR_NONE);
+          h.note("rec_b2b: both re-decodes commanded during the first read gate");
         end
       join
     end
 
-    // Every normal record in gate order, the result exactly once between records
+    // Every normal record in gate order, each result exactly once between records
     results = 0;
     normals = 0;
-    while (normals < 2 * PAIRS || results == 0) begin
+    while (normals < 2 * PAIRS || results < 2) begin
       next_record($sformatf("record%0d", normals + results), 400000, beats, status);
       if (status[20]) begin
+        if (status[15:0] === TAG && !results_seen[0]) results_seen[0] = 1'b1;
+        else if (status[15:0] === TAG + 16'd1 && !results_seen[1]) results_seen[1] = 1'b1;
+        else h.fail($sformatf("unexpected or repeated result 0x%016x", status));
+        if (status[19:16] !== 4'd0) h.fail($sformatf("result status beat 0x%016x", status));
         results++;
-        if (status[15:0] !== TAG || status[19:16] !== 4'd0)
-          h.fail($sformatf("result status beat 0x%016x", status));
-        if (results > 1) h.fail("a second result record for one command");
       end else begin
         if (normals >= 2 * PAIRS) h.fail("an unexpected normal record");
         if (status[15:0] !== expected_tags[normals] || status[19:16] !== 4'd0)
@@ -180,13 +191,19 @@ module rec_b2b_tb;
       foreach (beats[k]) if (beats[k] !== data[k]) h.fail($sformatf("data beat %0d differs", k));
     end
 
-    // No force-end, and the slot is held again
+    // No force-end, a job gave its engine up and ran again, and both slots are held again
     h.read_expect(FORCED, '0);
+    if (job_dispatches < 3) h.fail($sformatf("%0d job dispatches, so no job was aborted", job_dispatches));
     h.wait_cycles(10);
     h.read_expect(SLOT0 + RSTATUS, {TAG, 13'd0, 3'(STATE_HELD)});
+    h.read_expect(SLOT1 + RSTATUS, {TAG + 16'd1, 13'd0, 3'(STATE_HELD)});
     rt.expect_quiet(20000);
     h.note($sformatf(
-           "rec_b2b: %0d normal records, %0d result, %0d job dispatches", normals, results, job_dispatches
+           "rec_b2b: %0d normal records, %0d results, %0d job dispatches, %0d aborts",
+           normals,
+           results,
+           job_dispatches,
+           aborts
            ));
     h.note("rec_b2b: PASS");
     $finish;
