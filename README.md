@@ -152,3 +152,13 @@ Weaknesses found and left:
   line pass at once), the new sector ends itself as `FORCED`.
 - A buffer freed by a commit in the same cycle as a sync mark is not seen,
   so a sector can be force-ended one cycle early.
+- A recovery result starts on the read stream only while no gate is open and
+  no sector is on its way to the stream, but a record that becomes ready
+  while a result streams (a short gate without a sync mark, or a long hold
+  of `TREADY`) waits for the result's status beat.
+- The top-level recovery tests check results against the written payload
+  and the specification's statuses only. The C model has no recovery jobs,
+  so a job's iteration count is not compared with it.
+- `RERROR` code `CODE` cannot occur in the channel, because a code load is
+  refused while a recovery slot holds a buffer. Only `test-recovery` reaches
+  it.
