@@ -72,6 +72,13 @@ entries, FIFO removals, ``LOAD`` and ``COMMIT``). ``o_pready``,
 read that had to wait for the broadcast, described below. A flag that
 follows reset keeps the block from taking an access in the cycle reset rises.
 
+An access to ``0x1000`` to ``0x1FFF`` that is aligned and, for a write, has
+every strobe bit set goes to the recovery unit in *S* + 1 (``o_rec_valid``
+with the write flag, the low 12 address bits and the data). The unit answers
+in *S* + 2, and ``o_prdata`` and ``o_pslverr`` take its data and error in
+that cycle. ``CREDIT_CAP`` drives ``o_credit_cap`` from its register, and a
+read of ``CREDIT`` returns ``i_credit`` of *S* + 1, sign-extended.
+
 Zone set storage
 ----------------
 
