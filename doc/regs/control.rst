@@ -175,6 +175,6 @@ cycle after the write completes, and a nonzero value replaces the default
 cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET`` (see the
 scheduler specification, "Credit pool"). Lowering the cap below the pool
 brings the pool down to the cap in the next cycle. ``CREDIT`` reads the pool
-of the cycle in which the access completes. It is 0 after reset and stays
+as it is in the first access cycle, one cycle before ``o_pready``. It is 0 after reset and stays
 within −2\ :sup:`23` and the cap. A statistics entry of a recovery result has
 ``RECOVERY`` set, as its status beat does.
