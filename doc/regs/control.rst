@@ -170,11 +170,12 @@ The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
 commit unit. Until those units are connected, the counters stay at zero and the
 statistics FIFO stays empty.
 
-``CREDIT_CAP`` drives the scheduler's pool cap. The cap takes effect one
-cycle after the write completes, and a nonzero value replaces the default
-cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET`` (see the
-scheduler specification, "Credit pool"). Lowering the cap below the pool
-brings the pool down to the cap in the next cycle. ``CREDIT`` reads the pool
+``CREDIT_CAP`` drives the scheduler's pool cap. A nonzero value replaces
+the default cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET``
+(see the scheduler specification, "Credit pool"). The pool obeys a written
+cap from the second cycle after the write completes, so a pool above the new
+cap is brought down to it then, and a ``CREDIT`` read that follows the write
+already sees the result. ``CREDIT`` reads the pool
 as it is in the first access cycle, one cycle before ``o_pready``. It is 0 after reset and stays
 within −2\ :sup:`23` and the cap. A statistics entry of a recovery result has
 ``RECOVERY`` set, as its status beat does.
