@@ -288,7 +288,9 @@ At the top, ``make test-rec_redecode`` fails a sector at the line by
 limiting its set to one LDPC iteration, then re-decodes it twice with the
 usual limit, checking the result records against the written payload, the
 slot registers, every command outcome that the channel can produce, the
-refused code load and the release. ``make test-rec_b2b`` commands a
+refused code load and the release. It also re-decodes with every tap at zero,
+which must fail, and with the set's own taps and target, which must decode,
+so that ``SET_FIR`` and ``SET_TARGET`` reach the engine. ``make test-rec_b2b`` commands a
 re-decode during back-to-back reads and checks that every normal record
 comes out in order, with no force-end, and the result exactly once.
 ``make test-rec_reset`` resets the channel in mid-job and checks that the

@@ -283,7 +283,10 @@ interface description. The job's iteration count is compared only with
    * - ``make test-rec_redecode``
      - The empty region, unmapped words, settings registers, a refused code
        load while a slot is held, ``OP``, ``EMPTY`` and ``BUSY`` outcomes, two
-       re-decodes of one slot, a release and a release of the empty slot
+       re-decodes of one slot, a re-decode with every tap at zero (which must
+       fail), one with the set's own taps and target written to ``RTAP`` and
+       ``RTARGET`` (which must decode), a release and a release of the empty
+       slot
    * - ``make test-rec_b2b``
      - Two held sectors re-decoded, commanded 4,000 cycles into the first of
        three back-to-back pairs on another set, so that both engines run jobs

@@ -125,9 +125,9 @@ module rec_b2b_tb;
     // Fail a sector twice at the line and hold it in both slots
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
-    rt.render("starved", $sformatf(
-              "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
-              ));
+    rt.render(
+        "starved", $sformatf(
+        "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
     for (int s = 0; s < 2; s++) begin
       rt.play("starved", SET_STARVED, TAG + 16'(s), 0);
       next_record($sformatf("line%0d", s), 200000, beats, status);
@@ -193,7 +193,8 @@ module rec_b2b_tb;
 
     // No force-end, a job gave its engine up and ran again, and both slots are held again
     h.read_expect(FORCED, '0);
-    if (job_dispatches < 3) h.fail($sformatf("%0d job dispatches, so no job was aborted", job_dispatches));
+    if (job_dispatches < 3)
+      h.fail($sformatf("%0d job dispatches, so no job was aborted", job_dispatches));
     h.wait_cycles(10);
     h.read_expect(SLOT0 + RSTATUS, {TAG, 13'd0, 3'(STATE_HELD)});
     h.read_expect(SLOT1 + RSTATUS, {TAG + 16'd1, 13'd0, 3'(STATE_HELD)});

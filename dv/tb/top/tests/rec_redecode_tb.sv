@@ -34,7 +34,10 @@ module rec_redecode_tb;
 
   // Commands and outcomes
   localparam logic [31:0] CMD_REDECODE_LIMITS = 32'h0000_0801;
+  localparam logic [31:0] CMD_REDECODE_FIR = 32'h0000_0101;
+  localparam logic [31:0] CMD_REDECODE_ALL = 32'h0000_0B01;
   localparam logic [31:0] CMD_RELEASE = 32'h0000_0002;
+  localparam int TAPS = 16;
   localparam int ERR_NONE = 0;
   localparam int ERR_EMPTY = 1;
   localparam int ERR_BUSY = 2;
@@ -104,8 +107,8 @@ module rec_redecode_tb;
     if (beats.size() != DATA_BEATS) h.fail($sformatf("%s has %0d data beats", name, beats.size()));
     foreach (beats[k]) begin
       if (beats[k] !== data[k]) begin
-        h.fail($sformatf("%s data beat %0d is 0x%016x, expected 0x%016x", name, k, beats[k],
-                         data[k]));
+        h.fail($sformatf("%s data beat %0d is 0x%016x, expected 0x%016x", name, k, beats[k], data[k]
+               ));
       end
     end
 
@@ -124,6 +127,8 @@ module rec_redecode_tb;
     logic [DATA_W-1:0] status;
     logic [127:0] row;
     logic [31:0] value;
+    logic [3*128-1:0] fir;
+    logic [3:0] last;
     int line_status;
 
     wait (active);
@@ -172,9 +177,9 @@ module rec_redecode_tb;
     // Write and read the sector on the starved set
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
-    rt.render("starved", $sformatf(
-              "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
-              ));
+    rt.render(
+        "starved", $sformatf(
+        "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
     rt.play("starved", SET_STARVED, TAG, 0);
     next_record("line", 200000, beats, status);
     line_status = int'(status[19:16]);
@@ -214,6 +219,33 @@ module rec_redecode_tb;
     h.note("rec_redecode: second re-decode");
     command(SLOT0, CMD_REDECODE_LIMITS, ERR_NONE);
     expect_result("result_2", line_status);
+
+    // Re-decode with every FIR tap at zero, which leaves the engine nothing to decode from
+    h.note("rec_redecode: re-decode with zero taps");
+    command(SLOT0, CMD_REDECODE_FIR, ERR_NONE);
+    next_record("zero_taps", 400000, beats, status);
+    if (status[15:0] !== TAG || status[20] !== 1'b1 || status[19:16] === 4'd0)
+      h.fail($sformatf("zero-tap result status beat 0x%016x, expected a failure", status));
+    if (beats.size() != ((status[19:16] == 4'd3) ? DATA_BEATS : 0))
+      h.fail($sformatf("zero-tap result has %0d data beats", beats.size()));
+
+    // A job that ended OK but fails its CRC shows OK in LAST and CRC on the stream
+    last = (status[19:16] == 4'd3) ? 4'd0 : status[19:16];
+    h.wait_cycles(4);
+    h.read_expect(SLOT0 + RFIRST, {
+                  12'd0, 1'b1, 3'(status[23:21]), status[31:24], last, 4'(line_status)});
+
+    // Write the set's own taps and target and re-decode with all of them
+    fir = {
+      rt.zone_image[SET_STARVED][ZROW_FIR+2],
+      rt.zone_image[SET_STARVED][ZROW_FIR+1],
+      rt.zone_image[SET_STARVED][ZROW_FIR]
+    };
+    for (int j = 0; j < 2 * TAPS; j++) h.write_ok(SLOT0 + RTAP + 16'(4 * j), 32'(fir[12*j+:12]));
+    h.write_ok(SLOT0 + RTARGET, 32'(rt.zone_image[SET_STARVED][ZROW_TARGET][15:0]));
+    h.note("rec_redecode: re-decode with the set's taps and target");
+    command(SLOT0, CMD_REDECODE_ALL, ERR_NONE);
+    expect_result("result_3", line_status);
 
     // Release and check the slot is empty again
     command(SLOT0, CMD_RELEASE, ERR_NONE);

@@ -108,9 +108,9 @@ module rec_reset_tb;
     // Fail a sector at the line and hold it
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
-    rt.render("starved", $sformatf(
-              "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
-              ));
+    rt.render(
+        "starved", $sformatf(
+        "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
     rt.play("starved", SET_STARVED, TAG, 0);
     next_record("line", 200000, beats, status);
     line_status = int'(status[19:16]);
@@ -156,7 +156,8 @@ module rec_reset_tb;
     if (status[15:0] !== TAG + 1'b1 || status[20] !== 1'b1 || status[19:16] !== 4'd0)
       h.fail($sformatf("result status beat 0x%016x", status));
     if (beats.size() != DATA_BEATS) h.fail("the result lacks its data beats");
-    foreach (beats[k]) if (beats[k] !== data[k]) h.fail($sformatf("result data beat %0d differs", k));
+    foreach (beats[k])
+    if (beats[k] !== data[k]) h.fail($sformatf("result data beat %0d differs", k));
     h.read_expect(FORCED, '0);
     rt.expect_quiet(20000);
     h.note("rec_reset: PASS");

@@ -30,7 +30,8 @@ module top_credit_tb;
     logic [31:0] value;
     while (polling) begin
       h.read_ok(CREDIT, value);
-      if (value[31:24] !== {8{value[23]}}) h.fail($sformatf("CREDIT 0x%08x not sign-extended", value));
+      if (value[31:24] !== {8{value[23]}})
+        h.fail($sformatf("CREDIT 0x%08x not sign-extended", value));
       if (cap_now != 0 && int'(signed'(value)) > cap_now)
         h.fail($sformatf("CREDIT %0d above the cap %0d", int'(signed'(value)), cap_now));
       if (reads == 0 || int'(signed'(value)) < lowest) lowest = int'(signed'(value));
@@ -41,7 +42,7 @@ module top_credit_tb;
 
   // Read one sector while polling the pool
   task automatic read_polled(input string name, input logic [TAG_W-1:0] tag);
-    reads = 0;
+    reads   = 0;
     polling = 1'b1;
     fork
       poll_credit();
@@ -52,7 +53,8 @@ module top_credit_tb;
         polling = 1'b0;
       end
     join
-    h.note($sformatf("top_credit: %s, %0d pool reads from %0d to %0d", name, reads, lowest, highest));
+    h.note($sformatf("top_credit: %s, %0d pool reads from %0d to %0d", name, reads, lowest, highest
+           ));
   endtask
 
   initial begin
@@ -77,9 +79,9 @@ module top_credit_tb;
     rt.load("code_23x152");
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("credit", SET_NORMAL, 16'hC400, data);
-    rt.render("credit", $sformatf(
-              "--bits-file %s/credit.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
-              ));
+    rt.render(
+        "credit", $sformatf(
+        "--bits-file %s/credit.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
     cap_now = SMALL_CAP;
     h.write_ok(CREDIT_CAP, 32'(SMALL_CAP));
     read_polled("capped", 16'hC401);
