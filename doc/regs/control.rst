@@ -87,6 +87,18 @@ with ``o_pslverr``. Access types are:
      - RO
      - 0
      - 15:0 ``COUNT`` of force-ended sectors (saturating)
+   * - ``0x38``
+     - ``CREDIT_CAP``
+     - RW
+     - 0
+     - 22:0 ``CAP``, the credit pool's cap in engine cycles, 0 for the
+       default cap
+   * - ``0x3C``
+     - ``CREDIT``
+     - RO
+     - 0
+     - 31:0 the credit pool in engine cycles, two's complement (the 24-bit
+       pool sign-extended)
    * - ``0x40``
      - ``RESTORE``
      - RW
@@ -188,3 +200,13 @@ The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
 ``FORCED`` come from the scheduler, and the statistics entries come from the
 commit unit. Until those units are connected, the counters stay at zero and the
 statistics FIFO stays empty.
+
+``CREDIT_CAP`` drives the scheduler's pool cap. A nonzero value replaces
+the default cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET``
+(see the scheduler specification, "Credit pool"). The pool obeys a written
+cap from the second cycle after the write completes, so a pool above the new
+cap is brought down to it then, and a ``CREDIT`` read that follows the write
+already sees the result. ``CREDIT`` reads the pool
+as it is in the first access cycle, one cycle before ``o_pready``. It is 0 after reset and stays
+within −2\ :sup:`23` and the cap. A statistics entry of a recovery result has
+``RECOVERY`` set, as its status beat does.

@@ -444,6 +444,6 @@ Not verified
 The model vectors have one reader and abort only while the decoder runs, so
 aborts in the other phases are checked against the stated cycle rules only.
 The top-level test runs one global iteration per sector on a single reader
-and does not compare the engine's fields with the model. Dispatches from
-samples are not yet issued by the scheduler, which ties
-``i_dispatch_from_samples`` low until recovery jobs use it.
+and does not compare the engine's fields with the model. The scheduler's
+``o_dispatch_recovery`` drives ``i_dispatch_from_samples``, so only recovery
+jobs dispatch from samples.

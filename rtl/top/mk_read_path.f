@@ -67,4 +67,6 @@ rtl/servo/mk_servo_dft.sv
 rtl/servo/mk_servo_pes.sv
 rtl/servo/mk_servo_out.sv
 rtl/servo/mk_servo.sv
+rtl/recovery/mk_recovery_pkg.sv
+rtl/recovery/mk_recovery.sv
 rtl/top/mk_read_path.sv

@@ -42,7 +42,7 @@ in use at a time. The table gives each unit and its verification.
 | Slot store | `mk_slot_store` | yes | top-level round-trip tests (`test-rt_*`) |
 | Commit | `mk_commit` | yes | top-level round-trip tests (`test-rt_*`) |
 | Detector adaptation | `mk_det_adapt` | no | |
-| Recovery | `mk_recovery` | no | |
+| Recovery | `mk_recovery` | yes | `test-recovery` alone, `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset` at the top |
 | Servo | `mk_servo` | no | |
 
 ## Measured results
@@ -82,7 +82,6 @@ Features not built yet:
   adapted values. The registers already accept write-back.
 - Global iterations. Engines decode the first-pass LLRs only, and the
   engine's own FIR and detector are not instantiated.
-- Recovery (`mk_recovery`). Buffers handed to recovery are given back at once.
 - Servo (`mk_servo`). The servo stream is held idle and a servo gate only
   broadcasts its zone set.
 - The erasure FIFO (`ERASE_STAT`, `ERASE_LEVEL`) with each sector's
@@ -162,3 +161,13 @@ Weaknesses found and left:
   line pass at once), the new sector ends itself as `FORCED`.
 - A buffer freed by a commit in the same cycle as a sync mark is not seen,
   so a sector can be force-ended one cycle early.
+- A recovery result starts on the read stream only while no gate is open and
+  no sector is on its way to the stream, but a record that becomes ready
+  while a result streams (a short gate without a sync mark, or a long hold
+  of `TREADY`) waits for the result's status beat.
+- The top-level recovery tests check results against the written payload
+  and the specification's statuses only. The C model has no recovery jobs,
+  so a job's iteration count is not compared with it.
+- `RERROR` code `CODE` cannot occur in the channel, because a code load is
+  refused while a recovery slot holds a buffer. Only `test-recovery` reaches
+  it.
