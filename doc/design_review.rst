@@ -30,8 +30,9 @@ result, the fix now in the design, and the test or run that covers it.
      - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),
        ``test-sched_directed``, ``test-sched_random`` and
        ``test-sched_replay_held`` (the model's run with the read stream held
-       off for nine sector times, at the scheduler alone). The top-level
-       test with the read stream held off does not exist yet.
+       off for nine sector times, at the scheduler alone), and
+       ``test-rt_held`` (the same run through the whole channel, both
+       force-ends and every record equal to the model).
    * - R2
      - An engine reports completion for a sector in the cycle it is
        force-ended, or a new sector is dispatched to an engine still draining
@@ -50,9 +51,10 @@ result, the fix now in the design, and the test or run that covers it.
      - high
      - A sector's back-end parameters are written into its slot's parameter
        area, and engines and commit read only that.
-     - The read path keeps each record's back-end fields from its gate's
-       broadcast and writes the parameter area from that copy at line end.
-       No test compares a sector decoded after a zone write yet.
+     - ``test-rt_zone_write`` (12 back-to-back sectors on one set with both
+       engines busy and the set rewritten after each gate, every record
+       equal to the model), ``test-engine_global`` (every parameter taken
+       from the area).
    * - R4
      - With a 128-bit preamble and tolerance 2, a false SM1 ending at bit 80
        falls inside the window and shifts the codeword by 48 bits.
@@ -95,9 +97,10 @@ result, the fix now in the design, and the test or run that covers it.
        it, and a pool cap of SLOTS − ENGINES − 2 budgets by default.
      - ``test-sched_directed`` (deadline expiry while decoding and while
        waiting), ``test-sched_random`` (global iterations held back by the
-       pool, the deadline and the limit, each alone). The 48-sector
-       throughput run and the run of hard sectors without force-ends do not
-       exist yet.
+       pool, the deadline and the limit, each alone), ``test-rt_throughput``
+       (48 back-to-back sectors, no force-end) and ``test-rt_deadline`` (a
+       run of hard sectors at 18 dB with the controller reading, sectors
+       ended at their deadlines and no force-end).
    * - R8
      - The encoder must find each arriving column's blocks in a layer-ordered
        list, which is a RAM search, or wait for all data.
@@ -121,7 +124,8 @@ result, the fix now in the design, and the test or run that covers it.
      - medium
      - The budget table uses 7.867 bits per cycle, and the per-sector credit
        is derived from the zone's sector cycles at +0.3%.
-     - The throughput run does not exist yet.
+     - ``test-rt_throughput`` (48 sectors at ratio 1.02 with +0.3%, budget
+       9,902 cycles per sector from the zone's sector time).
    * - R11
      - A recovery job with six global iterations holds an engine for about
        eight sector times during back-to-back reads.
@@ -166,9 +170,12 @@ result, the fix now in the design, and the test or run that covers it.
      - Each unit copies its fields to holding registers when the sector's
        last bit passes it, and the parameter area is written from those
        copies.
-     - Fixed for every field the back end uses now (seed and limits), which
-       each record keeps from its gate's broadcast. The adaptive fields wait
-       for global iterations, which are not built.
+     - ``test-rt_zone_write`` and ``test-rt_adapt_switch``. Seed and limits
+       come from each record's own broadcast, the detector fields from the
+       detector adaptation's capture at the sector's stop beat, and the taps
+       and target from the equalizer's capture at the gate's close, so the
+       read gate must close before the sector's stop beat leaves the line
+       detector (an assertion checks it).
    * - S5
      - The acquisition latency omitted the interpolator's pipeline, so the
        second correction landed after bit 96 at ratio 1.02 and the first
