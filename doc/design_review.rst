@@ -77,9 +77,9 @@ result, the fix now in the design, and the test or run that covers it.
        broadcast of the same set reaches it.
      - ``test-top_regs`` (flags, restore, write-back skipping, copy flag of
        every row), ``test-eq_lms`` and ``test-det_adapt`` (live values kept,
-       programmed copy reloaded, superseded write-back dropped). The
-       top-level test with restore and a software write in mid-gate is not
-       written yet.
+       programmed copy reloaded, superseded write-back dropped) and
+       ``test-rt_adapt_rules`` (back-to-back gates on one set with restore
+       and with a software write in mid-gate).
    * - R6
      - Correcting phase at the first estimate and loading the integrator at
        the second leaves 26% timing error at bit 96 at ratio 1.02.
