@@ -10,8 +10,9 @@ module mk_det_sched_formal
 
   logic alive;
   logic [CNT_W-1:0] edge_index;
+  logic [CNT_W-1:0] edge_nxt;
   logic [SUBS-1:0] write;
-  logic [STORE_ADDR_W-1:0] write_addr;
+  logic [SUBS-1:0][STORE_ADDR_W-1:0] write_addr;
   logic [SUBS-1:0] read;
   logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr;
   logic out_first;
@@ -23,6 +24,7 @@ module mk_det_sched_formal
       .i_rst_n     (i_rst_n),
       .o_alive     (alive),
       .o_edge      (edge_index),
+      .o_edge_nxt  (edge_nxt),
       .o_write     (write),
       .o_write_addr(write_addr),
       .o_read      (read),

@@ -28,6 +28,7 @@ module mk_det
   // Schedule
   logic alive;
   logic [CNT_W-1:0] edge_index;
+  logic [CNT_W-1:0] edge_nxt;
   logic beat_valid;
   logic out_first;
   logic [SUB_W-1:0] out_sub;
@@ -35,7 +36,7 @@ module mk_det
   // Branch metric store
   det_word_t bm_word;
   logic [SUBS-1:0] write;
-  logic [STORE_ADDR_W-1:0] write_addr;
+  logic [SUBS-1:0][STORE_ADDR_W-1:0] write_addr;
   logic [SUBS-1:0] read;
   logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr;
   logic [SUBS-1:0][WORD_W-1:0] read_data;
@@ -53,6 +54,7 @@ module mk_det
       .i_rst_n     (i_rst_n),
       .o_alive     (alive),
       .o_edge      (edge_index),
+      .o_edge_nxt  (edge_nxt),
       .o_write     (write),
       .o_write_addr(write_addr),
       .o_read      (read),
@@ -85,7 +87,7 @@ module mk_det
     ) u_store (
         .i_clk  (i_clk),
         .i_we   (write[r]),
-        .i_waddr(write_addr),
+        .i_waddr(write_addr[r]),
         .i_wdata(bm_word),
         .i_re   (read[r]),
         .i_raddr(read_addr[r]),
@@ -99,7 +101,7 @@ module mk_det
         .SUB(j)
     ) u_sub (
         .i_clk      (i_clk),
-        .i_edge     (edge_index),
+        .i_edge_nxt (edge_nxt),
         .i_word_own (read_data[j]),
         .i_word_prev(read_data[(j+SUBS-1)%SUBS]),
         .i_word_next(read_data[(j+1)%SUBS]),

@@ -10,12 +10,13 @@ module mk_det_sched
     // Slot count from the second edge after reset
     output logic             o_alive,
     output logic [CNT_W-1:0] o_edge,
+    output logic [CNT_W-1:0] o_edge_nxt,
 
     // Branch metric store ports, one store per sub-detector
-    output logic [        SUBS-1:0]                   o_write,
-    output logic [STORE_ADDR_W-1:0]                   o_write_addr,
-    output logic [        SUBS-1:0]                   o_read,
-    output logic [        SUBS-1:0][STORE_ADDR_W-1:0] o_read_addr,
+    output logic [SUBS-1:0]                   o_write,
+    output logic [SUBS-1:0][STORE_ADDR_W-1:0] o_write_addr,
+    output logic [SUBS-1:0]                   o_read,
+    output logic [SUBS-1:0][STORE_ADDR_W-1:0] o_read_addr,
 
     // Output slot position and the sub-detector that holds it
     output logic             o_out_first,
@@ -23,35 +24,55 @@ module mk_det_sched
 );
 
   logic alive_r;
+  logic [CNT_W-1:0] edge_nxt;
   logic [CNT_W-1:0] edge_r;
   logic [CNT_W-1:0] write_slot;
   logic [4:0] out_slot;
-  logic [SUBS-1:0][3:0] read_hits;
+  logic [SUBS-1:0] write_nxt;
+  logic [STORE_ADDR_W-1:0] write_addr_nxt;
+  logic [SUBS-1:0] read_nxt;
+  logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr_nxt;
+  logic [SUBS-1:0][3:0] read_hits_nxt;
+
+  // Store ports, registered one copy per store
+  (* keep *) logic [SUBS-1:0] write_r;
+  (* keep *) logic [SUBS-1:0][STORE_ADDR_W-1:0] write_addr_r;
+  (* keep *) logic [SUBS-1:0] read_r;
+  (* keep *) logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr_r;
+  logic [SUBS-1:0][3:0] read_hits_r;
 
   // Count slots
+  always_comb begin
+    edge_nxt = edge_r;
+    if (!i_rst_n) begin
+      edge_nxt = '0;
+    end else if (alive_r) begin
+      edge_nxt = edge_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alive_r <= 1'b0;
-      edge_r  <= '0;
     end else begin
       alive_r <= 1'b1;
-      if (alive_r) begin
-        edge_r <= edge_r + 1'b1;
-      end
     end
+    edge_r <= edge_nxt;
   end
 
   assign o_alive = alive_r;
   assign o_edge = edge_r;
+  assign o_edge_nxt = edge_nxt;
 
-  // Write each slot into the store of its segment
-  assign write_slot = edge_r - CNT_W'(BMU_DEPTH);
+  // Decode the store ports of the next edge, so that each store sees a register and the
+  // counter's decode stays off its address pins.
+  assign write_slot = edge_nxt - CNT_W'(BMU_DEPTH);
 
   always_comb begin
     for (int r = 0; r < SUBS; r++) begin
-      o_write[r] = (write_slot[4:2] == SUB_W'(r));
+      write_nxt[r] = (write_slot[4:2] == SUB_W'(r));
     end
-    o_write_addr = {write_slot[6:5], write_slot[1:0]};
+    write_addr_nxt = {write_slot[6:5], write_slot[1:0]};
   end
 
   // Read request of one unit, with its hit flag above the address
@@ -61,7 +82,7 @@ module mk_det_sched
     logic [STEP_W-1:0] step;
     logic [1:0] segment;
     logic [1:0] word;
-    read_edge = edge_r + CNT_W'(3);
+    read_edge = edge_nxt + CNT_W'(3);
     step = unit_step(read_edge, delay, sub);
     segment = 2'((unit_slot(read_edge, step, delay) + CNT_W'(SEG_SLOTS * segment_offset)) >> 5);
     word = reverse ? 2'd3 - step[4:3] : step[4:3];
@@ -76,16 +97,32 @@ module mk_det_sched
       request[1] = read_request(BWD_DELAY, r, 0, 1'b1);
       request[2] = read_request(FWD_WARM_DELAY, (r + 1) % SUBS, -1, 1'b0);
       request[3] = read_request(BWD_WARM_DELAY, (r + SUBS - 1) % SUBS, 1, 1'b1);
-      o_read_addr[r] = '0;
+      read_addr_nxt[r] = '0;
       for (int u = 0; u < 4; u++) begin
-        read_hits[r][u] = request[u][STORE_ADDR_W];
-        if (read_hits[r][u]) begin
-          o_read_addr[r] = request[u][STORE_ADDR_W-1:0];
+        read_hits_nxt[r][u] = request[u][STORE_ADDR_W];
+        if (read_hits_nxt[r][u]) begin
+          read_addr_nxt[r] = request[u][STORE_ADDR_W-1:0];
         end
       end
-      o_read[r] = |read_hits[r];
+      read_nxt[r] = |read_hits_nxt[r];
     end
   end
+
+  // Register the store ports
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < SUBS; r++) begin
+      write_r[r] <= write_nxt[r];
+      write_addr_r[r] <= write_addr_nxt;
+      read_r[r] <= read_nxt[r];
+      read_addr_r[r] <= read_addr_nxt[r];
+      read_hits_r[r] <= read_hits_nxt[r];
+    end
+  end
+
+  assign o_write = write_r;
+  assign o_write_addr = write_addr_r;
+  assign o_read = read_r;
+  assign o_read_addr = read_addr_r;
 
   // Emit finished segments
   assign out_slot = 5'(edge_r - CNT_W'(BMU_DEPTH + OUT_DELAY));
@@ -93,11 +130,13 @@ module mk_det_sched
   assign o_out_sub = out_slot[4:2];
 
 `ifdef FORMAL
-  // Same properties as single expressions for the proof
+  // Same properties as single expressions for the proof, on the decode that the port
+  // registers take at the next edge
   for (genvar r = 0; r < SUBS; r++) begin : g_formal
     always_ff @(posedge i_clk) begin
-      f_one_reader : assert ((read_hits[r] & (read_hits[r] - 4'd1)) == 4'd0);
-      f_read_write_apart : assert (!(o_write[r] && o_read[r] && (o_write_addr == o_read_addr[r])));
+      f_one_reader : assert ((read_hits_nxt[r] & (read_hits_nxt[r] - 4'd1)) == 4'd0);
+      f_read_write_apart :
+      assert (!(write_nxt[r] && read_nxt[r] && (write_addr_nxt == read_addr_nxt[r])));
     end
   end
 `endif
@@ -106,12 +145,12 @@ module mk_det_sched
   for (genvar r = 0; r < SUBS; r++) begin : g_check
     // Each store serves at most one reader per cycle
     a_one_reader :
-    assert property (@(posedge i_clk) (read_hits[r] & (read_hits[r] - 4'd1)) == 4'd0);
+    assert property (@(posedge i_clk) (read_hits_r[r] & (read_hits_r[r] - 4'd1)) == 4'd0);
 
     // No read meets the write of its own word
     a_read_write_apart :
     assert property (@(posedge i_clk)
-                     !(o_write[r] && o_read[r] && (o_write_addr == o_read_addr[r])));
+                     !(o_write[r] && o_read[r] && (o_write_addr[r] == o_read_addr[r])));
   end
 `endif
 

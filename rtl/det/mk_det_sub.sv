@@ -7,7 +7,7 @@ module mk_det_sub
     parameter int SUB = 0
 ) (
     input logic             i_clk,
-    input logic [CNT_W-1:0] i_edge,
+    input logic [CNT_W-1:0] i_edge_nxt,
 
     // Store words of this segment and of its neighbours
     input det_word_t i_word_own,
@@ -56,15 +56,22 @@ module mk_det_sub
   logic [LLR_W-1:0] llr;
   logic [STEP_W-1:0] llr_position;
 
+  // Own copy of the slot counter
+  (* keep *) logic [CNT_W-1:0] edge_r;
+
+  always_ff @(posedge i_clk) begin
+    edge_r <= i_edge_nxt;
+  end
+
   // Step counters of the four units
   always_comb begin
-    step_fw = unit_step(i_edge, DELAY_FW, SUB);
-    step_f = unit_step(i_edge, DELAY_F, SUB);
-    step_bw = unit_step(i_edge, DELAY_BW, SUB);
-    step_b = unit_step(i_edge, DELAY_B, SUB);
-    read_step_b = unit_step(i_edge + CNT_W'(1), DELAY_B, SUB);
-    direction_f = store_direction(i_edge, step_f, DELAY_F);
-    direction_b = store_direction(i_edge + CNT_W'(1), read_step_b, DELAY_B);
+    step_fw = unit_step(edge_r, DELAY_FW, SUB);
+    step_f = unit_step(edge_r, DELAY_F, SUB);
+    step_bw = unit_step(edge_r, DELAY_BW, SUB);
+    step_b = unit_step(edge_r, DELAY_B, SUB);
+    read_step_b = unit_step(edge_r + CNT_W'(1), DELAY_B, SUB);
+    direction_f = store_direction(edge_r, step_f, DELAY_F);
+    direction_b = store_direction(edge_r + CNT_W'(1), read_step_b, DELAY_B);
   end
 
   // Feeds
@@ -72,9 +79,9 @@ module mk_det_sub
       .REVERSE(1'b0)
   ) u_feed_fw (
       .i_clk      (i_clk),
-      .i_load     (unit_step(i_edge + CNT_W'(2), DELAY_FW, SUB) % 8 == 0),
+      .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_FW, SUB) % 8 == 0),
       .i_word     (i_word_prev),
-      .i_next_lane(3'(unit_step(i_edge + CNT_W'(1), DELAY_FW, SUB))),
+      .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_FW, SUB))),
       .o_step     (step_data_fw)
   );
 
@@ -82,9 +89,9 @@ module mk_det_sub
       .REVERSE(1'b0)
   ) u_feed_f (
       .i_clk      (i_clk),
-      .i_load     (unit_step(i_edge + CNT_W'(2), DELAY_F, SUB) % 8 == 0),
+      .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_F, SUB) % 8 == 0),
       .i_word     (i_word_own),
-      .i_next_lane(3'(unit_step(i_edge + CNT_W'(1), DELAY_F, SUB))),
+      .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_F, SUB))),
       .o_step     (step_data_f)
   );
 
@@ -92,9 +99,9 @@ module mk_det_sub
       .REVERSE(1'b1)
   ) u_feed_bw (
       .i_clk      (i_clk),
-      .i_load     (unit_step(i_edge + CNT_W'(2), DELAY_BW, SUB) % 8 == 0),
+      .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_BW, SUB) % 8 == 0),
       .i_word     (i_word_next),
-      .i_next_lane(3'(unit_step(i_edge + CNT_W'(1), DELAY_BW, SUB))),
+      .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_BW, SUB))),
       .o_step     (step_data_bw)
   );
 
@@ -102,7 +109,7 @@ module mk_det_sub
       .REVERSE(1'b1)
   ) u_feed_b (
       .i_clk      (i_clk),
-      .i_load     (unit_step(i_edge + CNT_W'(2), DELAY_B, SUB) % 8 == 0),
+      .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_B, SUB) % 8 == 0),
       .i_word     (i_word_own),
       .i_next_lane(read_step_b[2:0]),
       .o_step     (step_data_b)
