@@ -336,7 +336,8 @@ Structure
    * - ``mk_det_bm_lane``
      - Branch metrics of one lane, 32 conditions, stages 3 to 9
    * - ``mk_det_sched``
-     - Slot counter and the read and write schedule of the stores
+     - Slot counter and the read and write schedule of the stores, with a
+       register per store for its enables and addresses
    * - ``mk_det_sub``
      - One sub-detector: four feeds, four recursion units, the forward metric
        store, the LLR tree and the segment's LLRs
@@ -359,6 +360,12 @@ store of 256 bits, and the backward unit reads it back in reverse order. The
 store's address order flips every eight segments, so the forward unit of the
 next segment writes exactly the word that the backward unit reads in the same
 cycle, and the read returns the old word.
+
+The schedule decodes each store's enables and addresses from the next value
+of the slot counter and registers them beside the store, one copy per store,
+and every sub-detector keeps its own copy of the counter. The registers take
+at each edge exactly the values that the counter decodes to in the following
+cycle, so no instant in the table below moves.
 
 .. list-table:: Schedule of segment σ, in edges after the edge that samples slot 4σ
    :header-rows: 1
