@@ -142,14 +142,16 @@ module mk_det_sched
 `endif
 
 `ifndef SYNTHESIS
+  // The port registers hold a decode only from the first edge in reset
   for (genvar r = 0; r < SUBS; r++) begin : g_check
     // Each store serves at most one reader per cycle
     a_one_reader :
-    assert property (@(posedge i_clk) (read_hits_r[r] & (read_hits_r[r] - 4'd1)) == 4'd0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (read_hits_r[r] & (read_hits_r[r] - 4'd1)) == 4'd0);
 
     // No read meets the write of its own word
     a_read_write_apart :
-    assert property (@(posedge i_clk)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      !(o_write[r] && o_read[r] && (o_write_addr[r] == o_read_addr[r])));
   end
 `endif
