@@ -233,12 +233,13 @@ includes the macros.
      - 942.0
      - Condition weight to the weighted squared error
    * - ``make synth-det`` (with eight lanes)
-     - 1,688,590
-     - 268,658
+     - 1,697,368
+     - 269,039
      - 512
-     - -17,223.7
-     - -7,217.8
-     - Schedule edge counter to the detector store addresses (fails)
+     - -1,105.2
+     - -1,105.2
+     - Schedule's write address register to the detector store address pins
+       (fails)
    * - ``make synth-slot``
      - 175,495
      - 415,382
@@ -356,16 +357,22 @@ enable drives 95 tiles), and buffering alone closes them. Note that the
 figures carry no wire delay, so the equalizer's 172.9 ps in the channel is
 the margin most at risk after placement.
 
-The detector fails by 7,217.8 ps at 2,605 endpoints, and every one of them
-starts at the edge counter of the detector schedule (``u_sched.o_edge``). The
-counter selects the addresses of the eight stores, the eight forward stores
-and the LLR position registers. On the worst path one net of the counter's
-decode drives 465 loads (2.3 pF) on its way to the store address pins, and
-``repair_design`` left it unbuffered. The add-compare-select units, the LLR
-trees and the branch metric lanes have at least 411.7 ps of slack. This path
-is not fixed. The intended cut registers each store's address and enable one
-cycle ahead, near its store, with the schedule moved one cycle earlier so
-that the store timing stays as specified.
+The detector fails by 1,105.2 ps at 1,857 endpoints in ``make synth-det``.
+Of these, 1,856 are write address pins of the detector stores, and one is a
+store wrapper's read row register (-137.5 ps), fed from the registered read
+enable. The
+schedule registers the store enables and addresses one cycle ahead, one copy
+per store, but Yosys merges the eight copies of the write address despite
+their keep attribute, so one flop drives 471 loads (2.3 pF). ``repair_design``
+leaves that net unbuffered, as it did the counter decode before. The
+sub-detectors, the add-compare-select units, the LLR trees and the branch
+metric lanes pass. This path is not fixed. The next cut keeps the copies
+apart in synthesis, either in a register module that is not flattened or by
+making each copy drive only its own store's tiles.
+
+The three detector rows of the table of expected long paths and the channel
+figures below are from ``make synth`` before the store ports were
+registered, and ``make synth`` has not been run since.
 
 Channel
 -------
