@@ -360,19 +360,20 @@ the margin most at risk after placement.
 The detector fails by 1,105.2 ps at 1,857 endpoints in ``make synth-det``.
 Of these, 1,856 are write address pins of the detector stores, and one is a
 store wrapper's read row register (-137.5 ps), fed from the registered read
-enable. The
-schedule registers the store enables and addresses one cycle ahead, one copy
-per store, but Yosys merges the eight copies of the write address despite
-their keep attribute, so one flop drives 471 loads (2.3 pF). ``repair_design``
-leaves that net unbuffered, as it did the counter decode before. The
-sub-detectors, the add-compare-select units, the LLR trees and the branch
-metric lanes pass. This path is not fixed. The next cut keeps the copies
-apart in synthesis, either in a register module that is not flattened or by
-making each copy drive only its own store's tiles.
+enable. The schedule registers the store enables and addresses one cycle
+ahead, one copy per store, but Yosys merges the eight copies of the write
+address despite their keep attribute, so one flop drives 471 loads (2.3 pF).
+``repair_design`` leaves that net unbuffered. The sub-detectors' own copies
+of the slot counter are merged in the same way. The sub-detectors, the
+add-compare-select units, the LLR trees and the branch metric lanes pass.
+This path is not fixed. The next cut keeps the copies apart in synthesis,
+either in a register module that is not flattened or by making each copy
+drive only its own store's tiles.
 
-The three detector rows of the table of expected long paths and the channel
-figures below are from ``make synth`` before the store ports were
-registered, and ``make synth`` has not been run since.
+The three detector rows of the table of expected long paths are from
+``make synth-det`` before the store ports were registered, and the channel
+figures below are from ``make synth`` at that time. Neither has been measured
+again since.
 
 Channel
 -------
