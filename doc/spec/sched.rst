@@ -10,7 +10,7 @@ in that paper, the scheduler can never stall its input, because the media
 keeps turning. A full ring therefore refuses the gate, and a sync mark that
 finds every slot held ends an older sector instead of waiting.
 
-The unit is built from seven modules.
+The unit is built from nine modules.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +18,13 @@ The unit is built from seven modules.
    * - Module
      - Contents
    * - ``mk_sched``
-     - Victim choice, dispatch and job choice, commit sequencing, the
-       registered outputs and the ghost state of the proofs
+     - Victim choice, dispatch and job choice and commit sequencing
+   * - ``mk_sched_out``
+     - Registered outputs to the line writer, slot store, engines, commit
+       and recovery
+   * - ``mk_sched_check``
+     - Ghost admission serials and the ring, ownership and engine
+       invariants that the proofs and simulations check (not synthesized)
    * - ``mk_sched_records``
      - Record ring, its pointers and the record next-state rules
    * - ``mk_sched_owner``

@@ -6,7 +6,7 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define -DFORMAL --top mk_sched_formal -G SLOTS=4 -G ENGINES=1 -G RECOVERY_SLOTS=2 mk_pkg.sv mk_sched_pkg.sv mk_sched_pick.sv mk_sched_records.sv mk_sched_owner.sv mk_sched_engines.sv mk_sched_credit.sv mk_sched.sv mk_sched_formal.sv
+read_slang --no-synthesis-define -DFORMAL --top mk_sched_formal -G SLOTS=4 -G ENGINES=1 -G RECOVERY_SLOTS=2 mk_pkg.sv mk_sched_pkg.sv mk_sched_pick.sv mk_sched_records.sv mk_sched_owner.sv mk_sched_engines.sv mk_sched_credit.sv mk_sched_out.sv mk_sched_check.sv mk_sched.sv mk_sched_formal.sv
 prep -top mk_sched_formal
 
 [files]
@@ -17,5 +17,7 @@ rtl/sched/mk_sched_records.sv
 rtl/sched/mk_sched_owner.sv
 rtl/sched/mk_sched_engines.sv
 rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched_out.sv
+rtl/sched/mk_sched_check.sv
 rtl/sched/mk_sched.sv
 dv/formal/mk_sched_formal.sv

@@ -5,4 +5,6 @@ rtl/sched/mk_sched_records.sv
 rtl/sched/mk_sched_owner.sv
 rtl/sched/mk_sched_engines.sv
 rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched_out.sv
+rtl/sched/mk_sched_check.sv
 rtl/sched/mk_sched.sv

@@ -214,50 +214,6 @@ module mk_sched
   logic [ENGINES-1:0] engine_busy;
   logic [BUFFERS-1:0] expired;
 
-  // Registered outputs
-  logic gate_admit_r, gate_refuse_r;
-  logic [REC_W-1:0] gate_record_r;
-  logic [OVERRUN_W-1:0] overrun_count_r;
-  logic [TAG_W-1:0] overrun_tag_r;
-  logic line_valid_r, line_has_buffer_r;
-  logic [REC_W-1:0] line_record_r;
-  logic [BUF_W-1:0] line_buffer_r;
-  logic param_valid_r;
-  logic [REC_W-1:0] param_record_r;
-  logic [BUF_W-1:0] param_buffer_r;
-  logic [SET_W-1:0] param_set_r;
-  logic [ENGINES-1:0] dispatch_valid_r;
-  logic [REC_W-1:0] dispatch_record_r;
-  logic [BUF_W-1:0] dispatch_buffer_r;
-  logic [ENGINES-1:0] abort_r;
-  logic commit_valid_r;
-  logic [REC_W-1:0] commit_record_r;
-  logic [BUF_W-1:0] commit_buffer_r;
-  status_e commit_status_r;
-  logic commit_has_data_r, commit_decoded_r;
-  logic [TAG_W-1:0] commit_tag_r;
-  logic [SET_W-1:0] commit_set_r;
-  logic [ITER_W-1:0] commit_iterations_r;
-  logic [GLOBAL_W-1:0] commit_globals_r;
-  logic [CYCLES_W-1:0] commit_cycles_r;
-  logic recovery_valid_r;
-  logic [BUF_W-1:0] recovery_buffer_r;
-  logic [TAG_W-1:0] recovery_tag_r;
-  status_e recovery_status_r;
-  logic forced_r;
-  logic dispatch_recovery_r;
-  logic [ENGINES-1:0] rjob_done_r;
-  logic [ENGINES-1:0][BUF_W-1:0] rjob_buffer_r;
-  status_e [ENGINES-1:0] rjob_status_r;
-  logic [ENGINES-1:0][ITER_W-1:0] rjob_iterations_r;
-  logic [ENGINES-1:0][GLOBAL_W-1:0] rjob_globals_r;
-  logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles_r;
-  logic busy_r;
-
-  function automatic logic holds_record(input owner_e kind);
-    return kind inside {OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
-  endfunction
-
   // Admit or refuse a gate on the ring count
   assign admit = i_gate_start && count < FILL_W'(RECORDS);
   assign refuse = i_gate_start && !admit;
@@ -549,263 +505,142 @@ module mk_sched
       .o_pool          (o_credit)
   );
 
-  // Gate response and overrun fields
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gate_admit_r <= 1'b0;
-      gate_refuse_r <= 1'b0;
-      overrun_count_r <= '0;
-      overrun_tag_r <= '0;
-    end else begin
-      gate_admit_r  <= admit;
-      gate_refuse_r <= refuse;
-      if (refuse) begin
-        if (overrun_count_r != '1) overrun_count_r <= overrun_count_r + 1'b1;
-        overrun_tag_r <= i_gate_tag;
-      end
-    end
-  end
+  // Output registers
+  mk_sched_out #(
+      .ENGINES(ENGINES),
+      .RECORDS(RECORDS),
+      .BUFFERS(BUFFERS)
+  ) u_out (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_admit(admit),
+      .i_refuse(refuse),
+      .i_sync_new(sync_new),
+      .i_alloc(alloc),
+      .i_alloc_buffer(alloc_buffer),
+      .i_line_end_hit(line_end_hit),
+      .i_line_end_drop(line_end_drop),
+      .i_dispatch_any(dispatch_any),
+      .i_rjob_dispatch(rjob_dispatch),
+      .i_ready_record(ready_record),
+      .i_dispatch_buffer(dispatch_buffer),
+      .i_engine_free(engine_free),
+      .i_preempt(preempt),
+      .i_commit_start(commit_start),
+      .i_force_end(force_end),
+      .i_self_forced(self_forced),
+      .i_handover_force(handover_force),
+      .i_handover_commit(handover_commit),
+      .i_victim(victim),
+      .i_victim_slot(victim_slot),
+      .i_open_nxt(open_nxt),
+      .i_owner_idle_nxt(owner_idle_nxt),
+      .i_engines_idle_nxt(engines_idle_nxt),
+      .i_gate_tag(i_gate_tag),
+      .i_sync_record(i_sync_record),
+      .i_line_end_record(i_line_end_record),
+      .i_commit_crc_fail(i_commit_crc_fail),
+      .i_tag(tag),
+      .i_set(set),
+      .i_slot(slot),
+      .i_status(status),
+      .i_has_data(has_data),
+      .i_decoded(decoded),
+      .i_iterations(iterations),
+      .i_globals(globals),
+      .i_cycles(cycles),
+      .i_head(head),
+      .i_tail(tail),
+      .i_engine_deadline(eng_deadline),
+      .i_engine_forced(eng_forced),
+      .i_rjob_done(rjob_done),
+      .i_engine_buffer(eng_buffer),
+      .i_engine_globals(eng_globals),
+      .i_done_status(i_done_status),
+      .i_done_iterations(i_done_iterations),
+      .i_done_cycles(i_done_cycles),
+      .o_gate_admit(o_gate_admit),
+      .o_gate_refuse(o_gate_refuse),
+      .o_gate_record(o_gate_record),
+      .o_overrun_count(o_overrun_count),
+      .o_overrun_tag(o_overrun_tag),
+      .o_line_valid(o_line_valid),
+      .o_line_record(o_line_record),
+      .o_line_has_buffer(o_line_has_buffer),
+      .o_line_buffer(o_line_buffer),
+      .o_param_valid(o_param_valid),
+      .o_param_record(o_param_record),
+      .o_param_buffer(o_param_buffer),
+      .o_param_set(o_param_set),
+      .o_dispatch_valid(o_dispatch_valid),
+      .o_dispatch_record(o_dispatch_record),
+      .o_dispatch_buffer(o_dispatch_buffer),
+      .o_dispatch_recovery(o_dispatch_recovery),
+      .o_abort(o_abort),
+      .o_rjob_done(o_rjob_done),
+      .o_rjob_buffer(o_rjob_buffer),
+      .o_rjob_status(o_rjob_status),
+      .o_rjob_iterations(o_rjob_iterations),
+      .o_rjob_globals(o_rjob_globals),
+      .o_rjob_cycles(o_rjob_cycles),
+      .o_commit_valid(o_commit_valid),
+      .o_commit_record(o_commit_record),
+      .o_commit_buffer(o_commit_buffer),
+      .o_commit_status(o_commit_status),
+      .o_commit_has_data(o_commit_has_data),
+      .o_commit_decoded(o_commit_decoded),
+      .o_commit_tag(o_commit_tag),
+      .o_commit_set(o_commit_set),
+      .o_commit_iterations(o_commit_iterations),
+      .o_commit_globals(o_commit_globals),
+      .o_commit_cycles(o_commit_cycles),
+      .o_recovery_valid(o_recovery_valid),
+      .o_recovery_buffer(o_recovery_buffer),
+      .o_recovery_tag(o_recovery_tag),
+      .o_recovery_status(o_recovery_status),
+      .o_forced(o_forced),
+      .o_busy(o_busy)
+  );
 
-  always_ff @(posedge i_clk) gate_record_r <= tail;
-
-  // Pulses to the line writer, slot store, engines, commit and recovery
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      line_valid_r <= 1'b0;
-      param_valid_r <= 1'b0;
-      dispatch_valid_r <= '0;
-      abort_r <= '0;
-      commit_valid_r <= 1'b0;
-      recovery_valid_r <= 1'b0;
-      forced_r <= 1'b0;
-      rjob_done_r <= '0;
-      busy_r <= 1'b0;
-    end else begin
-      line_valid_r  <= sync_new;
-      param_valid_r <= line_end_hit && !line_end_drop;
-      for (int e = 0; e < ENGINES; e++)
-      dispatch_valid_r[e] <= dispatch_any && engine_free == ENG_W'(e);
-      abort_r <= eng_deadline | eng_forced | preempt;
-      rjob_done_r <= rjob_done;
-      commit_valid_r <= commit_start;
-      recovery_valid_r <= handover_force || handover_commit;
-      forced_r <= force_end || self_forced;
-      busy_r <= open_nxt || !owner_idle_nxt || !engines_idle_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    line_record_r <= i_sync_record;
-    line_has_buffer_r <= alloc;
-    line_buffer_r <= alloc_buffer;
-    param_record_r <= i_line_end_record;
-    param_buffer_r <= slot[i_line_end_record];
-    param_set_r <= set[i_line_end_record];
-    dispatch_record_r <= rjob_dispatch ? '0 : ready_record;
-    dispatch_buffer_r <= dispatch_buffer;
-    dispatch_recovery_r <= rjob_dispatch;
-    rjob_buffer_r <= eng_buffer;
-    rjob_status_r <= i_done_status;
-    rjob_iterations_r <= i_done_iterations;
-    rjob_globals_r <= eng_globals;
-    rjob_cycles_r <= i_done_cycles;
-    commit_record_r <= head;
-    commit_buffer_r <= slot[head];
-    commit_status_r <= status[head];
-    commit_has_data_r <= has_data[head];
-    commit_decoded_r <= decoded[head];
-    commit_tag_r <= tag[head];
-    commit_set_r <= set[head];
-    commit_iterations_r <= iterations[head];
-    commit_globals_r <= globals[head];
-    commit_cycles_r <= cycles[head];
-    if (handover_force) begin
-      recovery_buffer_r <= victim_slot;
-      recovery_tag_r <= tag[victim];
-      recovery_status_r <= ST_FORCED;
-    end else begin
-      recovery_buffer_r <= slot[head];
-      recovery_tag_r <= tag[head];
-      recovery_status_r <= i_commit_crc_fail ? ST_CRC : status[head];
-    end
-  end
-
-  assign o_gate_admit = gate_admit_r;
-  assign o_gate_refuse = gate_refuse_r;
-  assign o_gate_record = gate_record_r;
-  assign o_overrun_count = overrun_count_r;
-  assign o_overrun_tag = overrun_tag_r;
-  assign o_line_valid = line_valid_r;
-  assign o_line_record = line_record_r;
-  assign o_line_has_buffer = line_has_buffer_r;
-  assign o_line_buffer = line_buffer_r;
-  assign o_param_valid = param_valid_r;
-  assign o_param_record = param_record_r;
-  assign o_param_buffer = param_buffer_r;
-  assign o_param_set = param_set_r;
-  assign o_dispatch_valid = dispatch_valid_r;
-  assign o_dispatch_record = dispatch_record_r;
-  assign o_dispatch_buffer = dispatch_buffer_r;
   assign o_dispatch_gen = eng_gen;
-  assign o_dispatch_recovery = dispatch_recovery_r;
-  assign o_rjob_done = rjob_done_r;
-  assign o_rjob_buffer = rjob_buffer_r;
-  assign o_rjob_status = rjob_status_r;
-  assign o_rjob_iterations = rjob_iterations_r;
-  assign o_rjob_globals = rjob_globals_r;
-  assign o_rjob_cycles = rjob_cycles_r;
-  assign o_abort = abort_r;
-  assign o_commit_valid = commit_valid_r;
-  assign o_commit_record = commit_record_r;
-  assign o_commit_buffer = commit_buffer_r;
-  assign o_commit_status = commit_status_r;
-  assign o_commit_has_data = commit_has_data_r;
-  assign o_commit_decoded = commit_decoded_r;
-  assign o_commit_tag = commit_tag_r;
-  assign o_commit_set = commit_set_r;
-  assign o_commit_iterations = commit_iterations_r;
-  assign o_commit_globals = commit_globals_r;
-  assign o_commit_cycles = commit_cycles_r;
-  assign o_recovery_valid = recovery_valid_r;
-  assign o_recovery_buffer = recovery_buffer_r;
-  assign o_recovery_tag = recovery_tag_r;
-  assign o_recovery_status = recovery_status_r;
   assign o_owner = owner;
   assign o_owner_record = owner_record;
   assign o_owner_engine = owner_engine;
-  assign o_forced = forced_r;
-  assign o_busy = busy_r;
 
 `ifndef SYNTHESIS
-  function automatic logic [REC_W-1:0] ring_next(input logic [REC_W-1:0] index);
-    if (index == REC_W'(RECORDS - 1)) return '0;
-    return index + 1'b1;
-  endfunction
+  // Ring, serial and ownership invariants
+  mk_sched_check #(
+      .SLOTS(SLOTS),
+      .RECOVERY_SLOTS(RECOVERY_SLOTS),
+      .ENGINES(ENGINES)
+  ) u_check (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_commit_valid(o_commit_valid),
+      .i_admit(admit),
+      .i_commit_start(commit_start),
+      .i_state(state),
+      .i_has_slot(has_slot),
+      .i_slot(slot),
+      .i_status(status),
+      .i_has_data(has_data),
+      .i_engine(engine),
+      .i_head(head),
+      .i_tail(tail),
+      .i_count(count),
+      .i_commit_busy(commit_busy),
+      .i_normal_held(normal_held),
+      .i_recovery_held(recovery_held),
+      .i_owner(owner),
+      .i_owner_record(owner_record),
+      .i_owner_engine(owner_engine),
+      .i_engine_state(eng_state),
+      .i_engine_recovery(eng_recovery),
+      .i_engine_record(eng_record),
+      .i_engine_buffer(eng_buffer)
+  );
 
-  // Ghost admission serials, used only by the assertions below
-  logic [SERIAL_W-1:0] admits_r;
-  logic [SERIAL_W-1:0] commits_r;
-  logic [RECORDS-1:0][SERIAL_W-1:0] serial_r;
-  logic [SERIAL_W-1:0] commit_serial_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      admits_r  <= '0;
-      commits_r <= '0;
-    end else begin
-      if (admit) admits_r <= admits_r + 1'b1;
-      if (commit_start) commits_r <= commits_r + 1'b1;
-    end
-    if (admit) serial_r[tail] <= admits_r;
-    commit_serial_r <= serial_r[head];
-  end
-
-  // Ring and serial invariants
-  logic ring_ok;
-  logic order_ok;
-  logic [SERIAL_W-1:0] first_serial;
-
-  always_comb begin
-    logic [REC_W-1:0] index;
-    ring_ok = count <= FILL_W'(RECORDS) && 32'(head) < RECORDS && 32'(tail) < RECORDS;
-    ring_ok = ring_ok && commit_busy == (count != '0 && state[head] == REC_COMMIT);
-    first_serial = commits_r - SERIAL_W'(commit_busy);
-    order_ok = admits_r == first_serial + SERIAL_W'(count);
-    index = head;
-    for (int k = 0; k < RECORDS; k++) begin
-      if (k < 32'(count)) begin
-        ring_ok  = ring_ok && state[index] != REC_EMPTY && (k == 0 || state[index] != REC_COMMIT);
-        order_ok = order_ok && serial_r[index] == first_serial + SERIAL_W'(k);
-      end else begin
-        ring_ok = ring_ok && state[index] == REC_EMPTY;
-      end
-      if (k == 32'(count) % RECORDS) ring_ok = ring_ok && index == tail;
-      index = ring_next(index);
-    end
-  end
-
-  // Owner map and engine invariants
-  logic slots_ok;
-  logic engines_ok;
-  logic [BUFFERS-1:0][HELD_W-1:0] claims;
-
-  always_comb begin
-    slots_ok = normal_held <= HELD_W'(SLOTS) && recovery_held <= HELD_W'(RECOVERY_SLOTS);
-    engines_ok = 1'b1;
-    claims = '0;
-
-    // Each record's buffer names it back
-    for (int i = 0; i < RECORDS; i++) begin
-      case (state[i])
-        REC_EMPTY, REC_WAIT: slots_ok = slots_ok && !has_slot[i];
-        REC_LINE: slots_ok = slots_ok && (has_slot[i] || status[i] == ST_FORCED);
-        REC_PARAM, REC_READY, REC_DECODE: slots_ok = slots_ok && has_slot[i];
-        default: slots_ok = slots_ok && has_slot[i] == has_data[i];
-      endcase
-      if (has_slot[i]) begin
-        slots_ok = slots_ok && 32'(slot[i]) < BUFFERS && holds_record(owner[slot[i]]) &&
-            owner_record[slot[i]] == REC_W'(i);
-        for (int b = 0; b < BUFFERS; b++) begin
-          if (slot[i] == BUF_W'(b)) claims[b] = claims[b] + 1'b1;
-        end
-      end
-      if (state[i] == REC_DECODE) begin
-        engines_ok = engines_ok && 32'(engine[i]) < ENGINES
-            && eng_state[engine[i]] == ENG_BUSY && !eng_recovery[engine[i]]
-            && eng_record[engine[i]] == REC_W'(i);
-      end
-    end
-
-    // Each buffer has one owner, and a record owner matches its state
-    for (int b = 0; b < BUFFERS; b++) begin
-      logic [REC_W-1:0] r;
-      r = owner_record[b];
-      slots_ok = slots_ok && claims[b] == HELD_W'(holds_record(owner[b])) && owner[b] inside {
-          OWN_FREE, OWN_RECOVERY, OWN_RJOB, OWN_LINE, OWN_PARAM, OWN_HELD, OWN_ENGINE, OWN_COMMIT};
-      if (owner[b] == OWN_RJOB) begin
-        slots_ok = slots_ok && 32'(owner_engine[b]) < ENGINES
-            && eng_state[owner_engine[b]] == ENG_BUSY && eng_recovery[owner_engine[b]]
-            && eng_buffer[owner_engine[b]] == BUF_W'(b);
-      end
-      if (holds_record(owner[b])) begin
-        slots_ok = slots_ok && 32'(r) < RECORDS && has_slot[r] && slot[r] == BUF_W'(b);
-        case (owner[b])
-          OWN_LINE: slots_ok = slots_ok && state[r] == REC_LINE;
-          OWN_PARAM: slots_ok = slots_ok && state[r] == REC_PARAM;
-          OWN_HELD: slots_ok = slots_ok && state[r] inside {REC_READY, REC_DECIDED};
-          OWN_ENGINE: slots_ok = slots_ok && state[r] == REC_DECODE && engine[r] == owner_engine[b];
-          default: slots_ok = slots_ok && state[r] == REC_COMMIT;
-        endcase
-      end
-    end
-
-    // A busy engine decodes exactly the record or recovery buffer that names it
-    for (int e = 0; e < ENGINES; e++) begin
-      if (eng_state[e] == ENG_BUSY && eng_recovery[e]) begin
-        engines_ok = engines_ok && 32'(eng_buffer[e]) < BUFFERS
-            && owner[eng_buffer[e]] == OWN_RJOB && owner_engine[eng_buffer[e]] == ENG_W'(e);
-      end
-      if (eng_state[e] == ENG_BUSY && !eng_recovery[e]) begin
-        engines_ok = engines_ok && 32'(eng_record[e]) < RECORDS
-            && state[eng_record[e]] == REC_DECODE && engine[eng_record[e]] == ENG_W'(e)
-            && slot[eng_record[e]] == eng_buffer[e];
-      end
-      engines_ok = engines_ok && eng_state[e] != 2'd3;
-    end
-  end
-
-  // Ordering: every commit is the next admission, once
-  order_commit_next :
-  assert property (@(posedge i_clk) !i_rst_n || !commit_valid_r
-      || commit_serial_r + 1'b1 == commits_r);
-  order_ring :
-  assert property (@(posedge i_clk) !i_rst_n || ring_ok);
-  order_serials :
-  assert property (@(posedge i_clk) !i_rst_n || order_ok);
-
-  // Ownership: one owner per buffer, taken only from free or from the victim
-  slot_owners :
-  assert property (@(posedge i_clk) !i_rst_n || slots_ok);
+  // Ownership: buffers taken only from free or from the victim
   slot_alloc_from_free :
   assert property (@(posedge i_clk) !i_rst_n || !alloc || owner[alloc_buffer] == OWN_FREE
       || freeing[alloc_buffer] || (force_end && !handover_force && alloc_buffer == slot[victim]));
@@ -814,16 +649,13 @@ module mk_sched
   slot_free_exists :
   assert property (@(posedge i_clk) !i_rst_n || !alloc || (force_end && !handover_force)
       || free_valid);
-  slot_engines :
-  assert property (@(posedge i_clk) !i_rst_n || engines_ok);
   slot_commit_owned :
-  assert property (@(posedge i_clk) !i_rst_n || !commit_valid_r || !commit_has_data_r
-      || owner[commit_buffer_r] == OWN_COMMIT);
+  assert property (@(posedge i_clk) !i_rst_n || !o_commit_valid || !o_commit_has_data
+      || owner[o_commit_buffer] == OWN_COMMIT);
   slot_dispatch_owned :
   assert property (@(posedge i_clk) !i_rst_n || o_dispatch_valid == '0
-      || (owner[dispatch_buffer_r] == (dispatch_recovery_r ? OWN_RJOB : OWN_ENGINE)
+      || (owner[o_dispatch_buffer] == (o_dispatch_recovery ? OWN_RJOB : OWN_ENGINE)
       && (o_dispatch_valid & (o_dispatch_valid - 1'b1)) == '0));
-
 
 `ifndef FORMAL
   // Inputs keep to the commit handshake

@@ -123,9 +123,9 @@ module mk_channel
   logic                                           read_busy;
 
   // Servo counters
-  logic          [                    15:0] servo_drop;
-  logic          [                    15:0] servo_miss;
-  logic          [                    15:0] servo_trunc;
+  logic          [                          15:0] servo_drop;
+  logic          [                          15:0] servo_miss;
+  logic          [                          15:0] servo_trunc;
 
   // Write path results
   logic                                           wpath_busy;

@@ -39,6 +39,8 @@ rtl/sched/mk_sched_records.sv
 rtl/sched/mk_sched_owner.sv
 rtl/sched/mk_sched_engines.sv
 rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched_out.sv
+rtl/sched/mk_sched_check.sv
 rtl/sched/mk_sched.sv
 rtl/slot/mk_slot_pkg.sv
 rtl/slot/mk_slot_store.sv
@@ -69,4 +71,7 @@ rtl/servo/mk_servo_out.sv
 rtl/servo/mk_servo.sv
 rtl/recovery/mk_recovery_pkg.sv
 rtl/recovery/mk_recovery.sv
+rtl/top/mk_read_line.sv
+rtl/top/mk_read_area.sv
+rtl/top/mk_read_back.sv
 rtl/top/mk_read_path.sv

@@ -5,6 +5,8 @@ rtl/sched/mk_sched_records.sv
 rtl/sched/mk_sched_owner.sv
 rtl/sched/mk_sched_engines.sv
 rtl/sched/mk_sched_credit.sv
+rtl/sched/mk_sched_out.sv
+rtl/sched/mk_sched_check.sv
 rtl/sched/mk_sched.sv
 dv/tb/sched/mk_sched_model_pkg.sv
 dv/tb/sched/mk_sched_tb.sv

@@ -50,8 +50,8 @@ module rec_b2b_tb;
 
   // Count job dispatches and aborts, so that a restarted job shows
   always @(negedge h.clk iff active) begin
-    if (|h.dut.u_read.dispatch_valid && h.dut.u_read.dispatch_recovery) job_dispatches++;
-    if (|h.dut.u_read.abort) aborts++;
+    if (|h.dut.u_read.u_back.dispatch_valid && h.dut.u_read.u_back.dispatch_recovery) job_dispatches++;
+    if (|h.dut.u_read.u_back.abort) aborts++;
   end
 
   // Take the next record off the read stream
