@@ -385,6 +385,9 @@ is -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
 endpoints are the detector's, as in its own run. Inside the channel, where
 the unit ports are driven by registers of the neighbouring units and not by
 the 20% input delay, the smallest margins of the other units are these.
+The instance names are those of that run. The read path has since been
+split into ``u_line``, ``u_area`` and ``u_back``, so a new run reports the
+same units one level deeper.
 
 .. list-table:: Channel, ``make synth``, worst slack per unit
    :header-rows: 1

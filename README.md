@@ -179,8 +179,6 @@ Targets and checks not met or not yet run:
   (M02, M06) and two are proved equivalent with eqy (M10, M16,
   `make eqy-M10 eqy-M16`, outside CI). All 30 rows are drawn.
 CI_TIME_LINE
-- `mk_read_path` and `mk_sched` are past the limit of about 600 lines of
-  logic per module.
 
 Weaknesses found and left:
 
