@@ -209,6 +209,13 @@ Weaknesses found and left:
   baseline, for the rest of the gate. With both detectors switched off while
   a trailing count runs, the specification states two readings; the model
   and the RTL follow the one that carries the state across gates.
+- The back-end model raises an engine's global-start pulse in the cycle of
+  its decision, one cycle before the engine and scheduler specifications
+  place it. No compared output depends on that cycle.
+- The adaptation specification does not say which detector weights and
+  offsets a sector that keeps live values captures. The RTL keeps the live
+  ones and the model takes the sector's own rows, so the tests keep both
+  copies of a set equal.
 - Conditioning is not restarted for servo gates, so the servo sees the last
   read zone's gain loop.
 - The write path queues at most eight write gates whose packets have not
