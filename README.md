@@ -84,6 +84,10 @@ Top-level tests share one Verilator build per configuration and pick their
 test with `+test=NAME` (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
+A whole `.ci/run` on a clean clone with an empty `HOME` took 16 min 26 s on
+an 8-core machine (98 CPU minutes, load average 7 to 11 from other work):
+lint, elaboration, 10 proofs, 97 tests (87 passed and the 10 known failures
+listed below) and the 30 mutant rows.
 
 ## Known issues
 
@@ -178,11 +182,6 @@ Targets and checks not met or not yet run:
   store, M23 and M24 in commit, `dv/mutants/known.txt`). Two rows are waived
   (M02, M06) and two are proved equivalent with eqy (M10, M16,
   `make eqy-M10 eqy-M16`, outside CI). All 30 rows are drawn.
-- A whole `.ci/run` on a clean clone with an empty `HOME` took 16 min 26 s
-  on the 8-core machine (98 CPU minutes, load average 7 to 11 from other
-  work): lint, elaboration, 10 proofs, 97 tests (87 passed and the 10 known
-  failures above) and the 30 mutant rows. The time depends on the machine's
-  load and was not measured on a quiet machine.
 
 Weaknesses found and left:
 
