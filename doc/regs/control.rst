@@ -64,13 +64,13 @@ with ``o_pslverr``. Access types are:
      - 0
      - 0 ``GATE_OVERLAP``, 1 ``GATE_CLOSE``, 2 ``GATE_REFUSED``, 3
        ``CODE_LOAD_REFUSED``, 4 ``OVERRUN``, 5 ``STATS_OVERFLOW``, 6
-       ``WSTAT_OVERFLOW``, 7 ``WGATE_DROPPED``
+       ``WSTAT_OVERFLOW``, 7 ``WGATE_DROPPED``, 10 ``ERASE_OVERFLOW``
    * - ``0x24``
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - 7:0 one enable per ``ERRORS`` bit, 8 ``STATS_READY``, 9
-       ``WSTAT_READY``
+     - 7:0 and 10 one enable per ``ERRORS`` bit, 8 ``STATS_READY``, 9
+       ``WSTAT_READY``, 11 ``ERASE_READY``
    * - ``0x28``
      - ``IRQ_STATUS``
      - RO
@@ -156,13 +156,13 @@ with ``o_pslverr``. Access types are:
      - ``ERASE_STAT``
      - RC
      - 0
-     - 15:0 tag, 30:16 erased bits of the codeword (saturating at 32,767),
-       31 ``VALID`` (not built)
+     - 15:0 ``TAG``, 30:16 ``COUNT`` of erased codeword bits (saturating at
+       32,767), 31 ``VALID``
    * - ``0x84``
      - ``ERASE_LEVEL``
      - RO
      - 0
-     - 4:0 entries in the erasure FIFO, at most 16 (not built)
+     - 4:0 entries in the erasure FIFO (at most 16)
 
 ``CODE_CTRL.LOAD`` starts a load (see `Code lists`_). A write with ``LOAD``
 set ignores ``COMMIT``. ``COMMIT`` written outside a load, or while the checks
@@ -182,19 +182,28 @@ entry is one status beat (see `Read stream`_). Read ``STATS_LO`` first and
 then ``STATS_HI``, which removes the entry. Both read as zero when the FIFO is
 empty.
 
-The erasure FIFO holds 16 entries, one for every sector whose codeword
-reached the slot store, in the order of the gates. Its count is the number of
-codeword bits (bits 0 to the codeword length minus one) whose erasure flag was
-set when they were written into the slot. A read of ``ERASE_STAT`` returns the
-oldest entry with ``VALID`` set and removes it, or zero when the FIFO is
-empty. An entry that arrives at a full FIFO is dropped. The erasure FIFO and
-its count are not built yet, so both offsets still behave as gaps and
-complete with ``o_pslverr``.
+The erasure FIFO holds 16 entries. Every read gate whose codeword passes
+framing in full gives one entry, in the order of the gates. These are the
+records that end ``OK``, ``ITER``, ``DEADLINE``, ``CRC`` or ``FORCED``, and
+no entry is made for ``NOSYNC``, ``TRUNC``, a refused gate or a recovery
+result. ``COUNT`` is the number of transmitted codeword bits (the
+32,800 + 256 · *MB* bits from codeword bit 0 up to the pad, pad excluded)
+whose erasure flag was set as the bit was handed to the line detector. In
+the TDMR build a bit counts once when either reader flagged it. If framing
+replaces its sync candidate, the count starts again from the new codeword
+bit 0. The entry enters the FIFO before the sector's line pass ends, so it
+is there before the record's status beat is presented on the read stream.
+
+A read of ``ERASE_STAT`` returns the oldest entry with ``VALID`` set and
+removes it, or zero when the FIFO is empty. An entry that arrives at a full
+FIFO is dropped and sets ``ERASE_OVERFLOW``, even if a read removes an entry
+in the same cycle. ``ERASE_READY`` is high while the FIFO holds an entry.
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` is set
 in the same position. It follows a cause with one cycle of delay.
 ``STATS_READY`` and ``WSTAT_READY`` are high while the matching FIFO holds an
-entry.
+entry. ``ERRORS`` bits 8 and 9 read as zero, and the same bits of
+``IRQ_ENABLE`` are the ready enables.
 
 The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
 ``FORCED`` come from the scheduler, and the statistics entries come from the

@@ -5,7 +5,7 @@ The register unit sits between the controller's gates and APB4 port and the
 rest of the channel. ``mk_gates`` applies the gate rules of the interface
 description and turns accepted edges into one-cycle events. ``mk_regs`` is the
 APB4 slave. It holds the control registers, the statistics and write status
-FIFOs, the 16 zone sets with their working copies in ``mk_regs_zone``, and
+FIFOs, the erasure FIFO in ``mk_regs_erase``, the 16 zone sets with their working copies in ``mk_regs_zone``, and
 the code loader ``mk_code_loader``. Two small shared blocks come with it: ``mk_fifo``, a
 synchronous FIFO, and ``mk_zone_hold``, which every unit uses to keep its zone
 rows.
@@ -176,6 +176,32 @@ write bus, with its index. ``o_code_mb``, ``o_code_nb``, ``o_code_k``,
 ``o_code_x`` and ``o_code_m`` hold the loaded code's parameters while
 ``o_code_valid`` is high.
 
+Erasure statistics
+------------------
+
+The erased-bit count of a sector is taken in the read line chain
+(``mk_read_line``), from the beats that framing hands to the line detector.
+The flags on those beats are already the OR of both readers in TDMR, because
+the line chain merges them ahead of the equalizer. A 16-bit counter loads
+the popcount of a beat's eight flags on a first-beat flag, adds it on every
+later codeword beat, and ignores the pad beat (last-beat flag). In the cycle
+in which framing signals that the pad beat was emitted (``o_done``), the
+counter and framing's event tag are registered, and in the next cycle the
+line chain presents the entry to ``mk_regs`` on ``o_erase_valid``,
+``o_erase_tag`` and ``o_erase_count``, the count saturated at 32,767. Framing
+emits the pad beat only for a sector that kept its sync mark to the end, so
+the closing beats of a truncated sector never make an entry. A replaced sync
+candidate restarts the count with its own first beat.
+
+``mk_regs_erase`` holds the 16-entry ``mk_fifo`` of 31-bit entries (tag in
+bits 15:0, count in bits 30:16) and decodes its two registers. Its read data
+and hit flag join the control block's read multiplexer. A read of
+``ERASE_STAT`` in the first access cycle *S* + 1 returns the head entry of
+that cycle with ``VALID`` set and removes it. An entry presented while the
+FIFO is full is dropped and pulses ``ERASE_OVERFLOW`` into ``ERRORS``, and
+a removal in the same cycle does not make room. An entry presented in cycle
+*e* is visible to a read whose first access cycle is *e* + 1 or later.
+
 Shared blocks
 -------------
 
@@ -212,10 +238,11 @@ Verification
    * - ``make test-top_regs``
      - Every register of ``sw/mk_regs.h`` (reset value, writable bits,
        ``o_pslverr`` on writes to read-only registers and on partial strobes),
-       all 45 gaps of the control block, unmapped regions, zone sets read and
+       all 43 gaps of the control block, unmapped regions, zone sets read and
        written over APB, the broadcast of every row and its copy flag against a
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
-       during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses, both FIFOs with overflow,
+       during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,
+       the statistics, write status and erasure FIFOs with overflow,
        the counters, the interrupt, an access held through reset, an access
        cut by reset, an access in the first cycle after reset, and a
        broadcast cut by reset
@@ -238,5 +265,6 @@ set, tag and code inputs from reset, unbounded (abc pdr): at most one accepted
 gate is open, no two events share a cycle, start events are at least 64
 cycles apart, and a read or write start follows a cycle with a valid code.
 
-The write-back port, the statistics FIFO, the write status FIFO input and the
-scheduler counters are driven by ``force`` in ``top_regs``.
+The write-back port, the statistics FIFO, the write status FIFO and erasure
+FIFO inputs and the scheduler counters are driven by ``force`` in
+``top_regs``, so that test does not check the erased-bit count.
