@@ -5,7 +5,8 @@ Servo demodulator
 samples at the ADC rate, with no timing recovery. It finds the servo address
 mark (SAM), decodes the Gray-coded track number and the sector number with a
 two-state Viterbi detector, measures four amplitude bursts A, B, C and D with
-a single-bin DFT, and normalizes the position error with a reciprocal table.
+a single-bin DFT and a CORDIC magnitude, and normalizes the position error
+with a reciprocal table.
 Each frame is stamped with a free-running word counter at the mark and leaves
 on the servo stream as six 32-bit words.
 
@@ -22,7 +23,8 @@ rate. A cell has one NRZ level, 1 being the positive write current. The
 servo assumes that a change from level 0 to level 1 reads back as a positive
 pulse at the conditioning output. Because there is no timing loop, the
 written cell rate must match eight samples per cell to within about 0.2%
-over one wedge.
+over one wedge, so that every burst window stays inside its burst when each
+burst is written two cells longer than its window at both ends.
 
 .. list-table:: Servo field
    :header-rows: 1
@@ -45,13 +47,21 @@ over one wedge.
      - software layout, at least one gap cell
      - DC (level 0) except inside the bursts
    * - Burst A, B, C, D
-     - a few cells more than ``BURST_LEN``
+     - ``BURST_LEN`` + 4 or more
      - 1, 0, 1, 0, ... written on the burst's own radial band
 
 The 24 Manchester bits are, in order of writing, the 16 bits of the Gray
 code *G* of the track number *T* from bit 15 down to bit 0, where
 *G* = *T* XOR (*T* >> 1), and then the 8-bit sector number from bit 7 down to
 bit 0.
+
+The noise in a burst window falls only with the square root of its length,
+so the bursts must be long for the position error to stay within a few
+hundredths of a track. The wedge that the testbenches use
+(``dv/gen/servo.py``) writes four bursts of 132 cells, each starting two
+cells after the end of the previous one and the first at cell *m* + 51, and
+measures the 128 words that start two cells into each burst, so the last
+burst ends 584 cells after the mark.
 
 Burst bands are laid out in track units, track *k* being centred at radial
 position *k*. Burst A covers [2 *n*, 2 *n* + 1), burst B covers
@@ -203,16 +213,25 @@ summed over the window's words *x* and lanes *i* = 0 to 7, with
      - 49
 
 These are round(127 · cos(π *i* / 8)) and round(127 · sin(π *i* / 8)). The
-sums are exact in 24-bit two's complement. The magnitude is approximated as
+sums are exact in 27-bit two's complement.
 
-   *M* = max(|*I*|, |*Q*|) + (min(|*I*|, |*Q*|) >> 2) + (min(|*I*|, |*Q*|) >> 3)
+The magnitude comes from ten CORDIC vectoring steps. Start with
+*x*\ :sub:`0` = |*I*\ :sub:`X`| and *y*\ :sub:`0` = |*Q*\ :sub:`X`|, and for
+*k* = 0 to 9:
 
-and the burst amplitude is min(65,535, *M* >> ``BURST_SHIFT``). The
-approximation error (up to 7%) depends only on the phase of the burst, and
-bursts written in phase share it, so their ratio is not affected. A cell rate
-error turns into a phase step between bursts, and then part of the error
-shows in the ratio, so keep the paired bursts close together. An even
-``BURST_LEN`` cancels a DC offset exactly.
+* if *y*\ :sub:`k` ≥ 0, *x*\ :sub:`k+1` = *x*\ :sub:`k` + (*y*\ :sub:`k` >> *k*)
+  and *y*\ :sub:`k+1` = *y*\ :sub:`k` − (*x*\ :sub:`k` >> *k*);
+* otherwise *x*\ :sub:`k+1` = *x*\ :sub:`k` − (*y*\ :sub:`k` >> *k*) and
+  *y*\ :sub:`k+1` = *y*\ :sub:`k` + (*x*\ :sub:`k` >> *k*),
+
+where >> is an arithmetic shift (rounding toward minus infinity) and the
+values are exact in 30-bit two's complement. The magnitude is
+*M* = *x*\ :sub:`10`, which is 1.6468 times the true magnitude to within
+2 · 10\ :sup:`−6` plus a few units from the shifts, whatever the burst's
+phase. The burst amplitude is min(65,535, *M* >> ``BURST_SHIFT``). Because
+the gain does not depend on the phase, a cell rate error that turns into a
+phase step between bursts does not reach the ratio. An even ``BURST_LEN``
+cancels a DC offset exactly.
 
 Position error
 --------------
@@ -224,16 +243,18 @@ The servo reports two normalized differences in Q1.14, PES = (A − B) /
 1. *S* = *p* + *q* (17 bits) and *D* = *p* − *q* (17-bit two's complement).
 2. If *S* = 0, the result is 0.
 3. *L* is the position of the leading one of *S* (0 to 16), and the mantissa
-   is *N* = *S* >> (*L* − 7) for *L* ≥ 7, or *S* << (7 − *L*) otherwise, so
-   128 ≤ *N* ≤ 255.
-4. *R* = REC[*N* − 128], where REC[*k*] = round(2\ :sup:`22` / (128 + *k*)),
-   rounding halves up (REC[0] = 32,768, REC[127] = 16,448).
-5. The result is (*D* · *R* + 2\ :sup:`L`) >> (*L* + 1), an arithmetic shift,
-   as 16-bit two's complement.
+   is *N* = *S* >> (*L* − 8) for *L* ≥ 8, or *S* << (8 − *L*) otherwise, so
+   256 ≤ *N* ≤ 511.
+4. *R* = REC[*N* − 256], where REC[*k*] = round(2\ :sup:`25` / (513 + 2 *k*)),
+   the reciprocal of the middle of the mantissa's interval times
+   2\ :sup:`24`, rounding halves up (REC[0] = 65,408, REC[255] = 32,800).
+5. The result is (*D* · *R* + 2\ :sup:`L+1`) >> (*L* + 2), an arithmetic
+   shift, as 16-bit two's complement.
 
 A result of 16,384 means *p* = *S*, that is a reader entirely over the first
-burst. The table is generated by ``rtl/servo/mk_servo_rec.py`` into
-``mk_servo_rec_pkg.sv``.
+burst. The table's relative error is at most 0.2%, so the result is within
+0.002 · |PES| of the exact ratio of the two amplitudes. The table is
+generated by ``rtl/servo/mk_servo_rec.py`` into ``mk_servo_rec_pkg.sv``.
 
 Frame and time stamp
 --------------------
@@ -243,7 +264,7 @@ The frame's last word is *L* = *m* + *E* − 1 with
 ``C_OFFSET`` + ``BURST_LEN``, ``D_OFFSET`` + ``BURST_LEN``). If the gate ends
 with *G*\ :sub:`END` ≤ *L*, the frame is abandoned and counted as truncated
 in ``SERVO_MISS``. Otherwise the frame is offered to the FIFO in the cycle in
-which word *L* + 24 is at the servo input.
+which word *L* + 32 is at the servo input.
 
 The time stamp is a 32-bit count of ADC words. Word *n* of the stamp is the
 ADC word at the ``mk_channel`` pins *n* cycles after the cycle in which reset

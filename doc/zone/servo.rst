@@ -44,24 +44,24 @@ use of each field.
      - ``SAM_LIMIT``, last word tested for the mark
      - Unsigned, words
    * - 29
-     - 7:0
+     - 9:0
      - ``A_OFFSET``, first word of the burst A window
      - Unsigned, words
    * - 29
-     - 15:8
+     - 25:16
      - ``B_OFFSET``, first word of the burst B window
      - Unsigned, words
    * - 29
-     - 23:16
+     - 41:32
      - ``C_OFFSET``, first word of the burst C window
      - Unsigned, words
    * - 29
-     - 31:24
+     - 57:48
      - ``D_OFFSET``, first word of the burst D window
      - Unsigned, words
    * - 29
-     - 37:32
+     - 71:64
      - ``BURST_LEN``, words in each burst window
-     - Unsigned, 0 to 63
+     - Unsigned, 0 to 255
 
 All other bits of rows 28 and 29 are reserved.
