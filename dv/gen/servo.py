@@ -14,10 +14,11 @@ SAM_PATTERN = 0xF289
 MARK_CELL = 96
 PRE_FIRST = -6
 FIELD_BITS = 24
-BURST_CELLS = 20
-BURST_STARTS = (51, 73, 95, 117)
+BURST_CELLS = 132
+BURST_STARTS = (51, 185, 319, 453)
 WINDOW_SKIP = 2
-BURST_LEN = 16
+BURST_LEN = 128
+BURST_SHIFT = 8
 FILTER = (1.0, 2.0, 1.0)
 
 
@@ -184,8 +185,10 @@ def main():
     start = args.lead
     for f in range(args.frames):
         phase = float(rng.uniform(-2.5, 2.5))
-        length = last_word + 6 if f not in short else MARK_CELL + 60
-        plans.append((start, start + length, phase))
+        length = last_word + 6
+        # A short gate falls inside the bursts, but the wedge on the media is whole
+        stop = start + (length if f not in short else MARK_CELL + 60)
+        plans.append((start, stop, phase))
         start += length + args.space
     cycles = start + 10
     wave = np.zeros(cycles * LANES)
@@ -266,12 +269,12 @@ def main():
                          f"{dft_pes:.6f} {dft_qpes:.6f}\n")
 
     # Write the servo rows the tests program
-    row28 = (SAM_PATTERN | args.tolerance << 16 | 4 << 20 | args.acq_delay << 24 | 150 << 32
+    row28 = (SAM_PATTERN | args.tolerance << 16 | BURST_SHIFT << 20 | args.acq_delay << 24 | 150 << 32
              | 300 << 48 | (MARK_CELL + 30) << 64)
     row29 = 0
     for x, first in enumerate(BURST_STARTS):
-        row29 |= (first + WINDOW_SKIP) << (8 * x)
-    row29 |= BURST_LEN << 32
+        row29 |= (first + WINDOW_SKIP) << (16 * x)
+    row29 |= BURST_LEN << 64
     with open(args.out + ".zone", "w", encoding="ascii") as handle:
         handle.write(header)
         handle.write(f"{row28:032x}\n{row29:032x}\n")

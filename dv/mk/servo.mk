@@ -30,7 +30,7 @@ SERVO_RUN_servo_missed := +ready=random
 
 # Stream held while five frames arrive, then released
 SERVO_GEN_servo_full := --frames 8 --seed 15 --space 20
-SERVO_RUN_servo_full := +ready=hold +hold=1450
+SERVO_RUN_servo_full := +ready=hold +hold=3900
 
 # Cell rate 0.15% fast and lower SNR
 SERVO_GEN_servo_drift := --frames 6 --seed 16 --drift 0.0015 --snr 22
@@ -38,9 +38,9 @@ SERVO_RUN_servo_drift := +ready=random
 
 # Reset inside the bursts of gate 2, then a gate in the first cycle after a reset
 SERVO_GEN_servo_reset := --frames 6 --seed 17
-SERVO_RUN_servo_reset := +ready=random +reset_at=752
+SERVO_RUN_servo_reset := +ready=random +reset_at=1800
 SERVO_GEN_servo_reset_edge := --frames 6 --seed 18 --space 60
-SERVO_RUN_servo_reset_edge := +ready=always +reset_at=914
+SERVO_RUN_servo_reset_edge := +ready=always +reset_at=2255
 
 # Marks with flipped transitions up to and past SAM_TOL, acquisition window moved by ACQ_DELAY
 SERVO_GEN_servo_mark := --frames 6 --seed 19 --mark-errors 0:1,1:2,2:3,4:2,5:5 --acq-delay 16
@@ -48,13 +48,6 @@ SERVO_RUN_servo_mark := +ready=random
 
 SERVO_TESTS := servo_tracks servo_offsets servo_viterbi servo_missed servo_full servo_drift \
 	servo_reset servo_reset_edge servo_mark
-
-# These cases miss the 0.03 PES tolerance against the true offset in one to four gates. In those
-# gates the exact DFT of the same samples, printed beside each frame, is itself 0.024 to 0.041
-# off (6-bit ADC quantization and noise on weak bursts), so the tolerance sits at or below what
-# the channel allows. The magnitude approximation moves the RTL result by 0.002 to 0.017 more,
-# the most when the cell rate is off (servo_drift gate 3).
-KNOWN_FAIL += servo_tracks servo_missed servo_full servo_drift servo_mark
 
 define servo_case
 $(BUILD)/$(1)/wedge.samples: $(SERVO_GEN)

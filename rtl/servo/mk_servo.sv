@@ -37,7 +37,7 @@ module mk_servo
   // Stages after the input register at which the mark decision is made
   localparam int ALIGN = 6;
   localparam int PUSH_DELAY = RESULT_WORDS - ALIGN - 1;
-  localparam int REL_W = 10;
+  localparam int REL_W = 11;
   localparam logic [WORD_W-1:0] WORD_MAX = '1;
 
   typedef enum logic [1:0] {

@@ -19,22 +19,22 @@ module mk_servo_pes
     output logic signed [       1:0][PES_W-1:0] o_pes
 );
 
-  localparam int STAGES = 10;
-  localparam int MAG_W = ACC_W + 1;
+  localparam int STAGES = 8 + CORDIC_STEPS;
+  localparam int CORDIC_W = ACC_W + 3;
+  localparam int STEP_W = $clog2(CORDIC_STEPS);
   localparam int SUM_W = AMP_W + 1;
   localparam int LEAD_W = $clog2(SUM_W);
-  localparam int MANT_W = 8;
+  localparam int MANT_W = 9;
   localparam int PROD_W = SUM_W + REC_W + 1;
   localparam int PAIRS = 2;
 
   logic [STAGES-1:0] valid_r;
 
-  // Magnitude stages
-  logic [BURSTS-1:0][ACC_W-1:0] abs_i_r;
-  logic [BURSTS-1:0][ACC_W-1:0] abs_q_r;
-  logic [BURSTS-1:0][ACC_W-1:0] big_r;
-  logic [BURSTS-1:0][ACC_W-1:0] small_r;
-  logic [BURSTS-1:0][MAG_W-1:0] mag_r;
+  // CORDIC state
+  logic run_r;
+  logic [STEP_W-1:0] step_r;
+  logic [BURSTS-1:0][CORDIC_W-1:0] x_r;
+  logic [BURSTS-1:0][CORDIC_W-1:0] y_r;
   logic [BURSTS-1:0][AMP_W-1:0] amp_r;
 
   // Normalization stages per pair
@@ -66,42 +66,47 @@ module mk_servo_pes
     end
   end
 
-  // Take absolute values
+  // Run the vectoring steps, one per cycle, after loading the absolute sums
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int x = 0; x < BURSTS; x++) begin
-        abs_i_r[x] <= ($signed(i_i[x]) < 0) ? ACC_W'(-$signed(i_i[x])) : ACC_W'(i_i[x]);
-        abs_q_r[x] <= ($signed(i_q[x]) < 0) ? ACC_W'(-$signed(i_q[x])) : ACC_W'(i_q[x]);
-      end
+    if (!i_rst_n) begin
+      run_r  <= 1'b0;
+      step_r <= '0;
+    end else if (i_valid) begin
+      run_r  <= 1'b1;
+      step_r <= '0;
+    end else if (run_r) begin
+      run_r  <= step_r != STEP_W'(CORDIC_STEPS - 1);
+      step_r <= step_r + 1'b1;
     end
   end
 
-  // Order each pair
   always_ff @(posedge i_clk) begin
     for (int x = 0; x < BURSTS; x++) begin
-      if (abs_i_r[x] >= abs_q_r[x]) begin
-        big_r[x]   <= abs_i_r[x];
-        small_r[x] <= abs_q_r[x];
-      end else begin
-        big_r[x]   <= abs_q_r[x];
-        small_r[x] <= abs_i_r[x];
+      if (i_valid) begin
+        x_r[x] <= ($signed(i_i[x]) < 0) ? -CORDIC_W'($signed(i_i[x])) : CORDIC_W'($signed(i_i[x]));
+        y_r[x] <= ($signed(i_q[x]) < 0) ? -CORDIC_W'($signed(i_q[x])) : CORDIC_W'($signed(i_q[x]));
+      end else if (run_r) begin
+        logic signed [CORDIC_W-1:0] x_now;
+        logic signed [CORDIC_W-1:0] y_now;
+        x_now = $signed(x_r[x]);
+        y_now = $signed(y_r[x]);
+        if (y_now >= 0) begin
+          x_r[x] <= x_now + (y_now >>> step_r);
+          y_r[x] <= y_now - (x_now >>> step_r);
+        end else begin
+          x_r[x] <= x_now - (y_now >>> step_r);
+          y_r[x] <= y_now + (x_now >>> step_r);
+        end
       end
-    end
-  end
-
-  // Approximate the magnitude as big + 3/8 small
-  always_ff @(posedge i_clk) begin
-    for (int x = 0; x < BURSTS; x++) begin
-      mag_r[x] <= MAG_W'(big_r[x]) + MAG_W'(small_r[x] >> 2) + MAG_W'(small_r[x] >> 3);
     end
   end
 
   // Scale and saturate the amplitudes
   always_ff @(posedge i_clk) begin
     for (int x = 0; x < BURSTS; x++) begin
-      logic [MAG_W-1:0] scaled;
-      scaled = mag_r[x] >> i_shift;
-      amp_r[x] <= (scaled > MAG_W'({AMP_W{1'b1}})) ? {AMP_W{1'b1}} : AMP_W'(scaled);
+      logic [CORDIC_W-1:0] scaled;
+      scaled = CORDIC_W'(x_r[x]) >> i_shift;
+      amp_r[x] <= (scaled > CORDIC_W'({AMP_W{1'b1}})) ? {AMP_W{1'b1}} : AMP_W'(scaled);
     end
   end
 
@@ -130,7 +135,7 @@ module mk_servo_pes
     end
   end
 
-  // Normalize the sum to an 8-bit mantissa
+  // Normalize the sum to a 9-bit mantissa
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PAIRS; p++) begin
       mant_r[p]   <= MANT_W'({sum_l_r[p], {MANT_W{1'b0}}} >> (lead_l_r[p] + 1'b1));
@@ -163,8 +168,8 @@ module mk_servo_pes
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PAIRS; p++) begin
       logic signed [PROD_W-1:0] rounded;
-      rounded = $signed(prod_r[p]) + (PROD_W'(1) <<< lead_p_r[p]);
-      pes_r[p] <= zero_p_r[p] ? '0 : PES_W'(rounded >>> (lead_p_r[p] + 1'b1));
+      rounded = $signed(prod_r[p]) + (PROD_W'(1) <<< (lead_p_r[p] + 1'b1));
+      pes_r[p] <= zero_p_r[p] ? '0 : PES_W'(rounded >>> (lead_p_r[p] + LEAD_W'(2)));
     end
   end
 
@@ -176,7 +181,15 @@ module mk_servo_pes
   // The mantissa always has its top bit set
   a_mantissa_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[6] && !zero_m_r[0] |-> mant_r[0][MANT_W-1]);
+      valid_r[STAGES-4] && !zero_m_r[0] |-> mant_r[0][MANT_W-1]);
+
+  // A new frame never meets the vectoring steps of the last one
+  a_cordic_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !run_r);
+
+  // The vectoring steps keep the magnitude positive
+  a_cordic_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> !x_r[0][CORDIC_W-1] && !x_r[BURSTS-1][CORDIC_W-1]);
 
   // The result fits Q1.14 with a little headroom
   a_pes_range :

@@ -14,7 +14,7 @@ package mk_servo_pkg;
   localparam int SECTOR_BITS = 8;
   localparam int CODE_BITS = TRACK_BITS + SECTOR_BITS;
   localparam int FIELD_WORDS = 2 * CODE_BITS;
-  localparam int RESULT_WORDS = 24;
+  localparam int RESULT_WORDS = 32;
 
   // Datapath widths
   localparam int PHASES = 8;
@@ -23,10 +23,13 @@ package mk_servo_pkg;
   localparam int ENERGY_W = 16;
   localparam int METRIC_W = 18;
   localparam int PART_W = 18;
-  localparam int ACC_W = 24;
+  localparam int ACC_W = 27;
+  localparam int CORDIC_STEPS = 10;
   localparam int AMP_W = 16;
   localparam int PES_W = 16;
   localparam int BURSTS = 4;
+  localparam int OFFSET_W = 10;
+  localparam int BURST_LEN_W = 8;
   localparam int FRAME_WORDS = 6;
   localparam int STAMP_W = 32;
   localparam int SERVO_COUNT_W = 16;
@@ -62,8 +65,8 @@ package mk_servo_pkg;
     logic [9:0] threshold;
     logic [9:0] level;
     logic [9:0] sam_limit;
-    logic [BURSTS-1:0][7:0] offset;
-    logic [5:0] burst_len;
+    logic [BURSTS-1:0][OFFSET_W-1:0] offset;
+    logic [BURST_LEN_W-1:0] burst_len;
   } servo_fields_t;
 
   // Unpack the servo rows, whose other bits are reserved
@@ -78,9 +81,9 @@ package mk_servo_pkg;
     fields.level = rows[0][57:48];
     fields.sam_limit = rows[0][73:64];
     for (int x = 0; x < BURSTS; x++) begin
-      fields.offset[x] = rows[1][8*x+:8];
+      fields.offset[x] = rows[1][16*x+:OFFSET_W];
     end
-    fields.burst_len = rows[1][37:32];
+    fields.burst_len = rows[1][64+:BURST_LEN_W];
     return fields;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

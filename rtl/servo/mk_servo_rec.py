@@ -2,14 +2,14 @@
 """Servo reciprocal table."""
 import sys
 
-ENTRIES = 128
+ENTRIES = 256
 REC_W = 16
-SCALE = 1 << 22
+SCALE = 1 << 25
 
 
 def rec(k):
-    """Round 2^22 / (128 + k), halves up, in integers."""
-    den = 128 + k
+    """Round 2^25 / (513 + 2k), halves up, in integers."""
+    den = 513 + 2 * k
     return (2 * SCALE + den) // (2 * den)
 
 
@@ -24,7 +24,7 @@ def main():
         f"  localparam int REC_ENTRIES = {ENTRIES};",
         f"  localparam int REC_W = {REC_W};",
         "",
-        "  // Entry k is round(2^22 / (128 + k))",
+        "  // Entry k is round(2^25 / (513 + 2k)), the reciprocal of mantissa 256 + k + 1/2",
         "  localparam logic [REC_W-1:0] REC_TABLE[REC_ENTRIES] = '{",
     ]
     text = [f"{REC_W}'d{v}" for v in values]

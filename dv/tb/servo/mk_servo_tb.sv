@@ -10,8 +10,7 @@ module mk_servo_tb;
   // Position error tolerance in units of (A - B) / (A + B), fixed before the first run
   localparam real PES_TOLERANCE = 0.03;
 
-  // Spec frame timing for the case's layout: mark word, last word offset, push latency
-  localparam int LAST_OFFSET = 134;
+  // Spec frame timing: push latency after the frame's last word
   localparam int PUSH_LATENCY = RESULT_WORDS;
 
   logic i_clk = 1'b0;
@@ -74,6 +73,7 @@ module mk_servo_tb;
   real qpes_dft[MAX_FRAMES];
 
   // Run options
+  int last_offset;
   string ready_mode;
   int hold_until;
   int reset_at;
@@ -144,7 +144,16 @@ module mk_servo_tb;
     end
     $fclose(fd);
     if (n != 2) $fatal(1, "mk_servo_tb: %s.zone needs two rows", case_name);
-    $display("mk_servo_tb: case %s, %0d cycles, %0d gates", case_name, cycles, frames);
+
+    // Find the frame's last word after the mark from the burst windows of row 29
+    last_offset = 49;
+    for (int x = 0; x < 4; x++) begin
+      int window_end;
+      window_end = int'(rows[1][16*x+:10]) + int'(rows[1][64+:8]) - 1;
+      if (window_end > last_offset) last_offset = window_end;
+    end
+    $display("mk_servo_tb: case %s, %0d cycles, %0d gates, last word %0d after the mark", case_name,
+             cycles, frames, last_offset);
   endtask
 
   // Drive samples, gates and zone rows from the case, cycle 0 being the reset rise
@@ -209,7 +218,7 @@ module mk_servo_tb;
 
   // Spec time at which a frame is offered to the FIFO
   function automatic int push_at(input int f);
-    return gate_at[f] + mark_word[f] + LAST_OFFSET + PUSH_LATENCY;
+    return gate_at[f] + mark_word[f] + last_offset + PUSH_LATENCY;
   endfunction
 
   // A gate whose frame was not out before a mid-run reset is lost and not counted
