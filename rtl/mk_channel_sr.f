@@ -3,6 +3,7 @@ rtl/regs/mk_regs_pkg.sv
 rtl/regs/mk_gates.sv
 rtl/regs/mk_code_loader.sv
 rtl/regs/mk_regs_zone.sv
+rtl/regs/mk_regs_erase.sv
 rtl/regs/mk_regs.sv
 rtl/wpath/mk_wpath_rate.sv
 rtl/wpath/mk_wpath_intake.sv

@@ -123,7 +123,7 @@
 /* ERRORS, write 1 to clear, and the matching IRQ_ENABLE and IRQ_STATUS bits */
 #define MK_ERRORS                       0x20u
 #define MK_ERRORS_RESET                 0x00000000u
-#define MK_ERRORS_WMASK                 0x000000FFu
+#define MK_ERRORS_WMASK                 0x000004FFu
 #define MK_ERR_GATE_OVERLAP_MASK        0x00000001u
 #define MK_ERR_GATE_CLOSE_MASK          0x00000002u
 #define MK_ERR_GATE_REFUSED_MASK        0x00000004u
@@ -132,13 +132,15 @@
 #define MK_ERR_STATS_OVERFLOW_MASK      0x00000020u
 #define MK_ERR_WSTAT_OVERFLOW_MASK      0x00000040u
 #define MK_ERR_WGATE_DROPPED_MASK       0x00000080u
+#define MK_ERR_ERASE_OVERFLOW_MASK      0x00000400u
 
 /* IRQ_ENABLE, read and write */
 #define MK_IRQ_ENABLE             0x24u
 #define MK_IRQ_ENABLE_RESET       0x00000000u
-#define MK_IRQ_ENABLE_WMASK       0x000003FFu
+#define MK_IRQ_ENABLE_WMASK       0x00000FFFu
 #define MK_IRQ_STATS_READY_MASK   0x00000100u
 #define MK_IRQ_WSTAT_READY_MASK   0x00000200u
+#define MK_IRQ_ERASE_READY_MASK   0x00000800u
 
 /* IRQ_STATUS, read only */
 #define MK_IRQ_STATUS             0x28u
@@ -230,6 +232,22 @@
 #define MK_SERVO_MISS_WMASK       0x00000000u
 #define MK_SERVO_MISS_NOMARK_MASK 0x0000FFFFu
 #define MK_SERVO_MISS_TRUNC_MASK  0xFFFF0000u
+
+/* ERASE_STAT, a read pops one erased-bit count */
+#define MK_ERASE_STAT             0x80u
+#define MK_ERASE_STAT_RESET       0x00000000u
+#define MK_ERASE_STAT_WMASK       0x00000000u
+#define MK_ERASE_STAT_TAG_SHIFT   0u
+#define MK_ERASE_STAT_TAG_MASK    0x0000FFFFu
+#define MK_ERASE_STAT_COUNT_SHIFT 16u
+#define MK_ERASE_STAT_COUNT_MASK  0x7FFF0000u
+#define MK_ERASE_STAT_VALID_MASK  0x80000000u
+
+/* ERASE_LEVEL, read only */
+#define MK_ERASE_LEVEL            0x84u
+#define MK_ERASE_LEVEL_RESET      0x00000000u
+#define MK_ERASE_LEVEL_WMASK      0x00000000u
+#define MK_ERASE_DEPTH            16u
 
 /* Recovery slot s at MK_RECOVERY_BASE + MK_RSLOT_STRIDE * s */
 #define MK_RSLOT_STRIDE           0x100u

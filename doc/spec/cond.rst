@@ -151,8 +151,9 @@ metric of every flagged bit to zero on the first pass, and the engines apply
 the flags kept in the slot on every global iteration.
 
 The number of flagged bits among a sector's codeword bits is its erased-bit
-count. It is specified to be read from the ``ERASE_STAT`` register (see
-Control and status registers). The counter and the register are not built.
+count. The read line chain counts it on the beats that framing hands to the
+line detector, and you read it from the ``ERASE_STAT`` register (see Control
+and status registers, and the registers specification, Erasure statistics).
 
 Verification
 ------------
@@ -196,9 +197,9 @@ them the first window of the acquisition estimator. Run with ``+ta_bits=390``
 (a diagnosis option that never passes), the asperity ends ten bits before the
 gate and both sectors decode.
 
-The top-level tests count flags on the framed codeword beats
-(``cw_erase`` inside ``mk_read_path``), because the ``ERASE_STAT`` FIFO is not
-built.
+The top-level tests above count flags on the framed codeword beats
+(``cw_erase`` inside ``mk_read_path``), which give the position of every
+flag, where ``ERASE_STAT`` gives only the sector's total.
 
 The channel generator places events by bit index. ``--asperity
 GATE:BIT:BITS:HEIGHT:DECAY`` adds a pulse of ``HEIGHT`` transition peaks at

@@ -238,7 +238,7 @@ Verification
    * - ``make test-top_regs``
      - Every register of ``sw/mk_regs.h`` (reset value, writable bits,
        ``o_pslverr`` on writes to read-only registers and on partial strobes),
-       all 43 gaps of the control block, unmapped regions, zone sets read and
+       all 38 gaps of the control block, unmapped regions, zone sets read and
        written over APB, the broadcast of every row and its copy flag against a
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,

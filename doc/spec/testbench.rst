@@ -260,7 +260,7 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        after reset (refused, ``GATE_REFUSED`` alone, no record), a code
        reload and the sector read again
    * - ``make test-rt_servo``
-     - One sector read by two gates 400 cycles apart with a servo wedge from
+     - One sector read by two gates 900 cycles apart with a servo wedge from
        the servo generator spliced into the gap and read by a servo gate on
        its own set. Both records must be ``OK``, and the servo frame must
        carry the gate's tag and set, the stamp of the mark word counted from

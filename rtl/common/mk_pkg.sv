@@ -117,4 +117,13 @@ package mk_pkg;
     logic [TAG_W-1:0] tag;
   } write_status_t;
 
+  // Erased codeword bits of one sector, saturating
+  localparam int ERASE_COUNT_W = 15;
+  localparam int ERASE_SUM_W = 16;
+
+  typedef struct packed {
+    logic [ERASE_COUNT_W-1:0] count;
+    logic [TAG_W-1:0]         tag;
+  } erase_stat_t;
+
 endpackage

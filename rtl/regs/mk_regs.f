@@ -5,4 +5,5 @@ rtl/common/mk_fifo.sv
 rtl/regs/mk_code_loader.sv
 rtl/regs/mk_gates.sv
 rtl/regs/mk_regs_zone.sv
+rtl/regs/mk_regs_erase.sv
 rtl/regs/mk_regs.sv

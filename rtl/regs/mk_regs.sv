@@ -83,6 +83,10 @@ module mk_regs
     input write_status_t i_wstat,
     input logic          i_wgate_drop,
 
+    // Erased-bit counts of synced sectors
+    input logic        i_erase_valid,
+    input erase_stat_t i_erase,
+
     // Servo counters
     input logic [15:0] i_servo_drop,
     input logic [15:0] i_servo_miss,
@@ -100,7 +104,7 @@ module mk_regs
   localparam logic [31:0] CONFIG_VALUE = {
     4'd0, 4'($clog2(Z)), 4'd0, 4'(RECOVERY_SLOTS), 3'd0, 5'(SLOTS), 4'(ENGINES), 4'(READERS)
   };
-  localparam logic [31:0] IRQ_MASK = 32'h0000_03FF;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_0FFF;
 
   typedef enum logic [2:0] {
     REGION_NONE,
@@ -146,8 +150,8 @@ module mk_regs
   logic    [   APB_DATA_W-1:0] scratch_r;
   logic    [       ERRORS-1:0] errors_r;
   logic    [       ERRORS-1:0] errors_set;
-  logic    [              9:0] irq_enable_r;
-  logic    [              9:0] irq_cause;
+  logic    [         IRQS-1:0] irq_enable_r;
+  logic    [         IRQS-1:0] irq_cause;
   logic                        irq_r;
   logic    [         SETS-1:0] restore_r;
   logic    [COUNT_FIELD_W-1:0] overrun_count_r;
@@ -182,6 +186,10 @@ module mk_regs
   logic    [      WSTAT_W-1:0] wstat_head;
 
   logic    [WSTAT_LEVEL_W-1:0] wstat_level;
+  logic                        erase_hit;
+  logic    [   APB_DATA_W-1:0] erase_rdata;
+  logic                        erase_overflow;
+  logic                        erase_ready;
 
   // Zone storage
   logic                        bcast_read;
@@ -327,7 +335,10 @@ module mk_regs
             read_ok = 1'b1;
             rdata   = {i_servo_trunc, i_servo_miss};
           end
-          default: ;
+          default: begin
+            read_ok = erase_hit;
+            rdata   = erase_rdata;
+          end
         endcase
       end
       REGION_PROG: begin
@@ -430,6 +441,7 @@ module mk_regs
     errors_set[ERR_STATS_OVERFLOW] = i_stat_valid && !stats_in_ready;
     errors_set[ERR_WSTAT_OVERFLOW] = i_wstat_valid && !wstat_in_ready;
     errors_set[ERR_WGATE_DROPPED] = i_wgate_drop;
+    errors_set[ERR_ERASE_OVERFLOW] = erase_overflow;
   end
 
   always_ff @(posedge i_clk) begin
@@ -445,7 +457,7 @@ module mk_regs
       if (access && i_pwrite && !error && (region == REGION_CTRL)) begin
         case (offset)
           REG_SCRATCH: scratch_r <= i_pwdata;
-          REG_IRQ_ENABLE: irq_enable_r <= i_pwdata[9:0] & IRQ_MASK[9:0];
+          REG_IRQ_ENABLE: irq_enable_r <= i_pwdata[IRQS-1:0] & IRQ_MASK[IRQS-1:0];
           REG_RESTORE: restore_r <= i_pwdata[SETS-1:0];
           REG_CREDIT_CAP: credit_cap_r <= i_pwdata[CREDIT_CAP_W-1:0];
           REG_ADAPT_CTRL: {adapt_det_r, adapt_eq_r} <= i_pwdata[1:0];
@@ -487,6 +499,7 @@ module mk_regs
     irq_cause[ERRORS-1:0] = errors_r;
     irq_cause[IRQ_STATS_READY] = stats_out_valid;
     irq_cause[IRQ_WSTAT_READY] = wstat_out_valid;
+    irq_cause[IRQ_ERASE_READY] = erase_ready;
   end
 
   always_ff @(posedge i_clk) begin
@@ -592,6 +605,20 @@ module mk_regs
       .i_ready(wstat_pop),
       .o_data (wstat_head),
       .o_level(wstat_level)
+  );
+
+  // Erasure statistics FIFO
+  mk_regs_erase u_erase (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_erase_valid),
+      .i_stat    (i_erase),
+      .i_read    (access && !i_pwrite && (region == REGION_CTRL)),
+      .i_offset  (offset),
+      .o_hit     (erase_hit),
+      .o_rdata   (erase_rdata),
+      .o_overflow(erase_overflow),
+      .o_ready   (erase_ready)
   );
 
 `ifndef SYNTHESIS

@@ -16,7 +16,7 @@ package mk_regs_pkg;
   localparam int GATE_GAP = 64;
 
   // Sticky error bits
-  localparam int ERRORS = 8;
+  localparam int ERRORS = 11;
   localparam int ERR_GATE_OVERLAP = 0;
   localparam int ERR_GATE_CLOSE = 1;
   localparam int ERR_GATE_REFUSED = 2;
@@ -25,10 +25,13 @@ package mk_regs_pkg;
   localparam int ERR_STATS_OVERFLOW = 5;
   localparam int ERR_WSTAT_OVERFLOW = 6;
   localparam int ERR_WGATE_DROPPED = 7;
+  localparam int ERR_ERASE_OVERFLOW = 10;
 
   // Interrupt causes beyond the error bits
   localparam int IRQ_STATS_READY = 8;
   localparam int IRQ_WSTAT_READY = 9;
+  localparam int IRQ_ERASE_READY = 11;
+  localparam int IRQS = 12;
 
   // Control register offsets
   localparam logic [7:0] REG_ID = 8'h00;
@@ -59,12 +62,15 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_STATS_LEVEL = 8'h68;
   localparam logic [7:0] REG_SERVO_DROP = 8'h70;
   localparam logic [7:0] REG_SERVO_MISS = 8'h74;
+  localparam logic [7:0] REG_ERASE_STAT = 8'h80;
+  localparam logic [7:0] REG_ERASE_LEVEL = 8'h84;
 
   localparam logic [31:0] ID_VALUE = 32'h4D4B_5244;
 
   // FIFO depths
   localparam int WSTAT_DEPTH = 8;
   localparam int STATS_DEPTH = 16;
+  localparam int ERASE_DEPTH = 16;
 
   // Loader check numbers reported in CODE_STATUS.ERROR
   localparam int CHECK_W = 4;

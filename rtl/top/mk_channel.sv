@@ -107,6 +107,8 @@ module mk_channel
   // Read path results
   logic                                           stat_valid;
   status_beat_t                                   stat;
+  logic                                           erase_valid;
+  erase_stat_t                                    erase;
   logic                                           overrun;
   logic          [                     TAG_W-1:0] overrun_tag;
   logic                                           forced;
@@ -224,6 +226,8 @@ module mk_channel
       .i_servo_drop  (servo_drop),
       .i_servo_miss  (servo_miss),
       .i_servo_trunc (servo_trunc),
+      .i_erase_valid (erase_valid),
+      .i_erase       (erase),
       .i_wgate_drop  (wgate_drop),
       .o_irq         (o_irq)
   );
@@ -317,7 +321,9 @@ module mk_channel
       .o_ss_tlast   (o_ss_tlast),
       .o_servo_drop (servo_drop),
       .o_servo_miss (servo_miss),
-      .o_servo_trunc(servo_trunc)
+      .o_servo_trunc(servo_trunc),
+      .o_erase_valid(erase_valid),
+      .o_erase      (erase)
   );
 
 endmodule

@@ -54,6 +54,10 @@ module mk_read_line
     output logic                                         o_trunc,
     output logic [RECORD_W-1:0]                          o_frame_record,
 
+    // Erased-bit count of each sector whose pad beat left framing
+    output logic        o_erase_valid,
+    output erase_stat_t o_erase,
+
     // Zone values of the gate
     output det_param_t                            o_det_param,
     output logic       [              ZROW_W-1:0] o_target_row,
@@ -217,6 +221,45 @@ module mk_read_line
       .o_record (o_frame_record)
   );
 
+  // Erasure statistics hook: count flagged codeword bits, pad beat excluded
+  logic [ERASE_SUM_W-1:0] erase_sum_r;
+  logic [ERASE_SUM_W-1:0] erase_beat;
+  logic erase_valid_r;
+  erase_stat_t erase_r;
+
+  always_comb begin
+    erase_beat = '0;
+    for (int i = 0; i < LANES; i++) begin
+      erase_beat = erase_beat + ERASE_SUM_W'(o_cw_erase[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      erase_sum_r <= '0;
+    end else if (o_cw_valid && !o_cw_last) begin
+      erase_sum_r <= (o_cw_first ? '0 : erase_sum_r) + erase_beat;
+    end
+  end
+
+  // Hand the count on with the tag once framing reports the pad beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      erase_valid_r <= 1'b0;
+      erase_r <= '0;
+    end else begin
+      erase_valid_r <= frame_done;
+      if (frame_done) begin
+        erase_r.tag <= frame_tag;
+        erase_r.count <= (erase_sum_r > ERASE_SUM_W'({ERASE_COUNT_W{1'b1}})) ?
+            {ERASE_COUNT_W{1'b1}} : ERASE_COUNT_W'(erase_sum_r);
+      end
+    end
+  end
+
+  assign o_erase_valid = erase_valid_r;
+  assign o_erase = erase_r;
+
   // Take the detector rows of the gate when its first beat leaves the equalizer
   mk_zone_hold #(
       .ROW_FIRST(ZROW_DET),
@@ -344,7 +387,7 @@ module mk_read_line
 
   // Keep status outputs that only statistics will use
   logic unused_status;
-  assign unused_status = ^{itr_start_lane, itr_stop_lane, eq_bits, energy_tag, frame_tag, frame_done,
+  assign unused_status = ^{itr_start_lane, itr_stop_lane, eq_bits, energy_tag,
                            cond_mark, eq_cap_valid, eq_cap_set, da_cap_valid, det_set, target_set,
                            format_set, fir_set};
 

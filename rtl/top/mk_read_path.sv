@@ -72,6 +72,10 @@ module mk_read_path
     output logic                     o_forced,
     output logic                     o_busy,
 
+    // Erased-bit count of each sector whose pad beat left framing
+    output logic        o_erase_valid,
+    output erase_stat_t o_erase,
+
     // Servo gate events, one cycle after the pins, and the servo stream
     input  logic               i_sv_start,
     input  logic               i_sv_stop,
@@ -268,6 +272,8 @@ module mk_read_path
       .o_nosync(frame_nosync),
       .o_trunc(frame_trunc),
       .o_frame_record(frame_record),
+      .o_erase_valid(o_erase_valid),
+      .o_erase(o_erase),
       .o_det_param(det_param),
       .o_target_row(target_row),
       .o_fir_rows(fir_rows),

@@ -39,6 +39,8 @@ static const struct reg_line regs[] = {
     REG(STATS_LEVEL, "RO"),
     REG(SERVO_DROP, "RO"),
     REG(SERVO_MISS, "RO"),
+    REG(ERASE_STAT, "RC"),
+    REG(ERASE_LEVEL, "RO"),
 };
 
 /* Print one line per register: offset, access, reset value, writable bits, name */

@@ -16,7 +16,7 @@ module rt_servo_tb;
   localparam logic [63:0] SEED_PAYLOAD = 64'h52D7_0009_5E70_0001;
   localparam int SEED_CHANNEL = 2901;
   localparam int SEED_SERVO = 2902;
-  localparam int GAP = 400;
+  localparam int GAP = 900;
   localparam int SERVO_LEAD = 30;
   localparam int SERVO_AFTER_TAIL = 40;
   localparam int MARK_WORD = 96;

@@ -320,6 +320,15 @@ module top_regs_tb;
     release h.dut.u_regs.i_wstat;
   endtask
 
+  task automatic push_erase(input logic [30:0] entry);
+    @(negedge h.clk);
+    force h.dut.u_regs.i_erase_valid = 1'b1;
+    force h.dut.u_regs.i_erase = entry;
+    @(negedge h.clk);
+    release h.dut.u_regs.i_erase_valid;
+    release h.dut.u_regs.i_erase;
+  endtask
+
   task automatic pulse_scheduler(input bit overrun, input bit forced, input logic [15:0] tag);
     @(negedge h.clk);
     force h.dut.u_regs.i_overrun = overrun;
@@ -525,6 +534,38 @@ module top_regs_tb;
       end
       h.read_expect(16'h0050, 32'h0);
       h.note("write-status FIFO holds 8 entries, flags the 9th and pops on read");
+    end
+
+    // Erasure FIFO: 16 entries, overflow flagged, each read of ERASE_STAT pops
+    begin
+      logic [30:0] entries[$];
+      h.read_expect(16'h0080, 32'h0);
+      h.read_expect(16'h0028, 32'h0);
+      for (int i = 0; i < 17; i++) begin
+        entries.push_back(31'(next_random()));
+        push_erase(entries[i]);
+        if (i == 0) begin
+          h.read_expect(16'h0084, 32'd1);
+          h.read_expect(16'h0028, 32'h800);
+        end
+      end
+      h.read_expect(16'h0084, 32'd16);
+      h.read_expect(16'h0020, 32'h400);
+      h.read_expect(16'h0028, 32'hC00);
+      h.write_ok(16'h0024, 32'h0000_0800);
+      h.wait_cycles(2);
+      if (!h.irq) h.fail("no interrupt from ERASE_READY");
+      h.write_ok(16'h0024, 32'h0000_0000);
+      h.write_ok(16'h0020, 32'h400);
+      h.read_expect(16'h0020, 32'h0);
+      for (int i = 0; i < 16; i++) begin
+        h.read_expect(16'h0084, 32'(16 - i));
+        h.read_expect(16'h0080, {1'b1, entries[i]});
+      end
+      h.read_expect(16'h0084, 32'd0);
+      h.read_expect(16'h0080, 32'h0);
+      h.read_expect(16'h0028, 32'h0);
+      h.note("erasure FIFO holds 16 entries, flags the 17th, raises ERASE_READY and pops on read");
     end
 
     // Overrun and forced-end counters
