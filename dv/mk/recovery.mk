@@ -22,3 +22,25 @@ build-$(1): $(BUILD)/$(1)/rt_eq.txt
 endef
 
 $(foreach t,$(REC_TESTS),$(eval $(call rec_test,$(t))))
+
+# Recovery jobs in the back-end model: command outcomes, aborts for ready sectors and results
+TESTS += model_rec
+.PHONY: build-model_rec run-model_rec test-model_rec
+build-model_rec: $(BUILD)/model/bin/backend_run
+run-model_rec:
+	@echo "model_rec: dv/tests/cases/backend/recovery.run"
+	@$(BUILD)/model/bin/backend_run dv/tests/cases/backend/recovery.run > $(BUILD)/model_rec.log \
+	  || { tail -n 20 $(BUILD)/model_rec.log; echo "model_rec: FAIL"; exit 1; }
+	@grep -E "^(cmd|job) " $(BUILD)/model_rec.log
+	@tail -n 3 $(BUILD)/model_rec.log
+	@grep -Eq "^cmd 0 +300 +1 +1 +8 +1$$" $(BUILD)/model_rec.log \
+	  && grep -Eq "^cmd 3 +9002 +0 +1 +8 +2$$" $(BUILD)/model_rec.log \
+	  && grep -Eq "^cmd 4 +9003 +1 +0 +8 +2$$" $(BUILD)/model_rec.log \
+	  && grep -Eq "^cmd 6 +40001 +0 +1 +8 +1$$" $(BUILD)/model_rec.log \
+	  && grep -Eq "^job 0 +0 +0 +0 +9006 +9008 " $(BUILD)/model_rec.log \
+	  && grep -Eq "^job 1 +1 +1 +1 +9011 +9013 " $(BUILD)/model_rec.log \
+	  && grep -Eq "^job 2 +1 +1 +1 +40004 +40006 " $(BUILD)/model_rec.log \
+	  || { echo "model_rec: FAIL a command outcome or request cycle differs from the recovery specification"; exit 1; }
+	@echo "model_rec: PASS"
+test-model_rec: build-model_rec
+	@$(MAKE) --no-print-directory run-model_rec

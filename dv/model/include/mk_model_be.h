@@ -49,8 +49,71 @@ enum {
   BE_OWN_HELD,
   BE_OWN_ENGINE,
   BE_OWN_COMMIT,
-  BE_OWN_RECOVERY
+  BE_OWN_RECOVERY,
+  BE_OWN_RJOB
 };
+
+// Recovery slot states (STATE of RSTATUS)
+enum { BE_RSLOT_EMPTY, BE_RSLOT_HELD, BE_RSLOT_SETUP, BE_RSLOT_JOB, BE_RSLOT_RESULT };
+
+// Outcomes of a recovery command (CODE of RERROR)
+enum { BE_RERR_NONE, BE_RERR_EMPTY, BE_RERR_BUSY, BE_RERR_CODE, BE_RERR_OP };
+
+// SET_* bits of RCMD, shifted down by 8
+#define BE_SET_FIR 1
+#define BE_SET_TARGET 2
+#define BE_SET_ERASE 4
+#define BE_SET_LIMITS 8
+
+// Settings registers of one recovery slot
+typedef struct {
+  int iter_limit;
+  int global_limit;
+  int erase_mode;
+  int erase_start;
+  int erase_length;
+  int g1;
+  int g2;
+  int tap[ENG_READERS][ENG_TAPS];
+} be_rec_settings_t;
+
+// A write to RCMD in a cycle, with the slot's settings as they stand then
+#define BE_REC_CMDS_MAX 64
+
+typedef struct {
+  long cycle;
+  int slot;
+  int op;
+  int set_bits;
+  be_rec_settings_t settings;
+
+  // Outcome
+  int code;
+} be_rec_cmd_t;
+
+// One finished recovery job and its result record
+#define BE_REC_RESULTS_MAX 64
+
+typedef struct {
+  int slot;
+  int buffer;
+  int sector;
+  int command;
+  eng_area_t area;
+  int status;
+  int has_data;
+  int iterations;
+  int globals;
+  long cycles;
+  int dispatches;
+  long request_cycle;
+  long dispatch_cycle;
+  int engine;
+  long done_cycle;
+  long commit_start;
+  long commit_done;
+  int stream_index;
+} be_rec_result_t;
 
 // Zone fields of the back end (rows 24 and 25) and the pool cap register
 typedef struct {
@@ -118,6 +181,12 @@ typedef struct {
   long busy_cycles;
   int committed;
   int commit_index;
+  int stream_index;
+  long gate_last; // last cycle of the read gate, 0 when not known
+
+  // Parameter area as recovery last rewrote it
+  eng_area_t job_area;
+  int area_rewritten;
 } be_sector_t;
 
 // Read stream readiness
@@ -135,7 +204,13 @@ typedef struct {
   int param_latency;   // cycles from the line end to i_param_done
   int commit_lead;     // cycles from o_commit_valid to the first beat offered to the queue
   int commit_queue;    // beats the commit queue holds
-  int recovery_hold;   // cycles a recovery slot keeps a buffer, 0 for ever
+  int recovery_hold;   // cycles after a handover at which a release is written, 0 for none
+  int code_valid;      // the loaded code is valid for re-decode commands
+
+  // Recovery commands, sorted by cycle, and the results of their jobs
+  be_rec_cmd_t *rec_cmd;
+  int rec_cmds;
+  be_rec_result_t *rec_result;
   be_ready_t ready;
   const ldpc_code_t *code;
   long max_cycles;
@@ -153,11 +228,23 @@ typedef struct {
   long pool_max;
   long engine_busy;
   int status_count[8];
+  int rec_handovers;
+  int rec_results;
+  int rec_dispatches;
+  int rec_aborts;
+  int rec_releases;
+  int stream_records;
 } be_result_t;
 
 // Engine runs and abort timing of a sector, from the engine model
 long be_engine_abort_done(const ldpc_code_t *code, const be_sector_t *sector, int pass, long offset);
 void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_t *plan);
+
+// Parameter area of a re-decode: the buffer's area with the fields of each set bit replaced
+void be_job_area(const eng_area_t *area, int set_bits, const be_rec_settings_t *settings, eng_area_t *job);
+
+// Cycles from the command to o_rjob_request for the SET_* bits, with the sequence starting in q
+long be_job_request_offset(int set_bits);
 
 // Run the scheduler cycle by cycle over the sectors, sorted by gate cycle
 int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *result);

@@ -30,3 +30,32 @@ void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_
     plan->iterations[p] = result.iterations[p];
   }
 }
+
+// Area of a re-decode: fields of every set bit come from the slot's settings
+void be_job_area(const eng_area_t *area, int set_bits, const be_rec_settings_t *settings, eng_area_t *job) {
+  *job = *area;
+  if (set_bits & BE_SET_FIR) memcpy(job->tap, settings->tap, sizeof(job->tap));
+  if (set_bits & BE_SET_TARGET) {
+    job->det.g1 = settings->g1;
+    job->det.g2 = settings->g2;
+  }
+  if (set_bits & BE_SET_ERASE) {
+    job->erase_mode = settings->erase_mode;
+    job->erase_start = settings->erase_start;
+    job->erase_length = settings->erase_length;
+  }
+  if (set_bits & BE_SET_LIMITS) {
+    job->iter_limit = settings->iter_limit;
+    job->global_limit = settings->global_limit;
+  }
+}
+
+// Request offset from the sequence start: word 0 read, merged and written, then the FIR words
+long be_job_request_offset(int set_bits) {
+  int word0 = (set_bits & (BE_SET_TARGET | BE_SET_ERASE | BE_SET_LIMITS)) != 0;
+  int fir = (set_bits & BE_SET_FIR) != 0;
+  long last_write = 0;
+  if (word0) last_write = 4;
+  if (fir) last_write = word0 ? 6 : 2;
+  return last_write + 1;
+}

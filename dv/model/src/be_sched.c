@@ -1,5 +1,6 @@
 // Cycle-counted back-end model
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -36,6 +37,7 @@ typedef struct {
   long global_cost;
   int global_limit;
   long release_at;
+  int pending;
 } buf_t;
 
 typedef struct {
@@ -49,6 +51,8 @@ typedef struct {
   long done_at;
   long abort_done_at;
   be_plan_t plan;
+  int job;
+  int job_result;
 } eng_t;
 
 typedef struct {
@@ -73,7 +77,24 @@ typedef struct {
   int sent;
   long queue_cycle[COMMIT_BEATS];
   long done_cycle;
+  int result;
 } commit_t;
+
+// Recovery slot as the recovery unit keeps it
+typedef struct {
+  int state;
+  int buffer;
+  int sector;
+  int first;
+  int set_bits;
+  int command;
+  be_rec_settings_t settings;
+  long command_cycle;
+  long request_at;
+  int sequence;
+  int result;
+  long offered_at;
+} rslot_t;
 
 const char *be_status_name(int status) {
   static const char *names[] = {"OK", "ITER", "DEADLINE", "CRC", "FORCED", "NOSYNC", "TRUNC", "?"};
@@ -91,6 +112,50 @@ static int ready_at(const be_ready_t *ready, long cycle, uint32_t *lcg) {
       return cycle >= ready->hold_until;
     default:
       return 1;
+  }
+}
+
+// Engine plan and abort timing of a recovery job. A sector without kept samples (a run of
+// stored LLRs) is decoded from its slot LLRs without global iterations instead.
+static void job_plan(const ldpc_code_t *code, const be_sector_t *sector, const eng_area_t *area,
+                     be_plan_t *plan) {
+  eng_result_t result;
+  int from_samples = sector->samples != NULL;
+  memset(plan, 0, sizeof(*plan));
+  if (eng_run(code, sector->llr, sector->samples, area, from_samples, from_samples ? area->global_limit : 0, 0,
+              &result, NULL)) {
+    return;
+  }
+  plan->passes = result.runs;
+  for (int p = 0; p < result.runs && p < BE_PASSES_MAX; p++) {
+    plan->decoder_start[p] = result.start[p];
+    plan->done_offset[p] = result.done[p];
+    plan->decide_offset[p] = result.decide[p];
+    plan->converged[p] = result.converged[p];
+    plan->iterations[p] = result.iterations[p];
+  }
+}
+
+static long job_abort_done(const ldpc_code_t *code, const be_sector_t *sector, const eng_area_t *area,
+                           long offset) {
+  eng_result_t result;
+  int from_samples = sector->samples != NULL;
+  eng_run(code, sector->llr, sector->samples, area, from_samples, from_samples ? area->global_limit : 0, offset,
+          &result, NULL);
+  return result.abort_done;
+}
+
+// One cycle of the commit unit on the read stream
+static void commit_step(commit_t *commit, const be_cfg_t *cfg, long t, uint32_t *lcg) {
+  if (!commit->active || t < commit->job_cycle) return;
+  int ready = ready_at(&cfg->ready, t, lcg);
+  if (commit->sent < commit->queued && ready && commit->queue_cycle[commit->sent] < t) commit->sent++;
+  long lead = commit->beats == 1 ? COMMIT_STATUS_LEAD : cfg->commit_lead;
+  if (commit->queued < commit->beats && t >= commit->job_cycle + lead + commit->queued &&
+      commit->queued - commit->sent < cfg->commit_queue) {
+    commit->queue_cycle[commit->queued] = t;
+    commit->queued++;
+    if (commit->queued == commit->beats) commit->done_cycle = t;
   }
 }
 
@@ -112,6 +177,18 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
   static state_t now_state;
   static state_t next;
   static commit_t commit;
+  static commit_t rcommit;
+  static rslot_t rslot[BE_RECOVERY_MAX];
+  static rslot_t rnext[BE_RECOVERY_MAX];
+  static long release_at[BE_BUFFERS_MAX];
+  static int release_slot[BE_BUFFERS_MAX];
+  static long hand_at[BE_BUFFERS_MAX];
+  static int hand_sector[BE_BUFFERS_MAX];
+  static int hand_status[BE_BUFFERS_MAX];
+  static long rjob_done_at[BE_RECOVERY_MAX];
+  int next_command = 0;
+  int sequence_slot = NONE;
+  long sequence_request = 0;
   state_t *s = &now_state;
   const ldpc_code_t *code = cfg->code;
   int ring = 2 * cfg->slots;
@@ -128,6 +205,22 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
 
   memset(s, 0, sizeof(*s));
   memset(&commit, 0, sizeof(commit));
+  memset(&rcommit, 0, sizeof(rcommit));
+  memset(rslot, 0, sizeof(rslot));
+  for (int k = 0; k < BE_RECOVERY_MAX; k++) {
+    rslot[k].buffer = NONE;
+    rslot[k].result = NONE;
+    rjob_done_at[k] = NONE;
+  }
+  for (int b = 0; b < BE_BUFFERS_MAX; b++) {
+    release_at[b] = NONE;
+    release_slot[b] = NONE;
+    hand_at[b] = NONE;
+  }
+  for (int k = 0; k < cfg->rec_cmds; k++) {
+    cfg->rec_cmd[k].code = NONE;
+    if (k > 0 && cfg->rec_cmd[k].cycle < cfg->rec_cmd[k - 1].cycle) return -1;
+  }
   memset(result, 0, sizeof(*result));
   result->pool_min = BE_POOL_MAX;
   result->pool_max = BE_POOL_MIN;
@@ -155,6 +248,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     sector->busy_cycles = 0;
     sector->committed = 0;
     sector->commit_index = NONE;
+    sector->stream_index = NONE;
   }
 
   for (long t = 0; t < cfg->max_cycles; t++) {
@@ -171,16 +265,21 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     memcpy(&next, s, sizeof(next));
 
     // Commit unit: queue beats, send them on the read stream
-    if (commit.active && t >= commit.job_cycle) {
-      int ready = ready_at(&cfg->ready, t, &lcg);
-      if (commit.sent < commit.queued && ready && commit.queue_cycle[commit.sent] < t) commit.sent++;
-      long lead = commit.beats == 1 ? COMMIT_STATUS_LEAD : cfg->commit_lead;
-      if (commit.queued < commit.beats && t >= commit.job_cycle + lead + commit.queued &&
-          commit.queued - commit.sent < cfg->commit_queue) {
-        commit.queue_cycle[commit.queued] = t;
-        commit.queued++;
-        if (commit.queued == commit.beats) commit.done_cycle = t;
-      }
+    if (rcommit.active) {
+      commit_step(&rcommit, cfg, t, &lcg);
+    } else {
+      commit_step(&commit, cfg, t, &lcg);
+    }
+    memcpy(rnext, rslot, sizeof(rnext));
+
+    // Recovery result done: the slot is held again in the next cycle, and a held record follows
+    if (rcommit.active && rcommit.done_cycle == t) {
+      be_rec_result_t *done = &cfg->rec_result[rcommit.record];
+      done->commit_done = t;
+      done->stream_index = result->stream_records++;
+      rnext[done->slot].state = BE_RSLOT_HELD;
+      rcommit.active = 0;
+      if (commit.active && commit.job_cycle == LONG_MAX) commit.job_cycle = t + 1;
     }
 
     // Start the commit of a decided head
@@ -194,7 +293,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       sector->commit_start = t + 1;
       commit.active = 1;
       commit.record = r;
-      commit.job_cycle = t + 1;
+      commit.job_cycle = rcommit.active ? LONG_MAX : t + 1;
       commit.beats = s->rec[r].has_data ? COMMIT_BEATS : 1;
       commit.queued = 0;
       commit.sent = 0;
@@ -215,8 +314,13 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       if (s->rec[r].has_data && b != NONE) {
         if (status != BE_OK && next.recovery_held < cfg->recovery_slots) {
           next.buf[b].owner = BE_OWN_RECOVERY;
-          next.buf[b].release_at = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
+          next.buf[b].pending = 0;
+          hand_at[b] = t + 1;
+          hand_sector[b] = s->rec[r].sector;
+          hand_status[b] = status;
+          release_at[b] = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
           next.recovery_held++;
+          result->rec_handovers++;
         } else {
           next.buf[b].owner = BE_OWN_FREE;
         }
@@ -226,6 +330,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       sector->commit_done = t;
       sector->committed = 1;
       sector->commit_index = committed++;
+      sector->stream_index = result->stream_records++;
       commit.active = 0;
       result->committed++;
       result->status_count[status]++;
@@ -294,8 +399,13 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
             result->forced++;
             if (next.recovery_held < cfg->recovery_slots) {
               next.buf[vb].owner = BE_OWN_RECOVERY;
-              next.buf[vb].release_at = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
+              next.buf[vb].pending = 0;
+              hand_at[vb] = t + 1;
+              hand_sector[vb] = s->rec[victim].sector;
+              hand_status[vb] = BE_FORCED;
+              release_at[vb] = cfg->recovery_hold > 0 ? t + 1 + cfg->recovery_hold : NONE;
               next.recovery_held++;
+              result->rec_handovers++;
               take = free_buffer;
             } else {
               take = vb;
@@ -366,10 +476,61 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       }
     }
 
+    // A ready record with no idle engine aborts the lowest engine on a recovery job
+    int record_waiting = 0;
+    int engine_idle = 0;
+    int engine_aborting = 0;
+    int job_abort = NONE;
+    for (int k = 0; k < s->count; k++) {
+      int r = (s->head + k) % ring;
+      if (s->rec[r].state == BE_REC_READY && !s->buf[s->rec[r].buffer].expired) record_waiting = 1;
+    }
+    for (int e = 0; e < cfg->engines; e++) {
+      engine_idle |= s->eng[e].state == ENG_IDLE;
+      engine_aborting |= s->eng[e].state == ENG_ABORTING;
+    }
+    if (record_waiting && !engine_idle && !engine_aborting) {
+      for (int e = 0; e < cfg->engines && job_abort == NONE; e++) {
+        if (s->eng[e].state == ENG_BUSY && s->eng[e].job) job_abort = e;
+      }
+    }
+    if (job_abort != NONE) {
+      eng_t *engine = &next.eng[job_abort];
+      be_rec_result_t *job = &cfg->rec_result[engine->job_result];
+      engine->state = ENG_ABORTING;
+      engine->abort_done_at = engine->dispatch + job_abort_done(code, &sectors[engine->sector], &job->area,
+                                                                t + 1 - engine->dispatch);
+      next.buf[job->buffer].owner = BE_OWN_RECOVERY;
+      result->rec_aborts++;
+      if (cfg->trace) printf("be: cycle %ld job abort %d buffer %d\n", t, job_abort, job->buffer);
+    }
+
+    // Recovery job completions: the buffer returns to recovery and o_rjob_done follows
+    for (int e = 0; e < cfg->engines; e++) {
+      eng_t *engine = &s->eng[e];
+      if (engine->state != ENG_BUSY || !engine->job || engine->done_at != t || e == job_abort) continue;
+      be_rec_result_t *job = &cfg->rec_result[engine->job_result];
+      int pass = engine->pass;
+      completed[e] = 1;
+      next.buf[job->buffer].owner = BE_OWN_RECOVERY;
+      next.buf[job->buffer].pending = 0;
+      next.eng[e].state = ENG_IDLE;
+      job->status = engine->plan.converged[pass] ? BE_OK : BE_ITER;
+      job->has_data = job->status == BE_OK;
+      job->iterations = 0;
+      for (int p = 0; p <= pass; p++) job->iterations += engine->plan.iterations[p];
+      if (job->iterations > 255) job->iterations = 255;
+      job->globals = engine->globals;
+      job->cycles = t - engine->dispatch;
+      job->done_cycle = t;
+      rjob_done_at[job->slot] = t + 1;
+      if (cfg->trace) printf("be: cycle %ld job done %d buffer %d\n", t, e, job->buffer);
+    }
+
     // Engine completions, applied unless the record is force-ended in this cycle
     for (int e = 0; e < cfg->engines; e++) {
       eng_t *engine = &s->eng[e];
-      if (engine->state == ENG_BUSY && engine->done_at == t) {
+      if (engine->state == ENG_BUSY && !engine->job && engine->done_at == t) {
         int r = engine->record;
         be_sector_t *sector = &sectors[engine->sector];
         if (next.rec[r].state == BE_REC_DECODE) {
@@ -433,6 +594,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         next.buf[b].owner = BE_OWN_ENGINE;
         next.buf[b].engine = engine_index;
         engine->state = ENG_BUSY;
+        engine->job = 0;
         engine->record = r;
         engine->gen ^= 1;
         engine->globals = 0;
@@ -447,13 +609,66 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       }
     }
 
+    // Recovery releases and job requests of this cycle, as the scheduler sees them
+    int released[BE_BUFFERS_MAX] = {0};
+    for (int b = 0; b < buffers; b++) {
+      if (release_at[b] == t && s->buf[b].owner == BE_OWN_RECOVERY) released[b] = 1;
+    }
+    for (int k = 0; k < cfg->recovery_slots; k++) {
+      const rslot_t *slot = &rslot[k];
+      if (slot->state != BE_RSLOT_SETUP || slot->request_at != t) continue;
+      int b = slot->buffer;
+      if (s->buf[b].owner == BE_OWN_RECOVERY && !s->buf[b].pending && !released[b]) next.buf[b].pending = 1;
+    }
+
+    // A pending job goes to the lowest idle engine when no ready record waits
+    if (!force_end && !record_waiting) {
+      int engine_index = NONE;
+      int job_buffer = NONE;
+      for (int e = 0; e < cfg->engines && engine_index == NONE; e++) {
+        if (s->eng[e].state == ENG_IDLE) engine_index = e;
+      }
+      for (int b = 0; b < buffers && job_buffer == NONE; b++) {
+        if (s->buf[b].pending && s->buf[b].owner == BE_OWN_RECOVERY) job_buffer = b;
+      }
+      if (engine_index != NONE && job_buffer != NONE) {
+        int slot_index = NONE;
+        for (int k = 0; k < cfg->recovery_slots; k++) {
+          if (rslot[k].buffer == job_buffer && rslot[k].state == BE_RSLOT_JOB) slot_index = k;
+        }
+        if (slot_index == NONE) return -3;
+        be_rec_result_t *job = &cfg->rec_result[rslot[slot_index].result];
+        eng_t *engine = &next.eng[engine_index];
+        released[job_buffer] = 0;
+        next.buf[job_buffer].owner = BE_OWN_RJOB;
+        next.buf[job_buffer].engine = engine_index;
+        engine->state = ENG_BUSY;
+        engine->job = 1;
+        engine->job_result = rslot[slot_index].result;
+        engine->record = 0;
+        engine->gen ^= 1;
+        engine->globals = 0;
+        engine->sector = job->sector;
+        engine->dispatch = t + 1;
+        engine->pass = 0;
+        job_plan(code, &sectors[job->sector], &job->area, &engine->plan);
+        if (engine->plan.passes == 0) return -3;
+        engine->done_at = engine->dispatch + engine->plan.done_offset[0];
+        if (job->dispatches == 0) job->dispatch_cycle = t + 1;
+        job->dispatches++;
+        job->engine = engine_index;
+        result->rec_dispatches++;
+        if (cfg->trace) printf("be: cycle %ld job dispatch %d buffer %d\n", t, engine_index, job_buffer);
+      }
+    }
+
     // Global iterations the engines start in this cycle
     for (int e = 0; e < cfg->engines; e++) {
       eng_t *engine = &next.eng[e];
       if (s->eng[e].state != ENG_BUSY || engine->state != ENG_BUSY || completed[e]) continue;
       int pass = engine->pass;
       if (engine->dispatch + engine->plan.decide_offset[pass] == t && !engine->plan.converged[pass] &&
-          pass + 1 < engine->plan.passes && s->global_ok[e]) {
+          pass + 1 < engine->plan.passes && (s->global_ok[e] || engine->job)) {
         engine->pass = pass + 1;
         engine->done_at = engine->dispatch + engine->plan.done_offset[pass + 1];
         if (engine->globals < GLOBALS_MAX) engine->globals++;
@@ -463,9 +678,141 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
 
     // Recovery releases its buffers
     for (int b = 0; b < buffers; b++) {
-      if (s->buf[b].owner == BE_OWN_RECOVERY && s->buf[b].release_at == t) {
-        next.buf[b].owner = BE_OWN_FREE;
-        next.recovery_held--;
+      if (!released[b]) continue;
+      next.buf[b].owner = BE_OWN_FREE;
+      next.buf[b].pending = 0;
+      next.recovery_held--;
+      result->rec_releases++;
+      if (release_slot[b] == NONE) {
+        for (int k = 0; k < cfg->recovery_slots; k++) {
+          if (rslot[k].buffer == b && rslot[k].state == BE_RSLOT_HELD) {
+            rnext[k].state = BE_RSLOT_EMPTY;
+            rnext[k].buffer = NONE;
+          }
+        }
+      }
+      release_slot[b] = NONE;
+    }
+
+    // Recovery unit: handovers into the lowest empty slot
+    for (int b = 0; b < buffers; b++) {
+      if (hand_at[b] != t) continue;
+      int k = 0;
+      while (k < cfg->recovery_slots && (rslot[k].state != BE_RSLOT_EMPTY || rnext[k].state != BE_RSLOT_EMPTY)) k++;
+      if (k == cfg->recovery_slots) return -4;
+      memset(&rnext[k], 0, sizeof(rnext[k]));
+      rnext[k].state = BE_RSLOT_HELD;
+      rnext[k].buffer = b;
+      rnext[k].sector = hand_sector[b];
+      rnext[k].first = hand_status[b];
+      rnext[k].result = NONE;
+      sectors[hand_sector[b]].area_rewritten = 0;
+    }
+
+    // Commands decided in the cycle of the RCMD write
+    while (next_command < cfg->rec_cmds && cfg->rec_cmd[next_command].cycle == t) {
+      be_rec_cmd_t *command = &cfg->rec_cmd[next_command];
+      int k = command->slot;
+      int state = k >= 0 && k < cfg->recovery_slots ? rslot[k].state : BE_RSLOT_EMPTY;
+      if (state == BE_RSLOT_EMPTY) {
+        command->code = BE_RERR_EMPTY;
+      } else if (state != BE_RSLOT_HELD) {
+        command->code = BE_RERR_BUSY;
+      } else if (command->op == 1 && !cfg->code_valid) {
+        command->code = BE_RERR_CODE;
+      } else if (command->op != 1 && command->op != 2) {
+        command->code = BE_RERR_OP;
+      } else if (command->op == 2) {
+        command->code = BE_RERR_NONE;
+        release_at[rslot[k].buffer] = t + 1;
+        release_slot[rslot[k].buffer] = k;
+        rnext[k].state = BE_RSLOT_EMPTY;
+        rnext[k].buffer = NONE;
+      } else {
+        be_sector_t *sector = &sectors[rslot[k].sector];
+        be_rec_result_t *job;
+        if (result->rec_results >= BE_REC_RESULTS_MAX || !cfg->rec_result) return -5;
+        command->code = BE_RERR_NONE;
+        job = &cfg->rec_result[result->rec_results];
+        memset(job, 0, sizeof(*job));
+        job->slot = k;
+        job->buffer = rslot[k].buffer;
+        job->sector = rslot[k].sector;
+        job->command = next_command;
+        job->status = NONE;
+        job->engine = NONE;
+        job->dispatch_cycle = NONE;
+        job->done_cycle = NONE;
+        job->commit_start = NONE;
+        job->commit_done = NONE;
+        job->stream_index = NONE;
+
+        // The buffer's area keeps the fields of earlier re-decodes
+        if (!sector->area_rewritten) sector->job_area = sector->area;
+        be_job_area(&sector->job_area, command->set_bits, &command->settings, &job->area);
+        sector->job_area = job->area;
+        sector->area_rewritten = 1;
+        rnext[k].state = BE_RSLOT_SETUP;
+        rnext[k].set_bits = command->set_bits;
+        rnext[k].command = next_command;
+        rnext[k].command_cycle = t;
+        rnext[k].sequence = 0;
+        rnext[k].result = result->rec_results++;
+      }
+      if (cfg->trace) printf("be: cycle %ld command slot %d op %d code %d\n", t, k, command->op, command->code);
+      next_command++;
+    }
+
+    // One area rewrite at a time, the lower slot first
+    if (sequence_slot != NONE && sequence_request == t) {
+      rnext[sequence_slot].state = BE_RSLOT_JOB;
+      cfg->rec_result[rslot[sequence_slot].result].request_cycle = t;
+      sequence_slot = NONE;
+    }
+    if (sequence_slot == NONE) {
+      for (int k = 0; k < cfg->recovery_slots && sequence_slot == NONE; k++) {
+        if (rslot[k].state == BE_RSLOT_SETUP && !rslot[k].sequence && rslot[k].command_cycle < t &&
+            rslot[k].request_at != t) {
+          sequence_slot = k;
+          sequence_request = t + be_job_request_offset(rslot[k].set_bits);
+          rnext[k].sequence = 1;
+          rnext[k].request_at = sequence_request;
+        }
+      }
+    }
+
+    // Job results reach their slots
+    for (int k = 0; k < cfg->recovery_slots; k++) {
+      if (rjob_done_at[k] != t) continue;
+      rnext[k].state = BE_RSLOT_RESULT;
+      rnext[k].offered_at = t + 1;
+      rjob_done_at[k] = NONE;
+    }
+
+    // A result goes out only while no gate is open and no record is in the ring
+    {
+      int gate_open = 0;
+      for (int i = 0; i < count && !gate_open; i++) {
+        long last = sectors[i].gate_last > 0 ? sectors[i].gate_last : sectors[i].line_end_cycle;
+        gate_open = sectors[i].gate_cycle <= t && t <= last;
+      }
+      int pick = NONE;
+      for (int k = 0; k < cfg->recovery_slots; k++) {
+        if (rslot[k].state != BE_RSLOT_RESULT || rslot[k].offered_at > t) continue;
+        if (pick == NONE || rslot[k].offered_at < rslot[pick].offered_at) pick = k;
+      }
+      if (pick != NONE && !gate_open && s->count == 0 && !s->commit_busy && !commit.active && !rcommit.active) {
+        be_rec_result_t *job = &cfg->rec_result[rslot[pick].result];
+        rcommit.active = 1;
+        rcommit.result = 1;
+        rcommit.record = rslot[pick].result;
+        rcommit.job_cycle = t + 1;
+        rcommit.beats = job->has_data ? COMMIT_BEATS : 1;
+        rcommit.queued = 0;
+        rcommit.sent = 0;
+        rcommit.done_cycle = NONE;
+        job->commit_start = t + 1;
+        rnext[pick].offered_at = LONG_MAX;
       }
     }
 
@@ -498,7 +845,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     // Credit pool
     {
       int busy = 0;
-      for (int e = 0; e < cfg->engines; e++) busy += s->eng[e].state == ENG_BUSY;
+      for (int e = 0; e < cfg->engines; e++) busy += s->eng[e].state == ENG_BUSY && !s->eng[e].job;
       long cap = cap_register;
       if (cap == 0) {
         cap = cfg->slots > cfg->engines + 2 ? (cfg->slots - cfg->engines - 2) * cap_budget : 0;
@@ -510,7 +857,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       next.pool = pool;
       result->engine_busy += busy;
       for (int e = 0; e < cfg->engines; e++) {
-        if (s->eng[e].state == ENG_BUSY) sectors[s->eng[e].sector].busy_cycles++;
+        if (s->eng[e].state == ENG_BUSY && !s->eng[e].job) sectors[s->eng[e].sector].busy_cycles++;
       }
     }
 
@@ -518,7 +865,9 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     for (int e = 0; e < cfg->engines; e++) {
       const eng_t *engine = &s->eng[e];
       int ok = 0;
-      if (engine->state == ENG_BUSY) {
+      if (engine->state == ENG_BUSY && engine->job) {
+        ok = 1;
+      } else if (engine->state == ENG_BUSY) {
         int b = s->rec[engine->record].buffer;
         const buf_t *buffer = &s->buf[b];
         long left = wrap(buffer->deadline - now);
@@ -531,13 +880,19 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     if (next.pool < result->pool_min) result->pool_min = next.pool;
     if (next.pool > result->pool_max) result->pool_max = next.pool;
     memcpy(s, &next, sizeof(next));
+    memcpy(rslot, rnext, sizeof(rslot));
 
     if (cfg->trace && (commit_start != NONE || force_end)) {
       printf("be: cycle %ld pool %ld%s\n", t, s->pool, force_end ? " force-end" : "");
     }
 
-    // Stop once every gate is in and the ring has drained
-    if (next_gate == count && s->count == 0) {
+    // Stop once every gate is in, the ring has drained and recovery is quiet
+    int recovery_busy = next_command < cfg->rec_cmds || rcommit.active;
+    for (int k = 0; k < cfg->recovery_slots; k++) {
+      recovery_busy |= rslot[k].state == BE_RSLOT_SETUP || rslot[k].state == BE_RSLOT_JOB ||
+                       rslot[k].state == BE_RSLOT_RESULT;
+    }
+    if (next_gate == count && s->count == 0 && !recovery_busy) {
       result->cycles = t + 1;
       break;
     }

@@ -11,6 +11,8 @@
 
 static ldpc_code_t code;
 static be_sector_t sectors[BE_SECTORS_MAX];
+static be_rec_cmd_t commands[BE_REC_CMDS_MAX];
+static be_rec_result_t jobs[BE_REC_RESULTS_MAX];
 
 static void usage(void) {
   fprintf(stderr,
@@ -23,7 +25,11 @@ static void usage(void) {
           "    sector GATE SYNC LINE_END TAG awgn EBN0 SEED\n"
           "    sector GATE SYNC LINE_END TAG llr FILE\n"
           "    train COUNT FIRST_GATE SPACING SYNC_DELAY LINE_DELAY EBN0 SEED\n"
-          "    expect FORCED_MIN FORCED_MAX\n");
+          "    expect FORCED_MIN FORCED_MAX\n"
+          "    rec CYCLE SLOT OP SET_BITS ITER_LIMIT GLOBAL_LIMIT ERASE_MODE ERASE_START ERASE_LENGTH G1 G2\n"
+          "    expect_rec RESULTS DISPATCHES_MIN ABORTS_MIN\n"
+          "  Sectors carry no kept samples, so a recovery job decodes the slot LLRs with no global\n"
+          "  iteration in place of a dispatch from samples.\n");
   exit(2);
 }
 
@@ -96,6 +102,10 @@ int main(int argc, char **argv) {
   int forced_min = 0;
   int forced_max = -1;
   int have_code = 0;
+  int command_count = 0;
+  int expect_results = -1;
+  int expect_dispatches = 0;
+  int expect_aborts = 0;
 
   if (argc < 2) usage();
   memset(&cfg, 0, sizeof(cfg));
@@ -107,6 +117,9 @@ int main(int argc, char **argv) {
   cfg.commit_queue = 4;
   cfg.max_cycles = 50000000;
   cfg.code = &code;
+  cfg.code_valid = 1;
+  cfg.rec_cmd = commands;
+  cfg.rec_result = jobs;
   for (int i = 2; i < argc; i++) {
     if (!strcmp(argv[i], "--trace")) cfg.trace = 1;
     else usage();
@@ -144,6 +157,18 @@ int main(int argc, char **argv) {
       if (sscanf(line, "%*s %d %d %u %ld", &cfg.ready.mode, &cfg.ready.period, &seed32, &cfg.ready.hold_until) != 4)
         goto bad;
       cfg.ready.seed = seed32;
+    } else if (!strcmp(key, "rec")) {
+      be_rec_cmd_t *command = &commands[command_count];
+      if (command_count >= BE_REC_CMDS_MAX) goto bad;
+      memset(command, 0, sizeof(*command));
+      if (sscanf(line, "%*s %ld %d %d %d %d %d %d %d %d %d %d", &command->cycle, &command->slot, &command->op,
+                 &command->set_bits, &command->settings.iter_limit, &command->settings.global_limit,
+                 &command->settings.erase_mode, &command->settings.erase_start, &command->settings.erase_length,
+                 &command->settings.g1, &command->settings.g2) != 11)
+        goto bad;
+      command_count++;
+    } else if (!strcmp(key, "expect_rec")) {
+      if (sscanf(line, "%*s %d %d %d", &expect_results, &expect_dispatches, &expect_aborts) != 3) goto bad;
     } else if (!strcmp(key, "expect")) {
       if (sscanf(line, "%*s %d %d", &forced_min, &forced_max) != 2) goto bad;
     } else if (!strcmp(key, "sector") || !strcmp(key, "train")) {
@@ -209,6 +234,7 @@ int main(int argc, char **argv) {
 
   printf("backend_run: %d sectors, SLOTS %d, ENGINES %d, RECOVERY_SLOTS %d\n", count, cfg.slots, cfg.engines,
          cfg.recovery_slots);
+  cfg.rec_cmds = command_count;
   int status = be_run(&cfg, sectors, count, &result);
   if (status) {
     fprintf(stderr, "backend_run: FAIL run did not finish (%d)\n", status);
@@ -226,6 +252,25 @@ int main(int argc, char **argv) {
            s->cycles, s->busy_cycles, s->forced ? " forced" : "");
   }
 
+  // Recovery commands and results
+  if (command_count > 0) {
+    printf("#   command  cycle     slot op set code\n");
+    for (int k = 0; k < command_count; k++) {
+      printf("cmd %-8d %-9ld %-4d %-2d %-3x %d\n", k, commands[k].cycle, commands[k].slot, commands[k].op,
+             commands[k].set_bits, commands[k].code);
+    }
+    printf("#   job slot buffer tag   request   dispatch  runs done      stream commit    status iter glob cycles\n");
+    for (int j = 0; j < result.rec_results; j++) {
+      be_rec_result_t *job = &jobs[j];
+      printf("job %-3d %-4d %-6d %-5d %-9ld %-9ld %-4d %-9ld %-6d %-9ld %-6s %-4d %-4d %ld\n", j, job->slot,
+             job->buffer, sectors[job->sector].tag, job->request_cycle, job->dispatch_cycle, job->dispatches,
+             job->done_cycle, job->stream_index, job->commit_done, be_status_name(job->status), job->iterations,
+             job->globals, job->cycles);
+    }
+    printf("backend_run: recovery %d handovers, %d results, %d job dispatches, %d job aborts, %d releases\n",
+           result.rec_handovers, result.rec_results, result.rec_dispatches, result.rec_aborts, result.rec_releases);
+  }
+
   long busy_per_sector = result.committed ? result.engine_busy / result.committed : 0;
   printf("backend_run: %ld cycles, %d committed, %d forced, %d refused, OK %d, ITER %d, DEADLINE %d, "
          "pool %ld to %ld, %ld engine cycles per sector\n",
@@ -239,6 +284,27 @@ int main(int argc, char **argv) {
   if ((forced_max >= 0 && result.forced > forced_max) || result.forced < forced_min) {
     printf("backend_run: FAIL %d force-ends, %d to %d expected\n", result.forced, forced_min, forced_max);
     return 1;
+  }
+  if (expect_results >= 0) {
+    int delivered = 0;
+    for (int j = 0; j < result.rec_results; j++) delivered += jobs[j].stream_index >= 0;
+    if (result.rec_results != expect_results || delivered != expect_results ||
+        result.rec_dispatches < expect_dispatches || result.rec_aborts < expect_aborts) {
+      printf("backend_run: FAIL %d results (%d on the stream), %d dispatches, %d aborts; expected %d, at least "
+             "%d and %d\n",
+             result.rec_results, delivered, result.rec_dispatches, result.rec_aborts, expect_results,
+             expect_dispatches, expect_aborts);
+      return 1;
+    }
+    for (int i = 0; i < count; i++) {
+      for (int j = 0; j < result.rec_results; j++) {
+        long gate_end = sectors[i].line_end_cycle;
+        if (jobs[j].commit_start >= 0 && jobs[j].commit_start <= gate_end && jobs[j].commit_done >= sectors[i].gate_cycle) {
+          printf("backend_run: FAIL job %d is on the stream while gate %d is open\n", j, i);
+          return 1;
+        }
+      }
+    }
   }
   if (result.committed + result.refused != count) {
     printf("backend_run: FAIL %d of %d gates committed or refused\n", result.committed + result.refused, count);
