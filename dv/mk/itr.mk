@@ -29,13 +29,16 @@ ITR_ACQ_CASES := \
 	r210p:2.10:0.003:0.2500:0:19 r210n:2.10:-0.003:0.7500:1:20 \
 	r240p:2.40:0.003:0.1250:2:21 r240n:2.40:-0.003:0.6250:3:22
 
+# Recommended gains by ratio, as the zone field table gives them
+ITR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 12 --ki 20"; else print "--kp 11 --ki 19" }')
+
 $(BUILD)/itr_acq/cases.list: $(ITR_GEN)
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@for c in $(ITR_ACQ_CASES); do \
 	  set -- $$(echo $$c | tr ':' ' '); \
 	  $(PYTHON) $(ITR_GEN) --ratio $$2 --offset $$3 --phase $$4 --pattern $$5 --seed $$6 \
-	    --bits 1200 --out $(BUILD)/itr_acq/$$1 || exit 1; \
+	    $(call ITR_GAINS,$$2) --bits 1200 --out $(BUILD)/itr_acq/$$1 || exit 1; \
 	  echo $$1 >> $@; \
 	done
 
@@ -83,7 +86,7 @@ itr-acq-rtl: build-itr_acq
 	    seed=$$(awk -v b=$(ITR_RTL_SEED_BASE) -v r=$$r -v o=$$o_index -v s=$$s \
 	      'BEGIN { printf "%d", b + 1000 * int(100 * r + 0.5) + 100 * o + s }'); \
 	    $(PYTHON) $(ITR_GEN) --ratio $$r --offset $$o --phase $$phase --pattern $$((s % 4)) \
-	      --seed $$seed --bits 1200 --out $(BUILD)/itr_acq_rtl/$$name > /dev/null || exit 1; \
+	      --seed $$seed $(call ITR_GAINS,$$r) --bits 1200 --out $(BUILD)/itr_acq_rtl/$$name > /dev/null || exit 1; \
 	    echo "$$name r$${r}_o$${o}" >> $(BUILD)/itr_acq_rtl/cases.list; \
 	    s=$$((s + 1)); \
 	  done; \

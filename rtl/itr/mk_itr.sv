@@ -129,6 +129,7 @@ module mk_itr
       .i_rst_n     (i_rst_n),
       .i_start     (in_r.start),
       .i_data      (in_r.data0),
+      .i_erase     (in_r.erase0),
       .i_ratio     (zone_in.ratio),
       .i_pre_freq  (zone_in.pre_freq),
       .i_nco_ready (restarted_r | window_r[0].start),

@@ -11,6 +11,7 @@ module mk_itr_est
     // Raw reader-0 words from the gate's first sample
     input logic                                i_start,
     input logic [     LANES-1:0][SAMPLE_W-1:0] i_data,
+    input logic [     LANES-1:0]               i_erase,
     input logic [   RATIO_W-1:0]               i_ratio,
     input logic [PRE_FREQ_W-1:0]               i_pre_freq,
 
@@ -31,18 +32,24 @@ module mk_itr_est
   localparam int LANE_SUM_W = PROD_W + 3;
   localparam int CORDIC_W = ACC_W + 2;
   localparam int CORDIC_STAGES = 8;
-  localparam int DIFF_W = ANGLE_W + 1;
+  localparam int WINDOWS = 6;
+  localparam int WINDOW_ID_W = 3;
+  localparam int REFERENCE = 2;
+  localparam int SLOPE_W = ANGLE_W + 5;
+  localparam int MEAN_W = ANGLE_W + 3;
+  localparam int DIFF_W = ANGLE_W + 3;
   localparam int RATIO_HI_W = 16;
   localparam int STEP_FRAC_W = 22;
-  localparam int CENTRE_B = 40;
-  localparam logic [15:0] THIRD = 16'd21845;
+  localparam int CENTRE = 48;
+  localparam logic [15:0] SLOPE_SCALE = 16'd7490;
+  localparam logic [15:0] SIXTH = 16'd10923;
 
   typedef enum logic [3:0] {
     EST_IDLE,
-    EST_WAIT_A,
-    EST_WAIT_B,
-    EST_WAIT_C,
-    EST_THIRD,
+    EST_WAIT,
+    EST_RELATIVE,
+    EST_SUM,
+    EST_SCALE,
     EST_MID,
     EST_FREQ,
     EST_SNAP,
@@ -53,11 +60,7 @@ module mk_itr_est
   // Gate state
   logic [RATIO_HI_W-1:0] ratio_r;
   logic [FRAC_W+1:0] freq_r;
-  logic [N_W-1:0] limit_a_r;
-  logic [N_W-1:0] limit_b0_r;
-  logic [N_W-1:0] limit_b1_r;
-  logic [N_W-1:0] limit_c0_r;
-  logic [N_W-1:0] limit_c1_r;
+  logic [N_W-1:0] limit_r[WINDOWS+1];
   logic active_r;
 
   // Word stage
@@ -66,54 +69,61 @@ module mk_itr_est
   logic [FRAC_W+1:0] theta_use;
   logic [N_W-1:0] base_use;
   logic [LANES-1:0][SAMPLE_W-1:0] e0_data_r;
+  logic [LANES-1:0] e0_erase_r;
   logic [FRAC_W+1:0] e0_theta_r;
   logic [N_W-1:0] e0_base_r;
   logic e0_valid_r;
 
-  // Lane stages
+  // Lane stages, each word split between its first window and the next
   logic signed [SAMPLE_W-1:0] e1_x_r[LANES];
   logic signed [7:0] e1_cos_r[LANES];
   logic signed [7:0] e1_sin_r[LANES];
   logic [7:0] e1_hann_r[LANES];
   logic [LANES-1:0] e1_in_r;
-  logic [1:0] e1_window_r;
-  logic [2:0] e1_end_r;
+  logic [LANES-1:0] e1_next_r;
+  logic [WINDOW_ID_W-1:0] e1_window_r;
+  logic e1_end_r;
   logic signed [XW_W-1:0] e2_xw_r[LANES];
   logic signed [7:0] e2_cos_r[LANES];
   logic signed [7:0] e2_sin_r[LANES];
-  logic [1:0] e2_window_r;
-  logic [2:0] e2_end_r;
+  logic [LANES-1:0] e2_next_r;
+  logic [WINDOW_ID_W-1:0] e2_window_r;
+  logic e2_end_r;
   logic signed [PROD_W-1:0] e3_cos_r[LANES];
   logic signed [PROD_W-1:0] e3_sin_r[LANES];
-  logic [1:0] e3_window_r;
-  logic [2:0] e3_end_r;
-  logic signed [LANE_SUM_W-1:0] e4_cos_r;
-  logic signed [LANE_SUM_W-1:0] e4_sin_r;
-  logic [1:0] e4_window_r;
-  logic [2:0] e4_end_r;
+  logic [LANES-1:0] e3_next_r;
+  logic [WINDOW_ID_W-1:0] e3_window_r;
+  logic e3_end_r;
+  logic signed [LANE_SUM_W-1:0] e4_cos_r[2];
+  logic signed [LANE_SUM_W-1:0] e4_sin_r[2];
+  logic [WINDOW_ID_W-1:0] e4_window_r;
+  logic e4_end_r;
   logic [4:1] live_r;
 
-  // Accumulators and triggers, one pair per window
-  logic signed [ACC_W-1:0] acc_cos_r[3];
-  logic signed [ACC_W-1:0] acc_sin_r[3];
-  logic [2:0] go_r;
+  // Accumulators, one pair per window, and the closing window
+  logic signed [ACC_W-1:0] acc_cos_r[WINDOWS];
+  logic signed [ACC_W-1:0] acc_sin_r[WINDOWS];
+  logic go_r;
+  logic [WINDOW_ID_W-1:0] go_id_r;
 
   // CORDIC pipeline
   logic signed [CORDIC_W-1:0] cx_r[CORDIC_STAGES+1];
   logic signed [CORDIC_W-1:0] cy_r[CORDIC_STAGES+1];
   logic [ANGLE_W-1:0] cz_r[CORDIC_STAGES+1];
   logic [CORDIC_STAGES:0] cgo_r;
-  logic [1:0] cid_r[CORDIC_STAGES+1];
+  logic [WINDOW_ID_W-1:0] cid_r[CORDIC_STAGES+1];
 
-  // Correction
+  // Line fit and correction
   est_state_e state_r;
-  logic [ANGLE_W-1:0] angle_a_r;
-  logic [ANGLE_W-1:0] angle_b_r;
-  logic signed [ANGLE_W-1:0] from_a_r;
-  logic signed [ANGLE_W-1:0] from_c_r;
+  logic [WINDOW_ID_W-1:0] expect_r;
+  logic [ANGLE_W-1:0] angle_r[WINDOWS];
+  logic signed [ANGLE_W-1:0] relative_r[WINDOWS];
+  logic signed [SLOPE_W-1:0] slope_r;
+  logic signed [MEAN_W-1:0] mean_r;
+  logic signed [SLOPE_W+16:0] slope_scaled_r;
+  logic signed [MEAN_W+16:0] mean_scaled_r;
   logic signed [DIFF_W-1:0] diff_r;
   logic signed [15:0] error_mid_r;
-  logic signed [DIFF_W+16:0] third_r;
   logic [1:0] wait_r;
   logic signed [BIT_W:0] elapsed_r;
   logic signed [STEP_FRAC_W+DIFF_W-1:0] drift_r;
@@ -126,23 +136,25 @@ module mk_itr_est
   // Load the gate's window limits and reference step
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      logic [RATIO_W+5:0] span16;
-      logic [RATIO_W+5:0] span32;
-      logic [RATIO_W+5:0] span48;
+      logic [RATIO_W+6:0] span16;
+      logic [RATIO_W+6:0] span32;
       logic [RATIO_W+6:0] span64;
-      logic [RATIO_W+6:0] span80;
-      span16 = (RATIO_W + 6)'(i_ratio) << 4;
-      span32 = (RATIO_W + 6)'(i_ratio) << 5;
-      span48 = span16 + span32;
-      span64 = (RATIO_W + 7)'(i_ratio) << 6;
-      span80 = span64 + (RATIO_W + 7)'(span16);
-      limit_a_r <= N_W'((span16 + (RATIO_W + 6)'((1 << FRAC_W) - 1)) >> FRAC_W);
-      limit_b0_r <= N_W'((span32 + (RATIO_W + 6)'((1 << FRAC_W) - 1)) >> FRAC_W);
-      limit_b1_r <= N_W'((span48 + (RATIO_W + 6)'((1 << FRAC_W) - 1)) >> FRAC_W);
-      limit_c0_r <= N_W'((span64 + (RATIO_W + 7)'((1 << FRAC_W) - 1)) >> FRAC_W);
-      limit_c1_r <= N_W'((span80 + (RATIO_W + 7)'((1 << FRAC_W) - 1)) >> FRAC_W);
+      logic [RATIO_W+6:0] span[WINDOWS+1];
+      span16  = (RATIO_W + 7)'(i_ratio) << 4;
+      span32  = (RATIO_W + 7)'(i_ratio) << 5;
+      span64  = (RATIO_W + 7)'(i_ratio) << 6;
+      span[0] = '0;
+      span[1] = span16;
+      span[2] = span32;
+      span[3] = span32 + span16;
+      span[4] = span64;
+      span[5] = span64 + span16;
+      span[6] = span64 + span32;
+      for (int k = 0; k <= WINDOWS; k++) begin
+        limit_r[k] <= N_W'((span[k] + (RATIO_W + 7)'((1 << FRAC_W) - 1)) >> FRAC_W);
+      end
       ratio_r <= i_ratio[RATIO_W-1-:RATIO_HI_W];
-      freq_r <= (FRAC_W + 2)'(i_pre_freq >> 2);
+      freq_r  <= (FRAC_W + 2)'(i_pre_freq >> 2);
     end
   end
 
@@ -161,7 +173,7 @@ module mk_itr_est
       base_r <= (base_use > N_W'(255 - LANES)) ? base_use : base_use + N_W'(LANES);
       if (i_start) begin
         active_r <= 1'b1;
-      end else if (base_r > limit_c1_r) begin
+      end else if (base_r > limit_r[WINDOWS]) begin
         active_r <= 1'b0;
       end
       e0_valid_r <= i_start | active_r;
@@ -170,49 +182,50 @@ module mk_itr_est
 
   always_ff @(posedge i_clk) begin
     e0_data_r  <= i_data;
+    e0_erase_r <= i_erase;
     e0_theta_r <= theta_use;
     e0_base_r  <= base_use;
   end
 
-  // Look up the reference and the window per lane
+  // Find each lane's window and look up its reference
+  // An erased sample is left out of its window, so an asperity at the gate
+  // weakens the first window's phase instead of pulling it.
   always_ff @(posedge i_clk) begin
-    logic any_a;
-    logic any_c;
-    logic [N_W:0] first;
+    logic [WINDOW_ID_W-1:0] first_window;
+    logic [WINDOW_ID_W-1:0] past_window;
     logic [N_W:0] past;
-    any_a = 1'b0;
-    any_c = 1'b0;
+    first_window = '0;
+    past_window = '0;
+    past = (N_W + 1)'(e0_base_r) + (N_W + 1)'(LANES);
+    for (int k = 1; k <= WINDOWS; k++) begin
+      if ((N_W + 1)'(e0_base_r) >= (N_W + 1)'(limit_r[k])) first_window = WINDOW_ID_W'(k);
+      if (past >= (N_W + 1)'(limit_r[k])) past_window = WINDOW_ID_W'(k);
+    end
     for (int l = 0; l < LANES; l++) begin
       logic [FRAC_W+1:0] theta;
       logic [N_W:0] n;
+      logic [WINDOW_ID_W-1:0] lane_window;
       logic [5:0] sine_index;
       logic [5:0] hann_index;
-      logic in_a;
-      logic in_b;
-      logic in_c;
       theta = e0_theta_r + (FRAC_W + 2)'(freq_r * l);
       n = (N_W + 1)'(e0_base_r) + (N_W + 1)'(l);
+      lane_window = '0;
+      for (int k = 1; k <= WINDOWS; k++) begin
+        if (n >= (N_W + 1)'(limit_r[k])) lane_window = WINDOW_ID_W'(k);
+      end
       sine_index = 6'((theta + (FRAC_W + 2)'(1 << (FRAC_W - 7))) >> (FRAC_W - 6));
       hann_index = 6'((theta + (FRAC_W + 2)'(1 << (FRAC_W - 5))) >> (FRAC_W - 4));
-      in_a = n < (N_W + 1)'(limit_a_r);
-      in_b = (n >= (N_W + 1)'(limit_b0_r)) && (n < (N_W + 1)'(limit_b1_r));
-      in_c = (n >= (N_W + 1)'(limit_c0_r)) && (n < (N_W + 1)'(limit_c1_r));
       e1_x_r[l] <= $signed(e0_data_r[l]);
       e1_sin_r[l] <= SINE_TABLE[sine_index];
       e1_cos_r[l] <= SINE_TABLE[6'(sine_index+6'd16)];
       e1_hann_r[l] <= HANN_TABLE[hann_index];
-      e1_in_r[l] <= e0_valid_r && (in_a || in_b || in_c);
-      any_a = any_a | in_a;
-      any_c = any_c | in_c;
+      e1_in_r[l] <= e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS) && !e0_erase_r[l];
+      e1_next_r[l] <= lane_window != first_window;
     end
 
-    // Tag the word with its window and mark each window's last word
-    first = (N_W + 1)'(e0_base_r);
-    past  = first + (N_W + 1)'(LANES);
-    e1_window_r <= any_a ? 2'd0 : any_c ? 2'd2 : 2'd1;
-    e1_end_r[0] <= e0_valid_r && first < (N_W + 1)'(limit_a_r) && past >= (N_W + 1)'(limit_a_r);
-    e1_end_r[1] <= e0_valid_r && first < (N_W + 1)'(limit_b1_r) && past >= (N_W + 1)'(limit_b1_r);
-    e1_end_r[2] <= e0_valid_r && first < (N_W + 1)'(limit_c1_r) && past >= (N_W + 1)'(limit_c1_r);
+    // Mark the word that holds the first window's last sample
+    e1_window_r <= first_window;
+    e1_end_r <= e0_valid_r && first_window < WINDOW_ID_W'(WINDOWS) && past_window != first_window;
   end
 
   // Apply the Hann window
@@ -224,6 +237,7 @@ module mk_itr_est
       e2_cos_r[l] <= e1_cos_r[l];
       e2_sin_r[l] <= e1_sin_r[l];
     end
+    e2_next_r <= e1_next_r;
     e2_window_r <= e1_window_r;
     e2_end_r <= e1_end_r;
   end
@@ -234,20 +248,29 @@ module mk_itr_est
       e3_cos_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_cos_r[l]);
       e3_sin_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_sin_r[l]);
     end
+    e3_next_r <= e2_next_r;
     e3_window_r <= e2_window_r;
     e3_end_r <= e2_end_r;
   end
 
-  // Sum the lanes
+  // Sum the lanes of each window
   always_ff @(posedge i_clk) begin
-    logic signed [LANE_SUM_W-1:0] pair_cos[LANES/2];
-    logic signed [LANE_SUM_W-1:0] pair_sin[LANES/2];
-    for (int l = 0; l < LANES / 2; l++) begin
-      pair_cos[l] = LANE_SUM_W'(e3_cos_r[2*l]) + LANE_SUM_W'(e3_cos_r[2*l+1]);
-      pair_sin[l] = LANE_SUM_W'(e3_sin_r[2*l]) + LANE_SUM_W'(e3_sin_r[2*l+1]);
+    for (int part = 0; part < 2; part++) begin
+      logic signed [LANE_SUM_W-1:0] pair_cos[LANES/2];
+      logic signed [LANE_SUM_W-1:0] pair_sin[LANES/2];
+      logic signed [PROD_W-1:0] cos_part[LANES];
+      logic signed [PROD_W-1:0] sin_part[LANES];
+      for (int l = 0; l < LANES; l++) begin
+        cos_part[l] = (e3_next_r[l] == part[0]) ? e3_cos_r[l] : '0;
+        sin_part[l] = (e3_next_r[l] == part[0]) ? e3_sin_r[l] : '0;
+      end
+      for (int l = 0; l < LANES / 2; l++) begin
+        pair_cos[l] = LANE_SUM_W'(cos_part[2*l]) + LANE_SUM_W'(cos_part[2*l+1]);
+        pair_sin[l] = LANE_SUM_W'(sin_part[2*l]) + LANE_SUM_W'(sin_part[2*l+1]);
+      end
+      e4_cos_r[part] <= (pair_cos[0] + pair_cos[1]) + (pair_cos[2] + pair_cos[3]);
+      e4_sin_r[part] <= (pair_sin[0] + pair_sin[1]) + (pair_sin[2] + pair_sin[3]);
     end
-    e4_cos_r <= (pair_cos[0] + pair_cos[1]) + (pair_cos[2] + pair_cos[3]);
-    e4_sin_r <= (pair_sin[0] + pair_sin[1]) + (pair_sin[2] + pair_sin[3]);
     e4_window_r <= e3_window_r;
     e4_end_r <= e3_end_r;
   end
@@ -266,17 +289,26 @@ module mk_itr_est
   // Accumulate each window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      for (int w = 0; w < 3; w++) begin
+      for (int w = 0; w < WINDOWS; w++) begin
         acc_cos_r[w] <= '0;
         acc_sin_r[w] <= '0;
       end
-      go_r <= '0;
+      go_r <= 1'b0;
+      go_id_r <= '0;
     end else if (live_r[4]) begin
-      acc_cos_r[e4_window_r] <= acc_cos_r[e4_window_r] + ACC_W'(e4_cos_r);
-      acc_sin_r[e4_window_r] <= acc_sin_r[e4_window_r] + ACC_W'(e4_sin_r);
+      for (int w = 0; w < WINDOWS; w++) begin
+        if (WINDOW_ID_W'(w) == e4_window_r) begin
+          acc_cos_r[w] <= acc_cos_r[w] + ACC_W'(e4_cos_r[0]);
+          acc_sin_r[w] <= acc_sin_r[w] + ACC_W'(e4_sin_r[0]);
+        end else if (WINDOW_ID_W'(w) == e4_window_r + 1'b1) begin
+          acc_cos_r[w] <= acc_cos_r[w] + ACC_W'(e4_cos_r[1]);
+          acc_sin_r[w] <= acc_sin_r[w] + ACC_W'(e4_sin_r[1]);
+        end
+      end
       go_r <= e4_end_r;
+      go_id_r <= e4_window_r;
     end else begin
-      go_r <= '0;
+      go_r <= 1'b0;
     end
   end
 
@@ -284,10 +316,8 @@ module mk_itr_est
   always_ff @(posedge i_clk) begin
     logic signed [CORDIC_W-1:0] x;
     logic signed [CORDIC_W-1:0] y;
-    logic [1:0] id;
-    id = go_r[0] ? 2'd0 : go_r[1] ? 2'd1 : 2'd2;
-    x  = CORDIC_W'(acc_cos_r[id]);
-    y  = CORDIC_W'(acc_sin_r[id]);
+    x = CORDIC_W'(acc_cos_r[go_id_r]);
+    y = CORDIC_W'(acc_sin_r[go_id_r]);
     if (x < 0) begin
       cx_r[0] <= -x;
       cy_r[0] <= -y;
@@ -297,7 +327,7 @@ module mk_itr_est
       cy_r[0] <= y;
       cz_r[0] <= '0;
     end
-    cid_r[0] <= id;
+    cid_r[0] <= go_id_r;
     for (int s = 1; s <= CORDIC_STAGES; s++) begin
       cid_r[s] <= cid_r[s-1];
     end
@@ -307,7 +337,7 @@ module mk_itr_est
     if (!i_rst_n || i_start) begin
       cgo_r <= '0;
     end else begin
-      cgo_r <= {cgo_r[CORDIC_STAGES-1:0], |go_r};
+      cgo_r <= {cgo_r[CORDIC_STAGES-1:0], go_r};
     end
   end
 
@@ -349,7 +379,8 @@ module mk_itr_est
   // six cycles after the frequency.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      state_r <= i_start ? EST_WAIT_A : EST_IDLE;
+      state_r <= i_start ? EST_WAIT : EST_IDLE;
+      expect_r <= '0;
       freq_valid_r <= 1'b0;
       step_valid_r <= 1'b0;
       wait_r <= '0;
@@ -357,35 +388,45 @@ module mk_itr_est
       freq_valid_r <= 1'b0;
       step_valid_r <= 1'b0;
       case (state_r)
-        EST_WAIT_A: begin
-          if (cgo_r[CORDIC_STAGES] && cid_r[CORDIC_STAGES] == 2'd0) begin
-            angle_a_r <= cz_r[CORDIC_STAGES];
-            state_r   <= EST_WAIT_B;
+        EST_WAIT: begin
+          if (cgo_r[CORDIC_STAGES]) begin
+            angle_r[expect_r] <= cz_r[CORDIC_STAGES];
+            expect_r <= expect_r + 1'b1;
+            if (expect_r == WINDOW_ID_W'(WINDOWS - 1)) begin
+              state_r <= EST_RELATIVE;
+            end
           end
         end
-        EST_WAIT_B: begin
-          if (cgo_r[CORDIC_STAGES] && cid_r[CORDIC_STAGES] == 2'd1) begin
-            angle_b_r <= cz_r[CORDIC_STAGES];
-            from_a_r  <= $signed(angle_a_r - cz_r[CORDIC_STAGES]);
-            state_r   <= EST_WAIT_C;
+        EST_RELATIVE: begin
+          for (int k = 0; k < WINDOWS; k++) begin
+            relative_r[k] <= $signed(angle_r[k] - angle_r[REFERENCE]);
           end
+          state_r <= EST_SUM;
         end
-        EST_WAIT_C: begin
-          if (cgo_r[CORDIC_STAGES] && cid_r[CORDIC_STAGES] == 2'd2) begin
-            from_c_r <= $signed(cz_r[CORDIC_STAGES] - angle_b_r);
-            state_r  <= EST_THIRD;
-          end
+
+        // Fit a line through the six phases, slope weights -5, -3, -1, 1, 3, 5
+        EST_SUM: begin
+          logic signed [SLOPE_W-1:0] outer;
+          logic signed [SLOPE_W-1:0] middle;
+          logic signed [SLOPE_W-1:0] inner;
+          outer  = SLOPE_W'(relative_r[5]) - SLOPE_W'(relative_r[0]);
+          middle = SLOPE_W'(relative_r[4]) - SLOPE_W'(relative_r[1]);
+          inner  = SLOPE_W'(relative_r[3]) - SLOPE_W'(relative_r[2]);
+          slope_r <= ((outer <<< 2) + outer) + ((middle <<< 1) + middle) + inner;
+          mean_r <= (MEAN_W'(relative_r[0]) + MEAN_W'(relative_r[1])) +
+              (MEAN_W'(relative_r[2]) + MEAN_W'(relative_r[3])) +
+              (MEAN_W'(relative_r[4]) + MEAN_W'(relative_r[5]));
+          state_r <= EST_SCALE;
         end
-        EST_THIRD: begin
-          logic signed [DIFF_W-1:0] both;
-          both = DIFF_W'(from_a_r) + DIFF_W'(from_c_r);
-          third_r <= (DIFF_W + 17)'(both) * $signed({1'b0, THIRD});
-          diff_r  <= DIFF_W'(from_c_r) - DIFF_W'(from_a_r);
+        EST_SCALE: begin
+          slope_scaled_r <= (SLOPE_W + 17)'(slope_r) * $signed({1'b0, SLOPE_SCALE});
+          mean_scaled_r <= (MEAN_W + 17)'(mean_r) * $signed({1'b0, SIXTH});
           state_r <= EST_MID;
         end
         EST_MID: begin
-          error_mid_r <= 16'(angle_b_r + ANGLE_W'(1 << (ANGLE_W - 3)) +
-                             ANGLE_W'((third_r + (DIFF_W + 17)'(1 << 15)) >>> 16));
+          diff_r <= DIFF_W'((slope_scaled_r + (SLOPE_W + 17)'(1 << 15)) >>> 16);
+          error_mid_r <= 16'(angle_r[REFERENCE] + ANGLE_W'(1 << (ANGLE_W - 3)) +
+                             ANGLE_W'((mean_scaled_r + (MEAN_W + 17)'(1 << 15)) >>> 16));
           state_r <= EST_FREQ;
         end
         EST_FREQ: begin
@@ -401,7 +442,7 @@ module mk_itr_est
         EST_SNAP: begin
           wait_r <= wait_r + 2'd1;
           if (wait_r == 2'd2) begin
-            elapsed_r <= $signed({1'b0, i_bit}) - (BIT_W + 1)'(CENTRE_B);
+            elapsed_r <= $signed({1'b0, i_bit}) - (BIT_W + 1)'(CENTRE);
             state_r   <= EST_STEP;
           end
         end
@@ -430,14 +471,15 @@ module mk_itr_est
   assign o_step = step_r;
 
 `ifndef SYNTHESIS
-  // Expect the windows in order
+  // Expect the windows in order, one rotation at a time
   a_window_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == EST_WAIT_A && cgo_r[CORDIC_STAGES]) |-> cid_r[CORDIC_STAGES] == 2'd0);
+      (state_r == EST_WAIT && cgo_r[CORDIC_STAGES]) |-> cid_r[CORDIC_STAGES] == expect_r);
 
-  // Never start two rotations in one cycle
-  a_one_rotation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(go_r));
+  // Close only the six windows
+  a_window_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go_r |-> go_id_r < WINDOW_ID_W'(WINDOWS));
 
   // Issue the step after the frequency
   a_step_after_freq :

@@ -30,7 +30,7 @@ typedef enum {
 typedef struct {
   itr_est_e est;
   int delay;          // cycles from estimator input to the NCO window
-  int windows;        // estimator windows, 2 (bits 0 and 32) or 3 (also bit 64)
+  int windows;        // estimator windows, 2 (bits 0 and 32), 3 (also bit 64) or 6 (bits 0 to 95)
   int est_latency;    // last estimator word to frequency load, less one (ADC source)
   int step_latency;   // frequency load to phase step
   int interp_latency; // NCO cycle to interpolator output

@@ -54,14 +54,14 @@ void itr_loop_default(itr_loop_t *loop) {
   memset(loop, 0, sizeof(*loop));
   loop->est = ITR_EST_ADC;
   loop->delay = 34;
-  loop->est_latency = 20;
+  loop->est_latency = 22;
   loop->step_latency = 5;
   loop->interp_latency = 4;
   loop->review_latency = 3;
   loop->phase_latency = 7;
   loop->freq_latency = 7;
   loop->handover = 48;
-  loop->windows = 3;
+  loop->windows = 6;
   loop->kp_shift = 11;
   loop->ki_shift = 18;
   loop->threshold = 18;
@@ -241,7 +241,26 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
     est_a_bits = itr_peak_bits(corr_a);
     est_b_bits = itr_peak_bits(corr_b);
     centre_b = 40.0;
-    if (loop->windows == 3) {
+    if (loop->windows == 6) {
+      // Fit a line through the six window phases, relative to window 2
+      double peak[6];
+      double slope = 0.0;
+      double mean = 0.0;
+      for (int w = 0; w < 6; w++) {
+        int lo = (int)ceil(16.0 * w * programmed);
+        int hi = (int)ceil(16.0 * (w + 1) * programmed);
+        peak[w] = itr_peak_bits(itr_correlate(samples, lo, hi, 16.0 * w * ratio, ratio));
+      }
+      for (int w = 0; w < 6; w++) {
+        double relative = itr_wrap(peak[w] - peak[2], 4.0);
+        slope += (2 * w - 5) * relative;
+        mean += relative;
+      }
+      delta = slope / 560.0;
+      est_b_bits = peak[2] + mean / 6.0;
+      centre_b = 48.0;
+      raw_cycle = ((int)ceil(96.0 * programmed) - 1) / ITR_LANES;
+    } else if (loop->windows == 3) {
       double complex corr_c = itr_correlate(samples, c_lo, c_hi, 64.0 * ratio, ratio);
       double est_c_bits = itr_peak_bits(corr_c);
       double from_a = itr_wrap(est_a_bits - est_b_bits, 4.0);

@@ -15,7 +15,7 @@ static const double acq_offsets[] = {0.003, -0.003};
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: itr_acq [--est adc|interp] [--windows 2|3] [--delay N] [--kp N] [--ki N]\n"
+          "usage: itr_acq [--est adc|interp] [--windows 2|3|6] [--delay N] [--kp N] [--ki N]\n"
           "               [--handover N] [--span N] [--snr DB] [--pw50 BITS] [--jitter BITS]\n"
           "               [--seed-base N] [--gates N] [--report-only]\n");
   exit(2);
@@ -60,7 +60,11 @@ int main(int argc, char **argv) {
     else if (!strcmp(arg, "--handover")) loop.handover = atoi(value);
     else if (!strcmp(arg, "--span")) span = atoi(value);
     else if (!strcmp(arg, "--delay")) loop.delay = atoi(value);
-    else if (!strcmp(arg, "--windows")) loop.windows = atoi(value);
+    else if (!strcmp(arg, "--windows")) {
+      // Earlier fits end their last window with the CORDIC two cycles sooner
+      loop.windows = atoi(value);
+      if (loop.windows != 6) loop.est_latency = 20;
+    }
     else if (!strcmp(arg, "--seed-base")) seed_base = atol(value);
     else if (!strcmp(arg, "--gates")) gates = atoi(value);
     else if (!strcmp(arg, "--snr")) base.snr_db = atof(value);
@@ -100,8 +104,8 @@ int main(int argc, char **argv) {
         chan.pattern = s % 4;
         chan.seed = (uint64_t)(seed_base + 100000 + 1000 * lround(100.0 * acq_ratios[r]) + 100 * o + s);
         if (auto_gain) {
-          loop.kp_shift = acq_ratios[r] < 1.35 ? 12 : acq_ratios[r] < 2.0 ? 11 : 10;
-          loop.ki_shift = acq_ratios[r] < 1.35 ? 20 : 18;
+          loop.kp_shift = acq_ratios[r] < 1.35 ? 12 : 11;
+          loop.ki_shift = acq_ratios[r] < 1.35 ? 20 : 19;
         }
         itr_double_run(&chan, &loop, 96, span, &res);
         square += res.rms * res.rms * res.count;
