@@ -207,70 +207,80 @@ erasure flag of a baud sample is the OR of the flags of samples *m* and
 Acquisition estimator
 ---------------------
 
-The estimator reads reader 0's words as they are registered, 34 cycles ahead
-of the NCO. It correlates the preamble's fundamental (period 4 bits) in three
-windows of nominal bit time, from the gate's first sample *i* = 0:
+The estimator reads reader 0's words and erasure flags as they are
+registered, 34 cycles ahead of the NCO. It correlates the preamble's
+fundamental (period 4 bits) in six contiguous windows of 16 nominal bits,
+which together cover bits 0 to 95 of the gate. Counting the gate's first
+sample as *i* = 0, window *k* (0 to 5) holds the samples
 
-.. list-table::
-   :header-rows: 1
+  ⌈16\ *k* · ``RATIO``\ ⌉ ≤ *i* < ⌈16 (*k* + 1) · ``RATIO``\ ⌉
 
-   * - Window
-     - Bits
-     - Samples
-   * - A
-     - 0 to 15
-     - 0 ≤ *i* < ⌈16 · ``RATIO``\ ⌉
-   * - B
-     - 32 to 47
-     - ⌈32 · ``RATIO``\ ⌉ ≤ *i* < ⌈48 · ``RATIO``\ ⌉
-   * - C
-     - 64 to 79
-     - ⌈64 · ``RATIO``\ ⌉ ≤ *i* < ⌈80 · ``RATIO``\ ⌉
+with ``RATIO`` taken as its Q2.22 value. The limits are held in 8 bits, which
+covers ratios up to 2.65.
 
 The reference phase of sample *i* is *θ* = *i* · *f* mod 4 turns, 24 bits
 with 22 fraction bits, where *f* = ⌊\ ``PRE_FREQ`` / 4⌋ and the phase of lane
 *l* of word *w* is formed as 8 · *w* · *f* + *l* · *f*. With
 *s* = ⌊(*θ* + 2\ :sup:`15`) / 2\ :sup:`16`\ ⌋ mod 64 and
-*h* = ⌊(*θ* + 2\ :sup:`17`) / 2\ :sup:`18`\ ⌋ mod 64 each sample in a window
-contributes
+*h* = ⌊(*θ* + 2\ :sup:`17`) / 2\ :sup:`18`\ ⌋ mod 64 each sample contributes
+to the sums *C*\ :sub:`k` and *S*\ :sub:`k` of its window
 
-  *v* = (*x* · ``HANN``\ [*h*] + 128) >> 8 (0 outside the windows),
-  *C* += *v* · ``SINE``\ [(*s* + 16) mod 64],
-  *S* += *v* · ``SINE``\ [*s*]
+  *v* = (*x* · ``HANN``\ [*h*] + 128) >> 8,
+  *C*\ :sub:`k` += *v* · ``SINE``\ [(*s* + 16) mod 64],
+  *S*\ :sub:`k` += *v* · ``SINE``\ [*s*]
 
 with ``SINE``\ [*j*] = round(127 sin(2π *j* / 64)) and
-``HANN``\ [*j*] = round(255 sin²(π *j* / 64)). The window's angle *a* (18
-bits, turns) is the arctangent of (*C*, *S*) from 16 CORDIC iterations: when
-*C* < 0 both are negated and *a* starts at one half turn, then iteration
-*k* = 0 to 15 adds ``ATAN``\ [*k*] = round(2\ :sup:`18` atan(2\ :sup:`−k`) /
-2π) to *a* and rotates by −atan(2\ :sup:`−k`) while *S* ≥ 0, and the reverse
-otherwise, with arithmetic shifts on 26-bit values. Read as bits with 16
-fraction bits, *a* is the position of a peak of the fundamental on the
-nominal bit grid, modulo 4 bits.
+``HANN``\ [*j*] = round(255 sin²(π *j* / 64)). The Hann table has a period of
+16 bits and starts at *i* = 0, so it rises and falls once inside every window.
+A sample at or beyond ⌈96 · ``RATIO``\ ⌉ contributes nothing.
+
+A sample whose erasure flag is set contributes nothing either (*v* = 0). An
+asperity at the start of the gate therefore leaves window 0 with only its
+unerased samples, so that window's phase becomes noisier but is not pulled by
+the erased samples. The windows, the fit and the timing below do not change.
+
+Window *k*'s angle *a*\ :sub:`k` (18 bits, turns) is the arctangent of
+(*C*\ :sub:`k`, *S*\ :sub:`k`) from 16 CORDIC iterations: when
+*C*\ :sub:`k` < 0 both are negated and *a*\ :sub:`k` starts at one half turn,
+then iteration *j* = 0 to 15 adds ``ATAN``\ [*j*] = round(2\ :sup:`18`
+atan(2\ :sup:`−j`) / 2π) to *a*\ :sub:`k` and rotates by −atan(2\ :sup:`−j`)
+while *S*\ :sub:`k` ≥ 0, and the reverse otherwise, with arithmetic shifts on
+26-bit values. Read as bits with 16 fraction bits, *a*\ :sub:`k` is the
+position of a peak of the fundamental on the nominal bit grid, modulo 4 bits.
+The sums are 24 bits wide and cannot overflow.
 
 Combined correction
 ~~~~~~~~~~~~~~~~~~~
 
-From the angles *a*, *b* and *c* of windows A, B and C, taken as signed
-differences modulo 4 bits:
+A straight line is fitted through the six angles, taken relative to window 2
+as signed 18-bit differences modulo 4 bits:
 
-* *α* = *a* − *b*, *γ* = *c* − *b*
-* *D* = *γ* − *α*, so the frequency error is *D* · 2\ :sup:`−22` bits per bit
-* *e* = (*b* + 2\ :sup:`15` + round(21,845 · (*α* + *γ*) / 2\ :sup:`16`))
-  mod 2\ :sup:`16`, the phase error at bit 40 in Q0.16 bits
+* *r*\ :sub:`k` = (*a*\ :sub:`k` − *a*\ :sub:`2`) mod 2\ :sup:`18`, read as
+  two's complement
+* *Σ* = 5 (*r*\ :sub:`5` − *r*\ :sub:`0`) + 3 (*r*\ :sub:`4` − *r*\ :sub:`1`)
+  + (*r*\ :sub:`3` − *r*\ :sub:`2`) and *M* = *r*\ :sub:`0` + … + *r*\ :sub:`5`
+* *D* = ⌊(7,490 · *Σ* + 2\ :sup:`15`) / 2\ :sup:`16`\ ⌋, so the frequency
+  error is *D* · 2\ :sup:`−22` bits per bit (7,490 / 2\ :sup:`16` stands for
+  64 / 560)
+* *e* = (*a*\ :sub:`2` + 2\ :sup:`15` + ⌊(10,923 · *M* + 2\ :sup:`15`) /
+  2\ :sup:`16`\ ⌋) mod 2\ :sup:`16`, the phase error at bit 48 in Q0.16 bits
 * *F* ← round(*R* · *D* / 2\ :sup:`14`) with *R* = ⌊\ ``RATIO`` / 2\ :sup:`8`\ ⌋
 
-The frequency is issued 19 cycles after window C's last word is seen, but
-never before cycle *g* + 1. It replaces the loop's *F* at the end of the cycle
-*L* in which it is issued. The NCO samples its bit count *b*\ :sub:`f` in
-cycle *L* + 2, the first window laid with the new period, and the step
+The floors are arithmetic shifts of the exact products, and the rounding of
+*F* adds 2\ :sup:`13` before an arithmetic shift by 14.
 
-  *s* = round(*R* · ((64 · *e* + *D* · (*b*\ :sub:`f` − 40)) mod 2\ :sup:`22`)
+The frequency is issued 21 cycles after the word that holds window 5's last
+sample is seen, but never before cycle *g* + 1. It replaces the loop's *F* at
+the end of the cycle *L* in which it is issued. The NCO samples its bit count
+*b*\ :sub:`f` in cycle *L* + 2, the first window laid with the new period,
+and the step
+
+  *s* = round(*R* · ((64 · *e* + *D* · (*b*\ :sub:`f` − 48)) mod 2\ :sup:`22`)
   / 2\ :sup:`14`)
 
 in samples (Q.22) is added into ``mu`` in cycle *L* + 6. The step lies
 within one bit of delay, so the period clamp never slows it. At every ratio
-the step lands before bit 60 (bit 56 at a ratio of 1.02).
+the step lands before bit 72 (bit 56 at a ratio of 1.02).
 
 A correction is applied only while its gate is open at the NCO. Let *s* be the
 cycle in which the NCO lays the window of the stop word (the first word after
@@ -284,8 +294,10 @@ Tracking
 --------
 
 Tracking uses reader 0. A baud sample is tracked when it lies inside the gate,
-after the cycle that took the step, and its bit count is at least
-``HANDOVER``. Samples before that point never reach the loop. Over the
+after the cycle that took the step, its bit count is at least ``HANDOVER``
+and its erasure flag (see "Interpolator") is clear. Samples before that point
+never reach the loop, and an erased sample removes every term that it would
+enter. Over the
 compacted stream *x* the short path computes, one sample late,
 
   *z*\ :sub:`i` = *x*\ :sub:`i` + ((``TAP`` · (*x*\ :sub:`i−1` +
@@ -376,57 +388,69 @@ shown for reference only and decides nothing.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 15.49%
-     - 8.28%
-     - 7 and 6
-     - 4.22%
-     - 3.39%
+     - 5.55%
+     - 6.01%
+     - 2 and 4
+     - 2.86%
+     - 2.87%
    * - 1.20
-     - 6.88%
-     - 3.96%
-     - 2 and 0
-     - 2.80%
-     - 2.27%
+     - 4.46%
+     - 4.06%
+     - 1 and 1
+     - 2.30%
+     - 2.23%
    * - 1.35
-     - 6.50%
-     - 5.03%
-     - 7 and 4
-     - 3.53%
-     - 3.06%
+     - 3.49%
+     - 3.12%
+     - 0 and 0
+     - 2.56%
+     - 2.36%
    * - 1.50
-     - 3.82%
-     - 4.13%
-     - 0 and 1
-     - 2.65%
-     - 2.75%
+     - 3.18%
+     - 3.53%
+     - 0 and 0
+     - 2.21%
+     - 2.20%
    * - 1.80
-     - 2.61%
-     - 3.02%
+     - 3.44%
+     - 2.69%
      - 0 and 0
-     - 1.95%
-     - 2.12%
+     - 1.75%
+     - 1.87%
    * - 2.10
-     - 3.27%
-     - 2.93%
+     - 3.36%
+     - 2.11%
      - 0 and 0
-     - 2.41%
-     - 2.42%
+     - 1.72%
+     - 1.53%
    * - 2.40
-     - 2.59%
-     - 2.58%
+     - 2.19%
+     - 2.66%
      - 0 and 0
-     - 1.91%
-     - 2.07%
+     - 1.48%
+     - 1.76%
 
-Six of the 14 points miss the target, all at ratios of 1.5 and below, and 27
-of the 448 gates are at or above 4%. The gains were chosen on an earlier
-set of eight seeds per point at six ratios. The seeds of this sweep
-(``200000 + 1000 * round(100 * ratio) + 100 * offset index + gate`` for the
-generator, ``100000 + ...`` in the model) were not part of that choice. The
-model is not bit-exact, but it uses the RTL's latencies, the 32-phase
-interpolator and the same estimator and loop. A second set of seeds
-(``itr_acq --seed-base 50000``) misses 8 points, with 34 gates at or above
-4% and a worst gate of 15.30% (1.02 with −0.3%).
+Four of the 14 points miss the target, all at ratios of 1.2 and below, and 8
+of the 448 gates are at or above 4%. The worst gate is 6.01% (1.02 with
+−0.3%). The gains in the zone field table were chosen with this six-window
+estimator on a separate set of seeds (``itr_acq --seed-base 70000``). The
+seeds of this sweep (``200000 + 1000 * round(100 * ratio) + 100 * offset
+index + gate`` for the generator, ``100000 + ...`` in the model) were not
+part of that choice. The model is not bit-exact, but it uses the RTL's
+latencies, the 32-phase interpolator and the same estimator and loop. A
+second set of seeds (``itr_acq --seed-base 50000``) also misses 4 points,
+with 5 gates at or above 4% and a worst gate of 5.98% (1.02 with +0.3%).
+
+On the tuning seeds every failing gate starts tracking with a frequency error
+of 0.06% to 0.12%, two to four times the spread of the fit over all gates
+(0.023% to 0.041% rms per point), and its phase error grows to about 10% of a
+bit over the first 300 bits before the integrator removes it. The fit already
+uses the whole 96-bit preamble. Eleven half-overlapping windows lowered that
+spread by about 10% in the model and were not adopted. A faster loop is
+limited by the tracking path's 8 cycles from the NCO to its correction, about
+63 bits at a ratio of 1.02. Widening ``KP`` by one step and ``KI`` by two
+until bit 200 (gain shifting) raised the worst gate at 1.02 and took it above
+28% at 1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
@@ -499,7 +523,8 @@ Tests
 -----
 
 The testbench drives generated read-back with about one sample in 32 flagged
-as erased. It checks every baud sample against its own floating-point
+as erased, so the estimator and the tracking path also drop some samples in
+every case. It checks every baud sample against its own floating-point
 interpolator (within 2 LSBs, because the table rounds each coefficient to
 1/256) and every erasure flag against the flags of the samples around the
 instant. It also checks that every sample written into the elastic buffer
@@ -551,9 +576,10 @@ Acquisition latency review
 --------------------------
 
 A review of the plan argued that an estimator fed from the interpolator
-output, with a first phase step after window A, cannot meet the target: at a
-ratio of 1.02 the combined correction lands after bit 96, and at 2.4 the first
-step lands inside window B and corrupts the frequency estimate. The case
+output, with a first phase step after a window at bits 0 to 15, cannot meet
+the target: at a ratio of 1.02 the combined correction lands after bit 96, and
+at 2.4 the first step lands inside the second window (bits 32 to 47) and
+corrupts the frequency estimate. The case
 holds. ``make itr-acq-review`` runs that scheme in the model with 4 cycles of
 interpolator and 3 of estimator latency. Its combined correction lands at bit
 95 at a ratio of 1.02, which leaves the tracking loop no time before bit 96,
@@ -561,19 +587,24 @@ and the worst gate is 30% to 48% at every point (pooled 22% to 28%), with
 the seeds whose first step is large failing at 2.4 as the review predicted.
 The design now feeds the estimator from the conditioned samples ahead of a
 34-cycle delay, removes the first step and applies one combined correction,
-which lands by bit 56 at every ratio. With windows A and B alone the model
-still missed 1.02 with −0.3% (16.7%) and 1.20 with +0.3% (15.9%), because a
-16-bit window gives about 0.03 bit of phase noise at this SNR and the
-frequency from a 32-bit baseline was too coarse. Window C doubles the
-baseline, and the three-window fit gives the figures above.
+which lands by bit 72 at every ratio. The delay lets the estimator see the
+whole preamble before the correction is due, even at a ratio of 2.4. Two
+16-bit windows at bits 0 and 32 were too coarse for the frequency, because a
+16-bit window gives about 0.02 to 0.03 bit of phase noise at this SNR. A third
+window at bit 64, with the frequency taken from the outer two, still missed 6
+points with a worst gate of 15.49% under the earlier gains. The six contiguous windows and the line
+fit give the figures above (``itr_acq --windows 2`` and ``--windows 3`` run
+the earlier fits in the model).
 
 Known limitations
 -----------------
 
 * The acquisition target is not met. Judged per gate over 32 gates per
-  point, 6 of 14 points miss 4% in the model (worst gate 15.5%) and 9 of 14
-  in the RTL (worst gate 10.4%), at every ratio from 1.02 to 1.5 and in one
-  RTL gate at 2.4.
+  point, 4 of 14 points miss 4% in the model (worst gate 6.01%, ratios 1.02
+  and 1.2). The RTL figures are in "Acquisition performance".
+* A window whose samples are all erased has no phase information, and the
+  fit still takes its angle. An asperity that covers more than about 16 bits
+  of the preamble therefore spoils the combined correction.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
 * Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.

@@ -37,7 +37,7 @@ Timing recovery (row 0)
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
 rounded to nearest, because the channel has no divider. The recommended gains
-are ``KP`` = 12 and ``KI`` = 20 below a ratio of 1.35, 11 and 18 below 2.0,
-and 10 and 18 above, with ``HANDOVER`` = 48, ``TAP`` = −25 and
+are ``KP`` = 12 and ``KI`` = 20 below a ratio of 1.35, and 11 and 19 from 1.35
+up, with ``HANDOVER`` = 48, ``TAP`` = −25 and
 ``THRESHOLD`` = 18 for a conditioned signal whose isolated transition peaks
 at 96.
