@@ -215,8 +215,8 @@ sample as *i* = 0, window *k* (0 to 5) holds the samples
 
   ⌈16\ *k* · ``RATIO``\ ⌉ ≤ *i* < ⌈16 (*k* + 1) · ``RATIO``\ ⌉
 
-with ``RATIO`` taken as its Q2.22 value. The limits are held in 8 bits, which
-covers ratios up to 2.65.
+with ``RATIO`` taken as its Q2.22 value. The limits and the sample count are
+held in 8 bits, so the estimator supports ratios up to 2.5.
 
 The reference phase of sample *i* is *θ* = *i* · *f* mod 4 turns, 24 bits
 with 22 fraction bits, where *f* = ⌊\ ``PRE_FREQ`` / 4⌋ and the phase of lane
