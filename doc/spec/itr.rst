@@ -294,10 +294,8 @@ Tracking
 --------
 
 Tracking uses reader 0. A baud sample is tracked when it lies inside the gate,
-after the cycle that took the step, its bit count is at least ``HANDOVER``
-and its erasure flag (see "Interpolator") is clear. Samples before that point
-never reach the loop, and an erased sample removes every term that it would
-enter. Over the
+after the cycle that took the step, and its bit count is at least
+``HANDOVER``. Samples before that point never reach the loop. Over the
 compacted stream *x* the short path computes, one sample late,
 
   *z*\ :sub:`i` = *x*\ :sub:`i` + ((``TAP`` · (*x*\ :sub:`i−1` +
@@ -523,8 +521,7 @@ Tests
 -----
 
 The testbench drives generated read-back with about one sample in 32 flagged
-as erased, so the estimator and the tracking path also drop some samples in
-every case. It checks every baud sample against its own floating-point
+as erased, so the estimator also drops some samples in every case. It checks every baud sample against its own floating-point
 interpolator (within 2 LSBs, because the table rounds each coefficient to
 1/256) and every erasure flag against the flags of the samples around the
 instant. It also checks that every sample written into the elastic buffer
@@ -605,6 +602,9 @@ Known limitations
 * A window whose samples are all erased has no phase information, and the
   fit still takes its angle. An asperity that covers more than about 16 bits
   of the preamble therefore spoils the combined correction.
+* Erased samples still reach the tracking detector. Leaving them out with the
+  testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
+  from 3.45% to 4.49%, so the tracking path was left unchanged.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
 * Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.

@@ -338,7 +338,7 @@ module mk_itr
       .i_rst_n     (i_rst_n),
       .i_data      (baud_data[0]),
       .i_count     (side_count_r[3]),
-      .i_track     (side_track_r[3] & ~baud_erase[0]),
+      .i_track     (side_track_r[3]),
       .i_tap       (zone_nco_r.tap),
       .i_threshold (zone_nco_r.threshold),
       .i_kp        (zone_nco_r.kp),
