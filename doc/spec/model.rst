@@ -468,7 +468,8 @@ and frequency updates seven cycles after.
      - Interpolator coefficients, reference sine, Hann window and arctangent
        table from their defining formulas
    * - ``itrx_cordic``
-     - Estimator angle of one window, 16 iterations on 26-bit values
+     - Estimator angle of one of the six windows, 16 iterations on 26-bit
+       values
    * - ``itrx_row_decode``
      - Fields of zone row 0
 
@@ -487,6 +488,12 @@ The model follows the timing recovery specification's gate start, the cycle
 in which each stage reads each zone field, the saturation of *F* and *φ* and
 the one-cycle reset. A row 0 in the same cycle as a start marker is kept for
 the next gate.
+
+The estimator sums reader 0's samples into the six windows of 16 nominal
+bits, leaves out every sample whose registered erasure flag is set, and fits
+the frequency and the phase at bit 48 from the six angles, as the timing
+recovery specification's "Acquisition estimator" and "Combined correction"
+give them. The tracking loop takes erased samples as before.
 
 The combined correction is applied only while its gate is open at the NCO.
 With *L* the cycle in which the frequency is issued and *s* the cycle in which
@@ -571,32 +578,39 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,122 baud samples
+     - Pass, 35 gates, 80,138 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,256 baud samples
+     - Pass, 15 gates, 36,352 baud samples
    * - ``make test-itr_model_wide``
-     - 12 random gates with ``widenoise`` gains
-     - Pass, 12 gates, 14,358 baud samples, *F* saturated in 16 cycles
+     - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
+       gains
+     - Pass, 24 gates, 26,228 baud samples, *F* saturated in 884 cycles
    * - ``make test-itr_model_short``
-     - A gate of 40 bits at 2.4 that stops before the step, one of 20 bits
-       that stops before the frequency load, each followed by a short gate
-       at 1.02 that stops before its step, then a normal gate at 1.7
-     - Pass, 5 gates, 3,522 baud samples
+     - A gate of 52 bits at 2.4 that stops after the frequency load and
+       before the step, one of 20 bits that stops before the frequency load,
+       each followed by a short gate at 1.02 that stops before its step, then
+       a normal gate at 1.7
+     - Pass, 5 gates, 3,538 baud samples
+   * - ``make test-itr_model_edge``
+     - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
+       *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
+       *L* + 7, each followed by a short gate at 1.02
+     - Pass, 20 gates, 10,540 baud samples
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
-The seeds are named in ``dv/mk/itr_model.mk``. Outside the suite, random runs
-with 12 gates each on seeds 1 to 12 passed for one and for two readers,
-``widenoise`` on seeds 1 to 3 and ``lownoise`` on seeds 1 to 5 and 6130
-passed for one reader, and ``itr_model_reset`` passed on simulator seeds 1 to
-8. Single gates at 2.4, 1.7 and 1.02 whose stop window falls from six cycles
-before *L* to ten cycles after *L* + 6 matched the RTL, the edges *s* = *L*,
-*L* + 1, *L* + 6 and *L* + 7 included. These
+The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from
+the six-window estimator. With the earlier three-window estimator, and not
+run again since, random runs with 12 gates each on seeds 1 to 12 passed for
+one and for two readers, ``widenoise`` on seeds 1 to 3 and ``lownoise`` on
+seeds 1 to 5 and 6130 passed for one reader, ``itr_model_reset`` passed on
+simulator seeds 1 to 8, and single gates whose stop window falls from six
+cycles before *L* to ten cycles after *L* + 6 matched the RTL. These
 tests do not measure the rms timing error, which the timing recovery
 testbench measures against the generator's true bit centres.
 

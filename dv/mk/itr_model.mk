@@ -81,7 +81,7 @@ build-itr_model_tdmr: $(BUILD)/itr_model_tdmr/vectors.txt
 
 # Gates that stop before the combined correction is applied
 ITRM_SHORT_CASES := \
-  short:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORT):--bits=40:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=52 \
+  short:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORT):--bits=52:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=52 \
   shorter:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORTER):--bits=20:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=60
 
 $(BUILD)/itr_model_short/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
@@ -106,10 +106,10 @@ build-itr_model_reset: $(BUILD)/itr_model_reset/vectors.txt
 
 # Gates whose stop falls on each side of the frequency load and of the step
 ITRM_EDGE_CASES := \
-  edge24a:--ratio=2.4:--bits=29 edge24b:--ratio=2.4:--bits=32 \
-  edge24c:--ratio=2.4:--bits=47 edge24d:--ratio=2.4:--bits=50 \
-  edge17a:--ratio=1.7:--bits=8 edge17b:--ratio=1.7:--bits=11 \
-  edge17c:--ratio=1.7:--bits=35 edge17d:--ratio=1.7:--bits=38 \
+  edge24a:--ratio=2.4:--bits=49 edge24b:--ratio=2.4:--bits=50 \
+  edge24c:--ratio=2.4:--bits=69 edge24d:--ratio=2.4:--bits=70 \
+  edge17a:--ratio=1.7:--bits=32 edge17b:--ratio=1.7:--bits=33 \
+  edge17c:--ratio=1.7:--bits=60 edge17d:--ratio=1.7:--bits=61 \
   edge10c:--ratio=1.02:--bits=53 edge10d:--ratio=1.02:--bits=56
 ITRM_EDGE_COMMON := --offset=-0.003 --phase=0.5 --pattern=1 --seed=$(ITRM_SEED_SHORT) \
   --next-ratio=1.02 --next-offset=0.003 --next-phase=0.2 --next-pattern=3 --gap=64

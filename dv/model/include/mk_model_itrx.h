@@ -13,7 +13,10 @@
 #define ITRX_LINE_LATENCY 35
 #define ITRX_INTERP_LATENCY 4
 #define ITRX_ERROR_LATENCY 6
-#define ITRX_ISSUE_DELAY 19
+#define ITRX_ISSUE_DELAY 21
+#define ITRX_WINDOWS 6
+#define ITRX_WINDOW_BITS 16
+#define ITRX_PHASE_BIT 48
 #define ITRX_POSITION_STAGE 1
 #define ITRX_TAP_STAGE 4
 #define ITRX_THRESHOLD_STAGE 5
@@ -89,10 +92,10 @@ typedef struct {
   unsigned record;
 
   // Estimator state
-  long long accum_c[3];
-  long long accum_s[3];
-  int angle[3];
-  int window_done[3];
+  long long accum_c[ITRX_WINDOWS];
+  long long accum_s[ITRX_WINDOWS];
+  int angle[ITRX_WINDOWS];
+  int window_done[ITRX_WINDOWS];
   long long issue;
   long long freq;
   long long error_d;

@@ -88,17 +88,20 @@ static int sample(const itrx_t *model, long long word, int lane, int reader, int
   return (int)(int8_t)(entry->data[reader] >> (8 * lane));
 }
 
-// Correction from the three window angles
+// Correction from a line fitted through the six window angles
 static void estimate(itrx_gate_t *gate) {
-  long long a = gate->angle[0];
-  long long b = gate->angle[1];
-  long long c = gate->angle[2];
-  long long alpha = wrap_signed(a - b, 18);
-  long long gamma = wrap_signed(c - b, 18);
+  long long r[ITRX_WINDOWS];
   long long ratio = gate->row.ratio >> 8;
+  long long sum = 0;
 
-  gate->error_d = gamma - alpha;
-  gate->phase_e = (b + (1LL << 15) + itrx_round_shift(21845 * (alpha + gamma), 16)) & 0xffff;
+  for (int w = 0; w < ITRX_WINDOWS; w++) {
+    r[w] = wrap_signed(gate->angle[w] - gate->angle[2], 18);
+    sum += r[w];
+  }
+  long long sigma = 5 * (r[5] - r[0]) + 3 * (r[4] - r[1]) + (r[3] - r[2]);
+
+  gate->error_d = itrx_floor_shift(7490 * sigma + (1LL << 15), 16);
+  gate->phase_e = (gate->angle[2] + (1LL << 15) + itrx_floor_shift(10923 * sum + (1LL << 15), 16)) & 0xffff;
   gate->freq = clamp(itrx_round_shift(ratio * gate->error_d, 14), -FREQ_MAX - 1, FREQ_MAX);
 }
 
@@ -106,27 +109,28 @@ static void estimate(itrx_gate_t *gate) {
 static void estimator_word(itrx_t *model, const itrx_in_t *in) {
   itrx_gate_t *gate = gate_at(model, model->est_gate);
   long long word;
-  long long low[3];
-  long long high[3];
+  long long low[ITRX_WINDOWS];
+  long long high[ITRX_WINDOWS];
   long long f;
 
   if (gate == NULL) return;
   word = model->cycle - gate->first_word;
   f = gate->row.pre_freq >> 2;
-  for (int w = 0; w < 3; w++) {
-    low[w] = (w == 0) ? 0 : ratio_ceil(gate->row.ratio, 32 * w);
-    high[w] = ratio_ceil(gate->row.ratio, 32 * w + 16);
+  for (int w = 0; w < ITRX_WINDOWS; w++) {
+    low[w] = ratio_ceil(gate->row.ratio, ITRX_WINDOW_BITS * w);
+    high[w] = ratio_ceil(gate->row.ratio, ITRX_WINDOW_BITS * (w + 1));
   }
 
-  // Accumulate every lane that falls in a window
+  // Accumulate every unerased lane into its window
   for (int lane = 0; lane < ITRX_LANES; lane++) {
     long long index = 8 * word + lane;
     long long theta = ((((8 * word) & 0xffffff) * f) + lane * f) & 0xffffff;
     int s = (int)(((theta + (1LL << 15)) >> 16) & 63);
     int h = (int)(((theta + (1LL << 17)) >> 18) & 63);
     int x = (int)(int8_t)(in->data[0] >> (8 * lane));
-    long long v = itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
-    for (int w = 0; w < 3; w++) {
+    int erased = (in->erase[0] >> lane) & 1;
+    long long v = erased ? 0 : itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
+    for (int w = 0; w < ITRX_WINDOWS; w++) {
       if (index < low[w] || index >= high[w]) continue;
       gate->accum_c[w] = wrap_signed(gate->accum_c[w] + v * itrx_sine[(s + 16) & 63], 24);
       gate->accum_s[w] = wrap_signed(gate->accum_s[w] + v * itrx_sine[s], 24);
@@ -134,11 +138,11 @@ static void estimator_word(itrx_t *model, const itrx_in_t *in) {
   }
 
   // Close the windows whose last sample is in this word
-  for (int w = 0; w < 3; w++) {
+  for (int w = 0; w < ITRX_WINDOWS; w++) {
     if (gate->window_done[w] || ((high[w] - 1) >> 3) != word) continue;
     gate->angle[w] = itrx_cordic(gate->accum_c[w], gate->accum_s[w]);
     gate->window_done[w] = 1;
-    if (w == 2) {
+    if (w == ITRX_WINDOWS - 1) {
       long long issue = model->cycle + 1 + ITRX_ISSUE_DELAY;
       estimate(gate);
       gate->issue = issue > gate->nco_start + 1 ? issue : gate->nco_start + 1;
@@ -314,7 +318,7 @@ static void nco_cycle(itrx_t *model) {
   // Sample the bit count for the step
   if (gate != NULL && gate->issue >= 0 && c == gate->issue + 2) {
     long long ratio = gate->row.ratio >> 8;
-    long long delay = 64 * gate->phase_e + gate->error_d * (bits - 40);
+    long long delay = 64 * gate->phase_e + gate->error_d * (bits - ITRX_PHASE_BIT);
     long long span = 1LL << ITRX_FRAC;
     delay = ((delay % span) + span) % span;
     gate->step_bit = bits;
