@@ -1245,8 +1245,11 @@ Servo model
 The servo model (``dv/model/src/servo_demod.c``, ``mk_model_servo.h``)
 follows the servo specification and the servo rows of the zone tables. It
 demodulates one gate at a time from its words (phase pick, boundary samples,
-mark search, two-state Viterbi, burst DFTs, reciprocal normalization) and
-packs the six stream words. ``mks_stream`` runs the two-frame FIFO and the
+mark search, two-state Viterbi, burst DFTs, ten-step CORDIC magnitude,
+normalization by the 256-entry reciprocal table) and packs the six stream
+words. It reads the burst window offsets and ``BURST_LEN`` from the 10-bit and
+8-bit fields of row 29, and it offers a frame when word *L* + 32 is at the
+servo input. ``mks_stream`` runs the two-frame FIFO and the
 output register cycle by cycle for a given ready pattern, with the drop rule
 and the two-cycle latency of the specification. ``mks_exact_ratios`` gives
 the burst ratios from an exact floating-point DFT of the same samples, for
@@ -1260,3 +1263,12 @@ the reset rise and the gate lag is zero, as in the unit testbench. Gate *f*
 has set *f* mod 16 and tag 0x5000 + *f*. With random ready the tool gives no
 cycles and refuses frames offered less than 64 cycles apart, so no drop can
 depend on the ready pattern.
+
+``make test-servo_model_<case>`` runs the unit testbench against the tool's
+expectations for eleven generator cases (track and sector numbers at their
+range ends, offsets across the track, Viterbi errors, missed marks and a short
+gate, a held stream, cell rate drift, mark errors, low SNR, a weak signal,
+gate ends at *m*, *m* + 1, *L* and *L* + 1, and twenty random wedges). All
+eleven pass with the 132-cell bursts and 128-word windows of
+``dv/gen/servo.py``. The held stream of ``servo_model_full`` is released in
+cycle 3,900, so three of its eight frames are dropped.

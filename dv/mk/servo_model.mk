@@ -19,7 +19,7 @@ SM_READY_servo_model_missed := random
 
 # Stream held while five frames arrive, so the FIFO drops three
 SM_GEN_servo_model_full := --frames 8 --seed 15 --space 20
-SM_READY_servo_model_full := hold=1450
+SM_READY_servo_model_full := hold=3900
 
 SM_GEN_servo_model_drift := --frames 6 --seed 16 --drift 0.0015 --snr 22
 SM_READY_servo_model_drift := random
@@ -38,7 +38,7 @@ SM_READY_servo_model_weak := random
 # Gates ending at the mark (G_END = m and m + 1) and at the frame end (G_END = L and L + 1)
 SM_GEN_servo_model_edge := --frames 4 --seed 23
 SM_READY_servo_model_edge := always
-SM_STOPS_servo_model_edge := 96 97 230 231
+SM_STOPS_servo_model_edge := 96 97 678 679
 
 # Twenty random wedges at a middling SNR with drift, asymmetry and a moved acquisition window
 SM_GEN_servo_model_random := --frames 20 --seed 31 --snr 18 --drift 0.0008 --asym 0.08 --acq-delay 5

@@ -17,7 +17,8 @@ extern "C" {
 #define MKS_BOUNDARY_AFTER 36
 #define MKS_MARK_LEN 16
 #define MKS_CODE_BITS 24
-#define MKS_RESULT_WORDS 24
+#define MKS_RESULT_WORDS 32
+#define MKS_CORDIC_STEPS 10
 #define MKS_FIFO_FRAMES 2
 
 // Fields of zone rows 28 and 29

@@ -41,13 +41,13 @@ void mks_fields_unpack(mks_fields_t *fields, const uint64_t row28[2], const uint
   fields->threshold = (int)((row28[0] >> 32) & 0x3ff);
   fields->reference = (int)((row28[0] >> 48) & 0x3ff);
   fields->sam_limit = (int)(row28[1] & 0x3ff);
-  for (int x = 0; x < MKS_BURSTS; x++) fields->offset[x] = (int)((row29[0] >> (8 * x)) & 0xff);
-  fields->burst_len = (int)((row29[0] >> 32) & 0x3f);
+  for (int x = 0; x < MKS_BURSTS; x++) fields->offset[x] = (int)((row29[0] >> (16 * x)) & 0x3ff);
+  fields->burst_len = (int)(row29[1] & 0xff);
 }
 
 uint32_t mks_rec(int k) {
-  uint64_t d = 128u + (uint64_t)k;
-  return (uint32_t)(((uint64_t)1 << 23) + d) / (uint32_t)(2 * d);
+  uint64_t d = 513u + 2u * (uint64_t)k;
+  return (uint32_t)((((uint64_t)1 << 26) + d) / (2 * d));
 }
 
 int16_t mks_ratio(uint32_t p, uint32_t q) {
@@ -55,14 +55,14 @@ int16_t mks_ratio(uint32_t p, uint32_t q) {
   int64_t d = (int64_t)p - q;
   if (s == 0) return 0;
 
-  // Normalize the sum to an 8-bit mantissa
+  // Normalize the sum to a 9-bit mantissa
   int lead = 0;
   while ((s >> (lead + 1)) != 0) lead++;
-  int64_t mantissa = lead >= 7 ? s >> (lead - 7) : s << (7 - lead);
-  int64_t rec = mks_rec((int)(mantissa - 128));
+  int64_t mantissa = lead >= 8 ? s >> (lead - 8) : s << (8 - lead);
+  int64_t rec = mks_rec((int)(mantissa - 256));
 
   // Scale and round
-  int64_t value = shift_down(d * rec + ((int64_t)1 << lead), lead + 1);
+  int64_t value = shift_down(d * rec + ((int64_t)1 << (lead + 1)), lead + 2);
   return (int16_t)(uint16_t)(value & 0xffff);
 }
 
@@ -80,12 +80,16 @@ static uint32_t burst_amplitude(const mks_fields_t *fields, const mks_input_t *i
     quadrature += (j & 1) ? -s : s;
   }
 
-  // Approximate the magnitude
-  int64_t a = llabs(in_phase);
-  int64_t b = llabs(quadrature);
-  int64_t high = a > b ? a : b;
-  int64_t low = a > b ? b : a;
-  int64_t magnitude = (high + (low >> 2) + (low >> 3)) >> fields->burst_shift;
+  // Vector the magnitude with ten CORDIC steps
+  int64_t x = llabs(in_phase);
+  int64_t y = llabs(quadrature);
+  for (int k = 0; k < MKS_CORDIC_STEPS; k++) {
+    int64_t x_next = y >= 0 ? x + shift_down(y, k) : x - shift_down(y, k);
+    int64_t y_next = y >= 0 ? y - shift_down(x, k) : y + shift_down(x, k);
+    x = x_next;
+    y = y_next;
+  }
+  int64_t magnitude = x >> fields->burst_shift;
   return magnitude > 65535 ? 65535u : (uint32_t)magnitude;
 }
 
