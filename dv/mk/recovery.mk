@@ -17,8 +17,8 @@ $(foreach t,$(REC_TESTS),$(eval RT_SNR_$(t) ?= $(REC_SNR)))
 define rec_test
 $(eval $(call toptest,$(1),sr,\
 	+root=$(CURDIR) +python=$(PYTHON) +snr=$(REC_SNR) +outdir=$(abspath $(BUILD)/$(1)) \
-	+eq=$(abspath $(BUILD)/$(1)/rt_eq.txt)))
-build-$(1): $(BUILD)/$(1)/rt_eq.txt
+	+eq=$(abspath $(BUILD)/$(1)/rt_eq.txt) +model_bin=$(abspath $(BUILD))/model/bin))
+build-$(1): $(BUILD)/$(1)/rt_eq.txt $(BUILD)/model/bin/read_chain
 endef
 
 $(foreach t,$(REC_TESTS),$(eval $(call rec_test,$(t))))

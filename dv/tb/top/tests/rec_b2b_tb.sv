@@ -48,6 +48,92 @@ module rec_b2b_tb;
   int aborts = 0;
   bit results_seen[2] = '{1'b0, 1'b0};
 
+  // Model result of the re-decode, the same for both held copies of the starved sector
+  int job_status;
+  int job_iterations;
+  int job_globals;
+  int job_has_data;
+  logic [DATA_W-1:0] job_data[$];
+  int starved_first;
+  int starved_last;
+
+  // Re-decode the starved gate in the read chain model with RLIMITS and SET_LIMITS only
+  task automatic model_job();
+    string bin;
+    string rows_path;
+    string jobs_path;
+    string result_path;
+    string line;
+    int fd;
+    int code;
+    int index;
+    int gate;
+    int corrected;
+    int cycles;
+    logic [DATA_W-1:0] word;
+
+    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
+    rows_path = {rt.outdir, "/rec_jobs.rows"};
+    jobs_path = {rt.outdir, "/rec_jobs.txt"};
+    result_path = {rt.outdir, "/rec_jobs.model"};
+    fd = $fopen(rows_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
+    for (int row = 0; row < 32; row++) begin
+      if (rt.zone_written[SET_STARVED][row])
+        $fdisplay(fd, "%0d %0d %032h", SET_STARVED, row, rt.zone_image[SET_STARVED][row]);
+    end
+    $fclose(fd);
+    fd = $fopen(jobs_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", jobs_path));
+    $fdisplay(fd, "job 0 %x %0d 0 0 0 0 0 0 %096x", CMD_REDECODE_LIMITS[11:8], JOB_ITER_LIMIT, 384'h0);
+    $fclose(fd);
+    code = $system($sformatf(
+                   "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/starved.samples --gate %0d %0d %0d 0x%04x --rec-jobs %s %s/rec_job > %s",
+                   bin, rt.root, rt.code_name, rows_path, rt.outdir, starved_first, starved_last,
+                   SET_STARVED, TAG, jobs_path, rt.outdir, result_path));
+    if (code != 0) h.fail($sformatf("read chain model failed, exit %0d", code));
+
+    fd = $fopen(result_path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
+    code = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 8 || line.substr(0, 7) != "rec job ") continue;
+      code = $sscanf(
+          line,
+          "rec job %d gate %d status %d iterations %d globals %d corrected %d cycles %d data %d",
+          index,
+          gate,
+          job_status,
+          job_iterations,
+          job_globals,
+          corrected,
+          cycles,
+          job_has_data
+      );
+    end
+    $fclose(fd);
+    if (code != 8) h.fail($sformatf("no model job line in %s", result_path));
+    job_data = {};
+    if (job_has_data) begin
+      fd = $fopen({rt.outdir, "/rec_job0.data"}, "r");
+      if (fd == 0) h.fail("cannot open the model data of the job");
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        if (line.len() < 2 || line[0] == "#") continue;
+        if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed model data: %s", line));
+        job_data.push_back(word);
+      end
+      $fclose(fd);
+    end
+    if (job_data.size() != (job_has_data ? DATA_BEATS : 0))
+      h.fail($sformatf("model data has %0d words", job_data.size()));
+    h.note($sformatf("rec_b2b: model job status %0d iterations %0d globals %0d cycles %0d", job_status,
+                     job_iterations, job_globals, cycles));
+  endtask
+
   // Count job dispatches and aborts, so that a restarted job shows
   always @(negedge h.clk iff active) begin
     if (|h.dut.u_read.u_back.dispatch_valid && h.dut.u_read.u_back.dispatch_recovery) job_dispatches++;
@@ -130,6 +216,8 @@ module rec_b2b_tb;
         "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
     for (int s = 0; s < 2; s++) begin
       rt.play("starved", SET_STARVED, TAG + 16'(s), 0);
+      starved_first = rt.played_first;
+      starved_last  = rt.played_last;
       next_record($sformatf("line%0d", s), 200000, beats, status);
       line_status = int'(status[19:16]);
       if (line_status == 0) h.fail("the starved line decode passed, so the test shows nothing");
@@ -139,6 +227,7 @@ module rec_b2b_tb;
     h.read_expect(SLOT1 + RSTATUS, {TAG + 16'd1, 13'd0, 3'(STATE_HELD)});
     h.write_ok(SLOT0 + RLIMITS, 32'(JOB_ITER_LIMIT));
     h.write_ok(SLOT1 + RLIMITS, 32'(JOB_ITER_LIMIT));
+    model_job();
 
     // Command both re-decodes 4,000 cycles into the first of the back-to-back pairs, so that both
     // engines run jobs when its first sector becomes ready about 8,300 cycles after its gate rises
@@ -175,6 +264,21 @@ module rec_b2b_tb;
         else if (status[15:0] === TAG + 16'd1 && !results_seen[1]) results_seen[1] = 1'b1;
         else h.fail($sformatf("unexpected or repeated result 0x%016x", status));
         if (status[19:16] !== 4'd0) h.fail($sformatf("result status beat 0x%016x", status));
+        if (int'(status[19:16]) != job_status || int'(status[31:24]) != job_iterations ||
+            int'(status[23:21]) != job_globals)
+          h.fail($sformatf(
+                 "result 0x%04x status %0d iterations %0d globals %0d, model %0d %0d %0d",
+                 status[15:0],
+                 status[19:16],
+                 status[31:24],
+                 status[23:21],
+                 job_status,
+                 job_iterations,
+                 job_globals
+                 ));
+        foreach (beats[k])
+          if (k < job_data.size() && beats[k] !== job_data[k])
+            h.fail($sformatf("result data beat %0d differs from the model", k));
         results++;
       end else begin
         if (normals >= 2 * PAIRS) h.fail("an unexpected normal record");

@@ -51,6 +51,143 @@ module rec_redecode_tb;
 
   logic [DATA_W-1:0] data[$];
 
+  // Settings registers of slot 0 as written, and the jobs given to the model so far
+  logic [31:0] set_limits = '0;
+  logic [31:0] set_target = '0;
+  logic [11:0] set_taps[2*16];
+  string job_lines[$];
+  int model_fields = 0;
+
+  // Model result of the latest job
+  int job_status;
+  int job_iterations;
+  int job_globals;
+  int job_has_data;
+  logic [DATA_W-1:0] job_data[$];
+
+  // Re-decode the played gate in the read chain model with every job so far
+  task automatic model_job(input string name, input logic [31:0] cmd);
+    string bin;
+    string taps;
+    string rows_path;
+    string jobs_path;
+    string result_path;
+    string command;
+    string line;
+    int fd;
+    int code;
+    int index;
+    int gate;
+    int corrected;
+    int cycles;
+    logic [DATA_W-1:0] word;
+
+    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
+    taps = "";
+    for (int k = 2 * 16 - 1; k >= 0; k--) taps = {taps, $sformatf("%03x", set_taps[k])};
+    job_lines.push_back($sformatf(
+                        "job 0 %x %0d %0d 0 0 0 %0d %0d %s", cmd[11:8], set_limits[7:0], set_limits[10:8],
+                        set_target[7:0], set_target[15:8], taps));
+
+    rows_path = {rt.outdir, "/rec_jobs.rows"};
+    jobs_path = {rt.outdir, "/rec_jobs.txt"};
+    result_path = {rt.outdir, "/", name, ".model"};
+    fd = $fopen(rows_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
+    for (int row = 0; row < 32; row++) begin
+      if (rt.zone_written[rt.played_set][row])
+        $fdisplay(fd, "%0d %0d %032h", rt.played_set, row, rt.zone_image[rt.played_set][row]);
+    end
+    $fclose(fd);
+    fd = $fopen(jobs_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", jobs_path));
+    foreach (job_lines[i]) $fdisplay(fd, "%s", job_lines[i]);
+    $fclose(fd);
+
+    command = $sformatf(
+        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/starved.samples --gate %0d %0d %0d 0x%04x --rec-jobs %s %s/rec_job > %s",
+        bin, rt.root, rt.code_name, rows_path, rt.outdir, rt.played_first, rt.played_last,
+        rt.played_set, TAG, jobs_path, rt.outdir, result_path);
+    code = $system(command);
+    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
+
+    // Take the last job's line
+    fd = $fopen(result_path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
+    code = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 8 || line.substr(0, 7) != "rec job ") continue;
+      code = $sscanf(
+          line,
+          "rec job %d gate %d status %d iterations %d globals %d corrected %d cycles %d data %d",
+          index,
+          gate,
+          job_status,
+          job_iterations,
+          job_globals,
+          corrected,
+          cycles,
+          job_has_data
+      );
+    end
+    $fclose(fd);
+    if (code != 8 || index != job_lines.size() - 1)
+      h.fail($sformatf("no model line for job %0d in %s", job_lines.size() - 1, result_path));
+
+    job_data = {};
+    if (job_has_data) begin
+      fd = $fopen($sformatf("%s/rec_job%0d.data", rt.outdir, index), "r");
+      if (fd == 0) h.fail($sformatf("cannot open the model data of job %0d", index));
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        if (line.len() < 2 || line[0] == "#") continue;
+        if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed model data: %s", line));
+        job_data.push_back(word);
+      end
+      $fclose(fd);
+      if (job_data.size() != DATA_BEATS)
+        h.fail($sformatf("model data of job %0d has %0d words", index, job_data.size()));
+    end
+    h.note($sformatf(
+           "rec_redecode: model %s status %0d iterations %0d globals %0d corrected %0d cycles %0d",
+           name,
+           job_status,
+           job_iterations,
+           job_globals,
+           corrected,
+           cycles
+           ));
+  endtask
+
+  // Compare a result record with the model's job
+  task automatic compare_job(input string name, input logic [DATA_W-1:0] beats[$],
+                             input logic [DATA_W-1:0] status);
+    if (int'(status[19:16]) != job_status || int'(status[31:24]) != job_iterations ||
+        int'(status[23:21]) != job_globals) begin
+      h.fail($sformatf(
+             "%s status %0d iterations %0d globals %0d, model %0d %0d %0d",
+             name,
+             status[19:16],
+             status[31:24],
+             status[23:21],
+             job_status,
+             job_iterations,
+             job_globals
+             ));
+    end
+    if (beats.size() != (job_has_data ? DATA_BEATS : 0))
+      h.fail($sformatf("%s has %0d data beats, the model %0d", name, beats.size(), job_data.size()));
+    foreach (beats[k]) begin
+      if (beats[k] !== job_data[k])
+        h.fail($sformatf("%s data beat %0d is 0x%016x, model 0x%016x", name, k, beats[k], job_data[k]));
+    end
+    model_fields++;
+    h.note($sformatf("rec_redecode: %s equals the model", name));
+  endtask
+
   // Take the next record off the read stream
   task automatic next_record(input string name, input int limit, output logic [DATA_W-1:0] beats[$],
                              output logic [DATA_W-1:0] status);
@@ -100,6 +237,7 @@ module rec_redecode_tb;
     logic [DATA_W-1:0] status;
     logic [31:0] value;
     next_record(name, 400000, beats, status);
+    compare_job(name, beats, status);
     if (status[15:0] !== TAG) h.fail($sformatf("%s has tag 0x%04x", name, status[15:0]));
     if (status[20] !== 1'b1) h.fail($sformatf("%s lacks the recovery flag", name));
     if (status[19:16] !== 4'd0) h.fail($sformatf("%s has status %0d", name, status[19:16]));
@@ -132,6 +270,7 @@ module rec_redecode_tb;
     int line_status;
 
     wait (active);
+    foreach (set_taps[k]) set_taps[k] = '0;
     h.watchdog_limit = 3000000;
     h.reset(8);
     rt.program_set(SET_STARVED, 1.5, SCRAMBLER);
@@ -208,7 +347,9 @@ module rec_redecode_tb;
     // Re-decode with the usual iteration limit
     h.note("rec_redecode: first re-decode");
     h.write_ok(SLOT0 + RLIMITS, 32'(JOB_ITER_LIMIT));
+    set_limits = 32'(JOB_ITER_LIMIT);
     command(SLOT0, CMD_REDECODE_LIMITS, ERR_NONE);
+    model_job("result_1", CMD_REDECODE_LIMITS);
     command(SLOT0, CMD_REDECODE_LIMITS, ERR_BUSY);
     command(SLOT0, CMD_RELEASE, ERR_BUSY);
     command(SLOT0, 32'h0, ERR_BUSY);
@@ -218,12 +359,15 @@ module rec_redecode_tb;
     // Re-command the same slot
     h.note("rec_redecode: second re-decode");
     command(SLOT0, CMD_REDECODE_LIMITS, ERR_NONE);
+    model_job("result_2", CMD_REDECODE_LIMITS);
     expect_result("result_2", line_status);
 
     // Re-decode with every FIR tap at zero, which leaves the engine nothing to decode from
     h.note("rec_redecode: re-decode with zero taps");
     command(SLOT0, CMD_REDECODE_FIR, ERR_NONE);
+    model_job("zero_taps", CMD_REDECODE_FIR);
     next_record("zero_taps", 400000, beats, status);
+    compare_job("zero_taps", beats, status);
     if (status[15:0] !== TAG || status[20] !== 1'b1 || status[19:16] === 4'd0)
       h.fail($sformatf("zero-tap result status beat 0x%016x, expected a failure", status));
     if (beats.size() != ((status[19:16] == 4'd3) ? DATA_BEATS : 0))
@@ -241,10 +385,15 @@ module rec_redecode_tb;
       rt.zone_image[SET_STARVED][ZROW_FIR+1],
       rt.zone_image[SET_STARVED][ZROW_FIR]
     };
-    for (int j = 0; j < 2 * TAPS; j++) h.write_ok(SLOT0 + RTAP + 16'(4 * j), 32'(fir[12*j+:12]));
+    for (int j = 0; j < 2 * TAPS; j++) begin
+      h.write_ok(SLOT0 + RTAP + 16'(4 * j), 32'(fir[12*j+:12]));
+      set_taps[j] = fir[12*j+:12];
+    end
     h.write_ok(SLOT0 + RTARGET, 32'(rt.zone_image[SET_STARVED][ZROW_TARGET][15:0]));
+    set_target = 32'(rt.zone_image[SET_STARVED][ZROW_TARGET][15:0]);
     h.note("rec_redecode: re-decode with the set's taps and target");
     command(SLOT0, CMD_REDECODE_ALL, ERR_NONE);
+    model_job("result_3", CMD_REDECODE_ALL);
     expect_result("result_3", line_status);
 
     // Release and check the slot is empty again
@@ -256,6 +405,7 @@ module rec_redecode_tb;
 
     h.read_expect(FORCED, '0);
     rt.expect_quiet(20000);
+    if (model_fields != 4) h.fail($sformatf("%0d of 4 results compared with the model", model_fields));
     h.note("rec_redecode: PASS");
     $finish;
   end
