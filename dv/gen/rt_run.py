@@ -22,6 +22,8 @@ def parse():
     p.add_argument("--snr", type=float, required=True)
     p.add_argument("--seed", type=int, default=1, help="first channel and payload seed")
     p.add_argument("--set", type=int, default=0)
+    p.add_argument("--sets", type=lambda s: [int(v) for v in s.split(",")],
+                   help="sets taken in turn by the gates, instead of --set")
     p.add_argument("--scrambler", type=lambda s: int(s, 0), default=0x1D2C, help="scrambler seed of the set")
     p.add_argument("--tag", type=lambda s: int(s, 0), default=0x4800, help="tag of the first sector")
     p.add_argument("--gap", type=int, default=0, help="extra words between sectors")
@@ -79,7 +81,8 @@ def main():
                 elif not line.startswith("#"):
                     sector_words.append(line.strip())
         base = len(words)
-        gates.append((base + gate, base + stop + TAIL_WORDS - 1, args.set, tag))
+        gate_set = args.sets[i % len(args.sets)] if args.sets else args.set
+        gates.append((base + gate, base + stop + TAIL_WORDS - 1, gate_set, tag))
         words.extend(sector_words)
         print(f"rt_run: sector {i} tag 0x{tag:04x} words {base + gate} to {base + stop + TAIL_WORDS - 1}")
 

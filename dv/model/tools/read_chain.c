@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "mk_model_be.h"
+#include "mk_model_dadapt.h"
 #include "mk_model_det.h"
 #include "mk_model_eng.h"
 #include "mk_model_front.h"
@@ -27,6 +28,7 @@
 #define SYNC_DELAY 60
 #define ENGINE_ABORT_SEED 4102
 #define LINE_DELAY 200
+#define WRITEBACK_MAX 4096
 
 typedef struct {
   long first;
@@ -54,7 +56,25 @@ typedef struct {
   eng_samples_t samples;
   eng_area_t area;
   int *llr;
+
+  // Broadcast rows with their copy flags, and the captures of both adaptive units
+  front_row_t bcast[FRONT_ROWS];
+  int bcast_work[FRONT_ROWS];
+  int eq_cap_valid;
+  front_eq_cap_t eq_cap;
+  int det_cap_valid;
+  dadapt_cap_t det_cap;
 } gate_t;
+
+// Write-back row waiting for the registers, with the cycle it reaches them
+typedef struct {
+  long cycle;
+  int gate;
+  int set;
+  int row;
+  int state;  // 0 pending, 1 landed, 2 dropped
+  front_row_t value;
+} writeback_t;
 
 static front_row_t rows[SETS][FRONT_ROWS];
 static int row_seen[SETS][FRONT_ROWS];
@@ -64,9 +84,67 @@ static int gate_count;
 static ldpc_code_t code;
 static mkw_code_t wcode;
 
+// Working copy and software-write marks of the adaptive rows
+static front_row_t work_rows[SETS][FRONT_ROWS];
+static int row_marked[SETS][FRONT_ROWS];
+static writeback_t writebacks[WRITEBACK_MAX];
+static int writeback_count;
+static int adapt_ctrl;
+static int adapt_from;
+
 static void fail(const char *text) {
   printf("read_chain: FAIL %s\n", text);
   exit(1);
+}
+
+static int row_adaptive(int row) { return (row >= 4 && row <= 7) || (row >= 12 && row <= 21); }
+
+// ADAPT_CTRL as the units sample it when they load the gate
+static int adapt_of(int g) { return g >= adapt_from ? adapt_ctrl : 0; }
+
+static void queue_writeback(long cycle, int g, int set, int row, const uint32_t word[4]) {
+  if (writeback_count >= WRITEBACK_MAX) fail("too many write-back rows");
+  writeback_t *entry = &writebacks[writeback_count++];
+  entry->cycle = cycle;
+  entry->gate = g;
+  entry->set = set;
+  entry->row = row;
+  entry->state = 0;
+  memcpy(entry->value.word, word, sizeof(entry->value.word));
+}
+
+// Settle the write-backs of rows first to last against a broadcast of set whose row first leaves
+// the registers in cycle edge. A row that arrives earlier lands unless software marked it; a
+// pending row of the same set is dropped, because its unit has seen the later broadcast.
+static void settle_writebacks(int first, int last, int set, long edge) {
+  for (int i = 0; i < writeback_count; i++) {
+    writeback_t *entry = &writebacks[i];
+    if (entry->state != 0 || entry->row < first || entry->row > last) continue;
+    if (entry->cycle < edge) {
+      entry->state = row_marked[entry->set][entry->row] ? 2 : 1;
+      if (entry->state == 1) work_rows[entry->set][entry->row] = entry->value;
+    } else if (entry->set == set) {
+      entry->state = 2;
+    }
+  }
+}
+
+// Broadcast of rows first to last of a gate's set from the working or the programmed copy
+static void broadcast(gate_t *gate, int first, int last) {
+  for (int r = first; r <= last; r++) {
+    if (!row_adaptive(r)) {
+      gate->bcast[r] = rows[gate->set][r];
+      gate->bcast_work[r] = 0;
+    } else if (row_marked[gate->set][r]) {
+      work_rows[gate->set][r] = rows[gate->set][r];
+      row_marked[gate->set][r] = 0;
+      gate->bcast[r] = rows[gate->set][r];
+      gate->bcast_work[r] = 0;
+    } else {
+      gate->bcast[r] = work_rows[gate->set][r];
+      gate->bcast_work[r] = 1;
+    }
+  }
 }
 
 // Rows file: SET ROW HEX with the 128-bit row, word 0 in the last eight digits
@@ -108,24 +186,24 @@ static long read_samples(const char *path) {
   return count;
 }
 
-// Detector parameters of a set
-static void det_param_of(int set, det_param_t *param) {
-  const front_row_t *target = &rows[set][FRONT_ROW_TARGET];
+// Detector parameters of a gate's broadcast
+static void det_param_of(const gate_t *gate, det_param_t *param) {
+  const front_row_t *row = gate->bcast;
   uint8_t vector[1280];
   memset(param, 0, sizeof(*param));
-  param->g1 = front_row_signed(target, 0, 8);
-  param->g2 = front_row_signed(target, 8, 8);
-  param->head_known = (int)front_row_field(&rows[set][22], 0, 1);
-  param->pad_known = (int)front_row_field(&rows[set][22], 1, 1);
+  param->g1 = front_row_signed(&row[FRONT_ROW_TARGET], 0, 8);
+  param->g2 = front_row_signed(&row[FRONT_ROW_TARGET], 8, 8);
+  param->head_known = (int)front_row_field(&row[22], 0, 1);
+  param->pad_known = (int)front_row_field(&row[22], 1, 1);
 
   // Head: the last four bits of SM1, most recent in bit 0 (SM2 and gap off)
   front_frame_zone_t frame;
-  front_frame_zone(&frame, &rows[set][FRONT_ROW_FRAME], &rows[set][FRONT_ROW_MARKS]);
+  front_frame_zone(&frame, &row[FRONT_ROW_FRAME], &row[FRONT_ROW_MARKS]);
   if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
   for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
   param->pad = frame.pad_pattern & 0xff;
 
-  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&rows[set][12 + b / 128], b % 128, 1);
+  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&row[12 + b / 128], b % 128, 1);
   for (int c = 0; c < DET_CONDITIONS; c++) {
     int field[6] = {0};
     const int width[6] = {7, 7, 7, 6, 8, 5};
@@ -250,9 +328,10 @@ static void usage(void) {
           "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
           "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
           "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
-          "                  [--engine-vectors FILE CASES]\n"
+          "                  [--engine-vectors FILE CASES] [--adapt ADAPT_CTRL FROM_GATE]\n"
           "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
-          "  --backend every engine run may take GLOBAL_LIMIT global iterations.\n");
+          "  --backend every engine run may take GLOBAL_LIMIT global iterations. ADAPT_CTRL applies\n"
+          "  from gate FROM_GATE on and is 0 before it.\n");
   exit(2);
 }
 
@@ -318,6 +397,9 @@ int main(int argc, char **argv) {
     } else if (!strcmp(argv[i], "--engine-vectors") && i + 2 < argc) {
       engine_path = argv[++i];
       engine_cases = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--adapt") && i + 2 < argc) {
+      adapt_ctrl = (int)strtol(argv[++i], NULL, 0) & 3;
+      adapt_from = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
       llr_prefix = argv[++i];
     } else {
@@ -340,6 +422,11 @@ int main(int argc, char **argv) {
     for (int r = 0; r < 26; r++) {
       if ((r <= 8 || (r >= 12 && r <= 22) || r >= 24) && !row_seen[gates[g].set][r]) fail("a row of a gate's set is missing");
     }
+  }
+
+  // Reset marks every adaptive row as written, so the first gate on a set loads its programmed copy
+  for (int set = 0; set < SETS; set++) {
+    for (int r = 0; r < FRONT_ROWS; r++) row_marked[set][r] = row_adaptive(r);
   }
 
   static front_cond_t cond;
@@ -426,14 +513,32 @@ int main(int argc, char **argv) {
     for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
     if (mark.start) {
       beat_gate = mark.record;
+      gate_t *gate = &gates[beat_gate];
+      settle_writebacks(FRONT_ROW_FIR, FRONT_ROW_TARGET, gate->set, gate->first + 2 + FRONT_ROW_FIR);
+      broadcast(gate, 0, 11);
+      eq.adapt_enable = adapt_of(beat_gate) & 1;
       for (int r = 0; r < FRONT_ROWS; r++) {
-        front_eq_row(&eq, r, &rows[gates[beat_gate].set][r]);
-        front_frame_row(&frame, r, &rows[gates[beat_gate].set][r]);
+        front_eq_row_from(&eq, r, r < 12 ? &gate->bcast[r] : &rows[gate->set][r], gate->set,
+                          r < 12 && gate->bcast_work[r]);
+        front_frame_row(&frame, r, &rows[gate->set][r]);
       }
     }
     front_eq_beat_t eq_out;
     energy_count = 0;
-    if (!front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count)) continue;
+    int eq_beat = front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count);
+
+    // Equalizer capture into the sector's area, and its write-back rows
+    if (eq.cap.valid && eq.cap.record >= 0 && eq.cap.record < gate_count) {
+      gate_t *gate = &gates[eq.cap.record];
+      if (adapt_of(eq.cap.record) && !eq.cap.known) fail("an equalizer capture depends on state before the first gate");
+      gate->eq_cap_valid = 1;
+      gate->eq_cap = eq.cap;
+      long cycle = c + sync_delay - FRONT_EQ_LATENCY - FRONT_FRAME_LATENCY + 2;
+      for (int k = 0; eq.cap.writeback && k < FRONT_EQ_ROWS; k++) {
+        queue_writeback(cycle + 1 + k, eq.cap.record, eq.cap.set, FRONT_ROW_FIR + k, eq.cap.rows[k].word);
+      }
+    }
+    if (!eq_beat) continue;
     for (int e = 0; e < energy_count; e++) {
       if (energy[e].record >= 0 && energy[e].record < gate_count) {
         gates[energy[e].record].energy = energy[e].value;
@@ -485,13 +590,31 @@ int main(int argc, char **argv) {
   int k_bits = code.k * code.z;
   uint8_t *decision = malloc((size_t)(code.nb * code.z));
 
+  static dadapt_t dadapt;
+  dadapt_reset(&dadapt);
+
   for (int g = 0; g < gate_count; g++) {
     gate_t *gate = &gates[g];
+
+    // Detector rows of the broadcast, after the write-backs that reach the registers first
+    settle_writebacks(DADAPT_ROW_FIRST, DADAPT_ROW_FIRST + DADAPT_ROWS - 1, gate->set,
+                      gate->first + 2 + DADAPT_ROW_FIRST);
+    broadcast(gate, 12, FRONT_ROWS - 1);
+    dadapt_rows_t det_rows;
+    for (int r = 0; r < DADAPT_ROWS; r++) {
+      const front_row_t *row = &gate->bcast[DADAPT_ROW_FIRST + r];
+      memcpy(&det_rows.word[4 * r], row->word, sizeof(row->word));
+      dadapt_row(&dadapt, DADAPT_ROW_FIRST + r, row->word, gate->set, gate->bcast_work[DADAPT_ROW_FIRST + r]);
+    }
+    dadapt_row(&dadapt, DADAPT_ROW_CTRL, gate->bcast[DADAPT_ROW_CTRL].word, gate->set, 0);
+    dadapt_mark(&dadapt, gate->set, &det_rows, gate->bcast[FRONT_ROW_TARGET].word);
+
     if (!gate->sync) {
       gate->status = 5;
       continue;
     }
     if (gate->trunc || gate->beats != expected_beats) {
+      if (adapt_of(g) & 2) fail("detector adaptation over a truncated sector is not modeled");
       gate->status = 6;
       continue;
     }
@@ -501,9 +624,34 @@ int main(int argc, char **argv) {
     long span = gate->slot[gate->beats - 1] - base + 1;
     det_beat_t *stream = calloc((size_t)span, sizeof(det_beat_t));
     int *out = calloc((size_t)span * 8, sizeof(int));
-    det_param_of(gate->set, &gate->area.det);
+    det_param_t line_param;
+    det_param_of(gate, &line_param);
     for (int b = 0; b < gate->beats; b++) stream[gate->slot[b] - base] = gate->det[b];
-    if (det_fixed_run(stream, (int)span, &gate->area.det, 1, out)) fail("detector model failed");
+    if (det_fixed_run(stream, (int)span, &line_param, 1, out)) fail("detector model failed");
+
+    // Detector adaptation on the line detector's output beats
+    for (int b = 0; b < gate->beats; b++) {
+      dadapt_beat_t beat;
+      beat.start = gate->det[b].start;
+      beat.stop = gate->det[b].stop;
+      beat.record = g;
+      beat.erase = 0;
+      for (int l = 0; l < 8; l++) {
+        beat.llr[l] = out[8 * (gate->slot[b] - base) + l];
+        beat.y[l] = gate->det[b].y[l];
+        beat.erase |= gate->det[b].erase[l] << l;
+      }
+      dadapt_beat(&dadapt, &beat, (adapt_of(g) >> 1) & 1);
+      if (dadapt.cap.valid) {
+        gate->det_cap_valid = 1;
+        gate->det_cap = dadapt.cap;
+        long cycle = gate->stop_index + line_delay + 1;
+        for (int r = 0; dadapt.cap.writeback && r < DADAPT_ROWS; r++) {
+          queue_writeback(cycle + 1 + r, g, gate->set, DADAPT_ROW_FIRST + r, &dadapt.cap.rows.word[4 * r]);
+        }
+      }
+    }
+    if (!gate->det_cap_valid || !gate->eq_cap_valid) fail("a sector closed without a capture");
 
     // Slot words: beats to columns, the partly shortened column padded with known zeros
     gate->llr = malloc(sizeof(int) * (size_t)(code.nb * code.z));
@@ -518,10 +666,16 @@ int main(int argc, char **argv) {
     free(stream);
     free(out);
 
-    // Parameter area from the gate's set, kept samples from framing
-    front_eq_zone_t taps;
-    front_eq_zone(&taps, &rows[gate->set][FRONT_ROW_FIR]);
-    memcpy(gate->area.tap, taps.tap, sizeof(gate->area.tap));
+    // Parameter area from the two captures, kept samples from framing
+    gate->area.det = line_param;
+    gate->area.det.g1 = gate->eq_cap.g1;
+    gate->area.det.g2 = gate->eq_cap.g2;
+    for (int c = 0; c < DET_CONDITIONS; c++) {
+      dadapt_cond_t cond;
+      dadapt_cond_get(&gate->det_cap.rows, c, &cond);
+      gate->area.det.cond[c] = (det_cond_t){cond.p[0], cond.p[1], cond.p[2], cond.bias, cond.weight, cond.offset};
+    }
+    memcpy(gate->area.tap, gate->eq_cap.tap, sizeof(gate->area.tap));
     gate->area.seed = (int)front_row_field(&rows[gate->set][24], 0, 16);
     gate->area.iter_limit = (int)front_row_field(&rows[gate->set][25], 0, 8);
     gate->area.global_limit = (int)front_row_field(&rows[gate->set][25], 76, 3);
@@ -531,6 +685,13 @@ int main(int argc, char **argv) {
     gate->samples.beats = gate->beats;
 
     if (llr_prefix) write_llr(llr_prefix, g, gate);
+  }
+
+  // Write-backs after the last broadcast land
+  for (int i = 0; i < writeback_count; i++) {
+    writeback_t *entry = &writebacks[i];
+    if (entry->state != 0) continue;
+    entry->state = row_marked[entry->set][entry->row] ? 2 : 1;
   }
 
   // Engine vectors: every granted global, none granted, a dispatch from samples and aborts
@@ -674,6 +835,14 @@ int main(int argc, char **argv) {
            be_result.status_count[1], be_result.status_count[2], be_result.pool_min, be_result.pool_max,
            be_result.committed ? be_result.engine_busy / be_result.committed : 0);
     if (be_result.out_of_order) fail("back end committed out of order");
+  }
+
+  // Adapted rows that reach the working copy, by the gate that wrote them
+  for (int i = 0; i < writeback_count; i++) {
+    const writeback_t *entry = &writebacks[i];
+    if (entry->state != 1) continue;
+    printf("wb %d %d %d %08x%08x%08x%08x\n", entry->gate, entry->set, entry->row, entry->value.word[3],
+           entry->value.word[2], entry->value.word[1], entry->value.word[0]);
   }
   printf("read_chain: %d gates, %d not OK\n", gate_count, failures);
   free(decision);

@@ -327,6 +327,75 @@ module rt_model_env;
                      expected.energy_known ? "" : ", not compared"));
   endtask
 
+  // Adapted rows that the model writes back, by the gate that wrote them
+  localparam logic [APB_ADDR_W-1:0] WORKING = 16'h4000;
+
+  typedef struct {
+    int gate;
+    int set;
+    int row;
+    logic [127:0] value;
+  } writeback_t;
+
+  writeback_t writebacks[$];
+  logic [127:0] working[16][32];
+  localparam int ADAPTIVE_ROWS[14] = '{4, 5, 6, 7, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21};
+
+  // Take the write-back lines of expect.txt, and start the working copy from the programmed rows
+  task automatic load_writebacks();
+    int fd;
+    string line;
+    writeback_t entry;
+    writebacks = {};
+    fd = $fopen({model_dir, "/expect.txt"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/expect.txt", model_dir));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 3 || line.substr(0, 2) != "wb ") continue;
+      if ($sscanf(line, "wb %d %d %d %h", entry.gate, entry.set, entry.row, entry.value) != 4)
+        h.fail($sformatf("unparsed write-back line: %s", line));
+      writebacks.push_back(entry);
+    end
+    $fclose(fd);
+    foreach (working[set, row]) working[set][row] = rt.zone_image[set][row];
+    h.note($sformatf("model: %0d write-back rows expected", writebacks.size()));
+  endtask
+
+  // Apply the write-backs of one gate to the expected working copy
+  function automatic int apply_writebacks(input int gate);
+    int count = 0;
+    foreach (writebacks[i]) begin
+      if (writebacks[i].gate == gate) begin
+        working[writebacks[i].set][writebacks[i].row] = writebacks[i].value;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Read one row of the working copy
+  task automatic read_working(input int set, input int row, output logic [127:0] value);
+    logic [31:0] word;
+    for (int w = 0; w < 4; w++) begin
+      h.read_ok(WORKING + APB_ADDR_W'(16'h200 * set + 16'h10 * row + 4 * w), word);
+      value[32*w+:32] = word;
+    end
+  endtask
+
+  // Compare every adaptive row of a set's working copy with the expected one
+  task automatic check_working(input string name, input int set, inout int mismatches);
+    logic [127:0] value;
+    foreach (ADAPTIVE_ROWS[i]) begin
+      read_working(set, ADAPTIVE_ROWS[i], value);
+      if (value !== working[set][ADAPTIVE_ROWS[i]]) begin
+        mismatches++;
+        h.note($sformatf("%s: MISMATCH set %0d working row %0d is 0x%032x, model 0x%032x", name,
+                         set, ADAPTIVE_ROWS[i], value, working[set][ADAPTIVE_ROWS[i]]));
+      end
+    end
+  endtask
+
   // Read the force-end counter
   task automatic read_forced();
     logic [31:0] value;
