@@ -1077,10 +1077,11 @@ cycles) only when its first-pass LLRs match, and the cycles of the back end
 to within the unstated latencies.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, equalizer and detector adaptation
-(it assumes ``ADAPT_CTRL`` at its reset value), thermal-asperity and drop-out
-flags (every erasure flag is zero, as in conditioning today), recovery jobs,
-SM2 and a gap after SM1.
+be checked with it yet: a second reader, recovery jobs, SM2 and a gap after
+SM1, software writes of a zone set during the run, ``RESTORE``, and detector
+adaptation over a truncated sector (the tool fails on it). Conditioning's
+asperity and drop-out flags are modeled, and so is adaptation (see
+`Adaptation in the read chain`_).
 
 Engine vectors
 ~~~~~~~~~~~~~~
@@ -1224,6 +1225,57 @@ adaptation has its double-precision path in
 no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
 the fixed-point values in the same way. Neither path is used by an accuracy
 measurement yet.
+
+Adaptation in the read chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--adapt ADAPT_CTRL FROM_GATE`` the read chain runs both adaptive units.
+``ADAPT_CTRL`` applies to the gates from ``FROM_GATE`` on and is 0 before, so
+a test can leave the first gate after reset unadapted, whose equalizer history
+is unknown. The tool fails when an equalizer capture that reaches an area or
+a write-back depends on unknown state.
+
+The tool keeps the working copy and the software-write marks of rows 4 to 7
+and 12 to 21 of every set, as the interface description states them. Reset
+marks every adaptive row, so the first gate on a set sends and loads its
+programmed copy, which also enters the working copy. Each gate's broadcast
+takes every other adaptive row from the working copy with its copy flag, and
+the equalizer model (``front_eq_row_from``) and the detector adaptation model
+(``dadapt_row``, ``dadapt_mark``) decide from the flags whether the gate keeps
+the live values. The line detector runs each sector with the detector rows and
+the target row of its own broadcast. The equalizer's capture at the gate's
+close gives the area's taps and target, and the detector adaptation's capture
+at the stop beat gives the area's predictors, biases, weights and offsets, so
+a global iteration runs on the sector's own values even when the next gate
+selected another set.
+
+A write-back row lands in the working copy when it reaches the registers
+before the next broadcast of its rows, and it is dropped when a broadcast of
+the same set comes first, because the unit has then seen the later gate. The
+tool prints every row that lands as ``wb GATE SET ROW HEX`` after the gate
+lines, under the gate that wrote it.
+
+.. list-table:: Cycles of the adaptation events in the read chain
+   :header-rows: 1
+
+   * - Event
+     - Cycle in the tool
+   * - Row *k* of the broadcast of a gate that rises in cycle *t*
+     - *t* + 2 + *k*, as the interface description states
+   * - Equalizer write-back row 4 + *k*
+     - *c* + *S* − 8 + *k*, where *c* is the cycle of the chain's equalizer
+       input beat whose FIR event sees the close and *S* the sync delay of
+       ``--delays`` (60)
+   * - Detector write-back row 12 + *k*
+     - The stop beat's cycle plus the line-end delay of ``--delays`` (200)
+       plus 2 + *k*
+
+The two write-back rows are estimates built on the same unstated latencies as
+the sync and line-end events. They matter only when a write-back and the next
+broadcast of its set come within a few hundred cycles of each other. In
+back-to-back reading on one set the next gate keeps the live values either
+way, and only the working copy between the two gates differs, which the tests
+do not read.
 
 Servo model
 -----------

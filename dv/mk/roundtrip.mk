@@ -24,3 +24,11 @@ build-$(1): $(BUILD)/$(1)/rt_eq.txt $(BUILD)/model/bin/read_chain
 endef
 
 $(foreach t,$(RT_TESTS),$(eval $(call rt_test,$(t))))
+
+# Round trip through the RTL write path, with the written bits compared with the write path model and
+# every status beat with the read chain model whatever RT_MODEL_STATUS says
+RT_SNR_rt_write_model ?= 23
+$(eval $(call toptest,rt_write_model,sr,\
+	+root=$(CURDIR) +python=$(PYTHON) +snr=$(call rt_snr,rt_write_model) +outdir=$(abspath $(BUILD)/rt_write_model) \
+	+eq=$(abspath $(BUILD)/rt_write_model/rt_eq.txt) +model_status +model_bin=$(abspath $(BUILD))/model/bin))
+build-rt_write_model: $(BUILD)/rt_write_model/rt_eq.txt $(BUILD)/model/bin/read_chain $(BUILD)/model/bin/wpath_vectors

@@ -39,8 +39,11 @@ module rt_adapt_converge_tb;
       landed = model.apply_writebacks(i);
       model.check_working("rt_adapt_converge", SET, row_mismatches);
       rows_checked += $size(model.ADAPTIVE_ROWS);
-      h.note($sformatf("rt_adapt_converge: gate %0d wrote back %0d rows in the model, working copy compared",
-                       i, landed));
+      h.note($sformatf(
+             "rt_adapt_converge: gate %0d wrote back %0d rows in the model, working copy compared",
+             i,
+             landed
+             ));
       if (i + 1 < model.sectors.size() &&
           h.cycle >= fall_cycle + longint'(model.sectors[i+1].first - model.sectors[i].last))
         h.fail("rt_adapt_converge: the working copy was read after the next gate rose");
@@ -69,8 +72,12 @@ module rt_adapt_converge_tb;
       last_energy = model.sectors[i].energy;
     end
     if (model.writebacks.size() == 0 || first_energy < 0 || last_energy >= first_energy)
-      h.fail($sformatf("rt_adapt_converge: the model shows no convergence (energy %0d to %0d, %0d rows)",
-                       first_energy, last_energy, model.writebacks.size()));
+      h.fail($sformatf(
+             "rt_adapt_converge: the model shows no convergence (energy %0d to %0d, %0d rows)",
+             first_energy,
+             last_energy,
+             model.writebacks.size()
+             ));
 
     fork
       model.play_run();
@@ -80,8 +87,15 @@ module rt_adapt_converge_tb;
     model.read_forced();
     h.note($sformatf(
            "rt_adapt_converge: %0d sectors, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, rows compared %0d, row mismatches %0d, force-ends %0d",
-           model.sectors.size(), model.model_ok, model.delivered_ok, model.status_mismatches,
-           model.field_mismatches, rows_checked, row_mismatches, model.forced_count));
+           model.sectors.size(),
+           model.model_ok,
+           model.delivered_ok,
+           model.status_mismatches,
+           model.field_mismatches,
+           rows_checked,
+           row_mismatches,
+           model.forced_count
+           ));
     if (model.status_mismatches != 0 || model.field_mismatches != 0 || row_mismatches != 0)
       h.fail("rt_adapt_converge: records or working rows differ from the model");
     if (model.forced_count != 0) h.fail("rt_adapt_converge: force-ends during the run");

@@ -20,7 +20,8 @@ module rt_adapt_global_tb;
     while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
     while (h.rd_gate === 1'b1) @(negedge h.clk);
     h.write_ok(ADAPT_CTRL, ADAPT_BOTH);
-    if (h.rd_gate === 1'b1) h.fail("rt_adapt_global: the second gate rose before ADAPT_CTRL was set");
+    if (h.rd_gate === 1'b1)
+      h.fail("rt_adapt_global: the second gate rose before ADAPT_CTRL was set");
     h.note("rt_adapt_global: ADAPT_CTRL set after the first gate");
   endtask
 
@@ -42,8 +43,13 @@ module rt_adapt_global_tb;
       if (model.sectors[i].globals > 0 && model.sectors[i].status == model.STATUS_OK &&
           model.sectors[i+1].set != model.sectors[i].set) begin
         cases++;
-        h.note($sformatf("rt_adapt_global: sector %0d on set %0d takes %0d global iterations, the next on set %0d",
-                         i, model.sectors[i].set, model.sectors[i].globals, model.sectors[i+1].set));
+        h.note($sformatf(
+               "rt_adapt_global: sector %0d on set %0d takes %0d global iterations, the next on set %0d",
+               i,
+               model.sectors[i].set,
+               model.sectors[i].globals,
+               model.sectors[i+1].set
+               ));
       end
     end
     if (cases == 0) h.fail("rt_adapt_global: the model run holds no such sector");
@@ -63,8 +69,15 @@ module rt_adapt_global_tb;
     model.check_working("rt_adapt_global", 1, row_mismatches);
     h.note($sformatf(
            "rt_adapt_global: %0d sectors, %0d cases, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, row mismatches %0d, force-ends %0d",
-           model.sectors.size(), cases, model.model_ok, model.delivered_ok, model.status_mismatches,
-           model.field_mismatches, row_mismatches, model.forced_count));
+           model.sectors.size(),
+           cases,
+           model.model_ok,
+           model.delivered_ok,
+           model.status_mismatches,
+           model.field_mismatches,
+           row_mismatches,
+           model.forced_count
+           ));
     if (model.status_mismatches != 0 || model.field_mismatches != 0 || row_mismatches != 0)
       h.fail("rt_adapt_global: records or working rows differ from the model");
     if (model.forced_count != 0) h.fail("rt_adapt_global: force-ends during the run");
