@@ -55,13 +55,8 @@ payload bits of the partly shortened column, and its other 224 LLRs are set
 to +31, a known zero. The LLR beat of the pad is never written.
 
 The line writer takes the beats in the cycle in which framing presents them
-(``o_valid`` of framing), and framing's ``o_sync`` reaches the scheduler as
-``i_sync`` in the same cycle. The line detector is reset only with the
-channel, so its slot count, and with it the segment phase of a sector's
-first codeword beat, runs from the channel reset as the detector's
-specification states. A stop beat that framing presents in cycle *c* leaves
-the line detector in cycle *c* + 129, and that cycle is the scheduler's
-``i_line_end``.
+(``o_valid`` of framing), and the LLR beats in the cycle in which they leave
+the line detector. `Read path timing`_ gives both cycles.
 
 Ownership
 ---------
@@ -180,3 +175,144 @@ words 0 to 7 in cycles *p* to *p* + 7, and ``i_param_done`` is high in cycle
 An engine reads the area of the buffer it owns through its own port, one word
 per request, and the word returns two cycles later. Commit takes ``SEED`` from
 a register beside each buffer's area, written together with word 0.
+
+Read path timing
+----------------
+
+The read path (``mk_read_path`` with ``mk_read_line``, ``mk_read_area`` and
+``mk_read_back``) connects its units without registers between them, so the
+latency from an ADC word to the back end is the sum of the unit latencies
+that the unit specifications state, plus the fixed input delay below. The
+rules hold for every gate, ratio and zone, with or without adaptation, and
+for both builds (``READERS`` = 1 and 2). They are written in channel cycles.
+An input presented in cycle *c* is sampled at the edge that ends cycle *c*,
+so a single register has a latency of one.
+
+Every unit takes the channel's ``i_rst_n`` directly. Let *R* be the cycle
+in which reset rises, the first cycle with ``i_rst_n`` high (see the
+interface description, Reset). Every unit of the read path sees reset rise
+in the same cycle *R*.
+
+Front end
+~~~~~~~~~
+
+The ADC words are delayed by four registers so that the scheduler's answer
+to a read gate, and the first rows of the gate's broadcast, reach the
+conditioning unit ahead of the gate's first word.
+
+.. list-table:: Front-end timing of the ADC word presented at the pins in cycle *p*
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Word on the conditioning unit's input, with its gate marker
+     - *p* + 4
+   * - Conditioned word on the timing recovery unit's ``i_data``
+     - *p* + 11
+   * - Window of the word laid by the timing recovery NCO
+     - *p* + 46
+
+The start marker rides on the word of the cycle in which the read gate rises
+at the pins, and the stop marker on the word of the cycle in which the gate
+is first seen low again, as the interface description states for the gate's
+samples. A gate that the scheduler refuses (overrun) gets neither marker, so
+the front end treats its words as words outside any gate. The marker carries
+the record number that the scheduler gives the gate one cycle after the gate
+event, which is two cycles after the rising edge at the pins.
+
+Zone row *k* of a gate that rises in cycle *t* is on the row bus in cycle
+*t* + 2 + *k* (see the interface description, Zone sets). The gate's first
+word reaches the conditioning unit in cycle *t* + 4, and each later unit
+takes its rows when that word's marker reaches it, as its own specification
+states.
+
+From timing recovery onward every unit's output drives the next unit's input
+in the same cycle: the timing recovery beats (``o_valid``) are the
+equalizer's input beats, the equalizer's output beats are framing's input
+beats, and framing's codeword beats are the line detector's input beats. The
+erasure flag of a baud sample at the equalizer is the OR of the readers'
+flags. With the equalizer's latency of six cycles after the input beat that
+completes an output beat, and framing's five, a codeword beat or a framing
+event leaves framing 11 cycles after the cycle in which timing recovery
+presents the beat that completes it.
+
+Framing to the back end
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Back-end events of a sector, from the cycles at framing's outputs
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Framing presents ``o_sync``, ``o_nosync`` or ``o_trunc`` with its record
+     - *s*
+   * - Scheduler's ``i_sync``, ``i_nosync`` or ``i_trunc`` with the same record
+     - *s*
+   * - Scheduler names the sector's buffer (``o_line_valid``)
+     - *s* + 1
+   * - Framing presents codeword beat *b* (``o_cw_valid``)
+     - *c*\ :sub:`b`
+   * - Sample word *b* written to the buffer
+     - *c*\ :sub:`b`
+   * - Line detector input slot of beat *b*
+     - *c*\ :sub:`b` − *R* − 1
+   * - LLR beat *b* leaves the line detector
+     - *c*\ :sub:`b` + 129
+   * - Scheduler's ``i_line_end``, when beat *b* is a stop beat
+     - *e* = *c*\ :sub:`b` + 129
+   * - Detector adaptation capture (``o_cap_valid`` of ``mk_det_adapt``)
+     - *e* + 1
+   * - Scheduler's parameter request (``o_param_valid``)
+     - *e* + 1
+   * - Area word *w* written, for *w* = 0 to 7
+     - *e* + 1 + *w*
+   * - Scheduler's ``i_param_done``
+     - *e* + 8
+
+The first codeword beat always leaves framing at least one cycle after the
+sync event, because it ends on a later input beat than the sync mark, so the
+buffer is known by the time the first sample word is written.
+
+Every stop beat that framing presents makes a line end 129 cycles later,
+including the closing stop beat that framing emits after a truncation. The
+line end carries the record of the sector whose start beat opened the
+detector's run. A line end for a record that is no longer in its line pass
+makes no parameter request, and its captures are dropped.
+
+Slot phase of the line detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line detector counts slots from the channel reset and never restarts the
+count at a gate. The beat that framing presents in cycle *c* is therefore
+detector slot *c* − *R* − 1 (the detector specification puts slot 0 at the
+second edge after reset with ``i_rst_n`` high), and it lies at phase
+(*c* − *R* − 1) mod 4 of a four-slot segment. The first-pass LLRs of a sector
+depend on this phase through the warm-up windows, so a model must place the
+sector's first codeword beat at that phase, with one hole for every cycle in
+which framing presents no beat. Beats of neighbouring sectors, and beats
+between a stop beat and the next start beat, do not change the sector's
+LLRs, because the restarts at the start and stop beats replace whatever the
+warm-up carried across them.
+
+The detectors of the engines do not share this count. An engine resets its
+own detector at the start of each pass, so the sector's beat 0 is always its
+slot 0 (see the engine specification).
+
+Adapted captures
+~~~~~~~~~~~~~~~~
+
+The area receives the equalizer capture of the sector's own gate and the
+detector adaptation capture of the sector. The equalizer presents its
+capture two cycles after the cycle in which its input beat that carries the
+gate's close marker is presented (see the equalizer specification, Loading
+and write-back), and it holds the capture until its next close. The
+detector adaptation presents its capture in cycle *e* + 1 and holds it until
+the next stop beat leaves the detector.
+
+Word 0 of the area holds the target taps, and words 1 and 2 hold the FIR
+taps. The area writer takes them from the equalizer's capture outputs in
+cycles *e* + 1 to *e* + 3. The gate must therefore close at the equalizer
+before cycle *e* + 1, and no later read gate may close there before cycle
+*e* + 3. The read path checks the record of both captures at the parameter
+request with an assertion. The gate energy of the sector reaches the back end
+with the equalizer's energy report and is read only at commit.
