@@ -140,8 +140,10 @@ belong to the same set, that is, the last gate the unit loaded selected the
 same set. The target does the same with row 7 alone. After reset the unit
 holds no live values, so the first gate always loads.
 
-The unit sees the close beat's marker at the FIR event of beat *c* − 1. In the
-next cycle it presents its final values with the gate's record number and set
+The FIR event of output beat *b* is the cycle after the cycle in which input
+beat *b* + 1 is presented, because the unit registers the input beat and its
+marker first. The unit sees the close beat's marker at the FIR event of beat
+*c* − 1. In the next cycle it presents its final values with the gate's record number and set
 (``o_cap_*``, ``o_cap_valid`` one cycle high), and, if ``ADAPT_CTRL.EQ`` was
 set at the load, it has queued rows 4 to 7 for write-back. A queued row holds the
 final tap or target fields, and every other bit of the row as the gate
