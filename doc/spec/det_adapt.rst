@@ -2,11 +2,17 @@ Detector adaptation
 ===================
 
 ``mk_det_adapt`` adapts the three predictor taps and the bias of each of the
-32 noise conditions from the line detector's first-pass decisions. It takes
-the detector's output beats, eight bits per cycle, and pairs them with the
-equalized samples that entered the detector 128 cycles earlier, kept in a
-``mk_ram_1r1w`` of 128 words. The weights *W* and offsets *O* are not adapted
-and keep their loaded values, because they need the inverse of a variance.
+32 noise conditions from the line detector's first-pass decisions. When row
+23 enables it, the unit also adapts each condition's weight *W* and offset
+*O*. It takes the detector's output beats, eight bits per cycle, and pairs
+them with the equalized samples of the same beats, which entered the
+detector 129 cycles earlier and are kept in a ``mk_ram_1r1w`` of 128 words.
+
+The weight and the offset depend on the inverse and the logarithm of the
+condition's prediction-error variance. The unit therefore adapts a running
+estimate of that variance, the power estimate, and maps it to *W* and *O*
+through constant tables when the sector ends, so no divider or logarithm is
+built.
 
 Number the detector's output beats *q* in order from reset, counting every
 cycle with ``o_valid`` high. Every stage of the unit moves only at these
@@ -54,24 +60,140 @@ The working values carry eight extra fraction bits:
      - 14-bit signed
      - *BIAS* = *B*\ :sub:`c` >> 8
      - −32 · 256 to 31 · 256 + 255
+   * - *M*\ :sub:`c`, power estimate of condition *c*
+     - 24-bit unsigned
+     - *m*\ :sub:`c` = *M*\ :sub:`c` >> 8
+     - 0 to 2\ :sup:`24` − 1
 
-A load sets *A*\ :sub:`c,j` = *Pj* · 256 and *B*\ :sub:`c` = *BIAS* · 256.
-The gradients of beat *b* for condition *c* are summed over the eligible bits
-*k* of the beat whose condition is *c*:
+A load sets *A*\ :sub:`c,j` = *Pj* · 256, *B*\ :sub:`c` = *BIAS* · 256 and
+*M*\ :sub:`c` = 256 · *m*\ :sub:`0`\ (*W*), with *W* the condition's loaded
+weight and *m*\ :sub:`0` given in `Weights and offsets`_. The gradients of
+beat *b* for condition *c* are summed over the eligible bits *k* of the beat
+whose condition is *c*:
 
 * *D*\ :sub:`c,j`\ (*b*) = Σ *e*\ :sub:`k` · *n*\ :sub:`j,k`, 23-bit signed,
-* *E*\ :sub:`c`\ (*b*) = Σ *e*\ :sub:`k`, 13-bit signed.
+* *E*\ :sub:`c`\ (*b*) = Σ *e*\ :sub:`k`, 13-bit signed,
+* *F*\ :sub:`c`\ (*b*) = Σ (*e*\ :sub:`k`\ :sup:`2` − *m*\ :sub:`c`), 24-bit
+  signed.
 
-With rs(*v*, *s*) the rounding shift of the equalizer specification,
-*S*\ :sub:`P` = 15 − ``MU_PRED`` and *S*\ :sub:`B` = 15 − ``MU_BIAS``, an
+*m*\ :sub:`c` in *F* comes from the same working values as the predictor taps
+and the bias that formed *e*\ :sub:`k`. With rs(*v*, *s*) the rounding shift
+of the equalizer specification, *S*\ :sub:`P` = 15 − ``MU_PRED``,
+*S*\ :sub:`B` = 15 − ``MU_BIAS`` and *S*\ :sub:`W` = 15 − ``MU_WEIGHT``, an
 update is
 
 * *A*\ :sub:`c,j` ← clamp(*A*\ :sub:`c,j` + rs(*D*\ :sub:`c,j`, *S*\ :sub:`P`)),
   unless ``FREEZE_PRED`` is set,
 * *B*\ :sub:`c` ← clamp(*B*\ :sub:`c` + rs(*E*\ :sub:`c`, *S*\ :sub:`B`)),
   unless ``FREEZE_BIAS`` is set,
+* *M*\ :sub:`c` ← clamp(*M*\ :sub:`c` + rs(*F*\ :sub:`c`, *S*\ :sub:`W`)),
+  only when ``WEIGHT_ADAPT`` is set,
 
-to the ranges above, for all 32 conditions at once.
+to the ranges above, for all 32 conditions at once. The shift of a negative
+sum is arithmetic. The power estimate is an average of *e*\ :sup:`2` with a
+weight of 2\ :sup:`−(8+S_W)` per bit of its condition. Each condition sees
+about one bit in 32, so ``MU_WEIGHT`` = 15 averages over roughly the last 256
+bits of the condition, and each step down doubles that.
+
+Weights and offsets
+-------------------
+
+For a value *v* from 0 to 65,535, let *E*\ (*v*) be the position of the
+leading one of max(*v*, 1), from 0 to 15, and *F*\ (*v*) the four bits below
+it, *F* = ⌊16 · max(*v*, 1) / 2\ :sup:`E`⌋ mod 16, with zeros below bit 0.
+With *h*\ (*E*) = 2\ :sup:`E−1` for *E* ≥ 1 and 0 for *E* = 0, the maps are
+
+* *W*\ (*m*) = clamp((*RW*\ [*F*] + *h*\ (*E*)) >> *E*, 1, 255),
+* *L*\ (*m*) = *LE*\ [*E*] + *LF*\ [*F*],
+* *m*\ :sub:`0`\ (*W*) = (*RW*\ [*F*] + *h*\ (*E*)) >> *E*, with *E* and *F*
+  formed from the weight *W*,
+
+and the captured fields of condition *c* are *W*\ (*m*\ :sub:`c`) and
+*O*\ :sub:`c` = clamp((*L*\ (*m*\ :sub:`c`) − *L*\ :sub:`min` + 2) >> 2, 0, 31),
+where *L*\ :sub:`min` is the smallest *L*\ (*m*\ :sub:`c`) of the 32
+conditions.
+
+.. list-table:: Constant tables
+   :header-rows: 1
+
+   * - Index
+     - *RW*
+     - *LF*
+     - *LE*
+   * - 0
+     - 15,888
+     - 0
+     - 0
+   * - 1
+     - 14,980
+     - 1
+     - 11
+   * - 2
+     - 14,170
+     - 2
+     - 22
+   * - 3
+     - 13,443
+     - 3
+     - 33
+   * - 4
+     - 12,788
+     - 4
+     - 44
+   * - 5
+     - 12,193
+     - 5
+     - 55
+   * - 6
+     - 11,651
+     - 5
+     - 67
+   * - 7
+     - 11,155
+     - 6
+     - 78
+   * - 8
+     - 10,700
+     - 7
+     - 89
+   * - 9
+     - 10,280
+     - 7
+     - 100
+   * - 10
+     - 9,892
+     - 8
+     - 111
+   * - 11
+     - 9,533
+     - 9
+     - 122
+   * - 12
+     - 9,198
+     - 9
+     - 133
+   * - 13
+     - 8,886
+     - 10
+     - 144
+   * - 14
+     - 8,595
+     - 10
+     - 155
+   * - 15
+     - 8,322
+     - 11
+     - 166
+
+The table values are the ones that count. They were formed as
+*RW*\ [*F*] = round(2\ :sup:`19` / (33 + 2\ *F*)),
+*LF*\ [*F*] = round(16 ln((33 + 2\ *F*) / 32)) and
+*LE*\ [*E*] = round(16 ln 2 · *E*), so *W*\ (*m*) approximates 16,384 / *m*
+and *O*\ :sub:`c` approximates 8 ln(σ / σ\ :sub:`min`) with σ\ :sup:`2` = *m*,
+the programming rule of the soft detector specification. *m*\ :sub:`0` is
+the same reciprocal read the other way, so a load starts the estimate near
+16,384 / *W*. Below *m* = 64 the weight saturates at 255, which is the
+smallest variance the weight field can express.
 
 Update instants
 ---------------
@@ -91,9 +213,22 @@ close to a load are therefore computed with the new sector's values, but they
 are never applied, because an update needs *q* − 7 at or after the start beat.
 The last seven beats before the stop beat never update.
 
-The step and freeze fields come from row 23 and the enable from
+*M*\ :sub:`c` has the same update instants as the predictor taps. The step,
+freeze and weight fields come from row 23 and the enable from
 ``ADAPT_CTRL.DET``, all taken at the load. With the enable clear the values
 stay as loaded and nothing is written back.
+
+``WEIGHT_ADAPT`` is an enable rather than a freeze bit, so a row 23 written
+without it keeps the loaded weights and offsets, as before weight adaptation
+was built. With ``WEIGHT_ADAPT`` clear the power estimates do not move, and
+the captured weights and offsets are the live ones.
+
+Besides the working values, the unit keeps live weights and offsets. A load
+sets them from the rows, and keeping the live values keeps them too. A
+capture of a sector whose weight adaptation was on (``ADAPT_CTRL.DET`` and
+``WEIGHT_ADAPT`` both set at its load) sets them to the captured weights and
+offsets, unless the unit has loaded another sector's rows since the sector's
+stop beat, in which case the loaded values stay.
 
 Loading and write-back
 ----------------------
@@ -111,14 +246,22 @@ match with fewer errors, which restarts the sector's codeword. It is a load
 like any other, except that the unit always loads the rows, because the live
 values may already hold updates from the abandoned start.
 
-In the cycle after the stop beat the unit presents the 32 conditions' fields
-of *V*\ (*q* − 1) as rows 12 to 21, with the sector's record number
-(``o_cap_valid`` one cycle high, ``o_cap_record``, ``o_cap_rows``). The weights and offsets
-in the captured rows are the loaded ones. If ``ADAPT_CTRL.DET`` was set, the
-ten rows are queued for write-back in order 12 to 21 under the same rules as
-the equalizer's: queued rows are dropped, or never queued, once row 12 of a later
-broadcast of the same set, for a gate of any kind, has reached the unit after
-the sector's load. In
+Let the stop beat leave the detector in cycle *e*. In cycle *e* + 3 the unit
+presents the 32 conditions' fields of *V*\ (*q* − 1) as rows 12 to 21, with
+the sector's record number (``o_cap_valid`` one cycle high,
+``o_cap_record``, ``o_cap_rows``), and holds them until the next capture.
+The predictor taps and biases are those of *V*\ (*q* − 1). The weights and
+offsets are mapped from the power estimates of *V*\ (*q* − 1) when the
+sector's weight adaptation was on, and are the live weights and offsets
+otherwise. The three cycles are the mapping's pipeline (table look-up, then
+the smallest *L*, then the offsets).
+
+If ``ADAPT_CTRL.DET`` was set, the ten rows are queued for write-back at the
+stop beat, in order 12 to 21, under the same rules as the equalizer's: queued
+rows are dropped, or never queued, once row 12 of a later broadcast of the
+same set, for a gate of any kind, has reached the unit after the sector's
+load. The first row leaves no earlier than cycle *e* + 3, when the rows are
+complete. In
 back-to-back reading on one set the next gate's broadcast comes before the
 stop beat leaves the detector, so the write-back is dropped and the next
 sector keeps the live values. A sector loads from the copy that is current when its start beat leaves the
@@ -146,7 +289,7 @@ Pipeline
    * - *r* + 3
      - Prediction and error
    * - *r* + 4
-     - Gradient products
+     - Gradient products and *e*\ :sup:`2` − *m*
    * - *r* + 5
      - Sums of lanes 0 to 3 and 4 to 7 for every condition
    * - *r* + 6
@@ -157,6 +300,20 @@ Pipeline
 The sample store is written every cycle and read 127 cycles later into a
 register, so the samples of a detector input beat meet its LLRs 129 cycles
 after the beat was presented.
+
+.. list-table:: Capture stages, in cycles after the stop beat's cycle *e*
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *e* + 1
+     - *E*, *RW*\ [*F*] and *L* of every condition registered from
+       *V*\ (*q* − 1), predictor taps and biases registered as rows
+   * - *e* + 2
+     - Weights registered, *L*\ :sub:`min` registered
+   * - *e* + 3
+     - Offsets in the rows, ``o_cap_valid``, live weights and offsets
+       updated
 
 Verification
 ------------

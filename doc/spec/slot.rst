@@ -261,7 +261,7 @@ Framing to the back end
    * - Scheduler's ``i_line_end``, when beat *b* is a stop beat
      - *e* = *c*\ :sub:`b` + 129
    * - Detector adaptation capture (``o_cap_valid`` of ``mk_det_adapt``)
-     - *e* + 1
+     - *e* + 3
    * - Scheduler's parameter request (``o_param_valid``)
      - *e* + 1
    * - Area word *w* written, for *w* = 0 to 7
@@ -306,13 +306,15 @@ detector adaptation capture of the sector. The equalizer presents its
 capture two cycles after the cycle in which its input beat that carries the
 gate's close marker is presented (see the equalizer specification, Loading
 and write-back), and it holds the capture until its next close. The
-detector adaptation presents its capture in cycle *e* + 1 and holds it until
-the next stop beat leaves the detector.
+detector adaptation presents its capture in cycle *e* + 3 and holds it until
+its next capture.
 
-Word 0 of the area holds the target taps, and words 1 and 2 hold the FIR
-taps. The area writer takes them from the equalizer's capture outputs in
-cycles *e* + 1 to *e* + 3. The gate must therefore close at the equalizer
-before cycle *e* + 1, and no later read gate may close there before cycle
-*e* + 3. The read path checks the record of both captures at the parameter
-request with an assertion. The gate energy of the sector reaches the back end
+Word 0 of the area holds the target taps, words 1 and 2 hold the FIR taps,
+and words 3 to 7 hold the conditions. The area writer takes the taps from the
+equalizer's capture outputs in cycles *e* + 1 to *e* + 3. The gate must
+therefore close at the equalizer before cycle *e* + 1, and no later read gate
+may close there before cycle *e* + 3. The conditions are taken from the
+detector adaptation's capture in cycles *e* + 4 to *e* + 8. The read path
+checks the record of each capture with an assertion when the first word that
+uses it is written. The gate energy of the sector reaches the back end
 with the equalizer's energy report and is read only at commit.

@@ -66,3 +66,9 @@ field are given in the soft detector specification.
    * - 9
      - ``FREEZE_BIAS``, hold the biases
      - Bit
+   * - 13:10
+     - ``MU_WEIGHT``, step of the power estimates, shift 15 − ``MU_WEIGHT``
+     - Unsigned
+   * - 14
+     - ``WEIGHT_ADAPT``, adapt the weights and offsets
+     - Bit
