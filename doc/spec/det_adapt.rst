@@ -218,17 +218,18 @@ freeze and weight fields come from row 23 and the enable from
 ``ADAPT_CTRL.DET``, all taken at the load. With the enable clear the values
 stay as loaded and nothing is written back.
 
-``WEIGHT_ADAPT`` is an enable rather than a freeze bit, so a row 23 written
-without it keeps the loaded weights and offsets, as before weight adaptation
-was built. With ``WEIGHT_ADAPT`` clear the power estimates do not move, and
-the captured weights and offsets are the live ones.
+``WEIGHT_ADAPT`` is an enable rather than a freeze bit, so a row 23 that
+leaves bit 14 clear keeps the loaded weights and offsets. With
+``WEIGHT_ADAPT`` clear the power estimates do not move, and the captured
+weights and offsets are the live ones.
 
 Besides the working values, the unit keeps live weights and offsets. A load
 sets them from the rows, and keeping the live values keeps them too. A
 capture of a sector whose weight adaptation was on (``ADAPT_CTRL.DET`` and
 ``WEIGHT_ADAPT`` both set at its load) sets them to the captured weights and
 offsets, unless the unit has loaded another sector's rows since the sector's
-stop beat, in which case the loaded values stay.
+stop beat without keeping the live values, in which case the loaded values
+stay.
 
 Loading and write-back
 ----------------------
