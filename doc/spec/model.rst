@@ -1061,20 +1061,29 @@ reading.
      - Re-arms the deadline and the global fields but adds no budget
    * - Commit timing under backpressure
      - Not stated. The queue of four beats above stands for it
-   * - Cycles from the read path to ``i_sync`` and ``i_line_end``
-     - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
-       and 200 to the stop beat, and ``--delays`` changes them
-   * - Slot phase of the line detector at the top level
-     - Not stated. ``read_chain`` places the first codeword beat of the run
-       at phase 0 of a four-slot segment, and ``--det-phase`` changes it
    * - Recovery
      - A buffer passed to recovery comes back after a fixed hold (no
        recovery jobs)
 
-Because the last three readings are estimates, ``read_chain`` gives exact
-values for a sector's engine runs (status, iterations, global iterations,
-cycles) only when its first-pass LLRs match, and the cycles of the back end
-to within the unstated latencies.
+``read_chain`` follows the read path timing of the slot store specification.
+Each step of the tool takes one ADC word, which is at the pins in cycle *p*.
+The conditioned word enters timing recovery in *p* + 11, the timing recovery
+output register holds the step's beat in *p* + 12, and a codeword beat or a
+framing event of the step leaves framing in *p* + 23. The scheduler sees the
+sync, no-sync and truncation events in that cycle, and the line end 129
+cycles after framing presents the stop beat (the closing stop beat of a
+truncation included). The line detector places the beat that framing
+presents in cycle *c* at slot *c* − *R* − 1, where *R* is the cycle in which
+reset rises, with a hole for every cycle without a beat. Zone row 0 reaches
+timing recovery with the gate's first word at conditioning.
+
+The tool needs *R* relative to the words. ``--reset-lead CYCLES`` says that
+word 0 is at the pins CYCLES cycles after the reset rise (0 by default). The
+tool then runs conditioning on the zero words that the pins carry after
+reset, and lets timing recovery leave reset in the step whose word is at its
+input in cycle *R*. The tests give the lead that they played: a run of
+``rt_model_env`` starts its first word ``+run_lead`` cycles after reset, and a
+single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
 be checked with it yet: a second reader, recovery jobs, SM2 and a gap after
@@ -1262,17 +1271,17 @@ lines, under the gate that wrote it.
      - Cycle in the tool
    * - Row *k* of the broadcast of a gate that rises in cycle *t*
      - *t* + 2 + *k*, as the interface description states
-   * - Equalizer write-back row 4 + *k*
-     - *c* + *S* − 8 + *k*, where *c* is the cycle of the chain's equalizer
-       input beat whose FIR event sees the close and *S* the sync delay of
-       ``--delays`` (60)
-   * - Detector write-back row 12 + *k*
-     - The stop beat's cycle plus the line-end delay of ``--delays`` (200)
-       plus 2 + *k*
+   * - Equalizer capture, from the input beat that carries the close marker
+       in cycle *c*
+     - *c* + 2, and write-back row 4 + *k* in *c* + 3 + *k*
+   * - Detector adaptation capture, from the line end *e*
+     - *e* + 3, and write-back row 12 + *k* in *e* + 3 + *k*
 
-The two write-back rows are estimates built on the same unstated latencies as
-the sync and line-end events. They matter only when a write-back and the next
-broadcast of its set come within a few hundred cycles of each other. In
+The capture cycles are the specified ones. The specifications give no cycle
+for the write-back rows at the registers beyond the first detector row (no
+earlier than *e* + 3), so the tool takes one row per cycle after the
+capture. This matters only when a write-back and the next broadcast of its
+set come within a few cycles of each other. In
 back-to-back reading on one set the next gate keeps the live values either
 way, and only the working copy between the two gates differs, which the tests
 do not read.

@@ -6,10 +6,9 @@ RT_TESTS := rt_write_read rt_nosync rt_trunc rt_backpressure rt_b2b rt_reset rt_
 
 rt_snr = $(or $(RT_SNR_$(1)),$(RT_SNR))
 
-# Give RT_MODEL_STATUS=+model_status to compare every status beat of a single-gate round trip with
-# the read chain model. It is off because the line detector's slot phase at the top is not specified,
-# so the corrected-bit count can differ (see the testbench specification).
-RT_MODEL_STATUS ?=
+# Every status beat of a single-gate round trip is compared with the read chain model; give
+# RT_MODEL_STATUS= to leave the comparison out
+RT_MODEL_STATUS ?= +model_status
 
 # Equalizer and detector rows fitted to the generator's channel at the test's SNR
 $(BUILD)/%/rt_eq.txt: dv/gen/rt_eq_fit.py

@@ -36,11 +36,12 @@ $(BUILD)/$(1)/expect.txt: $(MTOP_TOOLS) dv/mk/rt_adapt.mk
 	cat $(BUILD)/$(1)/rows0.txt $(BUILD)/$(1)/rows1.txt > $(BUILD)/$(1)/rows.txt
 	$(MTOP_BIN)/read_chain --code dv/tests/cases/codes code_23x152 --rows $(BUILD)/$(1)/rows.txt \
 	  --samples $(BUILD)/$(1)/run.samples --gates $(BUILD)/$(1)/run.gates --backend 8 2 2 \
-	  --adapt 3 1 > $$@.tmp
+	  --reset-lead $(MTOP_RUN_LEAD) --adapt 3 1 > $$@.tmp
 	@mv $$@.tmp $$@
 	@grep -v '^wb' $$@ | tail -n 2
 $(eval $(call toptest,$(1),sr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(RTA_SNR_$(1)) \
-	+outdir=$(abspath $(BUILD)/$(1)) +eq=$(abspath $(BUILD)/$(1)/eq.txt) +model=$(abspath $(BUILD)/$(1))))
+	+outdir=$(abspath $(BUILD)/$(1)) +eq=$(abspath $(BUILD)/$(1)/eq.txt) +model=$(abspath $(BUILD)/$(1)) \
+	+run_lead=$(MTOP_RUN_LEAD)))
 build-$(1): $(BUILD)/$(1)/expect.txt
 endef
 

@@ -17,18 +17,24 @@
 #define SETS 16
 #define WORDS_MAX 800000
 #define RESET_CYCLES 4
-#define ROW_LEAD 3
 #define BEATS_MAX 6000
 #define PAYLOAD 32800
 #define LINE_CHARS 512
 
-// Cycles from the chain's beat to the scheduler's sync and line-end events. The read path
-// specification does not state them, so these are estimates: conditioning, the ADC delay,
-// the equalizer and framing ahead of the sync, and the line detector ahead of the line end.
-#define SYNC_DELAY 60
+// Read path timing of the slot store specification, in cycles after the pin cycle of the ADC
+// word that a step of the chain takes: the word reaches conditioning after 4, timing recovery
+// after 11, and its timing recovery output register after 12. A framing output of the step
+// leaves 11 cycles later, and a line end comes 129 cycles after the stop beat leaves framing.
+#define PIN_TO_COND 4
+#define PIN_TO_ITR 11
+#define PIN_TO_FRAME 23
+#define LINE_LATENCY 129
+#define ROW_TO_ITR 9
+#define EQ_CAP_DELAY 14
+#define DET_CAP_DELAY 3
 #define ENGINE_ABORT_SEED 4102
-#define LINE_DELAY 200
 #define WRITEBACK_MAX 4096
+#define RESET_LEAD_MAX 1000000
 
 typedef struct {
   long first;
@@ -53,6 +59,9 @@ typedef struct {
   int crc_ok;
   long sync_index;
   long stop_index;
+  long nosync_index;
+  long trunc_index;
+  long closing_stop_index;
   eng_samples_t samples;
   eng_area_t area;
   int *llr;
@@ -326,10 +335,11 @@ static void engine_case(FILE *file, int index, const gate_t *gate, int from_samp
 static void usage(void) {
   fprintf(stderr,
           "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
-          "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
-          "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
+          "                  [--reset-lead CYCLES] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
+          "                  [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
           "                  [--engine-vectors FILE CASES] [--adapt ADAPT_CTRL FROM_GATE]\n"
-          "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
+          "  FIRST and LAST are the first and last sample words inside a read gate. Word 0 is at\n"
+          "  the pins CYCLES cycles after the cycle in which reset rises (0 by default). Without\n"
           "  --backend every engine run may take GLOBAL_LIMIT global iterations. ADAPT_CTRL applies\n"
           "  from gate FROM_GATE on and is 0 before it.\n");
   exit(2);
@@ -340,11 +350,10 @@ int main(int argc, char **argv) {
   const char *llr_prefix = NULL;
   const char *engine_path = NULL;
   int engine_cases = 0;
-  int det_phase = 0;
+  long reset_lead = 0;
   int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2;
   int ready_mode = 0, ready_period = 0;
   long ready_hold = 0, credit_cap = 0;
-  long sync_delay = SYNC_DELAY, line_delay = LINE_DELAY;
   static char path[1024];
 
   for (int i = 1; i < argc; i++) {
@@ -378,16 +387,14 @@ int main(int argc, char **argv) {
         gate_count++;
       }
       fclose(file);
-    } else if (!strcmp(argv[i], "--det-phase") && i + 1 < argc) {
-      det_phase = atoi(argv[++i]) & 3;
+    } else if (!strcmp(argv[i], "--reset-lead") && i + 1 < argc) {
+      reset_lead = atol(argv[++i]);
+      if (reset_lead < 0 || reset_lead > RESET_LEAD_MAX) usage();
     } else if (!strcmp(argv[i], "--backend") && i + 3 < argc) {
       backend = 1;
       be_slots = atoi(argv[++i]);
       be_engines = atoi(argv[++i]);
       be_recovery = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--delays") && i + 2 < argc) {
-      sync_delay = atol(argv[++i]);
-      line_delay = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--ready") && i + 3 < argc) {
       ready_mode = atoi(argv[++i]);
       ready_period = atoi(argv[++i]);
@@ -407,6 +414,11 @@ int main(int argc, char **argv) {
     }
   }
   if (!code_dir || !rows_path || !samples_path || gate_count == 0) usage();
+  for (int g = 0; g < gate_count; g++) {
+    gates[g].nosync_index = -1;
+    gates[g].trunc_index = -1;
+    gates[g].closing_stop_index = -1;
+  }
 
   // Code for the decoder and for the scrambler and CRC helpers
   snprintf(path, sizeof path, "%s/%s_dec.hex", code_dir, code_name);
@@ -439,14 +451,19 @@ int main(int argc, char **argv) {
   front_eq_reset(&eq, 1);
   front_frame_reset(&frame);
 
-  // Condition every word first, because a word's erasure flag needs the three words after it
-  static uint64_t conditioned[WORDS_MAX + 400];
-  static uint8_t erase_flags[WORDS_MAX + 400];
+  // Condition every word first, because a word's erasure flag needs the three words after it.
+  // Words before word 0 are the zeros that the pins carry after reset.
+  long cond_first = -(reset_lead + PIN_TO_COND);
+  long itr_first = -(reset_lead + PIN_TO_ITR);
   long cycles = word_count + 400;
-  for (long c = 0; c < cycles; c++) {
+  long steps = cycles - itr_first;
+  uint64_t *conditioned = calloc((size_t)steps, sizeof(uint64_t));
+  uint8_t *erase_flags = calloc((size_t)steps, sizeof(uint8_t));
+  if (!conditioned || !erase_flags) fail("out of memory");
+  for (long c = cond_first; c < cycles; c++) {
     int adc[FRONT_LANES], out[FRONT_LANES], flag, flag_valid;
     front_mark_t mark = {0, 0, 0, 0, 0};
-    uint64_t word = c < word_count ? words[c] : 0;
+    uint64_t word = c >= 0 && c < word_count ? words[c] : 0;
     for (int g = 0; g < gate_count; g++) {
       if (gates[g].first == c) {
         mark.start = 1;
@@ -459,9 +476,10 @@ int main(int argc, char **argv) {
     }
     for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
     front_cond_word(&cond, adc, &mark, out, &flag, &flag_valid);
-    conditioned[c] = 0;
-    for (int l = 0; l < FRONT_LANES; l++) conditioned[c] |= (uint64_t)(out[l] & 0xff) << (8 * l);
-    if (flag_valid) erase_flags[c - 3] = (uint8_t)flag;
+    uint64_t packed = 0;
+    for (int l = 0; l < FRONT_LANES; l++) packed |= (uint64_t)(out[l] & 0xff) << (8 * l);
+    conditioned[c - itr_first] = packed;
+    if (flag_valid && c - 3 >= cond_first) erase_flags[c - 3 - itr_first] = (uint8_t)flag;
   }
 
   int beat_gate = -1;
@@ -469,13 +487,13 @@ int main(int argc, char **argv) {
   front_energy_t energy[8];
   int energy_count = 0;
 
-  for (long c = -RESET_CYCLES; c < cycles; c++) {
+  for (long c = itr_first - RESET_CYCLES; c < cycles; c++) {
     itrx_in_t in;
     memset(&in, 0, sizeof(in));
-    in.rst_n = c >= 0;
+    in.rst_n = c >= itr_first;
 
     // Conditioned word and marks of this cycle, with the word's erasure flag
-    if (c >= 0) {
+    if (c >= itr_first) {
       front_mark_t mark = {0, 0, 0, 0, 0};
       for (int g = 0; g < gate_count; g++) {
         if (gates[g].first == c) {
@@ -486,17 +504,17 @@ int main(int argc, char **argv) {
         }
         if (gates[g].last + 1 == c) mark.stop = 1;
       }
-      in.data[0] = conditioned[c];
-      in.erase[0] = erase_flags[c] ? 0xff : 0;
+      in.data[0] = conditioned[c - itr_first];
+      in.erase[0] = erase_flags[c - itr_first] ? 0xff : 0;
       in.start = mark.start;
       in.stop = mark.stop;
       in.set = (unsigned)mark.set;
       in.tag = (unsigned)mark.tag;
       in.record = (unsigned)mark.record;
 
-      // Row 0 of the next gate a few cycles ahead of its first word
+      // Row 0 of a gate reaches timing recovery in the cycle its first word enters conditioning
       for (int g = 0; g < gate_count; g++) {
-        if (gates[g].first - ROW_LEAD == c || (c == 0 && gates[g].first < ROW_LEAD)) {
+        if (gates[g].first - ROW_TO_ITR == c || (c == itr_first && gates[g].first - ROW_TO_ITR < itr_first)) {
           in.zrow_valid = 1;
           in.zrow_set = (unsigned)gates[g].set;
           in.zrow_index = 0;
@@ -505,7 +523,7 @@ int main(int argc, char **argv) {
       }
     }
     itrx_step(&itr, &in);
-    if (c < 0 || !itr.out.valid) continue;
+    if (c < itr_first || !itr.out.valid) continue;
 
     // Equalizer beat, with the gate's rows taken at its start marker
     int x[FRONT_READERS][FRONT_LANES] = {{0}};
@@ -533,7 +551,7 @@ int main(int argc, char **argv) {
       if (adapt_of(eq.cap.record) && !eq.cap.known) fail("an equalizer capture depends on state before the first gate");
       gate->eq_cap_valid = 1;
       gate->eq_cap = eq.cap;
-      long cycle = c + sync_delay - FRONT_EQ_LATENCY - FRONT_FRAME_LATENCY + 2;
+      long cycle = c + EQ_CAP_DELAY;
       for (int k = 0; eq.cap.writeback && k < FRONT_EQ_ROWS; k++) {
         queue_writeback(cycle + 1 + k, eq.cap.record, eq.cap.set, FRONT_ROW_FIR + k, eq.cap.rows[k].word);
       }
@@ -560,9 +578,14 @@ int main(int argc, char **argv) {
         gates[g].sync_index = c;
         open_gate = g;
       }
-      if (events[e].kind == FRONT_EVENT_TRUNC) gates[g].trunc = 1;
+      if (events[e].kind == FRONT_EVENT_NOSYNC) gates[g].nosync_index = c;
+      if (events[e].kind == FRONT_EVENT_TRUNC) {
+        gates[g].trunc = 1;
+        gates[g].trunc_index = c;
+      }
     }
     for (int k = 0; k < emitted; k++) {
+      if (open_gate >= 0 && cw[k].closing && cw[k].last) gates[open_gate].closing_stop_index = c + cw[k].delay;
       if (open_gate < 0 || cw[k].closing) continue;
       gate_t *gate = &gates[open_gate];
       if (cw[k].first) gate->beats = 0;
@@ -579,7 +602,7 @@ int main(int argc, char **argv) {
       }
       if (gate->beats < ENG_BEATS_MAX) gate->samples.erase[gate->beats] = (uint8_t)cw[k].erase;
       if (cw[k].last) gate->stop_index = c;
-      gate->slot[gate->beats] = c + det_phase;
+      gate->slot[gate->beats] = c + reset_lead + PIN_TO_FRAME - 1;
       gate->beats++;
     }
   }
@@ -645,7 +668,7 @@ int main(int argc, char **argv) {
       if (dadapt.cap.valid) {
         gate->det_cap_valid = 1;
         gate->det_cap = dadapt.cap;
-        long cycle = gate->stop_index + line_delay + 1;
+        long cycle = gate->stop_index + PIN_TO_FRAME + LINE_LATENCY + DET_CAP_DELAY - 1;
         for (int r = 0; dadapt.cap.writeback && r < DADAPT_ROWS; r++) {
           queue_writeback(cycle + 1 + r, g, gate->set, DADAPT_ROW_FIRST + r, &dadapt.cap.rows.word[4 * r]);
         }
@@ -754,9 +777,23 @@ int main(int argc, char **argv) {
       const front_row_t *back = &rows[gate->set][25];
       memset(sector, 0, sizeof(*sector));
       sector->gate_cycle = gate->first;
-      sector->sync_cycle = gate->status == 5 ? -1 : gate->sync_index + sync_delay;
-      sector->line_end_cycle = gate->status == 5 ? gate->last + sync_delay : gate->stop_index + line_delay;
-      sector->trunc_cycle = gate->status == 6 ? gate->stop_index + sync_delay : -1;
+      // Scheduler events in the cycles framing presents them; a line end 129 cycles after the stop beat
+      if (gate->status == 5) {
+        if (gate->nosync_index < 0) fail("a gate without a sync mark has no nosync event");
+        sector->sync_cycle = -1;
+        sector->line_end_cycle = gate->nosync_index + PIN_TO_FRAME;
+        sector->trunc_cycle = -1;
+      } else if (gate->trunc) {
+        if (gate->closing_stop_index < 0) fail("a truncated sector has no closing stop beat");
+        sector->sync_cycle = gate->sync_index + PIN_TO_FRAME;
+        sector->line_end_cycle = gate->closing_stop_index + PIN_TO_FRAME + LINE_LATENCY;
+        sector->trunc_cycle = gate->trunc_index + PIN_TO_FRAME;
+      } else {
+        if (gate->status == 6) fail("a sector with a wrong beat count and no truncation");
+        sector->sync_cycle = gate->sync_index + PIN_TO_FRAME;
+        sector->line_end_cycle = gate->stop_index + PIN_TO_FRAME + LINE_LATENCY;
+        sector->trunc_cycle = -1;
+      }
       sector->tag = gate->tag;
       sector->set = gate->set;
       sector->zone.iter_limit = (int)front_row_field(back, 0, 8);

@@ -28,6 +28,26 @@ module rt_model_env;
 
   string model_dir = "";
   sector_t sectors[$];
+
+  // Cycle of the last reset rise and of the last read gate rise, for the model's read path timing
+  longint reset_cycle = 0;
+  longint read_rise_cycle = 0;
+  logic reset_seen = 1'b0;
+  logic read_seen = 1'b0;
+
+  // ADAPT_CTRL as software last wrote it
+  localparam logic [APB_ADDR_W-1:0] ADAPT_CTRL = 16'h0048;
+  logic [31:0] adapt_ctrl = '0;
+
+  always @(negedge h.clk) begin
+    if (h.rst_n !== 1'b1) adapt_ctrl = '0;
+    else if (h.psel && h.penable && h.pready && h.pwrite && !h.pslverr && h.paddr == ADAPT_CTRL)
+      adapt_ctrl = h.pwdata;
+    if (h.rst_n === 1'b1 && reset_seen !== 1'b1) reset_cycle = h.cycle;
+    if (h.rd_gate === 1'b1 && read_seen !== 1'b1) read_rise_cycle = h.cycle;
+    reset_seen = h.rst_n;
+    read_seen  = h.rd_gate;
+  end
   logic [DATA_W-1:0] payload[$];
   int rows_written = 0;
 
@@ -132,8 +152,10 @@ module rt_model_env;
     h.note($sformatf("model: run %s with %0d sectors loaded", dir, sectors.size()));
   endtask
 
-  // Queue the run's words and drive a read gate over every sector
+  // Queue the run's words and drive a read gate over every sector. Word 0 reaches the pins
+  // +run_lead cycles after reset rises, the lead that the model was run with.
   task automatic play_run();
+    int run_lead;
     int fd;
     string line;
     logic [63:0] word;
@@ -159,7 +181,13 @@ module rt_model_env;
       words.push_back(adc);
     end
     $fclose(fd);
-    h.note($sformatf("model: %0d ADC words queued", words.size()));
+    if (!$value$plusargs("run_lead=%d", run_lead)) h.fail("missing +run_lead=<cycles>");
+    if (h.cycle >= reset_cycle + run_lead)
+      h.fail($sformatf("model: the run should start %0d cycles after reset, it is %0d already",
+                       run_lead, h.cycle - reset_cycle));
+    while (h.cycle < reset_cycle + run_lead - 1) @(negedge h.clk);
+    h.note($sformatf("model: %0d ADC words queued, word 0 at the pins %0d cycles after reset",
+                     words.size(), run_lead));
 
     foreach (words[i]) h.adc_words.push_back(words[i]);
     edges = 0;
@@ -265,9 +293,16 @@ module rt_model_env;
     int gate;
     logic [15:0] model_tag;
     sector_t expected;
+    longint lead;
 
     if (rt.played_name != name || rt.played_tag != tag || rt.played_pair) begin
       h.note($sformatf("model: status of %s not checked, its gate was not played alone", name));
+      return;
+    end
+
+    // A single gate cannot carry the adapted state of earlier gates into the model
+    if (adapt_ctrl[1:0] != 2'b00) begin
+      h.note($sformatf("model: status of %s not checked, ADAPT_CTRL is 0x%0x", name, adapt_ctrl));
       return;
     end
     if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
@@ -283,10 +318,13 @@ module rt_model_env;
     end
     $fclose(fd);
 
+    // Word 0 of the file reached the pins played_first cycles before the gate rose
+    lead = read_rise_cycle - longint'(rt.played_first) - reset_cycle;
+    if (lead < 0) h.fail($sformatf("model: %s started %0d cycles before reset rose", name, -lead));
     command = $sformatf(
-        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
+        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x --reset-lead %0d > %s",
         bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first, rt.played_last,
-        rt.played_set, tag, result_path);
+        rt.played_set, tag, lead, result_path);
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
 
