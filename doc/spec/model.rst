@@ -1188,6 +1188,19 @@ detector output beat with the samples and erasure flags of the same beat.
 The errors of beat *r* are computed after beat *r* + 1's action, as the
 specification states.
 
+The detector model also adapts the weights and offsets. It keeps a power
+estimate per condition with eight fraction bits, started at a load from the
+reciprocal table read from the loaded weight, and adds the rounded sum of
+*e*\ :sup:`2` − *m* at the predictors' update instants when ``WEIGHT_ADAPT``
+and ``ADAPT_CTRL.DET`` were set at the load. At the stop beat the capture
+maps every estimate through the constant tables of the specification to a
+weight and a level, and takes each offset from its level against the
+smallest of the 32. It keeps live weights and offsets beside the working
+values: a load sets them from the rows, keeping the live values keeps them,
+and the capture of a weight-adapting sector replaces them. A capture without
+weight adaptation carries the live ones. The model works on beats, so it
+updates the live weights at the stop beat rather than three cycles later.
+
 .. list-table:: Readings where the specifications leave a case open
    :header-rows: 1
 
@@ -1199,10 +1212,6 @@ specification states.
    * - Cycle of the equalizer's FIR event
      - The cycle after the input beat that completes the window, so
        ``o_cap_valid`` comes two cycles after input beat *c*
-   * - Weights and offsets captured by a detector sector that keeps live
-       values
-     - Those of the sector's own rows. The tests keep them equal on both
-       copies of a set
    * - Detector output against its input beat at ``mk_det_adapt``
      - 129 cycles after the input beat
    * - Decisions and samples before a gate's first load
@@ -1219,10 +1228,14 @@ adaptation off, target limits, a working copy of another set with
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back
-row. Its nine sectors cover flat predictors, keep-live back to back,
+row, each capture in the cycle three after its stop beat leaves the detector.
+Its nine sectors cover flat predictors, keep-live back to back,
 restore, freeze, adaptation off, a working copy of another set with
 ``i_adapt`` dropped after the load, erasure bursts, fast steps and a restart
-by a better sync match, which always loads.
+by a better sync match, which always loads. With a third argument
+``weights`` every sector also sets ``WEIGHT_ADAPT``, with ``MU_WEIGHT`` 15
+and 14 in turn, so the same plan covers weight adaptation with keep-live,
+restore, freeze of the other fields, adaptation off and a restart.
 
 The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and
@@ -1230,9 +1243,11 @@ target limits on real values, with no rounding shift, floor or saturation.
 ``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
 and prints the final values of every gate from both paths, for information only. The detector
 adaptation has its double-precision path in
-``dv/model/src/det_adapt_double.c``, on real predictor taps and biases with
-no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
-the fixed-point values in the same way. Neither path is used by an accuracy
+``dv/model/src/det_adapt_double.c``, on real predictor taps, biases and power
+estimates with no rounding, floor or error clamp. Its weights are
+16,384 / *m* and its offsets 8 ln(σ / σ\ :sub:`min`) with σ\ :sup:`2` = *m*,
+clamped to the field ranges, and ``det_adapt_vectors`` prints it beside the
+fixed-point values in the same way. Neither path is used by an accuracy
 measurement yet.
 
 Adaptation in the read chain

@@ -39,6 +39,8 @@ typedef struct {
   int mu_bias;
   int freeze_pred;
   int freeze_bias;
+  int mu_weight;
+  int weight_adapt;
 } dadapt_ctrl_t;
 
 // Gradients of one detector output beat
@@ -46,6 +48,7 @@ typedef struct {
   int beat;
   int64_t d[DADAPT_CONDS][3];
   int64_t e[DADAPT_CONDS];
+  int64_t f[DADAPT_CONDS];
 } dadapt_grad_t;
 
 // Output beat of the line detector with the samples that produced it
@@ -94,6 +97,13 @@ typedef struct {
   int32_t a[DADAPT_CONDS][3];
   int32_t b[DADAPT_CONDS];
 
+  // Power estimates with eight fraction bits, live weights and offsets, and whether the open
+  // sector adapts its weights
+  int32_t m[DADAPT_CONDS];
+  int live_weight[DADAPT_CONDS];
+  int live_offset[DADAPT_CONDS];
+  int weight_on;
+
   // Beat history
   int beats;
   int have_prev;
@@ -113,14 +123,20 @@ typedef struct {
   int beat;
   double d[DADAPT_CONDS][3];
   double e[DADAPT_CONDS];
+  double f[DADAPT_CONDS];
 } dadapt_real_grad_t;
 
 typedef struct {
   dadapt_t fixed_view;  // load, mark and history bookkeeping shared with the fixed path
   double a[DADAPT_CONDS][3];
   double b[DADAPT_CONDS];
+  double m[DADAPT_CONDS];
+  double live_weight[DADAPT_CONDS];
+  double live_offset[DADAPT_CONDS];
   double closed_a[DADAPT_CONDS][3];
   double closed_b[DADAPT_CONDS];
+  double closed_weight[DADAPT_CONDS];
+  double closed_offset[DADAPT_CONDS];
   dadapt_real_grad_t grad[DADAPT_RING];
 } dadapt_real_t;
 
@@ -129,6 +145,11 @@ void dadapt_real_row(dadapt_real_t *st, int index, const uint32_t row[4], int se
 void dadapt_real_mark(dadapt_real_t *st, int set, const dadapt_rows_t *rows,
                       const uint32_t target[4]);
 void dadapt_real_beat(dadapt_real_t *st, const dadapt_beat_t *beat, int adapt);
+
+// Weight, log level and the start of the power estimate from the constant tables
+int dadapt_weight_of(int m);
+int dadapt_level_of(int m);
+int dadapt_power_of(int weight);
 
 // Condition c of a row vector
 void dadapt_cond_get(const dadapt_rows_t *rows, int c, dadapt_cond_t *cond);

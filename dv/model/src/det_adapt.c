@@ -9,6 +9,13 @@
 #define BIAS_LOW (-32 * 256)
 #define BIAS_HIGH (31 * 256 + 255)
 #define ERROR_MAX 511
+#define POWER_HIGH ((1 << 24) - 1)
+
+// Reciprocal and logarithm tables of the weight and offset maps
+static const int table_rw[16] = {15888, 14980, 14170, 13443, 12788, 12193, 11651, 11155,
+                                 10700, 10280, 9892,  9533,  9198,  8886,  8595,  8322};
+static const int table_lf[16] = {0, 1, 2, 3, 4, 5, 5, 6, 7, 7, 8, 9, 9, 10, 10, 11};
+static const int table_le[16] = {0, 11, 22, 33, 44, 55, 67, 78, 89, 100, 111, 122, 133, 144, 155, 166};
 
 static int64_t floor_shift(int64_t value, int shift) {
   if (shift <= 0) return value;
@@ -49,6 +56,35 @@ static void put_bits(uint32_t *words, int low, int width, uint32_t value) {
 static int sign_extend(uint32_t value, int width) {
   return (value >> (width - 1)) & 1 ? (int)value - (1 << width) : (int)value;
 }
+
+// Leading-one position and the four bits below it
+static void split(int value, int *exponent, int *fraction) {
+  int v = value < 1 ? 1 : value;
+  int e = 0;
+  while (e < 15 && (v >> (e + 1)) != 0) e++;
+  *exponent = e;
+  *fraction = ((16 * v) >> e) & 15;
+}
+
+static int reciprocal(int value) {
+  int e, f;
+  split(value, &e, &f);
+  int half = e >= 1 ? 1 << (e - 1) : 0;
+  return (table_rw[f] + half) >> e;
+}
+
+int dadapt_weight_of(int m) {
+  int w = reciprocal(m);
+  return w < 1 ? 1 : (w > 255 ? 255 : w);
+}
+
+int dadapt_level_of(int m) {
+  int e, f;
+  split(m, &e, &f);
+  return table_le[e] + table_lf[f];
+}
+
+int dadapt_power_of(int weight) { return reciprocal(weight); }
 
 void dadapt_cond_get(const dadapt_rows_t *rows, int c, dadapt_cond_t *cond) {
   int low = 40 * c;
@@ -106,6 +142,9 @@ static void load_sector(dadapt_t *st, const dadapt_beat_t *beat, int number, int
       dadapt_cond_get(&st->gate_rows, c, &cond);
       for (int j = 0; j < 3; j++) st->a[c][j] = cond.p[j] * 256;
       st->b[c] = cond.bias * 256;
+      st->m[c] = 256 * dadapt_power_of(cond.weight);
+      st->live_weight[c] = cond.weight;
+      st->live_offset[c] = cond.offset;
     }
   }
   st->loaded_rows = st->gate_rows;
@@ -113,7 +152,10 @@ static void load_sector(dadapt_t *st, const dadapt_beat_t *beat, int number, int
   st->ctrl.mu_bias = (int)((st->gate_ctrl_row >> 4) & 0xf);
   st->ctrl.freeze_pred = (int)((st->gate_ctrl_row >> 8) & 1);
   st->ctrl.freeze_bias = (int)((st->gate_ctrl_row >> 9) & 1);
+  st->ctrl.mu_weight = (int)((st->gate_ctrl_row >> 10) & 0xf);
+  st->ctrl.weight_adapt = (int)((st->gate_ctrl_row >> 14) & 1);
   st->adapt_on = adapt;
+  st->weight_on = adapt && st->ctrl.weight_adapt;
   st->g1 = st->gate_g1;
   st->g2 = st->gate_g2;
   st->set = st->gate_set;
@@ -125,9 +167,16 @@ static void load_sector(dadapt_t *st, const dadapt_beat_t *beat, int number, int
   st->start_beat = number;
 }
 
-// Present V(q - 1) as rows 12 to 21 with the loaded weights and offsets
+// Present V(q - 1) as rows 12 to 21, with weights and offsets mapped from the power estimates
+// when the sector adapted them and the live ones otherwise
 static void close_sector(dadapt_t *st) {
   dadapt_cap_t *cap = &st->cap;
+  int level[DADAPT_CONDS];
+  int level_min = 0;
+  for (int c = 0; c < DADAPT_CONDS; c++) {
+    level[c] = dadapt_level_of(st->m[c] >> DADAPT_FRAC);
+    if (c == 0 || level[c] < level_min) level_min = level[c];
+  }
   cap->valid = 1;
   cap->record = st->record;
   cap->set = st->set;
@@ -138,6 +187,13 @@ static void close_sector(dadapt_t *st) {
     dadapt_cond_get(&st->loaded_rows, c, &cond);
     for (int j = 0; j < 3; j++) cond.p[j] = (int)floor_shift(st->a[c][j], DADAPT_FRAC);
     cond.bias = (int)floor_shift(st->b[c], DADAPT_FRAC);
+    if (st->weight_on) {
+      int offset = (level[c] - level_min + 2) >> 2;
+      st->live_weight[c] = dadapt_weight_of(st->m[c] >> DADAPT_FRAC);
+      st->live_offset[c] = offset > 31 ? 31 : offset;
+    }
+    cond.weight = st->live_weight[c];
+    cond.offset = st->live_offset[c];
     dadapt_cond_set(&cap->rows, c, &cond);
   }
   st->open = 0;
@@ -146,7 +202,12 @@ static void close_sector(dadapt_t *st) {
 static void update(dadapt_t *st, const dadapt_grad_t *grad) {
   int pred_shift = 15 - st->ctrl.mu_pred;
   int bias_shift = 15 - st->ctrl.mu_bias;
+  int weight_shift = 15 - st->ctrl.mu_weight;
   for (int c = 0; c < DADAPT_CONDS; c++) {
+    if (st->ctrl.weight_adapt) {
+      int64_t value = st->m[c] + round_shift(grad->f[c], weight_shift);
+      st->m[c] = (int32_t)clamp64(value, 0, POWER_HIGH);
+    }
     if (!st->ctrl.freeze_pred) {
       for (int j = 0; j < 3; j++) {
         int64_t value = st->a[c][j] + round_shift(grad->d[c][j], pred_shift);
@@ -208,6 +269,7 @@ static void beat_errors(dadapt_t *st, const dadapt_beat_t *beat, int number, int
     if (in_sector && !erased && st->codeword_bits >= 4) {
       for (int j = 1; j <= 3; j++) grad->d[c][j - 1] += error * noise[j];
       grad->e[c] += error;
+      grad->f[c] += error * error - (st->m[c] >> DADAPT_FRAC);
     }
 
     // Shift the histories

@@ -1,5 +1,6 @@
 // Double-precision detector adaptation
 
+#include <math.h>
 #include <string.h>
 
 #include "mk_model_dadapt.h"
@@ -8,6 +9,8 @@
 #define PRED_HIGH (63.0 + 255.0 / 256.0)
 #define BIAS_LOW (-32.0)
 #define BIAS_HIGH (31.0 + 255.0 / 256.0)
+#define POWER_HIGH (65536.0 - 1.0 / 256.0)
+#define WEIGHT_SCALE 16384.0
 
 static double clamp(double value, double low, double high) {
   return value < low ? low : (value > high ? high : value);
@@ -39,13 +42,19 @@ static void load(dadapt_real_t *st, int number, const dadapt_beat_t *beat, int a
       dadapt_cond_get(&v->gate_rows, c, &cond);
       for (int j = 0; j < 3; j++) st->a[c][j] = cond.p[j];
       st->b[c] = cond.bias;
+      st->m[c] = WEIGHT_SCALE / (cond.weight > 0 ? cond.weight : 1);
+      st->live_weight[c] = cond.weight;
+      st->live_offset[c] = cond.offset;
     }
   }
   v->ctrl.mu_pred = (int)(v->gate_ctrl_row & 0xf);
   v->ctrl.mu_bias = (int)((v->gate_ctrl_row >> 4) & 0xf);
   v->ctrl.freeze_pred = (int)((v->gate_ctrl_row >> 8) & 1);
   v->ctrl.freeze_bias = (int)((v->gate_ctrl_row >> 9) & 1);
+  v->ctrl.mu_weight = (int)((v->gate_ctrl_row >> 10) & 0xf);
+  v->ctrl.weight_adapt = (int)((v->gate_ctrl_row >> 14) & 1);
   v->adapt_on = adapt;
+  v->weight_on = adapt && v->ctrl.weight_adapt;
   v->g1 = v->gate_g1;
   v->g2 = v->gate_g2;
   v->set = v->gate_set;
@@ -60,7 +69,9 @@ static void update(dadapt_real_t *st, const dadapt_real_grad_t *grad) {
   const dadapt_t *v = &st->fixed_view;
   double pred_step = 1.0 / (double)(1 << (15 - v->ctrl.mu_pred)) / 256.0;
   double bias_step = 1.0 / (double)(1 << (15 - v->ctrl.mu_bias)) / 256.0;
+  double power_step = 1.0 / (double)(1 << (15 - v->ctrl.mu_weight)) / 256.0;
   for (int c = 0; c < DADAPT_CONDS; c++) {
+    if (v->ctrl.weight_adapt) st->m[c] = clamp(st->m[c] + power_step * grad->f[c], 0.0, POWER_HIGH);
     if (!v->ctrl.freeze_pred) {
       for (int j = 0; j < 3; j++) {
         st->a[c][j] = clamp(st->a[c][j] + pred_step * grad->d[c][j], PRED_LOW, PRED_HIGH);
@@ -111,6 +122,7 @@ static void beat_errors(dadapt_real_t *st, const dadapt_beat_t *beat, int number
     if (in_sector && !erased && v->codeword_bits >= 4) {
       for (int j = 1; j <= 3; j++) grad->d[c][j - 1] += error * noise[j];
       grad->e[c] += error;
+      grad->f[c] += error * error - st->m[c];
     }
     v->history_bits = ((v->history_bits << 1) | bit) & 0xf;
     for (int j = 3; j > 0; j--) {
@@ -134,6 +146,21 @@ void dadapt_real_beat(dadapt_real_t *st, const dadapt_beat_t *beat, int adapt) {
   } else if (beat->stop && v->open) {
     memcpy(st->closed_a, st->a, sizeof(st->closed_a));
     memcpy(st->closed_b, st->b, sizeof(st->closed_b));
+
+    // Weights and offsets from the power estimates, 16,384 / m and 8 ln(sigma / sigma_min)
+    if (v->weight_on) {
+      double m_min = 0.0;
+      for (int c = 0; c < DADAPT_CONDS; c++) {
+        if (c == 0 || st->m[c] < m_min) m_min = st->m[c];
+      }
+      for (int c = 0; c < DADAPT_CONDS; c++) {
+        double m = st->m[c] > 0.0 ? st->m[c] : 1.0 / 256.0;
+        st->live_weight[c] = clamp(WEIGHT_SCALE / m, 1.0, 255.0);
+        st->live_offset[c] = clamp(4.0 * log(m / (m_min > 0.0 ? m_min : 1.0 / 256.0)), 0.0, 31.0);
+      }
+    }
+    memcpy(st->closed_weight, st->live_weight, sizeof(st->closed_weight));
+    memcpy(st->closed_offset, st->live_offset, sizeof(st->closed_offset));
     v->cap.valid = 1;
     v->open = 0;
   } else if (v->open) {
