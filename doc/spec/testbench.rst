@@ -178,14 +178,15 @@ A test runs one simulation in these steps:
    No beat may follow the last record.
 5. For a record whose gate was played alone, it writes the rows it
    programmed for the set and runs the model tool ``read_chain`` on the same
-   sample file and gate. The status code, LDPC iterations, global iterations
-   and corrected bits of the status beat must equal the model's, and so must
-   the error energy when the model knows it (not for the first gate after
-   reset, whose equalizer history is unknown). This check runs only with
-   ``RT_MODEL_STATUS=+model_status`` on the make command line, because the
-   line detector's slot phase at the top is not specified. The model places
-   the first codeword beat at phase 0 of a four-slot segment, and when the
-   RTL's phase differs the corrected-bit count can differ by a few bits.
+   sample file and gate, with the lead from the reset rise to word 0 of the
+   file that the gate's rising edge gives. The status code, LDPC iterations,
+   global iterations and corrected bits of the status beat must equal the
+   model's, and so must the error energy when the model knows it (not for
+   the first gate after reset, whose equalizer history is unknown). The
+   check is on by default and ``RT_MODEL_STATUS=`` on the make command line
+   leaves it out. It is skipped with a note when software has set
+   ``ADAPT_CTRL``, because a single gate cannot bring the adapted state of
+   earlier gates into the model.
 
 The zone set uses the sector format and back end below. The generator starts
 the read gate 48 bits into the written preamble, so the sync window opens 16
@@ -269,6 +270,13 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        servo model's frame, computed by ``servo_chain_vectors`` from the
        wedge's ADC codes through the conditioning model under the read set's
        row 1
+   * - ``make test-rt_write_model``
+     - Both codes at 1.5, each at 30 dB and at 23 dB, one sector per gate.
+       Every cycle that ``o_wr_bits`` writes must equal the pins of
+       ``wpath_vectors`` for the same zone fields and payload seed (count,
+       bits and precompensation codes, in order), and every status beat must
+       equal ``read_chain`` on the rendered samples, whatever
+       ``RT_MODEL_STATUS`` says
 
    * - ``make test-rt_adapt_rules``
      - Set 5 with adaptation of both units on. One gate alone must bring
@@ -360,10 +368,10 @@ always ready, and checks each record against its line.
 the iteration and corrected-bit fields, because its subject is the deadline
 rule. The other three tests fail on either.
 
-The model's cycles of the sync mark and the line end depend on read path
-latencies that no specification states, so ``read_chain`` estimates them
-(see the reference model). A sector that the model decides within a few
-hundred cycles of its deadline can therefore differ.
+The model follows the read path timing of the slot store specification. Its
+cycles count from the pin cycle of the run's first word, which the test
+drives ``+run_lead`` cycles after reset rises (16,000, ``MTOP_RUN_LEAD``), the
+lead that the model was given. The test fails if its setup takes longer.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +472,45 @@ the scheduler's two-engine rules added to the RTL, the four tests pass.
 
 The Verilator build of the ``sr`` configuration takes about 9 minutes on the
 same machine and is shared with every other top-level test.
+
+Adaptation runs checked against the model
+-----------------------------------------
+
+These runs are read runs as above with equalizer and detector adaptation on,
+and ``read_chain`` runs with ``--adapt 3 1``. ``ADAPT_CTRL`` is 0 for the
+first gate, whose equalizer history after reset is unknown, and the test
+sets it to 3 when that gate falls. Rows 8 and 23 of both sets give
+``MU_FIR`` and ``MU_TARGET`` 9, target limits of 127, and ``MU_PRED`` and
+``MU_BIAS`` 10. A mistuned set has every fitted FIR tap scaled by 0.7 and the
+target moved by (−16, +16) in 1/64, and every set starts from the fit's zero
+predictors and biases. ``dv/gen/rt_rows.py`` writes both sets, and
+``dv/gen/rt_run.py --sets`` gives the gates their sets in turn. Besides every
+record, the tests compare the working copy of rows 4 to 7 and 12 to 21 with
+the rows that the model writes back (its ``wb`` lines), starting from the
+programmed copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+     - Checks beyond the records
+   * - ``make test-rt_adapt_converge``
+     - 8 sectors at 21 dB on the mistuned set 0, ratio 1.02 with +0.3%,
+       1,500 extra words between gates, iteration limit 20, no global
+       iteration, seed 5100
+     - After each gate falls and 700 cycles pass, the 14 adaptive rows of
+       the working copy must equal the model's, read before the next gate
+       rises. The model's error energy must fall from the first adapted
+       sector to the last, or the run shows nothing
+   * - ``make test-rt_adapt_global``
+     - 12 back-to-back sectors at 20 dB alternating between the fitted set 0
+       and the mistuned set 1, the fastest zone of the throughput run
+       (iteration limit 4, global limit 2), seed 5300
+     - The model must hold a sector decoded ``OK`` after a global iteration
+       whose next gate selects the other set, so its global pass runs while
+       the line equalizer works on another set's taps. The working copies
+       of both sets must equal the model's at the end
 
 Model comparison benches
 ------------------------
