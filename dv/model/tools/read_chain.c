@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "mk_model_be.h"
+#include "mk_model_dadapt.h"
 #include "mk_model_det.h"
 #include "mk_model_eng.h"
 #include "mk_model_front.h"
@@ -16,17 +17,24 @@
 #define SETS 16
 #define WORDS_MAX 800000
 #define RESET_CYCLES 4
-#define ROW_LEAD 3
 #define BEATS_MAX 6000
 #define PAYLOAD 32800
 #define LINE_CHARS 512
 
-// Cycles from the chain's beat to the scheduler's sync and line-end events. The read path
-// specification does not state them, so these are estimates: conditioning, the ADC delay,
-// the equalizer and framing ahead of the sync, and the line detector ahead of the line end.
-#define SYNC_DELAY 60
+// Read path timing of the slot store specification, in cycles after the pin cycle of the ADC
+// word that a step of the chain takes: the word reaches conditioning after 4, timing recovery
+// after 11, and its timing recovery output register after 12. A framing output of the step
+// leaves 11 cycles later, and a line end comes 129 cycles after the stop beat leaves framing.
+#define PIN_TO_COND 4
+#define PIN_TO_ITR 11
+#define PIN_TO_FRAME 23
+#define LINE_LATENCY 129
+#define ROW_TO_ITR 9
+#define EQ_CAP_DELAY 14
+#define DET_CAP_DELAY 3
 #define ENGINE_ABORT_SEED 4102
-#define LINE_DELAY 200
+#define WRITEBACK_MAX 4096
+#define RESET_LEAD_MAX 1000000
 
 typedef struct {
   long first;
@@ -51,10 +59,31 @@ typedef struct {
   int crc_ok;
   long sync_index;
   long stop_index;
+  long nosync_index;
+  long trunc_index;
+  long closing_stop_index;
   eng_samples_t samples;
   eng_area_t area;
   int *llr;
+
+  // Broadcast rows with their copy flags, and the captures of both adaptive units
+  front_row_t bcast[FRONT_ROWS];
+  int bcast_work[FRONT_ROWS];
+  int eq_cap_valid;
+  front_eq_cap_t eq_cap;
+  int det_cap_valid;
+  dadapt_cap_t det_cap;
 } gate_t;
+
+// Write-back row waiting for the registers, with the cycle it reaches them
+typedef struct {
+  long cycle;
+  int gate;
+  int set;
+  int row;
+  int state;  // 0 pending, 1 landed, 2 dropped
+  front_row_t value;
+} writeback_t;
 
 static front_row_t rows[SETS][FRONT_ROWS];
 static int row_seen[SETS][FRONT_ROWS];
@@ -64,9 +93,67 @@ static int gate_count;
 static ldpc_code_t code;
 static mkw_code_t wcode;
 
+// Working copy and software-write marks of the adaptive rows
+static front_row_t work_rows[SETS][FRONT_ROWS];
+static int row_marked[SETS][FRONT_ROWS];
+static writeback_t writebacks[WRITEBACK_MAX];
+static int writeback_count;
+static int adapt_ctrl;
+static int adapt_from;
+
 static void fail(const char *text) {
   printf("read_chain: FAIL %s\n", text);
   exit(1);
+}
+
+static int row_adaptive(int row) { return (row >= 4 && row <= 7) || (row >= 12 && row <= 21); }
+
+// ADAPT_CTRL as the units sample it when they load the gate
+static int adapt_of(int g) { return g >= adapt_from ? adapt_ctrl : 0; }
+
+static void queue_writeback(long cycle, int g, int set, int row, const uint32_t word[4]) {
+  if (writeback_count >= WRITEBACK_MAX) fail("too many write-back rows");
+  writeback_t *entry = &writebacks[writeback_count++];
+  entry->cycle = cycle;
+  entry->gate = g;
+  entry->set = set;
+  entry->row = row;
+  entry->state = 0;
+  memcpy(entry->value.word, word, sizeof(entry->value.word));
+}
+
+// Settle the write-backs of rows first to last against a broadcast of set whose row first leaves
+// the registers in cycle edge. A row that arrives earlier lands unless software marked it; a
+// pending row of the same set is dropped, because its unit has seen the later broadcast.
+static void settle_writebacks(int first, int last, int set, long edge) {
+  for (int i = 0; i < writeback_count; i++) {
+    writeback_t *entry = &writebacks[i];
+    if (entry->state != 0 || entry->row < first || entry->row > last) continue;
+    if (entry->cycle < edge) {
+      entry->state = row_marked[entry->set][entry->row] ? 2 : 1;
+      if (entry->state == 1) work_rows[entry->set][entry->row] = entry->value;
+    } else if (entry->set == set) {
+      entry->state = 2;
+    }
+  }
+}
+
+// Broadcast of rows first to last of a gate's set from the working or the programmed copy
+static void broadcast(gate_t *gate, int first, int last) {
+  for (int r = first; r <= last; r++) {
+    if (!row_adaptive(r)) {
+      gate->bcast[r] = rows[gate->set][r];
+      gate->bcast_work[r] = 0;
+    } else if (row_marked[gate->set][r]) {
+      work_rows[gate->set][r] = rows[gate->set][r];
+      row_marked[gate->set][r] = 0;
+      gate->bcast[r] = rows[gate->set][r];
+      gate->bcast_work[r] = 0;
+    } else {
+      gate->bcast[r] = work_rows[gate->set][r];
+      gate->bcast_work[r] = 1;
+    }
+  }
 }
 
 // Rows file: SET ROW HEX with the 128-bit row, word 0 in the last eight digits
@@ -108,24 +195,24 @@ static long read_samples(const char *path) {
   return count;
 }
 
-// Detector parameters of a set
-static void det_param_of(int set, det_param_t *param) {
-  const front_row_t *target = &rows[set][FRONT_ROW_TARGET];
+// Detector parameters of a gate's broadcast
+static void det_param_of(const gate_t *gate, det_param_t *param) {
+  const front_row_t *row = gate->bcast;
   uint8_t vector[1280];
   memset(param, 0, sizeof(*param));
-  param->g1 = front_row_signed(target, 0, 8);
-  param->g2 = front_row_signed(target, 8, 8);
-  param->head_known = (int)front_row_field(&rows[set][22], 0, 1);
-  param->pad_known = (int)front_row_field(&rows[set][22], 1, 1);
+  param->g1 = front_row_signed(&row[FRONT_ROW_TARGET], 0, 8);
+  param->g2 = front_row_signed(&row[FRONT_ROW_TARGET], 8, 8);
+  param->head_known = (int)front_row_field(&row[22], 0, 1);
+  param->pad_known = (int)front_row_field(&row[22], 1, 1);
 
   // Head: the last four bits of SM1, most recent in bit 0 (SM2 and gap off)
   front_frame_zone_t frame;
-  front_frame_zone(&frame, &rows[set][FRONT_ROW_FRAME], &rows[set][FRONT_ROW_MARKS]);
+  front_frame_zone(&frame, &row[FRONT_ROW_FRAME], &row[FRONT_ROW_MARKS]);
   if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
   for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
   param->pad = frame.pad_pattern & 0xff;
 
-  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&rows[set][12 + b / 128], b % 128, 1);
+  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&row[12 + b / 128], b % 128, 1);
   for (int c = 0; c < DET_CONDITIONS; c++) {
     int field[6] = {0};
     const int width[6] = {7, 7, 7, 6, 8, 5};
@@ -328,11 +415,14 @@ static void recovery_jobs(const char *path, const char *prefix) {
 static void usage(void) {
   fprintf(stderr,
           "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
-          "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
-          "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
-          "                  [--engine-vectors FILE CASES] [--rec-jobs FILE DATA_PREFIX]\n"
-          "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
-          "  --backend every engine run may take GLOBAL_LIMIT global iterations.\n");
+          "                  [--reset-lead CYCLES] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
+          "                  [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
+          "                  [--engine-vectors FILE CASES] [--adapt ADAPT_CTRL FROM_GATE]\n"
+          "                  [--rec-jobs FILE DATA_PREFIX]\n"
+          "  FIRST and LAST are the first and last sample words inside a read gate. Word 0 is at\n"
+          "  the pins CYCLES cycles after the cycle in which reset rises (0 by default). Without\n"
+          "  --backend every engine run may take GLOBAL_LIMIT global iterations. ADAPT_CTRL applies\n"
+          "  from gate FROM_GATE on and is 0 before it.\n");
   exit(2);
 }
 
@@ -342,11 +432,10 @@ int main(int argc, char **argv) {
   const char *engine_path = NULL;
   const char *rec_path = NULL, *rec_prefix = NULL;
   int engine_cases = 0;
-  int det_phase = 0;
+  long reset_lead = 0;
   int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2;
   int ready_mode = 0, ready_period = 0;
   long ready_hold = 0, credit_cap = 0;
-  long sync_delay = SYNC_DELAY, line_delay = LINE_DELAY;
   static char path[1024];
 
   for (int i = 1; i < argc; i++) {
@@ -380,16 +469,14 @@ int main(int argc, char **argv) {
         gate_count++;
       }
       fclose(file);
-    } else if (!strcmp(argv[i], "--det-phase") && i + 1 < argc) {
-      det_phase = atoi(argv[++i]) & 3;
+    } else if (!strcmp(argv[i], "--reset-lead") && i + 1 < argc) {
+      reset_lead = atol(argv[++i]);
+      if (reset_lead < 0 || reset_lead > RESET_LEAD_MAX) usage();
     } else if (!strcmp(argv[i], "--backend") && i + 3 < argc) {
       backend = 1;
       be_slots = atoi(argv[++i]);
       be_engines = atoi(argv[++i]);
       be_recovery = atoi(argv[++i]);
-    } else if (!strcmp(argv[i], "--delays") && i + 2 < argc) {
-      sync_delay = atol(argv[++i]);
-      line_delay = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--ready") && i + 3 < argc) {
       ready_mode = atoi(argv[++i]);
       ready_period = atoi(argv[++i]);
@@ -399,6 +486,9 @@ int main(int argc, char **argv) {
     } else if (!strcmp(argv[i], "--engine-vectors") && i + 2 < argc) {
       engine_path = argv[++i];
       engine_cases = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--adapt") && i + 2 < argc) {
+      adapt_ctrl = (int)strtol(argv[++i], NULL, 0) & 3;
+      adapt_from = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--rec-jobs") && i + 2 < argc) {
       rec_path = argv[++i];
       rec_prefix = argv[++i];
@@ -409,6 +499,11 @@ int main(int argc, char **argv) {
     }
   }
   if (!code_dir || !rows_path || !samples_path || gate_count == 0) usage();
+  for (int g = 0; g < gate_count; g++) {
+    gates[g].nosync_index = -1;
+    gates[g].trunc_index = -1;
+    gates[g].closing_stop_index = -1;
+  }
 
   // Code for the decoder and for the scrambler and CRC helpers
   snprintf(path, sizeof path, "%s/%s_dec.hex", code_dir, code_name);
@@ -426,6 +521,11 @@ int main(int argc, char **argv) {
     }
   }
 
+  // Reset marks every adaptive row as written, so the first gate on a set loads its programmed copy
+  for (int set = 0; set < SETS; set++) {
+    for (int r = 0; r < FRONT_ROWS; r++) row_marked[set][r] = row_adaptive(r);
+  }
+
   static front_cond_t cond;
   static itrx_t itr;
   static front_eq_t eq;
@@ -436,14 +536,19 @@ int main(int argc, char **argv) {
   front_eq_reset(&eq, 1);
   front_frame_reset(&frame);
 
-  // Condition every word first, because a word's erasure flag needs the three words after it
-  static uint64_t conditioned[WORDS_MAX + 400];
-  static uint8_t erase_flags[WORDS_MAX + 400];
+  // Condition every word first, because a word's erasure flag needs the three words after it.
+  // Words before word 0 are the zeros that the pins carry after reset.
+  long cond_first = -(reset_lead + PIN_TO_COND);
+  long itr_first = -(reset_lead + PIN_TO_ITR);
   long cycles = word_count + 400;
-  for (long c = 0; c < cycles; c++) {
+  long steps = cycles - itr_first;
+  uint64_t *conditioned = calloc((size_t)steps, sizeof(uint64_t));
+  uint8_t *erase_flags = calloc((size_t)steps, sizeof(uint8_t));
+  if (!conditioned || !erase_flags) fail("out of memory");
+  for (long c = cond_first; c < cycles; c++) {
     int adc[FRONT_LANES], out[FRONT_LANES], flag, flag_valid;
     front_mark_t mark = {0, 0, 0, 0, 0};
-    uint64_t word = c < word_count ? words[c] : 0;
+    uint64_t word = c >= 0 && c < word_count ? words[c] : 0;
     for (int g = 0; g < gate_count; g++) {
       if (gates[g].first == c) {
         mark.start = 1;
@@ -456,9 +561,10 @@ int main(int argc, char **argv) {
     }
     for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
     front_cond_word(&cond, adc, &mark, out, &flag, &flag_valid);
-    conditioned[c] = 0;
-    for (int l = 0; l < FRONT_LANES; l++) conditioned[c] |= (uint64_t)(out[l] & 0xff) << (8 * l);
-    if (flag_valid) erase_flags[c - 3] = (uint8_t)flag;
+    uint64_t packed = 0;
+    for (int l = 0; l < FRONT_LANES; l++) packed |= (uint64_t)(out[l] & 0xff) << (8 * l);
+    conditioned[c - itr_first] = packed;
+    if (flag_valid && c - 3 >= cond_first) erase_flags[c - 3 - itr_first] = (uint8_t)flag;
   }
 
   int beat_gate = -1;
@@ -466,13 +572,13 @@ int main(int argc, char **argv) {
   front_energy_t energy[8];
   int energy_count = 0;
 
-  for (long c = -RESET_CYCLES; c < cycles; c++) {
+  for (long c = itr_first - RESET_CYCLES; c < cycles; c++) {
     itrx_in_t in;
     memset(&in, 0, sizeof(in));
-    in.rst_n = c >= 0;
+    in.rst_n = c >= itr_first;
 
     // Conditioned word and marks of this cycle, with the word's erasure flag
-    if (c >= 0) {
+    if (c >= itr_first) {
       front_mark_t mark = {0, 0, 0, 0, 0};
       for (int g = 0; g < gate_count; g++) {
         if (gates[g].first == c) {
@@ -483,17 +589,17 @@ int main(int argc, char **argv) {
         }
         if (gates[g].last + 1 == c) mark.stop = 1;
       }
-      in.data[0] = conditioned[c];
-      in.erase[0] = erase_flags[c] ? 0xff : 0;
+      in.data[0] = conditioned[c - itr_first];
+      in.erase[0] = erase_flags[c - itr_first] ? 0xff : 0;
       in.start = mark.start;
       in.stop = mark.stop;
       in.set = (unsigned)mark.set;
       in.tag = (unsigned)mark.tag;
       in.record = (unsigned)mark.record;
 
-      // Row 0 of the next gate a few cycles ahead of its first word
+      // Row 0 of a gate reaches timing recovery in the cycle its first word enters conditioning
       for (int g = 0; g < gate_count; g++) {
-        if (gates[g].first - ROW_LEAD == c || (c == 0 && gates[g].first < ROW_LEAD)) {
+        if (gates[g].first - ROW_TO_ITR == c || (c == itr_first && gates[g].first - ROW_TO_ITR < itr_first)) {
           in.zrow_valid = 1;
           in.zrow_set = (unsigned)gates[g].set;
           in.zrow_index = 0;
@@ -502,7 +608,7 @@ int main(int argc, char **argv) {
       }
     }
     itrx_step(&itr, &in);
-    if (c < 0 || !itr.out.valid) continue;
+    if (c < itr_first || !itr.out.valid) continue;
 
     // Equalizer beat, with the gate's rows taken at its start marker
     int x[FRONT_READERS][FRONT_LANES] = {{0}};
@@ -510,14 +616,32 @@ int main(int argc, char **argv) {
     for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
     if (mark.start) {
       beat_gate = mark.record;
+      gate_t *gate = &gates[beat_gate];
+      settle_writebacks(FRONT_ROW_FIR, FRONT_ROW_TARGET, gate->set, gate->first + 2 + FRONT_ROW_FIR);
+      broadcast(gate, 0, 11);
+      eq.adapt_enable = adapt_of(beat_gate) & 1;
       for (int r = 0; r < FRONT_ROWS; r++) {
-        front_eq_row(&eq, r, &rows[gates[beat_gate].set][r]);
-        front_frame_row(&frame, r, &rows[gates[beat_gate].set][r]);
+        front_eq_row_from(&eq, r, r < 12 ? &gate->bcast[r] : &rows[gate->set][r], gate->set,
+                          r < 12 && gate->bcast_work[r]);
+        front_frame_row(&frame, r, &rows[gate->set][r]);
       }
     }
     front_eq_beat_t eq_out;
     energy_count = 0;
-    if (!front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count)) continue;
+    int eq_beat = front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count);
+
+    // Equalizer capture into the sector's area, and its write-back rows
+    if (eq.cap.valid && eq.cap.record >= 0 && eq.cap.record < gate_count) {
+      gate_t *gate = &gates[eq.cap.record];
+      if (adapt_of(eq.cap.record) && !eq.cap.known) fail("an equalizer capture depends on state before the first gate");
+      gate->eq_cap_valid = 1;
+      gate->eq_cap = eq.cap;
+      long cycle = c + EQ_CAP_DELAY;
+      for (int k = 0; eq.cap.writeback && k < FRONT_EQ_ROWS; k++) {
+        queue_writeback(cycle + 1 + k, eq.cap.record, eq.cap.set, FRONT_ROW_FIR + k, eq.cap.rows[k].word);
+      }
+    }
+    if (!eq_beat) continue;
     for (int e = 0; e < energy_count; e++) {
       if (energy[e].record >= 0 && energy[e].record < gate_count) {
         gates[energy[e].record].energy = energy[e].value;
@@ -539,9 +663,14 @@ int main(int argc, char **argv) {
         gates[g].sync_index = c;
         open_gate = g;
       }
-      if (events[e].kind == FRONT_EVENT_TRUNC) gates[g].trunc = 1;
+      if (events[e].kind == FRONT_EVENT_NOSYNC) gates[g].nosync_index = c;
+      if (events[e].kind == FRONT_EVENT_TRUNC) {
+        gates[g].trunc = 1;
+        gates[g].trunc_index = c;
+      }
     }
     for (int k = 0; k < emitted; k++) {
+      if (open_gate >= 0 && cw[k].closing && cw[k].last) gates[open_gate].closing_stop_index = c + cw[k].delay;
       if (open_gate < 0 || cw[k].closing) continue;
       gate_t *gate = &gates[open_gate];
       if (cw[k].first) gate->beats = 0;
@@ -558,7 +687,7 @@ int main(int argc, char **argv) {
       }
       if (gate->beats < ENG_BEATS_MAX) gate->samples.erase[gate->beats] = (uint8_t)cw[k].erase;
       if (cw[k].last) gate->stop_index = c;
-      gate->slot[gate->beats] = c + det_phase;
+      gate->slot[gate->beats] = c + reset_lead + PIN_TO_FRAME - 1;
       gate->beats++;
     }
   }
@@ -569,13 +698,31 @@ int main(int argc, char **argv) {
   int k_bits = code.k * code.z;
   uint8_t *decision = malloc((size_t)(code.nb * code.z));
 
+  static dadapt_t dadapt;
+  dadapt_reset(&dadapt);
+
   for (int g = 0; g < gate_count; g++) {
     gate_t *gate = &gates[g];
+
+    // Detector rows of the broadcast, after the write-backs that reach the registers first
+    settle_writebacks(DADAPT_ROW_FIRST, DADAPT_ROW_FIRST + DADAPT_ROWS - 1, gate->set,
+                      gate->first + 2 + DADAPT_ROW_FIRST);
+    broadcast(gate, 12, FRONT_ROWS - 1);
+    dadapt_rows_t det_rows;
+    for (int r = 0; r < DADAPT_ROWS; r++) {
+      const front_row_t *row = &gate->bcast[DADAPT_ROW_FIRST + r];
+      memcpy(&det_rows.word[4 * r], row->word, sizeof(row->word));
+      dadapt_row(&dadapt, DADAPT_ROW_FIRST + r, row->word, gate->set, gate->bcast_work[DADAPT_ROW_FIRST + r]);
+    }
+    dadapt_row(&dadapt, DADAPT_ROW_CTRL, gate->bcast[DADAPT_ROW_CTRL].word, gate->set, 0);
+    dadapt_mark(&dadapt, gate->set, &det_rows, gate->bcast[FRONT_ROW_TARGET].word);
+
     if (!gate->sync) {
       gate->status = 5;
       continue;
     }
     if (gate->trunc || gate->beats != expected_beats) {
+      if (adapt_of(g) & 2) fail("detector adaptation over a truncated sector is not modeled");
       gate->status = 6;
       continue;
     }
@@ -585,9 +732,34 @@ int main(int argc, char **argv) {
     long span = gate->slot[gate->beats - 1] - base + 1;
     det_beat_t *stream = calloc((size_t)span, sizeof(det_beat_t));
     int *out = calloc((size_t)span * 8, sizeof(int));
-    det_param_of(gate->set, &gate->area.det);
+    det_param_t line_param;
+    det_param_of(gate, &line_param);
     for (int b = 0; b < gate->beats; b++) stream[gate->slot[b] - base] = gate->det[b];
-    if (det_fixed_run(stream, (int)span, &gate->area.det, 1, out)) fail("detector model failed");
+    if (det_fixed_run(stream, (int)span, &line_param, 1, out)) fail("detector model failed");
+
+    // Detector adaptation on the line detector's output beats
+    for (int b = 0; b < gate->beats; b++) {
+      dadapt_beat_t beat;
+      beat.start = gate->det[b].start;
+      beat.stop = gate->det[b].stop;
+      beat.record = g;
+      beat.erase = 0;
+      for (int l = 0; l < 8; l++) {
+        beat.llr[l] = out[8 * (gate->slot[b] - base) + l];
+        beat.y[l] = gate->det[b].y[l];
+        beat.erase |= gate->det[b].erase[l] << l;
+      }
+      dadapt_beat(&dadapt, &beat, (adapt_of(g) >> 1) & 1);
+      if (dadapt.cap.valid) {
+        gate->det_cap_valid = 1;
+        gate->det_cap = dadapt.cap;
+        long cycle = gate->stop_index + PIN_TO_FRAME + LINE_LATENCY + DET_CAP_DELAY - 1;
+        for (int r = 0; dadapt.cap.writeback && r < DADAPT_ROWS; r++) {
+          queue_writeback(cycle + 1 + r, g, gate->set, DADAPT_ROW_FIRST + r, &dadapt.cap.rows.word[4 * r]);
+        }
+      }
+    }
+    if (!gate->det_cap_valid || !gate->eq_cap_valid) fail("a sector closed without a capture");
 
     // Slot words: beats to columns, the partly shortened column padded with known zeros
     gate->llr = malloc(sizeof(int) * (size_t)(code.nb * code.z));
@@ -602,10 +774,16 @@ int main(int argc, char **argv) {
     free(stream);
     free(out);
 
-    // Parameter area from the gate's set, kept samples from framing
-    front_eq_zone_t taps;
-    front_eq_zone(&taps, &rows[gate->set][FRONT_ROW_FIR]);
-    memcpy(gate->area.tap, taps.tap, sizeof(gate->area.tap));
+    // Parameter area from the two captures, kept samples from framing
+    gate->area.det = line_param;
+    gate->area.det.g1 = gate->eq_cap.g1;
+    gate->area.det.g2 = gate->eq_cap.g2;
+    for (int c = 0; c < DET_CONDITIONS; c++) {
+      dadapt_cond_t cond;
+      dadapt_cond_get(&gate->det_cap.rows, c, &cond);
+      gate->area.det.cond[c] = (det_cond_t){cond.p[0], cond.p[1], cond.p[2], cond.bias, cond.weight, cond.offset};
+    }
+    memcpy(gate->area.tap, gate->eq_cap.tap, sizeof(gate->area.tap));
     gate->area.seed = (int)front_row_field(&rows[gate->set][24], 0, 16);
     gate->area.iter_limit = (int)front_row_field(&rows[gate->set][25], 0, 8);
     gate->area.global_limit = (int)front_row_field(&rows[gate->set][25], 76, 3);
@@ -615,6 +793,13 @@ int main(int argc, char **argv) {
     gate->samples.beats = gate->beats;
 
     if (llr_prefix) write_llr(llr_prefix, g, gate);
+  }
+
+  // Write-backs after the last broadcast land
+  for (int i = 0; i < writeback_count; i++) {
+    writeback_t *entry = &writebacks[i];
+    if (entry->state != 0) continue;
+    entry->state = row_marked[entry->set][entry->row] ? 2 : 1;
   }
 
   // Erased-bit count of every gate whose pad beat passed framing, pad excluded
@@ -688,9 +873,23 @@ int main(int argc, char **argv) {
       const front_row_t *back = &rows[gate->set][25];
       memset(sector, 0, sizeof(*sector));
       sector->gate_cycle = gate->first;
-      sector->sync_cycle = gate->status == 5 ? -1 : gate->sync_index + sync_delay;
-      sector->line_end_cycle = gate->status == 5 ? gate->last + sync_delay : gate->stop_index + line_delay;
-      sector->trunc_cycle = gate->status == 6 ? gate->stop_index + sync_delay : -1;
+      // Scheduler events in the cycles framing presents them; a line end 129 cycles after the stop beat
+      if (gate->status == 5) {
+        if (gate->nosync_index < 0) fail("a gate without a sync mark has no nosync event");
+        sector->sync_cycle = -1;
+        sector->line_end_cycle = gate->nosync_index + PIN_TO_FRAME;
+        sector->trunc_cycle = -1;
+      } else if (gate->trunc) {
+        if (gate->closing_stop_index < 0) fail("a truncated sector has no closing stop beat");
+        sector->sync_cycle = gate->sync_index + PIN_TO_FRAME;
+        sector->line_end_cycle = gate->closing_stop_index + PIN_TO_FRAME + LINE_LATENCY;
+        sector->trunc_cycle = gate->trunc_index + PIN_TO_FRAME;
+      } else {
+        if (gate->status == 6) fail("a sector with a wrong beat count and no truncation");
+        sector->sync_cycle = gate->sync_index + PIN_TO_FRAME;
+        sector->line_end_cycle = gate->stop_index + PIN_TO_FRAME + LINE_LATENCY;
+        sector->trunc_cycle = -1;
+      }
       sector->tag = gate->tag;
       sector->set = gate->set;
       sector->zone.iter_limit = (int)front_row_field(back, 0, 8);
@@ -769,6 +968,14 @@ int main(int argc, char **argv) {
            be_result.status_count[1], be_result.status_count[2], be_result.pool_min, be_result.pool_max,
            be_result.committed ? be_result.engine_busy / be_result.committed : 0);
     if (be_result.out_of_order) fail("back end committed out of order");
+  }
+
+  // Adapted rows that reach the working copy, by the gate that wrote them
+  for (int i = 0; i < writeback_count; i++) {
+    const writeback_t *entry = &writebacks[i];
+    if (entry->state != 1) continue;
+    printf("wb %d %d %d %08x%08x%08x%08x\n", entry->gate, entry->set, entry->row, entry->value.word[3],
+           entry->value.word[2], entry->value.word[1], entry->value.word[0]);
   }
   printf("read_chain: %d gates, %d not OK\n", gate_count, failures);
   free(decision);
