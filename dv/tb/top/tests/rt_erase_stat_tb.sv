@@ -86,10 +86,22 @@ module rt_erase_stat_tb;
         $fdisplay(fd, "%0d %0d %032h", rt.played_set, row, rt.zone_image[rt.played_set][row]);
     end
     $fclose(fd);
-    code = $system($sformatf(
-                   "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
-                   bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first,
-                   rt.played_last, rt.played_set, rt.played_tag, result_path));
+    code = $system(
+        $sformatf(
+            "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
+            bin,
+            rt.root,
+            rt.code_name,
+            rows_path,
+            rt.outdir,
+            name,
+            rt.played_first,
+            rt.played_last,
+            rt.played_set,
+            rt.played_tag,
+            result_path
+        )
+    );
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
 
     fd = $fopen(result_path, "r");
@@ -171,13 +183,15 @@ module rt_erase_stat_tb;
               TA_BITS
               ));
     rt.render("clean", $sformatf(
-              "--bits-file %s/events.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CLEAN));
+              "--bits-file %s/events.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CLEAN
+              ));
 
     // One entry per gate, compared with the model
     h.note("rt_erase_stat: sector with a drop-out and an asperity");
     rt.play("events", SET_ERASE, TAG_EVENTS, 0);
     model_count("events", events_count);
-    if (events_count == 0) h.fail("the model flags no bit of the events sector, so it shows nothing");
+    if (events_count == 0)
+      h.fail("the model flags no bit of the events sector, so it shows nothing");
     next_status("events", status);
     h.read_expect(ERASE_LEVEL, 32'd1);
     h.read_expect(IRQ_STATUS, 32'(1 << ERASE_READY), 32'(1 << ERASE_READY));
