@@ -1076,8 +1076,8 @@ reading.
    * - Commit timing under backpressure
      - Not stated. The queue of four beats above stands for it
    * - Recovery
-     - A buffer passed to recovery comes back after a fixed hold (no
-       recovery jobs)
+     - Slots, commands and jobs as in "Recovery model" below. Without
+       commands a buffer passed to recovery is released after a fixed hold
 
 ``read_chain`` follows the read path timing of the slot store specification.
 Each step of the tool takes one ADC word, which is at the pins in cycle *p*.
@@ -1348,3 +1348,143 @@ gate ends at *m*, *m* + 1, *L* and *L* + 1, and twenty random wedges). All
 eleven pass with the 132-cell bursts and 128-word windows of
 ``dv/gen/servo.py``. The held stream of ``servo_model_full`` is released in
 cycle 3,900, so three of its eight frames are dropped.
+
+Recovery model
+--------------
+
+The recovery unit and the scheduler's recovery jobs are part of ``be_run``
+(``dv/model/src/be_sched.c``), written from the recovery and scheduler
+specifications and the interface description. You give the run a list of
+``RCMD`` writes, each with its cycle, slot, operation, ``SET_*`` bits and the
+slot's settings registers as they stand at the write. The run returns the
+outcome code of every command and one result per accepted re-decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function or tool
+     - Purpose
+   * - ``be_job_area``
+     - The buffer's parameter area after a command: every field whose
+       ``SET_*`` bit is set is taken from the settings, the others keep the
+       value of the previous command or of the line pass
+   * - ``be_job_request_offset``
+     - Cycles from the start *q* of an area rewrite to ``o_rjob_request``:
+       1 with no bit set, 3 for ``SET_FIR`` alone, 5 for word 0 alone and 7
+       for both
+   * - ``be_run`` with ``rec_cmd`` and ``rec_result``
+     - Handovers, commands, rewrites, job requests, dispatches, aborts,
+       completions, result records on the read stream and releases, cycle
+       by cycle
+   * - ``backend_run`` ``rec`` lines
+     - Commands in a run file, with ``expect_rec`` for the number of results,
+       the least number of dispatches and of aborts
+   * - ``read_chain --rec-jobs FILE PREFIX``
+     - Re-decodes a gate's kept samples for each line of ``FILE`` (``job
+       GATE SET_BITS ITER_LIMIT GLOBAL_LIMIT ERASE_MODE ERASE_START
+       ERASE_LENGTH G1 G2 TAPS``, the 32 taps as 96 hex digits with tap 0
+       of reader 0 lowest), prints ``rec job`` lines with the status,
+       iterations, global iterations, corrected bits and engine cycles, and
+       writes the 512 descrambled data words of a result with data to
+       ``PREFIX<N>.data``
+
+A handover in cycle *t* at the scheduler reaches the lowest empty slot in
+*t* + 1, and the slot is held from *t* + 2. A command is decided from the
+slot's state in its cycle: ``EMPTY``, then ``BUSY``, then ``CODE`` and then
+``OP``. An accepted release empties the slot, and the scheduler frees the
+buffer from the release in the next cycle. An accepted re-decode starts its
+area rewrite in the next cycle, or when the other slot's rewrite raises its
+request, the lower slot first. The scheduler keeps the request as a pending
+job while the buffer belongs to recovery. A pending job is dispatched to the
+lowest idle engine from the kept samples, with the job's area and with every
+global iteration granted, in a cycle with no force-end and no ready record
+whose deadline has not expired. In a cycle in which such a record waits, no
+engine is idle and none is aborting, the lowest engine on a job is aborted,
+its buffer returns to recovery with the job still pending, and the engine is
+busy until its ``o_abort_done``. A completion moves the slot to ``RESULT``
+two cycles later. Jobs are left out of the pool's busy count and of the
+engines' cycle counts.
+
+The job's status is ``OK`` when its last decoder run converged and ``ITER``
+otherwise, the iterations are summed over its runs and saturate at 255, and
+the global iterations are the runs less one. ``read_chain`` checks the CRC
+of a converged job, so a failing CRC gives ``CRC`` with data, and it counts
+the corrected bits against the first-pass signs of the line pass.
+
+Where the specifications leave a case open, the model takes the following
+reading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Start of a result record
+     - Only when no record is in the ring, no commit runs and no gate is
+       open (up to ``gate_last``, or up to the line end when that is not
+       given). This is at least as strict as the interface description
+   * - Two results waiting
+     - The earlier completion goes first, the lower slot on a tie
+   * - A normal commit started while a result is on the stream
+     - Its first beat waits until the result's status beat is queued
+   * - Settings written while a slot is in ``SETUP``
+     - Not modelled. The area takes the settings of the command's cycle
+   * - Corrected bits of a result without data
+     - Not stated. ``read_chain`` prints 0 and the tests do not compare it
+   * - A job on a sector of a ``backend_run`` file, which has stored LLRs
+       and no kept samples
+     - The engine decodes the slot LLRs without global iterations in place
+       of a dispatch from samples
+   * - A force-end in the cycle of a job abort
+     - The abort still takes place, because the specification names no
+       exception
+
+``make test-model_rec`` runs ``dv/tests/cases/backend/recovery.run``: two
+sectors at 3.3 dB fail to recovery, a command to the empty slot 1 is refused
+with ``EMPTY``, both slots are commanded in cycles 9,000 and 9,001 while
+twelve sectors arrive 1,500 cycles apart, and a repeated command and an
+``OP`` of 0 are refused with ``BUSY``. Both jobs are aborted once for a
+ready sector and run again, and both results leave after the last normal
+record. A release, a re-decode of the released slot (``EMPTY``) and a
+re-decode of slot 1 with no ``SET_*`` bit follow. The test fails unless the
+outcomes and the request cycles (9,006, 9,011 and 40,004) are those that the
+rules above give, no result is on the stream while a gate is open, and the
+run ends with three results, at least four dispatches and one abort. The run
+without commands of ``make test-model_be`` and of the scheduler replays
+gives the same output as before the recovery model.
+
+Recovery tests at the top
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/top/rec_env.sv`` holds the setup that the recovery tests share: the
+starved set, the starved sector, the record reader, commands and a copy of
+each slot's settings registers as the test writes them. After each accepted
+re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
+job since the handover, and each result record must then equal the model's
+job in status, LDPC iterations, global iterations and every data beat.
+``make test-rec_redecode`` compares its four results, ``make test-rec_b2b``
+its two results (one model job, because both held copies have the same
+samples and area) and ``make test-rec_reset`` the result after the reset.
+The corrected-bit count is printed and not compared, because it depends on
+the line pass's first-pass signs. The normal records of ``rec_b2b`` are
+checked against the written payload and for ``OK`` and gate order, not
+against the model.
+
+Erased-bit count
+~~~~~~~~~~~~~~~~
+
+``read_chain`` prints ``erase gate G tag T count N`` for every gate whose
+pad beat passed framing: the number of codeword bits ahead of the pad beat
+whose erasure flag is set on the beat that framing hands to the line
+detector, saturated at 32,767. A replaced sync candidate starts the count
+again, because the gate's beats restart with its first beat.
+
+``make test-rt_erase_stat`` reads a sector with a drop-out of 150 bits and an
+asperity of 60 bits inside its codeword and a clean sector, and compares
+each ``ERASE_STAT`` entry (``VALID``, tag, count) with ``read_chain`` on the
+same samples and rows. It checks ``ERASE_LEVEL``, ``ERASE_READY`` in
+``IRQ_STATUS``, a read of the empty FIFO, a write to ``ERASE_LEVEL``, that a
+gate falling inside the codeword makes no entry, that seventeen sectors
+without a read leave 16 entries in gate order and set ``ERASE_OVERFLOW``, and
+that reset empties the FIFO.
+
