@@ -268,3 +268,5 @@ cycles apart, and a read or write start follows a cycle with a valid code.
 The write-back port, the statistics FIFO, the write status FIFO and erasure
 FIFO inputs and the scheduler counters are driven by ``force`` in
 ``top_regs``, so that test does not check the erased-bit count.
+``make test-rt_erase_stat`` compares the count with the read chain model at
+the top level.

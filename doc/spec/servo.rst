@@ -384,3 +384,48 @@ Ports
      - Frames held by the FIFO
 
 Every output comes from a register.
+
+Verification
+------------
+
+``mk_servo_tb`` runs the generator's wedges through ``mk_servo`` and checks
+every frame against the values the generator wrote: track, sector, stamp,
+frame timing, the counters, and PES and QPES within 0.03 of the true offset.
+The ``test-servo_model_*`` cases compare every stream word with the servo
+model. The table gives the largest position error against the true offset
+in each ``mk_servo_tb`` case. The RTL stays within 0.001 of an exact
+floating-point DFT of the same samples in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - PES and QPES values
+     - Largest error
+   * - ``make test-servo_tracks``
+     - 16
+     - 0.0069
+   * - ``make test-servo_offsets``
+     - 16
+     - 0.0086
+   * - ``make test-servo_viterbi``
+     - 12
+     - 0.0066
+   * - ``make test-servo_missed``
+     - 6
+     - 0.0073
+   * - ``make test-servo_full``
+     - 10
+     - 0.0073
+   * - ``make test-servo_drift``
+     - 12
+     - 0.0115
+   * - ``make test-servo_reset``
+     - 10
+     - 0.0112
+   * - ``make test-servo_reset_edge``
+     - 12
+     - 0.0063
+   * - ``make test-servo_mark``
+     - 8
+     - 0.0085
