@@ -242,7 +242,8 @@ Verification
        written over APB, the broadcast of every row and its copy flag against a
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,
-       the statistics, write status and erasure FIFOs with overflow,
+       the statistics, write status and erasure FIFOs with overflow, an
+       erasure entry that meets the read of a full FIFO,
        the counters, the interrupt, an access held through reset, an access
        cut by reset, an access in the first cycle after reset, and a
        broadcast cut by reset

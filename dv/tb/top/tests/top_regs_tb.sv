@@ -558,14 +558,31 @@ module top_regs_tb;
       h.write_ok(16'h0024, 32'h0000_0000);
       h.write_ok(16'h0020, 32'h400);
       h.read_expect(16'h0020, 32'h0);
-      for (int i = 0; i < 16; i++) begin
+
+      // An entry that meets the read of a full FIFO is still dropped
+      fork
+        h.read_expect(16'h0080, {1'b1, entries[0]});
+        begin
+          repeat (2) @(posedge h.clk);
+          @(negedge h.clk);
+          force h.dut.u_regs.i_erase_valid = 1'b1;
+          force h.dut.u_regs.i_erase = 31'(next_random());
+          if (!h.dut.u_regs.u_erase.pop) h.fail("erasure push misses the cycle of the read");
+          @(negedge h.clk);
+          release h.dut.u_regs.i_erase_valid;
+          release h.dut.u_regs.i_erase;
+        end
+      join
+      h.read_expect(16'h0020, 32'h400);
+      h.write_ok(16'h0020, 32'h400);
+      for (int i = 1; i < 16; i++) begin
         h.read_expect(16'h0084, 32'(16 - i));
         h.read_expect(16'h0080, {1'b1, entries[i]});
       end
       h.read_expect(16'h0084, 32'd0);
       h.read_expect(16'h0080, 32'h0);
       h.read_expect(16'h0028, 32'h0);
-      h.note("erasure FIFO holds 16 entries, flags the 17th, raises ERASE_READY and pops on read");
+      h.note("erasure FIFO holds 16 entries, flags the 17th and one that meets a read, raises ERASE_READY and pops on read");
     end
 
     // Overrun and forced-end counters
