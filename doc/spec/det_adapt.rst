@@ -325,9 +325,14 @@ condition-dependent biases and first-order autoregressive noise (coefficient
 0.5), so the best first predictor tap is near 32 LSB. The decisions are the
 line detector's own. NumPy fits each condition's bias and predictor taps by
 least squares from the same samples and the sent bits. Two more sectors,
-drawn from their own generator, check reset. No bit-exact model of the
-adaptation is used by these tests. The tolerances were fixed before the
-first run.
+drawn from their own generator, check reset. Two last sectors, also from
+their own generator, check the weights: ideal target [1, 0, 0], white noise
+whose rms is 2.0, 2.5, 3.0 or 3.5 LSB of *y* depending on the last two
+transitions, frozen predictors and biases at their true values, and
+``MU_WEIGHT`` = 14. NumPy computes each condition's mean squared error over
+the sector's last 2,048 beats, and from it the reference weight 16,384 / *m*
+and offset 4 ln(*m* / *m*\ :sub:`min`). No bit-exact model of the adaptation
+is used by these tests. The tolerances were fixed before the first run.
 
 .. list-table::
    :header-rows: 1
@@ -344,8 +349,13 @@ first run.
        rows 12 to 21 in order, a sector with ``ADAPT_CTRL.DET`` clear
        changes nothing and writes nothing back, a reset in mid-sector leaves
        no capture and no write-back, and the next sector on the set loads
-       its rows although they came from the working copy
-     - Pass, 102 checks, 30 write-back rows
+       its rows although they came from the working copy. After 8,192
+       beats every weight is within 15% and every offset within 1.5 LSB of
+       the reference, the frozen predictors and biases are unchanged, the
+       rows written back carry the adapted weights and offsets, and the next
+       sector on the set, with ``WEIGHT_ADAPT`` clear, keeps them
+     - Pass, 169 checks, 50 write-back rows, largest weight difference
+       12.5%, largest offset difference 0.95 LSB
    * - ``make test-det_adapt_fit``
      - Every condition ends within 4 LSB (predictor taps) and 1.5 LSB (bias)
        of the fit

@@ -13,6 +13,12 @@ SIGMA = 3.0
 WEIGHT = 84
 ROW_BITS = 128
 
+# Weight sectors: ideal target, white noise whose rms in y LSBs depends on the last two transitions
+WEIGHT_SIGMA = (2.0, 2.5, 3.0, 3.5)
+WEIGHT_MU = 14
+WEIGHT_TAIL_BEATS = 2048
+ERROR_MAX = 511
+
 
 def parse():
     p = argparse.ArgumentParser(description=__doc__)
@@ -32,17 +38,17 @@ def pack_conditions(p, bias, weight, offset):
     return [(vector >> (ROW_BITS * r)) & mask for r in range(10)]
 
 
-def noise_samples(y, bits, first, count):
+def noise_samples(y, bits, first, count, g1=G1, g2=G2):
     """Condition, noise without bias and the three past noise samples of every eligible bit."""
     a = 2 * bits - 1
     rows = []
     for k in range(first + 4, first + count):
         b = bits[k - 4:k + 1]
         cond = 16 * b[0] + 8 * b[1] + 4 * b[2] + 2 * b[3] + b[4]
-        n0 = 4 * y[k] - (64 * a[k] + G1 * a[k - 1] + G2 * a[k - 2])
-        n1 = 4 * y[k - 1] - (64 * a[k - 1] + G1 * a[k - 2] + G2 * a[k - 3])
-        n2 = 4 * y[k - 2] - (64 * a[k - 2] + G1 * a[k - 3] + G2 * a[k - 4])
-        n3 = 4 * y[k - 3] - (64 * a[k - 3] + G1 * a[k - 4])
+        n0 = 4 * y[k] - (64 * a[k] + g1 * a[k - 1] + g2 * a[k - 2])
+        n1 = 4 * y[k - 1] - (64 * a[k - 1] + g1 * a[k - 2] + g2 * a[k - 3])
+        n2 = 4 * y[k - 2] - (64 * a[k - 2] + g1 * a[k - 3] + g2 * a[k - 4])
+        n3 = 4 * y[k - 3] - (64 * a[k - 3] + g1 * a[k - 4])
         rows.append((cond, n0, n1, n2, n3))
     return np.array(rows, dtype=float)
 
@@ -63,9 +69,15 @@ def main():
         dict(kind="cut", set=7, beats=256, work=1, adapt=1),
         dict(kind="after", set=7, beats=256, work=1, adapt=1),
     ]
+    # Weight adaptation with frozen predictors and biases, then a sector that keeps its live values
+    weighted = [
+        dict(kind="weights", set=9, beats=8192, work=0, adapt=1),
+        dict(kind="wkeep", set=9, beats=256, work=1, adapt=1),
+    ]
     base_bits = sum(s["beats"] for s in sectors) * LANES + 64
     extra_bits = sum(s["beats"] for s in extra) * LANES
-    sectors += extra
+    weighted_bits = sum(s["beats"] for s in weighted) * LANES
+    sectors += extra + weighted
 
     # Condition biases in y LSBs and AR(1) noise, the reset sectors from their own generator
     bias_true = np.round(2.0 * np.sin(np.arange(CONDITIONS) * 0.7)).astype(int)
@@ -83,10 +95,22 @@ def main():
             level = (64 * part_a[k] + G1 * part_a[k - 1] + G2 * part_a[k - 2]) / 4.0
             part_y[k] = int(np.clip(np.round(level + bias_true[cond] + w[k]), -128, 127))
         parts.append((part_bits, part_y))
+    source = np.random.default_rng(args.seed + 2)
+    part_bits = source.integers(0, 2, weighted_bits)
+    part_a = 2 * part_bits - 1
+    part_y = np.zeros(weighted_bits, dtype=int)
+    for k in range(4, weighted_bits):
+        cond = (16 * part_bits[k - 4] + 8 * part_bits[k - 3] + 4 * part_bits[k - 2]
+                + 2 * part_bits[k - 1] + part_bits[k])
+        sigma = WEIGHT_SIGMA[(part_bits[k] ^ part_bits[k - 1]) + 2 * (part_bits[k - 1] ^ part_bits[k - 2])]
+        level = 16.0 * part_a[k] + bias_true[cond] + sigma * source.standard_normal()
+        part_y[k] = int(np.clip(np.round(level), -128, 127))
+    parts.append((part_bits, part_y))
     bits = np.concatenate([p[0] for p in parts])
     y = np.concatenate([p[1] for p in parts])
 
     lines = []
+    weight_lines = []
     first = 64
     weight = [WEIGHT] * CONDITIONS
     offset = [0] * CONDITIONS
@@ -94,7 +118,27 @@ def main():
         count = (s["beats"] - 1) * LANES
         fit = np.zeros((CONDITIONS, 4))
         hits = np.zeros(CONDITIONS, dtype=int)
-        if s["kind"] == "adapt":
+        g1 = 0 if s["kind"] in ("weights", "wkeep") else G1
+        if s["kind"] in ("weights", "wkeep"):
+            # Predictors zero and biases at their true values, both frozen
+            p = [[0, 0, 0] for _ in range(CONDITIONS)]
+            bias = [int(v) for v in bias_true]
+            for c in range(CONDITIONS):
+                fit[c] = [bias[c]] + p[c]
+            if s["kind"] == "weights":
+                # Mean squared prediction error of each condition over the sector's last beats
+                tail = WEIGHT_TAIL_BEATS * LANES
+                samples = noise_samples(y, bits, first + count - tail, tail, g1=0, g2=0)
+                power = np.zeros(CONDITIONS)
+                for c in range(CONDITIONS):
+                    sel = samples[samples[:, 0] == c]
+                    hits[c] = len(sel)
+                    error = np.clip(sel[:, 1] - 4 * bias[c], -ERROR_MAX, ERROR_MAX)
+                    power[c] = np.mean(error ** 2)
+                for c in range(CONDITIONS):
+                    weight_lines.append("%d %.4f %.4f" % (c, 16384.0 / power[c],
+                                                          4.0 * np.log(power[c] / power.min())))
+        elif s["kind"] == "adapt":
             p = [[0, 0, 0] for _ in range(CONDITIONS)]
             bias = [0] * CONDITIONS
             samples = noise_samples(y, bits, first, count)
@@ -110,10 +154,12 @@ def main():
             for c in range(CONDITIONS):
                 fit[c] = [bias[c]] + p[c]
         rows = pack_conditions(p, bias, weight, offset)
-        target = int(rng.integers(0, 1 << 62)) << 16 | ((G2 & 0xFF) << 8) | (G1 & 0xFF)
+        target = int(rng.integers(0, 1 << 62)) << 16 | ((G2 & 0xFF) << 8) | (g1 & 0xFF)
         control = 13 | (13 << 4)
-        if s["kind"] in ("keep", "restore", "after"):
+        if s["kind"] in ("keep", "restore", "after", "weights", "wkeep"):
             control |= (1 << 8) | (1 << 9)
+        if s["kind"] == "weights":
+            control |= (WEIGHT_MU << 10) | (1 << 14)
         far = int(np.max(np.abs(fit[:, 1:]))) if s["kind"] == "adapt" else 0
         fields = [s["kind"], s["set"], first // LANES, s["beats"], s["work"], s["adapt"], far]
         fields += ["%032x" % v for v in rows] + ["%032x" % target, "%032x" % control]
@@ -126,6 +172,8 @@ def main():
     with open(args.out + "/sectors.txt", "w") as f:
         f.write("%d\n" % len(sectors))
         f.write("\n".join(lines) + "\n")
+    with open(args.out + "/weights.txt", "w") as f:
+        f.write("\n".join(weight_lines) + "\n")
     with open(args.out + "/beats.hex", "w") as f:
         for beat in range(first // LANES):
             word = 0

@@ -81,6 +81,7 @@ module mk_det_adapt
   logic signed [PRED_ACC_W-1:0] pred_acc_r[CONDS][TAPS];
   logic signed [BIAS_ACC_W-1:0] bias_acc_r[CONDS];
   logic [CONDS-1:0][WO_W-1:0] weight_offset_r;
+  logic reloaded_r;
   adapt_cond_t [CONDS-1:0] cond_use;
   det_cond_t [CONDS-1:0] load_cond;
   logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] final_rows;
@@ -90,11 +91,23 @@ module mk_det_adapt
   logic update;
   logic [3:0] shift_pred;
   logic [3:0] shift_bias;
+  logic [3:0] shift_weight;
+
+  // Power estimates, and their weights and offsets at a stop beat
+  logic [CONDS-1:0][POWER_W-1:0] power;
+  logic [CONDS-1:0][WEIGHT_W-1:0] load_weight;
+  logic mapped;
+  logic [CONDS-1:0][WEIGHT_W-1:0] mapped_weight;
+  logic [CONDS-1:0][OFFSET_W-1:0] mapped_offset;
+  logic map_weights_r;
+  logic [1:0] mapping_r;
+  logic [RECORD_W-1:0] close_record_r;
 
   // Gradients
   logic grad_valid;
   logic signed [CONDS-1:0][TAPS-1:0][DSUM_W-1:0] grad_pred;
   logic signed [CONDS-1:0][ESUM_W-1:0] grad_bias;
+  logic signed [CONDS-1:0][PSUM_W-1:0] grad_power;
 
   // Write-back and capture
   logic superseded_r;
@@ -105,6 +118,19 @@ module mk_det_adapt
   logic [ROW_INDEX_W-1:0] wb_index;
   logic cap_valid_r;
   logic [RECORD_W-1:0] cap_record_r;
+
+  // Replace the weight and offset fields of the packed condition rows
+  function automatic logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] with_weights(
+      input logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] rows,
+      input logic [CONDS-1:0][WEIGHT_W-1:0] weight, input logic [CONDS-1:0][OFFSET_W-1:0] offset);
+    det_cond_t [CONDS-1:0] conds;
+    conds = rows;
+    for (int c = 0; c < CONDS; c++) begin
+      conds[c].weight = weight[c];
+      conds[c].offset = offset[c];
+    end
+    return conds;
+  endfunction
 
   // Delay the line samples by the detector latency
   always_ff @(posedge i_clk) begin
@@ -210,8 +236,9 @@ module mk_det_adapt
   end
 
   // Load or adapt the predictor taps and biases of all conditions
-  assign shift_pred = 4'd15 - ctrl_r.mu_pred;
-  assign shift_bias = 4'd15 - ctrl_r.mu_bias;
+  assign shift_pred   = 4'd15 - ctrl_r.mu_pred;
+  assign shift_bias   = 4'd15 - ctrl_r.mu_bias;
+  assign shift_weight = 4'd15 - ctrl_r.mu_weight;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONDS; c++) begin
@@ -220,7 +247,6 @@ module mk_det_adapt
         pred_acc_r[c][1] <= {$signed(load_cond[c].p2), ADAPT_FRAC'(0)};
         pred_acc_r[c][2] <= {$signed(load_cond[c].p3), ADAPT_FRAC'(0)};
         bias_acc_r[c] <= {$signed(load_cond[c].bias), ADAPT_FRAC'(0)};
-        weight_offset_r[c] <= {load_cond[c].offset, load_cond[c].weight};
       end else if (update) begin
         if (!ctrl_r.freeze_pred) begin
           for (int j = 0; j < TAPS; j++) begin
@@ -234,6 +260,49 @@ module mk_det_adapt
     end
   end
 
+  // Keep the live weights and offsets, which a weight-adapting sector replaces at its capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reloaded_r <= 1'b0;
+    end else if (load && !keep) begin
+      reloaded_r <= 1'b1;
+    end else if (close) begin
+      reloaded_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CONDS; c++) begin
+      if (load && !keep) begin
+        weight_offset_r[c] <= {load_cond[c].offset, load_cond[c].weight};
+      end else if (mapped && map_weights_r && !reloaded_r) begin
+        weight_offset_r[c] <= {mapped_offset[c], mapped_weight[c]};
+      end
+    end
+  end
+
+  // Adapt the power estimates and map them to weights and offsets
+  always_comb begin
+    for (int c = 0; c < CONDS; c++) begin
+      load_weight[c] = load_cond[c].weight;
+    end
+  end
+
+  mk_det_adapt_weight u_weight (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (load && !keep),
+      .i_load_weight(load_weight),
+      .i_update     (update && ctrl_r.weight_adapt),
+      .i_grad       (grad_power),
+      .i_shift      (shift_weight),
+      .o_power      (power),
+      .i_close      (close),
+      .o_mapped     (mapped),
+      .o_weight     (mapped_weight),
+      .o_offset     (mapped_offset)
+  );
+
   // Present the values in use and pack them as rows 12 to 21
   always_comb begin
     det_cond_t [CONDS-1:0] conds;
@@ -242,6 +311,7 @@ module mk_det_adapt
         cond_use[c].p[j] = pred_acc_r[c][j][PRED_ACC_W-1-:TAP_W];
       end
       cond_use[c].bias = bias_acc_r[c][BIAS_ACC_W-1-:BIAS_W];
+      cond_use[c].power = power[c];
       conds[c].p1 = cond_use[c].p[0];
       conds[c].p2 = cond_use[c].p[1];
       conds[c].p3 = cond_use[c].p[2];
@@ -252,22 +322,24 @@ module mk_det_adapt
   end
 
   mk_det_adapt_grad u_grad (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_event     (i_det_valid),
-      .i_start     (i_det_start),
-      .i_stop      (i_det_stop),
-      .i_llr       (i_det_llr),
-      .i_y         (late_y),
-      .i_erase     (late_erase),
-      .i_g1        (g1_r),
-      .i_g2        (g2_r),
-      .i_cond      (cond_use),
-      .i_shift_pred(shift_pred),
-      .i_shift_bias(shift_bias),
-      .o_valid     (grad_valid),
-      .o_pred      (grad_pred),
-      .o_bias      (grad_bias)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event      (i_det_valid),
+      .i_start      (i_det_start),
+      .i_stop       (i_det_stop),
+      .i_llr        (i_det_llr),
+      .i_y          (late_y),
+      .i_erase      (late_erase),
+      .i_g1         (g1_r),
+      .i_g2         (g2_r),
+      .i_cond       (cond_use),
+      .i_shift_pred (shift_pred),
+      .i_shift_bias (shift_bias),
+      .i_shift_power(shift_weight),
+      .o_valid      (grad_valid),
+      .o_pred       (grad_pred),
+      .o_bias       (grad_bias),
+      .o_power      (grad_power)
   );
 
   // A later broadcast of the same set supersedes the sector's values
@@ -299,9 +371,25 @@ module mk_det_adapt
     end
   end
 
+  // Take the rows at the stop beat, and the mapped weights and offsets three cycles later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_weights_r <= 1'b0;
+      mapping_r <= '0;
+    end else begin
+      mapping_r <= {mapping_r[0], close};
+      if (close) begin
+        map_weights_r <= enable_r && ctrl_r.weight_adapt;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (close) begin
       wb_rows_r <= final_rows;
+      close_record_r <= live_record_r;
+    end else if (mapped && map_weights_r) begin
+      wb_rows_r <= with_weights(wb_rows_r, mapped_weight, mapped_offset);
     end
   end
 
@@ -314,7 +402,7 @@ module mk_det_adapt
     end
   end
 
-  assign o_wb_valid = |wb_pending_r;
+  assign o_wb_valid = |wb_pending_r && !(|mapping_r);
   assign o_wb_set   = wb_set_r;
   assign o_wb_row   = ZROW_IDX_W'(ZROW_DET) + ZROW_IDX_W'(wb_index);
   assign o_wb_data  = wb_rows_r[wb_index];
@@ -324,13 +412,13 @@ module mk_det_adapt
     if (!i_rst_n) begin
       cap_valid_r <= 1'b0;
     end else begin
-      cap_valid_r <= close;
+      cap_valid_r <= mapped;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (close) begin
-      cap_record_r <= live_record_r;
+    if (mapped) begin
+      cap_record_r <= close_record_r;
     end
   end
 

@@ -20,11 +20,13 @@ module mk_det_adapt_grad
     input adapt_cond_t [   CONDS-1:0]            i_cond,
     input logic        [         3:0]            i_shift_pred,
     input logic        [         3:0]            i_shift_bias,
+    input logic        [         3:0]            i_shift_power,
 
     // Rounded gradient sums of the beat seven events back
     output logic                                            o_valid,
     output logic signed [CONDS-1:0][  TAPS-1:0][DSUM_W-1:0] o_pred,
-    output logic signed [CONDS-1:0][ESUM_W-1:0]             o_bias
+    output logic signed [CONDS-1:0][ESUM_W-1:0]             o_bias,
+    output logic signed [CONDS-1:0][PSUM_W-1:0]             o_power
 );
 
   localparam int NOISE_W = LEVEL_W;
@@ -57,6 +59,7 @@ module mk_det_adapt_grad
   logic signed [NOISE_W-1:0] s3_noise_r[LANES][TAPS];
   logic signed [PRODUCT_W-1:0] s3_product_r[LANES][TAPS];
   logic [LANES-1:0] s3_eligible_r;
+  logic [LANES-1:0][POWER_W-1:0] s3_power_r;
 
   // Stage 4: prediction error
   logic s4_valid_r;
@@ -64,25 +67,37 @@ module mk_det_adapt_grad
   logic signed [ERROR_W-1:0] s4_error_r[LANES];
   logic signed [NOISE_W-1:0] s4_noise_r[LANES][TAPS];
   logic [LANES-1:0] s4_eligible_r;
+  logic [LANES-1:0][POWER_W-1:0] s4_power_r;
 
   // Stage 5: gradient products, zero for bits that do not adapt
   logic s5_valid_r;
   logic [LANES-1:0][COND_W-1:0] s5_cond_r;
   logic signed [GRAD_W-1:0] s5_grad_r[LANES][TAPS];
   logic signed [ERROR_W-1:0] s5_error_r[LANES];
+  logic signed [POWER_GRAD_W-1:0] s5_power_r[LANES];
 
   // Stages 6 and 7: sums per condition
   logic s6_valid_r;
   logic signed [DSUM_W-1:0] s6_pred_r[CONDS][TAPS][2];
   logic signed [ESUM_W-1:0] s6_bias_r[CONDS][2];
+  logic signed [PSUM_W-1:0] s6_power_r[CONDS][2];
   logic s7_valid_r;
   logic signed [CONDS-1:0][TAPS-1:0][DSUM_W-1:0] s7_pred_r;
   logic signed [CONDS-1:0][ESUM_W-1:0] s7_bias_r;
+  logic signed [CONDS-1:0][PSUM_W-1:0] s7_power_r;
 
   // Symbol of a decided bit times a tap
   function automatic logic signed [NOISE_W-1:0] times_symbol(logic bit_value,
                                                              logic signed [NOISE_W-1:0] tap);
     return bit_value ? tap : -tap;
+  endfunction
+
+  // Squared error less the power estimate in use
+  function automatic logic signed [POWER_GRAD_W-1:0] power_error(logic signed [ERROR_W-1:0] error,
+                                                                 logic [POWER_W-1:0] estimate);
+    logic [SQUARE_W-1:0] square;
+    square = SQUARE_W'(error * error);
+    return $signed({2'b00, square}) - $signed(POWER_GRAD_W'(estimate));
   endfunction
 
   // Stage 1, decide 1 on a negative LLR and clear the history at a start beat
@@ -166,6 +181,7 @@ module mk_det_adapt_grad
           s3_product_r[l][j] <= PRODUCT_W'($signed(cond.p[j])) * PRODUCT_W'(s2_noise_r[l][j]);
           s3_noise_r[l][j]   <= s2_noise_r[l][j];
         end
+        s3_power_r[l] <= cond.power;
       end
       s3_cond_r <= s2_cond_r;
       s3_eligible_r <= s2_eligible_r;
@@ -190,6 +206,7 @@ module mk_det_adapt_grad
         end
         s4_noise_r[l] <= s3_noise_r[l];
       end
+      s4_power_r <= s3_power_r;
       s4_cond_r <= s3_cond_r;
       s4_eligible_r <= s3_eligible_r;
     end
@@ -204,6 +221,9 @@ module mk_det_adapt_grad
               GRAD_W'(s4_error_r[l]) * GRAD_W'(s4_noise_r[l][j]) : '0;
         end
         s5_error_r[l] <= s4_eligible_r[l] ? s4_error_r[l] : '0;
+        s5_power_r[l] <= s4_eligible_r[l] ? POWER_GRAD_W'(power_error(
+            s4_error_r[l], s4_power_r[l]
+        )) : '0;
       end
       s5_cond_r <= s4_cond_r;
     end
@@ -215,6 +235,7 @@ module mk_det_adapt_grad
       for (int c = 0; c < CONDS; c++) begin
         for (int h = 0; h < 2; h++) begin
           logic signed [ESUM_W-1:0] bias_sum;
+          logic signed [PSUM_W-1:0] power_sum;
           bias_sum = '0;
           for (int l = HALF * h; l < HALF * (h + 1); l++) begin
             if (s5_cond_r[l] == COND_W'(c)) begin
@@ -222,6 +243,13 @@ module mk_det_adapt_grad
             end
           end
           s6_bias_r[c][h] <= bias_sum;
+          power_sum = '0;
+          for (int l = HALF * h; l < HALF * (h + 1); l++) begin
+            if (s5_cond_r[l] == COND_W'(c)) begin
+              power_sum = power_sum + PSUM_W'(s5_power_r[l]);
+            end
+          end
+          s6_power_r[c][h] <= power_sum;
           for (int j = 0; j < TAPS; j++) begin
             logic signed [DSUM_W-1:0] pred_sum;
             pred_sum = '0;
@@ -245,7 +273,8 @@ module mk_det_adapt_grad
           s7_pred_r[c][j] <= s6_pred_r[c][j][0] + s6_pred_r[c][j][1] +
               DSUM_W'(round_half(i_shift_pred));
         end
-        s7_bias_r[c] <= s6_bias_r[c][0] + s6_bias_r[c][1] + ESUM_W'(round_half(i_shift_bias));
+        s7_bias_r[c]  <= s6_bias_r[c][0] + s6_bias_r[c][1] + ESUM_W'(round_half(i_shift_bias));
+        s7_power_r[c] <= s6_power_r[c][0] + s6_power_r[c][1] + PSUM_W'(round_half(i_shift_power));
       end
     end
   end
@@ -274,5 +303,6 @@ module mk_det_adapt_grad
   assign o_valid = s7_valid_r;
   assign o_pred  = s7_pred_r;
   assign o_bias  = s7_bias_r;
+  assign o_power = s7_power_r;
 
 endmodule

@@ -32,6 +32,7 @@ rtl/det/mk_det_sched.sv
 rtl/det/mk_det.sv
 rtl/det/mk_det_adapt_pkg.sv
 rtl/det/mk_det_adapt_grad.sv
+rtl/det/mk_det_adapt_weight.sv
 rtl/det/mk_det_adapt.sv
 rtl/sched/mk_sched_pkg.sv
 rtl/sched/mk_sched_pick.sv

@@ -12,6 +12,8 @@ module mk_det_adapt_tb;
   localparam real PRED_TOLERANCE = 4.0;
   localparam real BIAS_TOLERANCE = 1.5;
   localparam int FAR_MIN = 10;
+  localparam real WEIGHT_TOLERANCE = 0.15;
+  localparam real OFFSET_TOLERANCE = 1.5;
 
   typedef struct {
     string kind;
@@ -69,6 +71,9 @@ module mk_det_adapt_tb;
   logic [LANES*EQ_W-1:0] beats[MAX_BEATS];
   int beat_count;
   wb_t wbs[$];
+  real weight_ref[CONDS];
+  real offset_ref[CONDS];
+  int weight_refs;
   logic [ROWS-1:0][ZROW_W-1:0] caps[int];
   int last_sector = -1;
   int errors = 0;
@@ -161,8 +166,17 @@ module mk_det_adapt_tb;
     if (fd == 0) $fatal(1, "mk_det_adapt_tb: cannot open %s/sectors.txt", path);
     void'($fscanf(fd, "%d", sector_count));
     for (int i = 0; i < sector_count; i++) begin
-      void'($fscanf(fd, "%s %d %d %d %d %d %d", sectors[i].kind, sectors[i].set, sectors[i].first,
-                    sectors[i].beats, sectors[i].work, sectors[i].adapt, sectors[i].far));
+      void'($fscanf(
+          fd,
+          "%s %d %d %d %d %d %d",
+          sectors[i].kind,
+          sectors[i].set,
+          sectors[i].first,
+          sectors[i].beats,
+          sectors[i].work,
+          sectors[i].adapt,
+          sectors[i].far
+      ));
       for (int k = 0; k < ROWS; k++) void'($fscanf(fd, "%h", sectors[i].rows[k]));
       void'($fscanf(fd, "%h %h", sectors[i].target, sectors[i].control));
       for (int c = 0; c < CONDS; c++) begin
@@ -171,10 +185,29 @@ module mk_det_adapt_tb;
       for (int c = 0; c < CONDS; c++) void'($fscanf(fd, "%d", sectors[i].hits[c]));
     end
     $fclose(fd);
+    fd = $fopen({path, "/weights.txt"}, "r");
+    if (fd == 0) $fatal(1, "mk_det_adapt_tb: cannot open %s/weights.txt", path);
+    weight_refs = 0;
+    while (!$feof(
+        fd
+    )) begin
+      int  c;
+      real w;
+      real o;
+      if ($fscanf(fd, "%d %f %f", c, w, o) == 3) begin
+        if (c < 0 || c >= CONDS) $fatal(1, "mk_det_adapt_tb: bad condition %0d in weights.txt", c);
+        weight_ref[c] = w;
+        offset_ref[c] = o;
+        weight_refs++;
+      end
+    end
+    $fclose(fd);
     fd = $fopen({path, "/beats.hex"}, "r");
     if (fd == 0) $fatal(1, "mk_det_adapt_tb: cannot open %s/beats.hex", path);
     beat_count = 0;
-    while (!$feof(fd) && beat_count < MAX_BEATS) begin
+    while (!$feof(
+        fd
+    ) && beat_count < MAX_BEATS) begin
       if ($fscanf(fd, "%h", beats[beat_count]) == 1) beat_count++;
     end
     $fclose(fd);
@@ -186,15 +219,15 @@ module mk_det_adapt_tb;
     for (int k = 0; k < ROWS + 2; k++) begin
       @(negedge clk);
       zrow.valid = 1'b1;
-      zrow.set = SET_W'(sectors[s].set);
-      zrow_work = 1'b0;
+      zrow.set   = SET_W'(sectors[s].set);
+      zrow_work  = 1'b0;
       if (k == 0) begin
         zrow.index = ZROW_IDX_W'(ZROW_TARGET);
         zrow.data  = sectors[s].target;
       end else if (k <= ROWS) begin
         zrow.index = ZROW_IDX_W'(ZROW_DET + k - 1);
-        zrow.data = sectors[s].rows[k-1];
-        zrow_work = 1'(sectors[s].work);
+        zrow.data  = sectors[s].rows[k-1];
+        zrow_work  = 1'(sectors[s].work);
       end else begin
         zrow.index = ZROW_IDX_W'(ZROW_DET_ADAPT);
         zrow.data  = sectors[s].control;
@@ -224,7 +257,9 @@ module mk_det_adapt_tb;
         $display("mk_det_adapt_tb: reset in sector %0d at beat %0d", s, b);
         return;
       end
-      while ($urandom_range(0, 9) == 0) begin
+      while ($urandom_range(
+          0, 9
+      ) == 0) begin
         @(negedge clk);
         in_valid = 1'b0;
       end
@@ -273,8 +308,8 @@ module mk_det_adapt_tb;
         check(wbs[i].row == ZROW_IDX_W'(ZROW_DET + seen), $sformatf(
               "sector %0d write-back row %0d out of order", s, wbs[i].row));
         if (seen < ROWS) begin
-          check(wbs[i].data == want[seen], $sformatf("sector %0d write-back row %0d data", s,
-                                                      wbs[i].row));
+          check(wbs[i].data == want[seen], $sformatf(
+                "sector %0d write-back row %0d data", s, wbs[i].row));
         end
         seen++;
       end
@@ -292,9 +327,9 @@ module mk_det_adapt_tb;
   function automatic void check_fit(int s, det_cond_t [CONDS-1:0] conds);
     real worst_pred = 0.0;
     real worst_bias = 0.0;
-    int used = 0;
-    check(sectors[s].far >= FAR_MIN, $sformatf("sector %0d fit only %0d LSB from the start", s,
-                                               sectors[s].far));
+    int  used = 0;
+    check(sectors[s].far >= FAR_MIN, $sformatf(
+          "sector %0d fit only %0d LSB from the start", s, sectors[s].far));
     for (int c = 0; c < CONDS; c++) begin
       det_cond_t one;
       int value[4];
@@ -314,16 +349,55 @@ module mk_det_adapt_tb;
         if (f > 0 && d > worst_pred) worst_pred = d;
       end
       if ($test$plusargs("show_fit")) begin
-        $display("mk_det_adapt_tb: condition %2d bias %3d (%6.2f) p %4d %4d %4d (%6.2f %6.2f %6.2f)",
-                 c, value[0], sectors[s].fit[c][0], value[1], value[2], value[3],
-                 sectors[s].fit[c][1], sectors[s].fit[c][2], sectors[s].fit[c][3]);
+        $display(
+            "mk_det_adapt_tb: condition %2d bias %3d (%6.2f) p %4d %4d %4d (%6.2f %6.2f %6.2f)", c,
+            value[0], sectors[s].fit[c][0], value[1], value[2], value[3], sectors[s].fit[c][1],
+            sectors[s].fit[c][2], sectors[s].fit[c][3]);
       end
     end
-    $display("mk_det_adapt_tb: sector %0d, %0d conditions, largest predictor difference %.2f LSB, largest bias difference %.2f LSB",
-             s, used, worst_pred, worst_bias);
+    $display(
+        "mk_det_adapt_tb: sector %0d, %0d conditions, largest predictor difference %.2f LSB, largest bias difference %.2f LSB",
+        s, used, worst_pred, worst_bias);
     check(used == CONDS, $sformatf("sector %0d has %0d conditions with enough bits", s, used));
     check(worst_pred <= PRED_TOLERANCE, $sformatf("sector %0d predictors off the fit", s));
     check(worst_bias <= BIAS_TOLERANCE, $sformatf("sector %0d biases off the fit", s));
+  endfunction
+
+  // Compare adapted weights and offsets with those of the mean squared error in the sector's tail,
+  // with the predictors and biases held at their loaded values
+  function automatic void check_weights(int s, det_cond_t [CONDS-1:0] conds,
+                                        logic [ROWS-1:0][ZROW_W-1:0] loaded);
+    det_cond_t [CONDS-1:0] start;
+    real worst_weight = 0.0;
+    real worst_offset = 0.0;
+    int held = 0;
+    start = loaded;
+    check(weight_refs == CONDS, $sformatf("weights.txt holds %0d conditions", weight_refs));
+    for (int c = 0; c < CONDS; c++) begin
+      det_cond_t one;
+      real d;
+      one = conds[c];
+      if (one.p1 == start[c].p1 && one.p2 == start[c].p2 && one.p3 == start[c].p3
+          && one.bias == start[c].bias) begin
+        held++;
+      end
+      d = (real'(one.weight) - weight_ref[c]) / weight_ref[c];
+      if (d < 0) d = -d;
+      if (d > worst_weight) worst_weight = d;
+      d = real'(one.offset) - offset_ref[c];
+      if (d < 0) d = -d;
+      if (d > worst_offset) worst_offset = d;
+      if ($test$plusargs("show_fit")) begin
+        $display("mk_det_adapt_tb: condition %2d weight %3d (%7.2f) offset %2d (%5.2f)", c,
+                 one.weight, weight_ref[c], one.offset, offset_ref[c]);
+      end
+    end
+    $display(
+        "mk_det_adapt_tb: sector %0d, largest weight difference %.1f%%, largest offset difference %.2f LSB",
+        s, 100.0 * worst_weight, worst_offset);
+    check(held == CONDS, $sformatf("sector %0d changed frozen predictors or biases", s));
+    check(worst_weight <= WEIGHT_TOLERANCE, $sformatf("sector %0d weights off the reference", s));
+    check(worst_offset <= OFFSET_TOLERANCE, $sformatf("sector %0d offsets off the reference", s));
   endfunction
 
   // Check that every condition's predictors end at most half as far from the fit as they began
@@ -349,8 +423,8 @@ module mk_det_adapt_tb;
       end
       if (end_far > 0.5 * start_far) slow++;
     end
-    $display("mk_det_adapt_tb: sector %0d, %0d conditions ended more than halfway from the fit",
-             s, slow);
+    $display("mk_det_adapt_tb: sector %0d, %0d conditions ended more than halfway from the fit", s,
+             slow);
     check(slow == 0, $sformatf("sector %0d predictors did not move toward the fit", s));
   endfunction
 
@@ -384,6 +458,14 @@ module mk_det_adapt_tb;
       case (sectors[s].kind)
         "adapt": begin
           check_fit(s, caps[s]);
+        end
+        "weights": begin
+          check_weights(s, caps[s], want);
+          check_rows(s, caps[s]);
+        end
+        "wkeep": begin
+          check(caps[s] == caps[s-1], $sformatf("sector %0d did not keep the live weights", s));
+          check_rows(s, caps[s-1]);
         end
         "keep": begin
           check_none(s - 1);
