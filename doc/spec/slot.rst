@@ -305,16 +305,17 @@ The area receives the equalizer capture of the sector's own gate and the
 detector adaptation capture of the sector. The equalizer presents its
 capture two cycles after the cycle in which its input beat that carries the
 gate's close marker is presented (see the equalizer specification, Loading
-and write-back), and it holds the capture until its next close. The
-detector adaptation presents its capture in cycle *e* + 3 and holds it until
-its next capture.
+and write-back). The read path writes every equalizer capture into a store
+of one entry per record (``mk_ram_1r1w``), because a later gate can close at
+the equalizer before this sector's line end. The capture must be presented
+before cycle *e*. The store is read at the line end, and words 0 to 2 of the
+area (the target taps and the FIR taps) are written from its output in
+cycles *e* + 1 to *e* + 3.
 
-Word 0 of the area holds the target taps, words 1 and 2 hold the FIR taps,
-and words 3 to 7 hold the conditions. The area writer takes the taps from the
-equalizer's capture outputs in cycles *e* + 1 to *e* + 3. The gate must
-therefore close at the equalizer before cycle *e* + 1, and no later read gate
-may close there before cycle *e* + 3. The conditions are taken from the
-detector adaptation's capture in cycles *e* + 4 to *e* + 8. The read path
-checks the record of each capture with an assertion when the first word that
-uses it is written. The gate energy of the sector reaches the back end
-with the equalizer's energy report and is read only at commit.
+The detector adaptation presents its capture in cycle *e* + 3 and holds it
+until its next capture. Words 3 to 7 of the area hold the conditions, and the
+area writer takes them from the detector adaptation's capture outputs in
+cycles *e* + 4 to *e* + 8. The read path checks the record of each capture
+with an assertion while the words that use it are written. The gate energy
+of the sector reaches the back end with the equalizer's energy report and is
+read only at commit.

@@ -32,6 +32,7 @@ module mk_read_area
     input det_param_t                            i_det_param,
 
     // Adapted captures
+    input logic i_eq_cap_valid,
     input logic [RECORD_W-1:0] i_eq_cap_record,
     input logic [READERS-1:0][mk_eq_pkg::TAPS-1:0][mk_eq_pkg::TAP_W-1:0] i_eq_cap_taps,
     input logic [mk_eq_pkg::TARGET_W-1:0] i_eq_cap_g1,
@@ -41,6 +42,7 @@ module mk_read_area
 
     // Line end and the scheduler's area request
     input logic             i_line_end,
+    input logic [REC_W-1:0] i_line_end_record,
     input logic             i_param_valid,
     input logic [REC_W-1:0] i_param_record,
     input logic [BUF_W-1:0] i_param_buffer,
@@ -59,6 +61,18 @@ module mk_read_area
   localparam int TAPS = 16;
   localparam int TAP_W = 12;
   localparam int CAPTURE_DEPTH = 4;
+  localparam int FIRST_COND_WORD = 3;
+  localparam int TARGET_W = mk_eq_pkg::TARGET_W;
+  localparam int EQ_TAPS_W = READERS * TAPS * TAP_W;
+  localparam int EQ_CAP_W = RECORD_W + 2 * TARGET_W + EQ_TAPS_W;
+
+  // Equalizer captures kept per record until the record's line end
+  logic [EQ_CAP_W-1:0] eq_cap_in;
+  logic [EQ_CAP_W-1:0] eq_cap_out;
+  logic [RECORD_W-1:0] eq_cap_record;
+  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] eq_cap_taps;
+  logic [TARGET_W-1:0] eq_cap_g1;
+  logic [TARGET_W-1:0] eq_cap_g2;
 
   // Values of the sector in framing, and their captures
   logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] sector_taps_r;
@@ -130,6 +144,25 @@ module mk_read_area
       .o_data (capture),
       .o_level(capture_level)
   );
+
+  // Keep every gate's equalizer capture by record, because a later gate can close at the
+  // equalizer before this sector's line end
+  assign eq_cap_in = {i_eq_cap_record, i_eq_cap_g2, i_eq_cap_g1, i_eq_cap_taps};
+
+  mk_ram_1r1w #(
+      .WIDTH(EQ_CAP_W),
+      .DEPTH(RECORDS)
+  ) u_eq_captures (
+      .i_clk  (i_clk),
+      .i_we   (i_eq_cap_valid),
+      .i_waddr(REC_W'(i_eq_cap_record)),
+      .i_wdata(eq_cap_in),
+      .i_re   (i_line_end),
+      .i_raddr(i_line_end_record),
+      .o_rdata(eq_cap_out)
+  );
+
+  assign {eq_cap_record, eq_cap_g2, eq_cap_g1, eq_cap_taps} = eq_cap_out;
 
   // Keep each record's back-end fields from its gate's broadcast
   mk_zone_hold #(
@@ -208,10 +241,10 @@ module mk_read_area
 
     // Take the adapted values the equalizer and the detector adaptation captured for the sector
     for (int r = 0; r < READERS; r++) begin
-      area_image.taps[r] = i_eq_cap_taps[r];
+      area_image.taps[r] = eq_cap_taps[r];
     end
-    area_image.g1   = i_eq_cap_g1;
-    area_image.g2   = i_eq_cap_g2;
+    area_image.g1   = eq_cap_g1;
+    area_image.g2   = eq_cap_g2;
     area_image.cond = i_det_cap_rows;
   end
 
@@ -236,13 +269,16 @@ module mk_read_area
 
 `ifndef SYNTHESIS
   // Check that both adapted captures belong to the sector whose parameter area is written. The
-  // equalizer's capture comes at its gate's close, so the gate must close before the line end.
+  // equalizer's capture comes at its gate's close, so the gate must close before the line end,
+  // and the detector's capture is complete by the first condition word.
   a_eq_capture_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_param_valid |-> i_eq_cap_record == RECORD_W'(i_param_record));
+      o_area_valid && o_area_word <= AREA_ADDR_W'(FIRST_COND_WORD - 1)
+      |-> eq_cap_record == RECORD_W'(o_area_record));
   a_det_capture_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_param_valid |-> i_det_cap_record == RECORD_W'(i_param_record));
+      o_area_valid && o_area_word >= AREA_ADDR_W'(FIRST_COND_WORD)
+      |-> i_det_cap_record == RECORD_W'(o_area_record));
 
   // Check that the capture queue never overflows and meets every line end
   a_capture_room :

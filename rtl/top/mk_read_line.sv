@@ -35,6 +35,7 @@ module mk_read_line
     output logic [RECORD_W-1:0] o_energy_record,
 
     // Adapted captures
+    output logic o_eq_cap_valid,
     output logic [RECORD_W-1:0] o_eq_cap_record,
     output logic [READERS-1:0][mk_eq_pkg::TAPS-1:0][mk_eq_pkg::TAP_W-1:0] o_eq_cap_taps,
     output logic [mk_eq_pkg::TARGET_W-1:0] o_eq_cap_g1,
@@ -97,7 +98,6 @@ module mk_read_line
   logic [SET_W-1:0] da_wb_set;
   logic [ZROW_IDX_W-1:0] da_wb_row;
   logic [ZROW_W-1:0] da_wb_data;
-  logic eq_cap_valid;
   logic [SET_W-1:0] eq_cap_set;
   logic da_cap_valid;
 
@@ -182,7 +182,7 @@ module mk_read_line
       .o_wb_set       (eq_wb_set),
       .o_wb_row       (eq_wb_row),
       .o_wb_data      (eq_wb_data),
-      .o_cap_valid    (eq_cap_valid),
+      .o_cap_valid    (o_eq_cap_valid),
       .o_cap_record   (o_eq_cap_record),
       .o_cap_set      (eq_cap_set),
       .o_cap_taps     (o_eq_cap_taps),
@@ -345,7 +345,7 @@ module mk_read_line
   // Keep status outputs that only statistics will use
   logic unused_status;
   assign unused_status = ^{itr_start_lane, itr_stop_lane, eq_bits, energy_tag, frame_tag, frame_done,
-                           cond_mark, eq_cap_valid, eq_cap_set, da_cap_valid, det_set, target_set,
+                           cond_mark, eq_cap_set, da_cap_valid, det_set, target_set,
                            format_set, fir_set};
 
 endmodule

@@ -110,6 +110,7 @@ module mk_read_path
   logic energy_valid;
   logic [15:0] energy;
   logic [RECORD_W-1:0] energy_record;
+  logic eq_cap_valid;
   logic [RECORD_W-1:0] eq_cap_record;
   logic [READERS-1:0][mk_eq_pkg::TAPS-1:0][mk_eq_pkg::TAP_W-1:0] eq_cap_taps;
   logic [mk_eq_pkg::TARGET_W-1:0] eq_cap_g1;
@@ -252,6 +253,7 @@ module mk_read_path
       .o_energy_valid(energy_valid),
       .o_energy(energy),
       .o_energy_record(energy_record),
+      .o_eq_cap_valid(eq_cap_valid),
       .o_eq_cap_record(eq_cap_record),
       .o_eq_cap_taps(eq_cap_taps),
       .o_eq_cap_g1(eq_cap_g1),
@@ -346,6 +348,7 @@ module mk_read_path
       .i_fir_rows(fir_rows),
       .i_target_row(target_row),
       .i_det_param(det_param),
+      .i_eq_cap_valid(eq_cap_valid),
       .i_eq_cap_record(eq_cap_record),
       .i_eq_cap_taps(eq_cap_taps),
       .i_eq_cap_g1(eq_cap_g1),
@@ -353,6 +356,7 @@ module mk_read_path
       .i_det_cap_record(da_cap_record),
       .i_det_cap_rows(da_cap_rows),
       .i_line_end(line_end),
+      .i_line_end_record(llr_record),
       .i_param_valid(param_valid),
       .i_param_record(param_record),
       .i_param_buffer(param_buffer),
