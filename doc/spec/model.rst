@@ -1061,26 +1061,36 @@ reading.
      - Re-arms the deadline and the global fields but adds no budget
    * - Commit timing under backpressure
      - Not stated. The queue of four beats above stands for it
-   * - Cycles from the read path to ``i_sync`` and ``i_line_end``
-     - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
-       and 200 to the stop beat, and ``--delays`` changes them
-   * - Slot phase of the line detector at the top level
-     - Not stated. ``read_chain`` places the first codeword beat of the run
-       at phase 0 of a four-slot segment, and ``--det-phase`` changes it
    * - Recovery
      - A buffer passed to recovery comes back after a fixed hold (no
        recovery jobs)
 
-Because the last three readings are estimates, ``read_chain`` gives exact
-values for a sector's engine runs (status, iterations, global iterations,
-cycles) only when its first-pass LLRs match, and the cycles of the back end
-to within the unstated latencies.
+``read_chain`` follows the read path timing of the slot store specification.
+Each step of the tool takes one ADC word, which is at the pins in cycle *p*.
+The conditioned word enters timing recovery in *p* + 11, the timing recovery
+output register holds the step's beat in *p* + 12, and a codeword beat or a
+framing event of the step leaves framing in *p* + 23. The scheduler sees the
+sync, no-sync and truncation events in that cycle, and the line end 129
+cycles after framing presents the stop beat (the closing stop beat of a
+truncation included). The line detector places the beat that framing
+presents in cycle *c* at slot *c* − *R* − 1, where *R* is the cycle in which
+reset rises, with a hole for every cycle without a beat. Zone row 0 reaches
+timing recovery with the gate's first word at conditioning.
+
+The tool needs *R* relative to the words. ``--reset-lead CYCLES`` says that
+word 0 is at the pins CYCLES cycles after the reset rise (0 by default). The
+tool then runs conditioning on the zero words that the pins carry after
+reset, and lets timing recovery leave reset in the step whose word is at its
+input in cycle *R*. The tests give the lead that they played: a run of
+``rt_model_env`` starts its first word ``+run_lead`` cycles after reset, and a
+single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, equalizer and detector adaptation
-(it assumes ``ADAPT_CTRL`` at its reset value), thermal-asperity and drop-out
-flags (every erasure flag is zero, as in conditioning today), recovery jobs,
-SM2 and a gap after SM1.
+be checked with it yet: a second reader, recovery jobs, SM2 and a gap after
+SM1, software writes of a zone set during the run, ``RESTORE``, and detector
+adaptation over a truncated sector (the tool fails on it). Conditioning's
+asperity and drop-out flags are modeled, and so is adaptation (see
+`Adaptation in the read chain`_).
 
 Engine vectors
 ~~~~~~~~~~~~~~
@@ -1178,6 +1188,19 @@ detector output beat with the samples and erasure flags of the same beat.
 The errors of beat *r* are computed after beat *r* + 1's action, as the
 specification states.
 
+The detector model also adapts the weights and offsets. It keeps a power
+estimate per condition with eight fraction bits, started at a load from the
+reciprocal table read from the loaded weight, and adds the rounded sum of
+*e*\ :sup:`2` − *m* at the predictors' update instants when ``WEIGHT_ADAPT``
+and ``ADAPT_CTRL.DET`` were set at the load. At the stop beat the capture
+maps every estimate through the constant tables of the specification to a
+weight and a level, and takes each offset from its level against the
+smallest of the 32. It keeps live weights and offsets beside the working
+values: a load sets them from the rows, keeping the live values keeps them,
+and the capture of a weight-adapting sector replaces them. A capture without
+weight adaptation carries the live ones. The model works on beats, so it
+updates the live weights at the stop beat rather than three cycles later.
+
 .. list-table:: Readings where the specifications leave a case open
    :header-rows: 1
 
@@ -1189,10 +1212,6 @@ specification states.
    * - Cycle of the equalizer's FIR event
      - The cycle after the input beat that completes the window, so
        ``o_cap_valid`` comes two cycles after input beat *c*
-   * - Weights and offsets captured by a detector sector that keeps live
-       values
-     - Those of the sector's own rows. The tests keep them equal on both
-       copies of a set
    * - Detector output against its input beat at ``mk_det_adapt``
      - 129 cycles after the input beat
    * - Decisions and samples before a gate's first load
@@ -1209,10 +1228,14 @@ adaptation off, target limits, a working copy of another set with
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back
-row. Its nine sectors cover flat predictors, keep-live back to back,
+row, each capture in the cycle three after its stop beat leaves the detector.
+Its nine sectors cover flat predictors, keep-live back to back,
 restore, freeze, adaptation off, a working copy of another set with
 ``i_adapt`` dropped after the load, erasure bursts, fast steps and a restart
-by a better sync match, which always loads.
+by a better sync match, which always loads. With a third argument
+``weights`` every sector also sets ``WEIGHT_ADAPT``, with ``MU_WEIGHT`` 15
+and 14 in turn, so the same plan covers weight adaptation with keep-live,
+restore, freeze of the other fields, adaptation off and a restart.
 
 The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and
@@ -1220,10 +1243,63 @@ target limits on real values, with no rounding shift, floor or saturation.
 ``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
 and prints the final values of every gate from both paths, for information only. The detector
 adaptation has its double-precision path in
-``dv/model/src/det_adapt_double.c``, on real predictor taps and biases with
-no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
-the fixed-point values in the same way. Neither path is used by an accuracy
+``dv/model/src/det_adapt_double.c``, on real predictor taps, biases and power
+estimates with no rounding, floor or error clamp. Its weights are
+16,384 / *m* and its offsets 8 ln(σ / σ\ :sub:`min`) with σ\ :sup:`2` = *m*,
+clamped to the field ranges, and ``det_adapt_vectors`` prints it beside the
+fixed-point values in the same way. Neither path is used by an accuracy
 measurement yet.
+
+Adaptation in the read chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--adapt ADAPT_CTRL FROM_GATE`` the read chain runs both adaptive units.
+``ADAPT_CTRL`` applies to the gates from ``FROM_GATE`` on and is 0 before, so
+a test can leave the first gate after reset unadapted, whose equalizer history
+is unknown. The tool fails when an equalizer capture that reaches an area or
+a write-back depends on unknown state.
+
+The tool keeps the working copy and the software-write marks of rows 4 to 7
+and 12 to 21 of every set, as the interface description states them. Reset
+marks every adaptive row, so the first gate on a set sends and loads its
+programmed copy, which also enters the working copy. Each gate's broadcast
+takes every other adaptive row from the working copy with its copy flag, and
+the equalizer model (``front_eq_row_from``) and the detector adaptation model
+(``dadapt_row``, ``dadapt_mark``) decide from the flags whether the gate keeps
+the live values. The line detector runs each sector with the detector rows and
+the target row of its own broadcast. The equalizer's capture at the gate's
+close gives the area's taps and target, and the detector adaptation's capture
+at the stop beat gives the area's predictors, biases, weights and offsets, so
+a global iteration runs on the sector's own values even when the next gate
+selected another set.
+
+A write-back row lands in the working copy when it reaches the registers
+before the next broadcast of its rows, and it is dropped when a broadcast of
+the same set comes first, because the unit has then seen the later gate. The
+tool prints every row that lands as ``wb GATE SET ROW HEX`` after the gate
+lines, under the gate that wrote it.
+
+.. list-table:: Cycles of the adaptation events in the read chain
+   :header-rows: 1
+
+   * - Event
+     - Cycle in the tool
+   * - Row *k* of the broadcast of a gate that rises in cycle *t*
+     - *t* + 2 + *k*, as the interface description states
+   * - Equalizer capture, from the input beat that carries the close marker
+       in cycle *c*
+     - *c* + 2, and write-back row 4 + *k* in *c* + 3 + *k*
+   * - Detector adaptation capture, from the line end *e*
+     - *e* + 3, and write-back row 12 + *k* in *e* + 3 + *k*
+
+The capture cycles are the specified ones. The specifications give no cycle
+for the write-back rows at the registers beyond the first detector row (no
+earlier than *e* + 3), so the tool takes one row per cycle after the
+capture. This matters only when a write-back and the next broadcast of its
+set come within a few cycles of each other. In
+back-to-back reading on one set the next gate keeps the live values either
+way, and only the working copy between the two gates differs, which the tests
+do not read.
 
 Servo model
 -----------

@@ -28,6 +28,26 @@ module rt_model_env;
 
   string model_dir = "";
   sector_t sectors[$];
+
+  // Cycle of the last reset rise and of the last read gate rise, for the model's read path timing
+  longint reset_cycle = 0;
+  longint read_rise_cycle = 0;
+  logic reset_seen = 1'b0;
+  logic read_seen = 1'b0;
+
+  // ADAPT_CTRL as software last wrote it
+  localparam logic [APB_ADDR_W-1:0] ADAPT_CTRL = 16'h0048;
+  logic [31:0] adapt_ctrl = '0;
+
+  always @(negedge h.clk) begin
+    if (h.rst_n !== 1'b1) adapt_ctrl = '0;
+    else if (h.psel && h.penable && h.pready && h.pwrite && !h.pslverr && h.paddr == ADAPT_CTRL)
+      adapt_ctrl = h.pwdata;
+    if (h.rst_n === 1'b1 && reset_seen !== 1'b1) reset_cycle = h.cycle;
+    if (h.rd_gate === 1'b1 && read_seen !== 1'b1) read_rise_cycle = h.cycle;
+    reset_seen = h.rst_n;
+    read_seen  = h.rd_gate;
+  end
   logic [DATA_W-1:0] payload[$];
   int rows_written = 0;
 
@@ -132,8 +152,10 @@ module rt_model_env;
     h.note($sformatf("model: run %s with %0d sectors loaded", dir, sectors.size()));
   endtask
 
-  // Queue the run's words and drive a read gate over every sector
+  // Queue the run's words and drive a read gate over every sector. Word 0 reaches the pins
+  // +run_lead cycles after reset rises, the lead that the model was run with.
   task automatic play_run();
+    int run_lead;
     int fd;
     string line;
     logic [63:0] word;
@@ -159,7 +181,13 @@ module rt_model_env;
       words.push_back(adc);
     end
     $fclose(fd);
-    h.note($sformatf("model: %0d ADC words queued", words.size()));
+    if (!$value$plusargs("run_lead=%d", run_lead)) h.fail("missing +run_lead=<cycles>");
+    if (h.cycle >= reset_cycle + run_lead)
+      h.fail($sformatf("model: the run should start %0d cycles after reset, it is %0d already",
+                       run_lead, h.cycle - reset_cycle));
+    while (h.cycle < reset_cycle + run_lead - 1) @(negedge h.clk);
+    h.note($sformatf("model: %0d ADC words queued, word 0 at the pins %0d cycles after reset",
+                     words.size(), run_lead));
 
     foreach (words[i]) h.adc_words.push_back(words[i]);
     edges = 0;
@@ -265,9 +293,16 @@ module rt_model_env;
     int gate;
     logic [15:0] model_tag;
     sector_t expected;
+    longint lead;
 
     if (rt.played_name != name || rt.played_tag != tag || rt.played_pair) begin
       h.note($sformatf("model: status of %s not checked, its gate was not played alone", name));
+      return;
+    end
+
+    // A single gate cannot carry the adapted state of earlier gates into the model
+    if (adapt_ctrl[1:0] != 2'b00) begin
+      h.note($sformatf("model: status of %s not checked, ADAPT_CTRL is 0x%0x", name, adapt_ctrl));
       return;
     end
     if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
@@ -283,10 +318,13 @@ module rt_model_env;
     end
     $fclose(fd);
 
+    // Word 0 of the file reached the pins played_first cycles before the gate rose
+    lead = read_rise_cycle - longint'(rt.played_first) - reset_cycle;
+    if (lead < 0) h.fail($sformatf("model: %s started %0d cycles before reset rose", name, -lead));
     command = $sformatf(
-        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
+        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x --reset-lead %0d > %s",
         bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first, rt.played_last,
-        rt.played_set, tag, result_path);
+        rt.played_set, tag, lead, result_path);
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
 
@@ -325,6 +363,75 @@ module rt_model_env;
     h.note($sformatf("model: %s status beat equals the model (iterations %0d, corrected %0d, energy %0d%s)",
                      name, expected.iterations, expected.corrected, expected.energy,
                      expected.energy_known ? "" : ", not compared"));
+  endtask
+
+  // Adapted rows that the model writes back, by the gate that wrote them
+  localparam logic [APB_ADDR_W-1:0] WORKING = 16'h4000;
+
+  typedef struct {
+    int gate;
+    int set;
+    int row;
+    logic [127:0] value;
+  } writeback_t;
+
+  writeback_t writebacks[$];
+  logic [127:0] working[16][32];
+  localparam int ADAPTIVE_ROWS[14] = '{4, 5, 6, 7, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21};
+
+  // Take the write-back lines of expect.txt, and start the working copy from the programmed rows
+  task automatic load_writebacks();
+    int fd;
+    string line;
+    writeback_t entry;
+    writebacks = {};
+    fd = $fopen({model_dir, "/expect.txt"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s/expect.txt", model_dir));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 3 || line.substr(0, 2) != "wb ") continue;
+      if ($sscanf(line, "wb %d %d %d %h", entry.gate, entry.set, entry.row, entry.value) != 4)
+        h.fail($sformatf("unparsed write-back line: %s", line));
+      writebacks.push_back(entry);
+    end
+    $fclose(fd);
+    foreach (working[set, row]) working[set][row] = rt.zone_image[set][row];
+    h.note($sformatf("model: %0d write-back rows expected", writebacks.size()));
+  endtask
+
+  // Apply the write-backs of one gate to the expected working copy
+  function automatic int apply_writebacks(input int gate);
+    int count = 0;
+    foreach (writebacks[i]) begin
+      if (writebacks[i].gate == gate) begin
+        working[writebacks[i].set][writebacks[i].row] = writebacks[i].value;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Read one row of the working copy
+  task automatic read_working(input int set, input int row, output logic [127:0] value);
+    logic [31:0] word;
+    for (int w = 0; w < 4; w++) begin
+      h.read_ok(WORKING + APB_ADDR_W'(16'h200 * set + 16'h10 * row + 4 * w), word);
+      value[32*w+:32] = word;
+    end
+  endtask
+
+  // Compare every adaptive row of a set's working copy with the expected one
+  task automatic check_working(input string name, input int set, inout int mismatches);
+    logic [127:0] value;
+    foreach (ADAPTIVE_ROWS[i]) begin
+      read_working(set, ADAPTIVE_ROWS[i], value);
+      if (value !== working[set][ADAPTIVE_ROWS[i]]) begin
+        mismatches++;
+        h.note($sformatf("%s: MISMATCH set %0d working row %0d is 0x%032x, model 0x%032x", name,
+                         set, ADAPTIVE_ROWS[i], value, working[set][ADAPTIVE_ROWS[i]]));
+      end
+    end
   endtask
 
   // Read the force-end counter
