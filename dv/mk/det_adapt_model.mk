@@ -13,3 +13,6 @@ endef
 
 $(eval $(call det_adapt_model_case,det_adapt_model,1))
 $(eval $(call det_adapt_model_case,det_adapt_model_seed7,7))
+
+# Every sector adapts its weights and offsets, with MU_WEIGHT 15 and 14 in turn
+$(eval $(call det_adapt_model_case,det_adapt_model_weights,1 weights))
