@@ -362,5 +362,10 @@ is used by these tests. The tolerances were fixed before the first run.
      - Known failure: largest predictor difference 5.57 LSB, largest bias
        difference 0.87 LSB
 
+The bit-exact comparison with the C model (see the testbench specification)
+runs ``make test-det_adapt_model`` and ``make test-det_adapt_model_seed7`` with
+``WEIGHT_ADAPT`` clear, and ``make test-det_adapt_model_weights`` with every
+sector adapting its weights and offsets at ``MU_WEIGHT`` 15 and 14 in turn.
+
 The predictor taps follow the fit with a jitter of a few LSB at the step
 used (``MU_PRED`` = 13), which is larger than the tolerance.
