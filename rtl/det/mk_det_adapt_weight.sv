@@ -24,8 +24,6 @@ module mk_det_adapt_weight
     output logic [CONDS-1:0][OFFSET_W-1:0] o_offset
 );
 
-  localparam int LOG_MAX = (1 << LOG_W) - 1;
-
   // Working values
   logic [POWER_ACC_W-1:0] power_acc_r[CONDS];
 
@@ -34,6 +32,7 @@ module mk_det_adapt_weight
   logic [CONDS-1:0][EXP_W-1:0] map1_exp_r;
   logic [CONDS-1:0][RECIP_W-1:0] map1_recip_r;
   logic [CONDS-1:0][LOG_W-1:0] map1_log_r;
+  logic [LOG_W-1:0] log_tree[2*CONDS-1];
   logic [LOG_W-1:0] log_min;
   logic map2_valid_r;
   logic [CONDS-1:0][WEIGHT_W-1:0] map2_weight_r;
@@ -75,13 +74,18 @@ module mk_det_adapt_weight
     end
   end
 
-  // Shift the reciprocals into weights and find the smallest logarithm
+  // Shift the reciprocals into weights and find the smallest logarithm in a tree of pairs
   always_comb begin
-    log_min = LOG_W'(LOG_MAX);
     for (int c = 0; c < CONDS; c++) begin
-      if (map1_log_r[c] < log_min) log_min = map1_log_r[c];
+      log_tree[CONDS-1+c] = map1_log_r[c];
+    end
+    for (int node = CONDS - 2; node >= 0; node--) begin
+      log_tree[node] = (log_tree[2*node+2] < log_tree[2*node+1]) ? log_tree[2*node+2] :
+          log_tree[2*node+1];
     end
   end
+
+  assign log_min = log_tree[0];
 
   always_ff @(posedge i_clk) begin
     if (map1_valid_r) begin
