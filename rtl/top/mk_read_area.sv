@@ -268,6 +268,27 @@ module mk_read_area
                             capture.taps, capture.det.g1, capture.det.g2, capture.det.cond};
 
 `ifndef SYNTHESIS
+  logic [RECORDS-1:0] eq_cap_ready_r;
+  logic line_cap_ready_r;
+
+  // Track which records hold a capture of their current gate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eq_cap_ready_r   <= '0;
+      line_cap_ready_r <= 1'b0;
+    end else begin
+      if (i_gate_admit) begin
+        eq_cap_ready_r[i_gate_record] <= 1'b0;
+      end
+      if (i_eq_cap_valid) begin
+        eq_cap_ready_r[REC_W'(i_eq_cap_record)] <= 1'b1;
+      end
+      if (i_line_end) begin
+        line_cap_ready_r <= eq_cap_ready_r[i_line_end_record];
+      end
+    end
+  end
+
   // Check that both adapted captures belong to the sector whose parameter area is written. The
   // equalizer's capture comes at its gate's close, so the gate must close before the line end,
   // and the detector's capture is complete by the first condition word.
@@ -275,6 +296,8 @@ module mk_read_area
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_area_valid && o_area_word <= AREA_ADDR_W'(FIRST_COND_WORD - 1)
       |-> eq_cap_record == RECORD_W'(o_area_record));
+  a_eq_capture_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_param_valid |-> line_cap_ready_r);
   a_det_capture_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_area_valid && o_area_word >= AREA_ADDR_W'(FIRST_COND_WORD)
