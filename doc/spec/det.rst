@@ -497,8 +497,8 @@ Not built
 ---------
 
 The detector takes its parameters as they are given. ``mk_det_adapt`` adapts
-the predictors and biases from the line decisions (see the detector adaptation
-specification), and nothing adapts the weights or offsets.
+the predictors, biases, weights and offsets from the line decisions (see the
+detector adaptation specification).
 
 Valid gaps inside a sector shorten the warm-up windows that contain them, by
 eight bits per empty slot. At the fastest zone the line input has about one
