@@ -74,6 +74,10 @@ ITR_RTL_OFFSETS := 0.003 -0.003
 ITR_RTL_GATES := 32
 ITR_RTL_SEED_BASE := 200000
 
+# ITR_RTL_FLAGS=+clean keeps the testbench's erasure flags clear, a separate labelled figure
+ITR_RTL_FLAGS :=
+ITR_RTL_LOG = sim$(subst +,_,$(ITR_RTL_FLAGS)).log
+
 .PHONY: itr-acq-rtl
 itr-acq-rtl: build-itr_acq
 	@mkdir -p $(BUILD)/itr_acq_rtl
@@ -93,9 +97,9 @@ itr-acq-rtl: build-itr_acq
 	  echo "itr-acq-rtl: ratio $$r offset $$o generated"; \
 	  o_index=$$((o_index + 1)); \
 	done; done
-	@echo "itr-acq-rtl: running $$(wc -l < $(BUILD)/itr_acq_rtl/cases.list) gates, log in $(BUILD)/itr_acq_rtl/sim.log"
-	@cd $(BUILD)/itr_acq_rtl && $(abspath $(BUILD))/vbuild/$(VKEY_itr_acq)/sim +list=cases.list +points > sim.log 2>&1; \
-	  status=$$?; grep -E "point|FAIL|PASS|Fatal" sim.log; exit $$status
+	@echo "itr-acq-rtl: running $$(wc -l < $(BUILD)/itr_acq_rtl/cases.list) gates, log in $(BUILD)/itr_acq_rtl/$(ITR_RTL_LOG)"
+	@cd $(BUILD)/itr_acq_rtl && $(abspath $(BUILD))/vbuild/$(VKEY_itr_acq)/sim +list=cases.list +points $(ITR_RTL_FLAGS) > $(ITR_RTL_LOG) 2>&1; \
+	  status=$$?; grep -E "point|FAIL|PASS|Fatal" $(ITR_RTL_LOG); exit $$status
 
 # Tracking path alone against a model of the loop, with random window counts
 $(eval $(call vtest,itr_track,mk_itr_track_tb,dv/tb/itr/mk_itr_track_tb.f,,))

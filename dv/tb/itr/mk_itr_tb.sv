@@ -68,6 +68,7 @@ module mk_itr_tb;
   int cycles;
   int first_bit;
   int span;
+  bit clean;
 
   // Gate measurement
   int gate;
@@ -166,7 +167,7 @@ module mk_itr_tb;
       for (int r = 0; r < 2; r++) begin
         for (int l = 0; l < LANES; l++) begin
           erase_seed = erase_seed * 32'd1664525 + 32'd1013904223;
-          erasures[cycles][r][l] = (erase_seed[31:27] == 5'd0);
+          erasures[cycles][r][l] = (erase_seed[31:27] == 5'd0) && !clean;
         end
       end
       cycles++;
@@ -605,6 +606,10 @@ module mk_itr_tb;
     if (!$value$plusargs("span=%d", span)) span = 1024;
     if (!$value$plusargs("abort=%d", abort)) abort = 0;
     points = $test$plusargs("points");
+
+    // Keep every erasure flag clear when asked, as in the acquisition target's channel
+    clean  = $test$plusargs("clean");
+    if (clean) $display("mk_itr_tb: erasure flags off");
     failures = 0;
     i_data = '0;
     i_erase = '0;
