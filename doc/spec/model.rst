@@ -468,7 +468,8 @@ and frequency updates seven cycles after.
      - Interpolator coefficients, reference sine, Hann window and arctangent
        table from their defining formulas
    * - ``itrx_cordic``
-     - Estimator angle of one window, 16 iterations on 26-bit values
+     - Estimator angle of one of the six windows, 16 iterations on 26-bit
+       values
    * - ``itrx_row_decode``
      - Fields of zone row 0
 
@@ -487,6 +488,12 @@ The model follows the timing recovery specification's gate start, the cycle
 in which each stage reads each zone field, the saturation of *F* and *φ* and
 the one-cycle reset. A row 0 in the same cycle as a start marker is kept for
 the next gate.
+
+The estimator sums reader 0's samples into the six windows of 16 nominal
+bits, leaves out every sample whose registered erasure flag is set, and fits
+the frequency and the phase at bit 48 from the six angles, as the timing
+recovery specification's "Acquisition estimator" and "Combined correction"
+give them. The tracking loop takes erased samples as before.
 
 The combined correction is applied only while its gate is open at the NCO.
 With *L* the cycle in which the frequency is issued and *s* the cycle in which
@@ -571,32 +578,39 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,122 baud samples
+     - Pass, 35 gates, 80,138 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,256 baud samples
+     - Pass, 15 gates, 36,352 baud samples
    * - ``make test-itr_model_wide``
-     - 12 random gates with ``widenoise`` gains
-     - Pass, 12 gates, 14,358 baud samples, *F* saturated in 16 cycles
+     - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
+       gains
+     - Pass, 24 gates, 26,228 baud samples, *F* saturated in 884 cycles
    * - ``make test-itr_model_short``
-     - A gate of 40 bits at 2.4 that stops before the step, one of 20 bits
-       that stops before the frequency load, each followed by a short gate
-       at 1.02 that stops before its step, then a normal gate at 1.7
-     - Pass, 5 gates, 3,522 baud samples
+     - A gate of 52 bits at 2.4 that stops after the frequency load and
+       before the step, one of 20 bits that stops before the frequency load,
+       each followed by a short gate at 1.02 that stops before its step, then
+       a normal gate at 1.7
+     - Pass, 5 gates, 3,538 baud samples
+   * - ``make test-itr_model_edge``
+     - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
+       *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
+       *L* + 7, each followed by a short gate at 1.02
+     - Pass, 20 gates, 10,540 baud samples
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
-The seeds are named in ``dv/mk/itr_model.mk``. Outside the suite, random runs
-with 12 gates each on seeds 1 to 12 passed for one and for two readers,
-``widenoise`` on seeds 1 to 3 and ``lownoise`` on seeds 1 to 5 and 6130
-passed for one reader, and ``itr_model_reset`` passed on simulator seeds 1 to
-8. Single gates at 2.4, 1.7 and 1.02 whose stop window falls from six cycles
-before *L* to ten cycles after *L* + 6 matched the RTL, the edges *s* = *L*,
-*L* + 1, *L* + 6 and *L* + 7 included. These
+The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from
+the six-window estimator. With the earlier three-window estimator, and not
+run again since, random runs with 12 gates each on seeds 1 to 12 passed for
+one and for two readers, ``widenoise`` on seeds 1 to 3 and ``lownoise`` on
+seeds 1 to 5 and 6130 passed for one reader, ``itr_model_reset`` passed on
+simulator seeds 1 to 8, and single gates whose stop window falls from six
+cycles before *L* to ten cycles after *L* + 6 matched the RTL. These
 tests do not measure the rms timing error, which the timing recovery
 testbench measures against the generator's true bit centres.
 
@@ -1061,26 +1075,36 @@ reading.
      - Re-arms the deadline and the global fields but adds no budget
    * - Commit timing under backpressure
      - Not stated. The queue of four beats above stands for it
-   * - Cycles from the read path to ``i_sync`` and ``i_line_end``
-     - Not stated. ``read_chain`` adds 60 cycles to the framing sync event
-       and 200 to the stop beat, and ``--delays`` changes them
-   * - Slot phase of the line detector at the top level
-     - Not stated. ``read_chain`` places the first codeword beat of the run
-       at phase 0 of a four-slot segment, and ``--det-phase`` changes it
    * - Recovery
-     - A buffer passed to recovery comes back after a fixed hold (no
-       recovery jobs)
+     - Slots, commands and jobs as in "Recovery model" below. Without
+       commands a buffer passed to recovery is released after a fixed hold
 
-Because the last three readings are estimates, ``read_chain`` gives exact
-values for a sector's engine runs (status, iterations, global iterations,
-cycles) only when its first-pass LLRs match, and the cycles of the back end
-to within the unstated latencies.
+``read_chain`` follows the read path timing of the slot store specification.
+Each step of the tool takes one ADC word, which is at the pins in cycle *p*.
+The conditioned word enters timing recovery in *p* + 11, the timing recovery
+output register holds the step's beat in *p* + 12, and a codeword beat or a
+framing event of the step leaves framing in *p* + 23. The scheduler sees the
+sync, no-sync and truncation events in that cycle, and the line end 129
+cycles after framing presents the stop beat (the closing stop beat of a
+truncation included). The line detector places the beat that framing
+presents in cycle *c* at slot *c* − *R* − 1, where *R* is the cycle in which
+reset rises, with a hole for every cycle without a beat. Zone row 0 reaches
+timing recovery with the gate's first word at conditioning.
+
+The tool needs *R* relative to the words. ``--reset-lead CYCLES`` says that
+word 0 is at the pins CYCLES cycles after the reset rise (0 by default). The
+tool then runs conditioning on the zero words that the pins carry after
+reset, and lets timing recovery leave reset in the step whose word is at its
+input in cycle *R*. The tests give the lead that they played: a run of
+``rt_model_env`` starts its first word ``+run_lead`` cycles after reset, and a
+single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, equalizer and detector adaptation
-(it assumes ``ADAPT_CTRL`` at its reset value), thermal-asperity and drop-out
-flags (every erasure flag is zero, as in conditioning today), recovery jobs,
-SM2 and a gap after SM1.
+be checked with it yet: a second reader, recovery jobs, SM2 and a gap after
+SM1, software writes of a zone set during the run, ``RESTORE``, and detector
+adaptation over a truncated sector (the tool fails on it). Conditioning's
+asperity and drop-out flags are modeled, and so is adaptation (see
+`Adaptation in the read chain`_).
 
 Engine vectors
 ~~~~~~~~~~~~~~
@@ -1178,6 +1202,19 @@ detector output beat with the samples and erasure flags of the same beat.
 The errors of beat *r* are computed after beat *r* + 1's action, as the
 specification states.
 
+The detector model also adapts the weights and offsets. It keeps a power
+estimate per condition with eight fraction bits, started at a load from the
+reciprocal table read from the loaded weight, and adds the rounded sum of
+*e*\ :sup:`2` − *m* at the predictors' update instants when ``WEIGHT_ADAPT``
+and ``ADAPT_CTRL.DET`` were set at the load. At the stop beat the capture
+maps every estimate through the constant tables of the specification to a
+weight and a level, and takes each offset from its level against the
+smallest of the 32. It keeps live weights and offsets beside the working
+values: a load sets them from the rows, keeping the live values keeps them,
+and the capture of a weight-adapting sector replaces them. A capture without
+weight adaptation carries the live ones. The model works on beats, so it
+updates the live weights at the stop beat rather than three cycles later.
+
 .. list-table:: Readings where the specifications leave a case open
    :header-rows: 1
 
@@ -1189,10 +1226,6 @@ specification states.
    * - Cycle of the equalizer's FIR event
      - The cycle after the input beat that completes the window, so
        ``o_cap_valid`` comes two cycles after input beat *c*
-   * - Weights and offsets captured by a detector sector that keeps live
-       values
-     - Those of the sector's own rows. The tests keep them equal on both
-       copies of a set
    * - Detector output against its input beat at ``mk_det_adapt``
      - 129 cycles after the input beat
    * - Decisions and samples before a gate's first load
@@ -1209,10 +1242,14 @@ adaptation off, target limits, a working copy of another set with
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back
-row. Its nine sectors cover flat predictors, keep-live back to back,
+row, each capture in the cycle three after its stop beat leaves the detector.
+Its nine sectors cover flat predictors, keep-live back to back,
 restore, freeze, adaptation off, a working copy of another set with
 ``i_adapt`` dropped after the load, erasure bursts, fast steps and a restart
-by a better sync match, which always loads.
+by a better sync match, which always loads. With a third argument
+``weights`` every sector also sets ``WEIGHT_ADAPT``, with ``MU_WEIGHT`` 15
+and 14 in turn, so the same plan covers weight adaptation with keep-live,
+restore, freeze of the other fields, adaptation off and a restart.
 
 The double-precision path of the equalizer LMS (``dv/model/src/lms_double.c``,
 ``mk_model_lms.h``) runs the same gradients, update instants, loads and
@@ -1220,10 +1257,63 @@ target limits on real values, with no rounding shift, floor or saturation.
 ``eq_adapt_vectors`` runs it beside the fixed-point path on the same samples
 and prints the final values of every gate from both paths, for information only. The detector
 adaptation has its double-precision path in
-``dv/model/src/det_adapt_double.c``, on real predictor taps and biases with
-no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
-the fixed-point values in the same way. Neither path is used by an accuracy
+``dv/model/src/det_adapt_double.c``, on real predictor taps, biases and power
+estimates with no rounding, floor or error clamp. Its weights are
+16,384 / *m* and its offsets 8 ln(σ / σ\ :sub:`min`) with σ\ :sup:`2` = *m*,
+clamped to the field ranges, and ``det_adapt_vectors`` prints it beside the
+fixed-point values in the same way. Neither path is used by an accuracy
 measurement yet.
+
+Adaptation in the read chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``--adapt ADAPT_CTRL FROM_GATE`` the read chain runs both adaptive units.
+``ADAPT_CTRL`` applies to the gates from ``FROM_GATE`` on and is 0 before, so
+a test can leave the first gate after reset unadapted, whose equalizer history
+is unknown. The tool fails when an equalizer capture that reaches an area or
+a write-back depends on unknown state.
+
+The tool keeps the working copy and the software-write marks of rows 4 to 7
+and 12 to 21 of every set, as the interface description states them. Reset
+marks every adaptive row, so the first gate on a set sends and loads its
+programmed copy, which also enters the working copy. Each gate's broadcast
+takes every other adaptive row from the working copy with its copy flag, and
+the equalizer model (``front_eq_row_from``) and the detector adaptation model
+(``dadapt_row``, ``dadapt_mark``) decide from the flags whether the gate keeps
+the live values. The line detector runs each sector with the detector rows and
+the target row of its own broadcast. The equalizer's capture at the gate's
+close gives the area's taps and target, and the detector adaptation's capture
+at the stop beat gives the area's predictors, biases, weights and offsets, so
+a global iteration runs on the sector's own values even when the next gate
+selected another set.
+
+A write-back row lands in the working copy when it reaches the registers
+before the next broadcast of its rows, and it is dropped when a broadcast of
+the same set comes first, because the unit has then seen the later gate. The
+tool prints every row that lands as ``wb GATE SET ROW HEX`` after the gate
+lines, under the gate that wrote it.
+
+.. list-table:: Cycles of the adaptation events in the read chain
+   :header-rows: 1
+
+   * - Event
+     - Cycle in the tool
+   * - Row *k* of the broadcast of a gate that rises in cycle *t*
+     - *t* + 2 + *k*, as the interface description states
+   * - Equalizer capture, from the input beat that carries the close marker
+       in cycle *c*
+     - *c* + 2, and write-back row 4 + *k* in *c* + 3 + *k*
+   * - Detector adaptation capture, from the line end *e*
+     - *e* + 3, and write-back row 12 + *k* in *e* + 3 + *k*
+
+The capture cycles are the specified ones. The specifications give no cycle
+for the write-back rows at the registers beyond the first detector row (no
+earlier than *e* + 3), so the tool takes one row per cycle after the
+capture. This matters only when a write-back and the next broadcast of its
+set come within a few cycles of each other. In
+back-to-back reading on one set the next gate keeps the live values either
+way, and only the working copy between the two gates differs, which the tests
+do not read.
 
 Servo model
 -----------
@@ -1231,8 +1321,11 @@ Servo model
 The servo model (``dv/model/src/servo_demod.c``, ``mk_model_servo.h``)
 follows the servo specification and the servo rows of the zone tables. It
 demodulates one gate at a time from its words (phase pick, boundary samples,
-mark search, two-state Viterbi, burst DFTs, reciprocal normalization) and
-packs the six stream words. ``mks_stream`` runs the two-frame FIFO and the
+mark search, two-state Viterbi, burst DFTs, ten-step CORDIC magnitude,
+normalization by the 256-entry reciprocal table) and packs the six stream
+words. It reads the burst window offsets and ``BURST_LEN`` from the 10-bit and
+8-bit fields of row 29, and it offers a frame when word *L* + 32 is at the
+servo input. ``mks_stream`` runs the two-frame FIFO and the
 output register cycle by cycle for a given ready pattern, with the drop rule
 and the two-cycle latency of the specification. ``mks_exact_ratios`` gives
 the burst ratios from an exact floating-point DFT of the same samples, for
@@ -1246,3 +1339,152 @@ the reset rise and the gate lag is zero, as in the unit testbench. Gate *f*
 has set *f* mod 16 and tag 0x5000 + *f*. With random ready the tool gives no
 cycles and refuses frames offered less than 64 cycles apart, so no drop can
 depend on the ready pattern.
+
+``make test-servo_model_<case>`` runs the unit testbench against the tool's
+expectations for eleven generator cases (track and sector numbers at their
+range ends, offsets across the track, Viterbi errors, missed marks and a short
+gate, a held stream, cell rate drift, mark errors, low SNR, a weak signal,
+gate ends at *m*, *m* + 1, *L* and *L* + 1, and twenty random wedges). All
+eleven pass with the 132-cell bursts and 128-word windows of
+``dv/gen/servo.py``. The held stream of ``servo_model_full`` is released in
+cycle 3,900, so three of its eight frames are dropped.
+
+Recovery model
+--------------
+
+The recovery unit and the scheduler's recovery jobs are part of ``be_run``
+(``dv/model/src/be_sched.c``), written from the recovery and scheduler
+specifications and the interface description. You give the run a list of
+``RCMD`` writes, each with its cycle, slot, operation, ``SET_*`` bits and the
+slot's settings registers as they stand at the write. The run returns the
+outcome code of every command and one result per accepted re-decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function or tool
+     - Purpose
+   * - ``be_job_area``
+     - The buffer's parameter area after a command: every field whose
+       ``SET_*`` bit is set is taken from the settings, the others keep the
+       value of the previous command or of the line pass
+   * - ``be_job_request_offset``
+     - Cycles from the start *q* of an area rewrite to ``o_rjob_request``:
+       1 with no bit set, 3 for ``SET_FIR`` alone, 5 for word 0 alone and 7
+       for both
+   * - ``be_run`` with ``rec_cmd`` and ``rec_result``
+     - Handovers, commands, rewrites, job requests, dispatches, aborts,
+       completions, result records on the read stream and releases, cycle
+       by cycle
+   * - ``backend_run`` ``rec`` lines
+     - Commands in a run file, with ``expect_rec`` for the number of results,
+       the least number of dispatches and of aborts
+   * - ``read_chain --rec-jobs FILE PREFIX``
+     - Re-decodes a gate's kept samples for each line of ``FILE`` (``job
+       GATE SET_BITS ITER_LIMIT GLOBAL_LIMIT ERASE_MODE ERASE_START
+       ERASE_LENGTH G1 G2 TAPS``, the 32 taps as 96 hex digits with tap 0
+       of reader 0 lowest), prints ``rec job`` lines with the status,
+       iterations, global iterations, corrected bits and engine cycles, and
+       writes the 512 descrambled data words of a result with data to
+       ``PREFIX<N>.data``
+
+A handover in cycle *t* at the scheduler reaches the lowest empty slot in
+*t* + 1, and the slot is held from *t* + 2. A command is decided from the
+slot's state in its cycle: ``EMPTY``, then ``BUSY``, then ``CODE`` and then
+``OP``. An accepted release empties the slot, and the scheduler frees the
+buffer from the release in the next cycle. An accepted re-decode starts its
+area rewrite in the next cycle, or when the other slot's rewrite raises its
+request, the lower slot first. The scheduler keeps the request as a pending
+job while the buffer belongs to recovery. A pending job is dispatched to the
+lowest idle engine from the kept samples, with the job's area and with every
+global iteration granted, in a cycle with no force-end and no ready record
+whose deadline has not expired. In a cycle in which such a record waits, no
+engine is idle and none is aborting, the lowest engine on a job is aborted,
+its buffer returns to recovery with the job still pending, and the engine is
+busy until its ``o_abort_done``. A completion moves the slot to ``RESULT``
+two cycles later. Jobs are left out of the pool's busy count and of the
+engines' cycle counts.
+
+The job's status is ``OK`` when its last decoder run converged and ``ITER``
+otherwise, the iterations are summed over its runs and saturate at 255, and
+the global iterations are the runs less one. ``read_chain`` checks the CRC
+of a converged job, so a failing CRC gives ``CRC`` with data, and it counts
+the corrected bits against the first-pass signs of the line pass.
+
+Where the specifications leave a case open, the model takes the following
+reading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Reading in the model
+   * - Start of a result record
+     - Only when no record is in the ring, no commit runs and no gate is
+       open (up to ``gate_last``, or up to the line end when that is not
+       given). This is at least as strict as the interface description
+   * - Two results waiting
+     - The earlier completion goes first, the lower slot on a tie
+   * - A normal commit started while a result is on the stream
+     - Its first beat waits until the result's status beat is queued
+   * - Settings written while a slot is in ``SETUP``
+     - Not modelled. The area takes the settings of the command's cycle
+   * - Corrected bits of a result without data
+     - Not stated. ``read_chain`` prints 0 and the tests do not compare it
+   * - A job on a sector of a ``backend_run`` file, which has stored LLRs
+       and no kept samples
+     - The engine decodes the slot LLRs without global iterations in place
+       of a dispatch from samples
+   * - A force-end in the cycle of a job abort
+     - The abort still takes place, because the specification names no
+       exception
+
+``make test-model_rec`` runs ``dv/tests/cases/backend/recovery.run``: two
+sectors at 3.3 dB fail to recovery, a command to the empty slot 1 is refused
+with ``EMPTY``, both slots are commanded in cycles 9,000 and 9,001 while
+twelve sectors arrive 1,500 cycles apart, and a repeated command and an
+``OP`` of 0 are refused with ``BUSY``. Both jobs are aborted once for a
+ready sector and run again, and both results leave after the last normal
+record. A release, a re-decode of the released slot (``EMPTY``) and a
+re-decode of slot 1 with no ``SET_*`` bit follow. The test fails unless the
+outcomes and the request cycles (9,006, 9,011 and 40,004) are those that the
+rules above give, no result is on the stream while a gate is open, and the
+run ends with three results, at least four dispatches and one abort. The run
+without commands of ``make test-model_be`` and of the scheduler replays
+gives the same output as before the recovery model.
+
+Recovery tests at the top
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/top/rec_env.sv`` holds the setup that the recovery tests share: the
+starved set, the starved sector, the record reader, commands and a copy of
+each slot's settings registers as the test writes them. After each accepted
+re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
+job since the handover, and each result record must then equal the model's
+job in status, LDPC iterations, global iterations and every data beat.
+``make test-rec_redecode`` compares its four results, ``make test-rec_b2b``
+its two results (one model job, because both held copies have the same
+samples and area) and ``make test-rec_reset`` the result after the reset.
+The corrected-bit count is printed and not compared, because it depends on
+the line pass's first-pass signs. The normal records of ``rec_b2b`` are
+checked against the written payload and for ``OK`` and gate order, not
+against the model.
+
+Erased-bit count
+~~~~~~~~~~~~~~~~
+
+``read_chain`` prints ``erase gate G tag T count N`` for every gate whose
+pad beat passed framing: the number of codeword bits ahead of the pad beat
+whose erasure flag is set on the beat that framing hands to the line
+detector, saturated at 32,767. A replaced sync candidate starts the count
+again, because the gate's beats restart with its first beat.
+
+``make test-rt_erase_stat`` reads a sector with a drop-out of 150 bits and an
+asperity of 60 bits inside its codeword and a clean sector, and compares
+each ``ERASE_STAT`` entry (``VALID``, tag, count) with ``read_chain`` on the
+same samples and rows. It checks ``ERASE_LEVEL``, ``ERASE_READY`` in
+``IRQ_STATUS``, a read of the empty FIFO, a write to ``ERASE_LEVEL``, that a
+gate falling inside the codeword makes no entry, that seventeen sectors
+without a read leave 16 entries in gate order and set ``ERASE_OVERFLOW``, and
+that reset empties the FIFO.
+
