@@ -79,6 +79,18 @@ def main():
     ]
     atan = [int(math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * (1 << 18) + 0.5)) for i in range(16)]
     lines += table_rows(atan, 18, False)
+
+    # Reciprocal of the line fit's determinant for every set of used windows
+    lines += [
+        "  // 2^20 / (N * sum t^2 - (sum t)^2) over the used windows, t = 2k - 5, by mask",
+        "  localparam logic [18:0] FIT_RECIP_TABLE[64] = '{",
+    ]
+    recip = []
+    for mask in range(64):
+        used = [2 * k - 5 for k in range(6) if mask >> k & 1]
+        det = len(used) * sum(t * t for t in used) - sum(used) ** 2
+        recip.append(int(math.floor((1 << 20) / det + 0.5)) if len(used) >= 2 else 0)
+    lines += table_rows(recip, 19, False)
     lines += ["endpackage", ""]
     with open(out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))

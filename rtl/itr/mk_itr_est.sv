@@ -34,21 +34,26 @@ module mk_itr_est
   localparam int CORDIC_STAGES = 8;
   localparam int WINDOWS = 6;
   localparam int WINDOW_ID_W = 3;
-  localparam int REFERENCE = 2;
+  localparam int ERASE_LIMIT = 4;
+  localparam int ERASED_W = 6;
   localparam int SLOPE_W = ANGLE_W + 5;
   localparam int MEAN_W = ANGLE_W + 3;
+  localparam int NUM_D_W = ANGLE_W + 8;
+  localparam int NUM_E_W = ANGLE_W + 10;
+  localparam int RECIP_W = 19;
+  localparam int RECIP_SHIFT = 20;
   localparam int DIFF_W = ANGLE_W + 3;
   localparam int RATIO_HI_W = 16;
   localparam int STEP_FRAC_W = 22;
   localparam int CENTRE = 48;
-  localparam logic [15:0] SLOPE_SCALE = 16'd7490;
-  localparam logic [15:0] SIXTH = 16'd10923;
 
   typedef enum logic [3:0] {
     EST_IDLE,
     EST_WAIT,
     EST_RELATIVE,
     EST_SUM,
+    EST_PRODUCT,
+    EST_NUMER,
     EST_SCALE,
     EST_MID,
     EST_FREQ,
@@ -80,22 +85,26 @@ module mk_itr_est
   logic signed [7:0] e1_sin_r[LANES];
   logic [7:0] e1_hann_r[LANES];
   logic [LANES-1:0] e1_in_r;
+  logic [LANES-1:0] e1_erased_r;
   logic [LANES-1:0] e1_next_r;
   logic [WINDOW_ID_W-1:0] e1_window_r;
   logic e1_end_r;
   logic signed [XW_W-1:0] e2_xw_r[LANES];
   logic signed [7:0] e2_cos_r[LANES];
   logic signed [7:0] e2_sin_r[LANES];
+  logic [LANES-1:0] e2_erased_r;
   logic [LANES-1:0] e2_next_r;
   logic [WINDOW_ID_W-1:0] e2_window_r;
   logic e2_end_r;
   logic signed [PROD_W-1:0] e3_cos_r[LANES];
   logic signed [PROD_W-1:0] e3_sin_r[LANES];
+  logic [LANES-1:0] e3_erased_r;
   logic [LANES-1:0] e3_next_r;
   logic [WINDOW_ID_W-1:0] e3_window_r;
   logic e3_end_r;
   logic signed [LANE_SUM_W-1:0] e4_cos_r[2];
   logic signed [LANE_SUM_W-1:0] e4_sin_r[2];
+  logic [3:0] e4_erased_r[2];
   logic [WINDOW_ID_W-1:0] e4_window_r;
   logic e4_end_r;
   logic [4:1] live_r;
@@ -103,6 +112,7 @@ module mk_itr_est
   // Accumulators, one pair per window, and the closing window
   logic signed [ACC_W-1:0] acc_cos_r[WINDOWS];
   logic signed [ACC_W-1:0] acc_sin_r[WINDOWS];
+  logic [ERASED_W-1:0] erased_r[WINDOWS];
   logic go_r;
   logic [WINDOW_ID_W-1:0] go_id_r;
 
@@ -117,11 +127,24 @@ module mk_itr_est
   est_state_e state_r;
   logic [WINDOW_ID_W-1:0] expect_r;
   logic [ANGLE_W-1:0] angle_r[WINDOWS];
-  logic signed [ANGLE_W-1:0] relative_r[WINDOWS];
+  logic [ANGLE_W-1:0] reference_r;
+  logic [WINDOWS-1:0] used_r;
+  logic signed [ANGLE_W-1:0] mean_term_r[WINDOWS];
+  logic signed [SLOPE_W-1:0] slope_term_r[WINDOWS];
+  logic [2:0] count_r;
+  logic signed [4:0] time_sum_r;
+  logic [6:0] square_sum_r;
   logic signed [SLOPE_W-1:0] slope_r;
   logic signed [MEAN_W-1:0] mean_r;
-  logic signed [SLOPE_W+16:0] slope_scaled_r;
-  logic signed [MEAN_W+16:0] mean_scaled_r;
+  logic signed [NUM_D_W-1:0] count_slope_r;
+  logic signed [NUM_D_W-1:0] time_mean_r;
+  logic signed [NUM_E_W-1:0] square_mean_r;
+  logic signed [NUM_E_W-1:0] time_slope_r;
+  logic signed [NUM_D_W-1:0] num_diff_r;
+  logic signed [NUM_E_W-1:0] num_error_r;
+  logic [RECIP_W-1:0] recip_r;
+  logic signed [NUM_D_W+RECIP_W:0] diff_scaled_r;
+  logic signed [NUM_E_W+RECIP_W:0] error_scaled_r;
   logic signed [DIFF_W-1:0] diff_r;
   logic signed [15:0] error_mid_r;
   logic [1:0] wait_r;
@@ -220,6 +243,7 @@ module mk_itr_est
       e1_cos_r[l] <= SINE_TABLE[6'(sine_index+6'd16)];
       e1_hann_r[l] <= HANN_TABLE[hann_index];
       e1_in_r[l] <= e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS) && !e0_erase_r[l];
+      e1_erased_r[l] <= e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS) && e0_erase_r[l];
       e1_next_r[l] <= lane_window != first_window;
     end
 
@@ -237,6 +261,7 @@ module mk_itr_est
       e2_cos_r[l] <= e1_cos_r[l];
       e2_sin_r[l] <= e1_sin_r[l];
     end
+    e2_erased_r <= e1_erased_r;
     e2_next_r <= e1_next_r;
     e2_window_r <= e1_window_r;
     e2_end_r <= e1_end_r;
@@ -248,6 +273,7 @@ module mk_itr_est
       e3_cos_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_cos_r[l]);
       e3_sin_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_sin_r[l]);
     end
+    e3_erased_r <= e2_erased_r;
     e3_next_r <= e2_next_r;
     e3_window_r <= e2_window_r;
     e3_end_r <= e2_end_r;
@@ -270,6 +296,7 @@ module mk_itr_est
       end
       e4_cos_r[part] <= (pair_cos[0] + pair_cos[1]) + (pair_cos[2] + pair_cos[3]);
       e4_sin_r[part] <= (pair_sin[0] + pair_sin[1]) + (pair_sin[2] + pair_sin[3]);
+      e4_erased_r[part] <= 4'($countones(e3_erased_r & (part[0] ? e3_next_r : ~e3_next_r)));
     end
     e4_window_r <= e3_window_r;
     e4_end_r <= e3_end_r;
@@ -292,6 +319,7 @@ module mk_itr_est
       for (int w = 0; w < WINDOWS; w++) begin
         acc_cos_r[w] <= '0;
         acc_sin_r[w] <= '0;
+        erased_r[w]  <= '0;
       end
       go_r <= 1'b0;
       go_id_r <= '0;
@@ -300,9 +328,11 @@ module mk_itr_est
         if (WINDOW_ID_W'(w) == e4_window_r) begin
           acc_cos_r[w] <= acc_cos_r[w] + ACC_W'(e4_cos_r[0]);
           acc_sin_r[w] <= acc_sin_r[w] + ACC_W'(e4_sin_r[0]);
+          erased_r[w]  <= erased_r[w] + ERASED_W'(e4_erased_r[0]);
         end else if (WINDOW_ID_W'(w) == e4_window_r + 1'b1) begin
           acc_cos_r[w] <= acc_cos_r[w] + ACC_W'(e4_cos_r[1]);
           acc_sin_r[w] <= acc_sin_r[w] + ACC_W'(e4_sin_r[1]);
+          erased_r[w]  <= erased_r[w] + ERASED_W'(e4_erased_r[1]);
         end
       end
       go_r <= e4_end_r;
@@ -397,36 +427,86 @@ module mk_itr_est
             end
           end
         end
+        // Leave out the windows with more than ERASE_LIMIT erased samples,
+        // unwrap the rest against the first one used and weight by t = 2k - 5
         EST_RELATIVE: begin
-          for (int k = 0; k < WINDOWS; k++) begin
-            relative_r[k] <= $signed(angle_r[k] - angle_r[REFERENCE]);
+          logic [WINDOWS-1:0] used;
+          logic [ANGLE_W-1:0] reference;
+          reference = angle_r[0];
+          for (int k = WINDOWS - 1; k >= 0; k--) begin
+            used[k] = erased_r[k] <= ERASED_W'(ERASE_LIMIT);
+            if (used[k]) reference = angle_r[k];
           end
+          for (int k = 0; k < WINDOWS; k++) begin
+            logic signed [ANGLE_W-1:0] relative;
+            relative = $signed(angle_r[k] - reference);
+            mean_term_r[k]  <= used[k] ? relative : '0;
+            slope_term_r[k] <= used[k] ? SLOPE_W'(relative) * SLOPE_W'(2 * k - 5) : '0;
+          end
+          reference_r <= reference;
+          used_r <= used;
           state_r <= EST_SUM;
         end
 
-        // Fit a line through the six phases, slope weights -5, -3, -1, 1, 3, 5
+        // Sum the used windows
         EST_SUM: begin
-          logic signed [SLOPE_W-1:0] outer;
-          logic signed [SLOPE_W-1:0] middle;
-          logic signed [SLOPE_W-1:0] inner;
-          outer  = SLOPE_W'(relative_r[5]) - SLOPE_W'(relative_r[0]);
-          middle = SLOPE_W'(relative_r[4]) - SLOPE_W'(relative_r[1]);
-          inner  = SLOPE_W'(relative_r[3]) - SLOPE_W'(relative_r[2]);
-          slope_r <= ((outer <<< 2) + outer) + ((middle <<< 1) + middle) + inner;
-          mean_r <= (MEAN_W'(relative_r[0]) + MEAN_W'(relative_r[1])) +
-              (MEAN_W'(relative_r[2]) + MEAN_W'(relative_r[3])) +
-              (MEAN_W'(relative_r[4]) + MEAN_W'(relative_r[5]));
+          logic [2:0] count;
+          logic signed [4:0] time_sum;
+          logic [6:0] square_sum;
+          count = '0;
+          time_sum = '0;
+          square_sum = '0;
+          for (int k = 0; k < WINDOWS; k++) begin
+            if (used_r[k]) begin
+              count = count + 3'd1;
+              time_sum = time_sum + 5'(2 * k - 5);
+              square_sum = square_sum + 7'((2 * k - 5) * (2 * k - 5));
+            end
+          end
+          count_r <= count;
+          time_sum_r <= time_sum;
+          square_sum_r <= square_sum;
+          slope_r <= ((slope_term_r[0] + slope_term_r[1]) + (slope_term_r[2] + slope_term_r[3])) +
+              (slope_term_r[4] + slope_term_r[5]);
+          mean_r <= ((MEAN_W'(mean_term_r[0]) + MEAN_W'(mean_term_r[1])) +
+                     (MEAN_W'(mean_term_r[2]) + MEAN_W'(mean_term_r[3]))) +
+              (MEAN_W'(mean_term_r[4]) + MEAN_W'(mean_term_r[5]));
+          state_r <= EST_PRODUCT;
+        end
+
+        // Form the numerators of the slope and of the phase at t = 0
+        EST_PRODUCT: begin
+          count_slope_r <= NUM_D_W'(slope_r) * NUM_D_W'($signed({1'b0, count_r}));
+          time_mean_r <= NUM_D_W'(mean_r) * NUM_D_W'(time_sum_r);
+          square_mean_r <= NUM_E_W'(mean_r) * NUM_E_W'($signed({1'b0, square_sum_r}));
+          time_slope_r <= NUM_E_W'(slope_r) * NUM_E_W'(time_sum_r);
+          state_r <= EST_NUMER;
+        end
+        EST_NUMER: begin
+          num_diff_r <= count_slope_r - time_mean_r;
+          num_error_r <= square_mean_r - time_slope_r;
+          recip_r <= FIT_RECIP_TABLE[used_r];
           state_r <= EST_SCALE;
         end
         EST_SCALE: begin
-          slope_scaled_r <= (SLOPE_W + 17)'(slope_r) * $signed({1'b0, SLOPE_SCALE});
-          mean_scaled_r <= (MEAN_W + 17)'(mean_r) * $signed({1'b0, SIXTH});
+          diff_scaled_r <= (NUM_D_W + RECIP_W + 1)'(num_diff_r) * $signed({1'b0, recip_r});
+          error_scaled_r <= (NUM_E_W + RECIP_W + 1)'(num_error_r) * $signed({1'b0, recip_r});
           state_r <= EST_MID;
         end
+
+        // Round to the frequency error and the phase error at bit 48
+        // With no window used the phase is taken as zero, so the step is zero.
         EST_MID: begin
-          diff_r <= DIFF_W'((slope_scaled_r + (SLOPE_W + 17)'(1 << 15)) >>> 16);
-          error_mid_r <= 16'(angle_r[REFERENCE] + ANGLE_W'(1 << (ANGLE_W - 3)) +
-                             ANGLE_W'((mean_scaled_r + (MEAN_W + 17)'(1 << 15)) >>> 16));
+          diff_r <= DIFF_W'((diff_scaled_r + (NUM_D_W + RECIP_W + 1)'(1 << (RECIP_SHIFT - 4))) >>>
+                            (RECIP_SHIFT - 3));
+          if (count_r == '0) begin
+            error_mid_r <= '0;
+          end else begin
+            error_mid_r <= 16'(reference_r + ANGLE_W'(1 << (ANGLE_W - 3)) +
+                               ANGLE_W'((error_scaled_r +
+                                         (NUM_E_W + RECIP_W + 1)'(1 << (RECIP_SHIFT - 1))) >>>
+                                        RECIP_SHIFT));
+          end
           state_r <= EST_FREQ;
         end
         EST_FREQ: begin
