@@ -54,6 +54,23 @@ build-itr_acq: $(BUILD)/itr_acq/cases.list
 $(eval $(call vtest,itr_sector,mk_itr_tb,$(ITR_TB_F),,+case=sector))
 build-itr_sector: $(BUILD)/itr_sector/sector.samples
 
+# Gates whose first 32 samples are saturated and erased, so the fit must leave out the first windows
+ITR_HEAD_CASES := \
+	r102h:1.02:-0.003:0.30:2:61 r150h:1.50:0.003:0.50:1:62 r240h:2.40:0.003:0.70:3:63
+
+$(BUILD)/itr_erase_head/cases.list: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@for c in $(ITR_HEAD_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  $(PYTHON) $(ITR_GEN) --ratio $$2 --offset $$3 --phase $$4 --pattern $$5 --seed $$6 \
+	    $(call ITR_GAINS,$$2) --bits 1200 --out $(BUILD)/itr_erase_head/$$1 || exit 1; \
+	  echo $$1 >> $@; \
+	done
+
+$(eval $(call vtest,itr_erase_head,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +erase_head=32))
+build-itr_erase_head: $(BUILD)/itr_erase_head/cases.list
+
 # Two readers from the committed case
 $(eval $(call vtest,itr_tdmr,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+case=$(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel))
 

@@ -50,8 +50,6 @@ module mk_itr_est
   typedef enum logic [3:0] {
     EST_IDLE,
     EST_WAIT,
-    EST_RELATIVE,
-    EST_SUM,
     EST_PRODUCT,
     EST_NUMER,
     EST_SCALE,
@@ -126,11 +124,8 @@ module mk_itr_est
   // Line fit and correction
   est_state_e state_r;
   logic [WINDOW_ID_W-1:0] expect_r;
-  logic [ANGLE_W-1:0] angle_r[WINDOWS];
   logic [ANGLE_W-1:0] reference_r;
   logic [WINDOWS-1:0] used_r;
-  logic signed [ANGLE_W-1:0] mean_term_r[WINDOWS];
-  logic signed [SLOPE_W-1:0] slope_term_r[WINDOWS];
   logic [2:0] count_r;
   logic signed [4:0] time_sum_r;
   logic [6:0] square_sum_r;
@@ -411,6 +406,12 @@ module mk_itr_est
     if (!i_rst_n || i_start) begin
       state_r <= i_start ? EST_WAIT : EST_IDLE;
       expect_r <= '0;
+      used_r <= '0;
+      count_r <= '0;
+      time_sum_r <= '0;
+      square_sum_r <= '0;
+      mean_r <= '0;
+      slope_r <= '0;
       freq_valid_r <= 1'b0;
       step_valid_r <= 1'b0;
       wait_r <= '0;
@@ -418,60 +419,33 @@ module mk_itr_est
       freq_valid_r <= 1'b0;
       step_valid_r <= 1'b0;
       case (state_r)
+        // Add each window to the line fit as its angle arrives
+        // A window with more than ERASE_LIMIT erased samples is left out, and
+        // the others are unwrapped against the first window used.
         EST_WAIT: begin
           if (cgo_r[CORDIC_STAGES]) begin
-            angle_r[expect_r] <= cz_r[CORDIC_STAGES];
+            logic used;
+            logic [ANGLE_W-1:0] reference;
+            logic signed [ANGLE_W-1:0] relative;
+            logic signed [4:0] time_index;
+            used = erased_r[expect_r] <= ERASED_W'(ERASE_LIMIT);
+            reference = (count_r == '0) ? cz_r[CORDIC_STAGES] : reference_r;
+            relative = $signed(cz_r[CORDIC_STAGES] - reference);
+            time_index = 5'(2 * expect_r) - 5'sd5;
+            if (used) begin
+              reference_r <= reference;
+              used_r[expect_r] <= 1'b1;
+              count_r <= count_r + 3'd1;
+              time_sum_r <= time_sum_r + time_index;
+              square_sum_r <= square_sum_r + 7'(time_index * time_index);
+              mean_r <= mean_r + MEAN_W'(relative);
+              slope_r <= slope_r + SLOPE_W'(relative) * SLOPE_W'(time_index);
+            end
             expect_r <= expect_r + 1'b1;
             if (expect_r == WINDOW_ID_W'(WINDOWS - 1)) begin
-              state_r <= EST_RELATIVE;
+              state_r <= EST_PRODUCT;
             end
           end
-        end
-        // Leave out the windows with more than ERASE_LIMIT erased samples,
-        // unwrap the rest against the first one used and weight by t = 2k - 5
-        EST_RELATIVE: begin
-          logic [WINDOWS-1:0] used;
-          logic [ANGLE_W-1:0] reference;
-          reference = angle_r[0];
-          for (int k = WINDOWS - 1; k >= 0; k--) begin
-            used[k] = erased_r[k] <= ERASED_W'(ERASE_LIMIT);
-            if (used[k]) reference = angle_r[k];
-          end
-          for (int k = 0; k < WINDOWS; k++) begin
-            logic signed [ANGLE_W-1:0] relative;
-            relative = $signed(angle_r[k] - reference);
-            mean_term_r[k]  <= used[k] ? relative : '0;
-            slope_term_r[k] <= used[k] ? SLOPE_W'(relative) * SLOPE_W'(2 * k - 5) : '0;
-          end
-          reference_r <= reference;
-          used_r <= used;
-          state_r <= EST_SUM;
-        end
-
-        // Sum the used windows
-        EST_SUM: begin
-          logic [2:0] count;
-          logic signed [4:0] time_sum;
-          logic [6:0] square_sum;
-          count = '0;
-          time_sum = '0;
-          square_sum = '0;
-          for (int k = 0; k < WINDOWS; k++) begin
-            if (used_r[k]) begin
-              count = count + 3'd1;
-              time_sum = time_sum + 5'(2 * k - 5);
-              square_sum = square_sum + 7'((2 * k - 5) * (2 * k - 5));
-            end
-          end
-          count_r <= count;
-          time_sum_r <= time_sum;
-          square_sum_r <= square_sum;
-          slope_r <= ((slope_term_r[0] + slope_term_r[1]) + (slope_term_r[2] + slope_term_r[3])) +
-              (slope_term_r[4] + slope_term_r[5]);
-          mean_r <= ((MEAN_W'(mean_term_r[0]) + MEAN_W'(mean_term_r[1])) +
-                     (MEAN_W'(mean_term_r[2]) + MEAN_W'(mean_term_r[3]))) +
-              (MEAN_W'(mean_term_r[4]) + MEAN_W'(mean_term_r[5]));
-          state_r <= EST_PRODUCT;
         end
 
         // Form the numerators of the slope and of the phase at t = 0

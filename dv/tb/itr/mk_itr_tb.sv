@@ -20,6 +20,7 @@ module mk_itr_tb;
   // The RTL table rounds each of six coefficients to 1/256, so its baud
   // samples may differ from the defining formula by up to 2 LSBs
   localparam int BAUD_TOLERANCE = 2;
+  localparam logic [7:0] ASPERITY_SAMPLE = 8'h7C;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -69,6 +70,7 @@ module mk_itr_tb;
   int first_bit;
   int span;
   bit clean;
+  int erase_head;
 
   // Gate measurement
   int gate;
@@ -174,6 +176,18 @@ module mk_itr_tb;
     end
     $fclose(fd);
     if (gates == 0) $fatal(1, "mk_itr_tb: no gate line in %s.samples", case_name);
+
+    // Saturate and flag the first samples of every gate, as an asperity would
+    for (g = 0; g < gates; g++) begin
+      for (int i = 0; i < erase_head; i++) begin
+        int cycle;
+        cycle = gate_cycle[g] + i / LANES;
+        for (int r = 0; r < 2; r++) begin
+          samples[cycle][r][8*(i%LANES)+:8] = ASPERITY_SAMPLE;
+          erasures[cycle][r][i%LANES] = 1'b1;
+        end
+      end
+    end
 
     for (g = 0; g < gates; g++) begin
       fd = $fopen({case_name, g == 0 ? ".truth" : $sformatf(".truth%0d", g + 1)}, "r");
@@ -592,7 +606,8 @@ module mk_itr_tb;
     if (mismatches != 0 || compared < span) fail("baud samples differ from the interpolator");
     $display("mk_itr_tb: %0d erased baud samples, %0d erasure flags wrong", erased_count,
              erase_errors);
-    if (erase_errors != 0 || erased_count == 0) fail("erasure flags do not follow their samples");
+    if (erase_errors != 0 || (erased_count == 0 && !clean))
+      fail("erasure flags do not follow their samples");
   endtask
 
   initial begin
@@ -610,6 +625,9 @@ module mk_itr_tb;
     // Keep every erasure flag clear when asked, as in the acquisition target's channel
     clean  = $test$plusargs("clean");
     if (clean) $display("mk_itr_tb: erasure flags off");
+    if (!$value$plusargs("erase_head=%d", erase_head)) erase_head = 0;
+    if (erase_head > 0)
+      $display("mk_itr_tb: first %0d samples of every gate saturated and erased", erase_head);
     failures = 0;
     i_data = '0;
     i_erase = '0;
