@@ -234,10 +234,12 @@ with ``SINE``\ [*j*] = round(127 sin(2π *j* / 64)) and
 16 bits and starts at *i* = 0, so it rises and falls once inside every window.
 A sample at or beyond ⌈96 · ``RATIO``\ ⌉ contributes nothing.
 
-A sample whose erasure flag is set contributes nothing either (*v* = 0). An
-asperity at the start of the gate therefore leaves window 0 with only its
-unerased samples, so that window's phase becomes noisier but is not pulled by
-the erased samples. The windows, the fit and the timing below do not change.
+A sample whose erasure flag is set contributes nothing either (*v* = 0), and
+each window counts its erased samples. A window with more than 4 erased
+samples is left out of the fit below. Real erasure flags cover whole words,
+so an asperity at the start of the gate removes the windows that it touches,
+and the fit uses the windows after it. A window with 1 to 4 erased samples
+is kept without them. The windows and the timing below do not change.
 
 Window *k*'s angle *a*\ :sub:`k` (18 bits, turns) is the arctangent of
 (*C*\ :sub:`k`, *S*\ :sub:`k`) from 16 CORDIC iterations: when
@@ -252,22 +254,30 @@ The sums are 24 bits wide and cannot overflow.
 Combined correction
 ~~~~~~~~~~~~~~~~~~~
 
-A straight line is fitted through the six angles, taken relative to window 2
-as signed 18-bit differences modulo 4 bits:
+A straight line is fitted through the angles of the windows used, at times
+*t*\ :sub:`k` = 2\ *k* − 5 (units of 8 bits from bit 48). The first window
+used is the reference *a*\ :sub:`ref`, and every sum runs over the windows
+used:
 
-* *r*\ :sub:`k` = (*a*\ :sub:`k` − *a*\ :sub:`2`) mod 2\ :sup:`18`, read as
-  two's complement
-* *Σ* = 5 (*r*\ :sub:`5` − *r*\ :sub:`0`) + 3 (*r*\ :sub:`4` − *r*\ :sub:`1`)
-  + (*r*\ :sub:`3` − *r*\ :sub:`2`) and *M* = *r*\ :sub:`0` + … + *r*\ :sub:`5`
-* *D* = ⌊(7,490 · *Σ* + 2\ :sup:`15`) / 2\ :sup:`16`\ ⌋, so the frequency
-  error is *D* · 2\ :sup:`−22` bits per bit (7,490 / 2\ :sup:`16` stands for
-  64 / 560)
-* *e* = (*a*\ :sub:`2` + 2\ :sup:`15` + ⌊(10,923 · *M* + 2\ :sup:`15`) /
-  2\ :sup:`16`\ ⌋) mod 2\ :sup:`16`, the phase error at bit 48 in Q0.16 bits
+* *r*\ :sub:`k` = (*a*\ :sub:`k` − *a*\ :sub:`ref`) mod 2\ :sup:`18`, read
+  as two's complement
+* *N* = Σ 1, *T* = Σ *t*\ :sub:`k`, *Q* = Σ *t*\ :sub:`k`\ :sup:`2`,
+  *P* = Σ *r*\ :sub:`k` and *A* = Σ *t*\ :sub:`k` *r*\ :sub:`k`
+* *W* = ``FIT_RECIP``\ [*u*], with *u* the 6-bit mask of the windows used
+  (bit *k* for window *k*) and ``FIT_RECIP``\ [*u*] =
+  ⌊2\ :sup:`20` / (*NQ* − *T*\ :sup:`2`) + 0.5⌋ when *N* ≥ 2, else 0
+* *D* = ⌊(8 (*NA* − *TP*) *W* + 2\ :sup:`19`) / 2\ :sup:`20`\ ⌋, so the
+  frequency error is *D* · 2\ :sup:`−22` bits per bit
+* *e* = (*a*\ :sub:`ref` + 2\ :sup:`15` + ⌊((*QP* − *TA*) *W* +
+  2\ :sup:`19`) / 2\ :sup:`20`\ ⌋) mod 2\ :sup:`16`, the phase error at bit
+  48 in Q0.16 bits, and *e* = 0 when no window is used
 * *F* ← round(*R* · *D* / 2\ :sup:`14`) with *R* = ⌊\ ``RATIO`` / 2\ :sup:`8`\ ⌋
 
 The floors are arithmetic shifts of the exact products, and the rounding of
-*F* adds 2\ :sup:`13` before an arithmetic shift by 14.
+*F* adds 2\ :sup:`13` before an arithmetic shift by 14. ``FIT_RECIP`` is a
+constant table that ``rtl/itr/mk_itr_coef.py`` writes. With one window used
+*D* = 0 and *e* is that window's phase, and with none the correction is
+*F* = 0 and a step of 0, which still starts tracking.
 
 The frequency is issued 21 cycles after the word that holds window 5's last
 sample is seen, but never before cycle *g* + 1. It replaces the loop's *F* at
@@ -601,9 +611,10 @@ Known limitations
 * The acquisition target is not met. Judged per gate over 32 gates per
   point, 4 of 14 points miss 4% in the model (worst gate 6.01%, ratios 1.02
   and 1.2). The RTL figures are in "Acquisition performance".
-* A window whose samples are all erased has no phase information, and the
-  fit still takes its angle. An asperity that covers more than about 16 bits
-  of the preamble therefore spoils the combined correction.
+* An asperity at the start of the gate shortens the fit to the windows after
+  it, and the frequency error grows with it. ``make test-itr_erase_head``
+  erases and saturates the first 32 samples of three gates, and its gate at
+  1.5 with +0.3% measures 5.66%, so the test is a known failure.
 * Erased samples still reach the tracking detector. Leaving them out with the
   testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
   from 3.45% to 4.49%, so the tracking path was left unchanged.
