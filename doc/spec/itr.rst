@@ -519,11 +519,11 @@ them is at 2.4 with +0.3%, at 4.00% to two decimals. Every point at 1.8 and
 and each of its twelve gates is under 4%.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
-39,100 bits in a gate of 4,971 cycles) measures 2.77% over bits 96 to 1,119
-and 2.25% over the whole gate, with the elastic buffer level between 7 and 15
-throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.26% at a
-ratio of 1.5 and 1.99% at 1.02 after the switch, and two readers at 2.4 with
-−0.3% (``make test-itr_tdmr``) measure 1.45%. These three runs keep the gains
+39,100 bits in a gate of 4,971 cycles) measures 2.76% over bits 96 to 1,119
+and 2.23% over the whole gate, with the elastic buffer level between 7 and 15
+throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.28% at a
+ratio of 1.5 and 2.06% at 1.02 after the switch, and two readers at 2.4 with
+−0.3% (``make test-itr_tdmr``) measure 1.49%. These three runs keep the gains
 that their case files carry (the earlier recommendation, which differs from
 the current one only at 1.5 and 2.4). The testbench measures the NCO's
 instants against the true bit centres that ``dv/gen/channel.py`` writes,
