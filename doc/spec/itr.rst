@@ -557,6 +557,9 @@ gate above 4% fails the test.
    * - ``make test-itr_tdmr``
      - Two readers with a reader delay of 1.5 samples, from the committed
        case ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel``
+   * - ``make test-itr_erase_head``
+     - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
+       and erased (``+erase_head=32``), so the fit leaves out the first windows
    * - ``make test-itr_model``, ``make test-itr_model_tdmr``
      - Cycle-by-cycle comparison with the bit-exact model (one and two
        readers, zone switches, resets, random gates)
@@ -579,7 +582,8 @@ gate above 4% fails the test.
      - The interpolator-fed variant, figures only
    * - ``make itr-acq-rtl``
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
-       judged on its own rms (outside CI)
+       judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
+       same gates with every erasure flag clear
 
 Acquisition latency review
 --------------------------
