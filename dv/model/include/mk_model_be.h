@@ -239,6 +239,8 @@ typedef struct {
 // Engine runs and abort timing of a sector, from the engine model
 long be_engine_abort_done(const ldpc_code_t *code, const be_sector_t *sector, int pass, long offset);
 void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_t *plan);
+void be_plan_of(const ldpc_code_t *code, const int *llr, const eng_samples_t *samples, const eng_area_t *area,
+                int from_samples, int globals, be_plan_t *plan);
 
 // Parameter area of a re-decode: the buffer's area with the fields of each set bit replaced
 void be_job_area(const eng_area_t *area, int set_bits, const be_rec_settings_t *settings, eng_area_t *job);

@@ -76,6 +76,10 @@ typedef struct {
 int det_fixed_run(const det_beat_t *beats, int slots, const det_param_t *params, int param_count,
                   int *llr);
 void det_param_pack(const det_param_t *param, uint8_t *bits);
+
+// Write the .par, .in and .out files of a vector case from a stream and its output LLRs
+int det_case_write(const char *folder, const char *name, const char *tool, const det_beat_t *beats, int slots,
+                   const det_param_t *params, int sectors, const int *llr);
 void det_fixed_fit(det_param_t *param, const int *y, const uint8_t *bits, int count);
 
 #endif

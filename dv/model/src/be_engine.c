@@ -12,15 +12,13 @@ long be_engine_abort_done(const ldpc_code_t *code, const be_sector_t *sector, in
   return result.abort_done;
 }
 
-// Plan of every run the engine can make: it ends after run p or takes global iteration p + 1
-void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_t *plan) {
+// Plan of every run an engine can make from a slot and an area
+void be_plan_of(const ldpc_code_t *code, const int *llr, const eng_samples_t *samples, const eng_area_t *area,
+                int from_samples, int globals, be_plan_t *plan) {
   eng_result_t result;
-  int globals = sector->samples ? sector->area.global_limit : 0;
 
   memset(plan, 0, sizeof(*plan));
-  if (eng_run(code, sector->llr, sector->samples, &sector->area, sector->from_samples, globals, 0, &result, NULL)) {
-    return;
-  }
+  if (eng_run(code, llr, samples, area, from_samples, globals, 0, &result, NULL)) return;
   plan->passes = result.runs;
   for (int p = 0; p < result.runs && p < BE_PASSES_MAX; p++) {
     plan->decoder_start[p] = result.start[p];
@@ -29,6 +27,12 @@ void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_
     plan->converged[p] = result.converged[p];
     plan->iterations[p] = result.iterations[p];
   }
+}
+
+// Plan of a sector: the engine ends after run p or takes global iteration p + 1
+void be_engine_plan(const ldpc_code_t *code, const be_sector_t *sector, be_plan_t *plan) {
+  int globals = sector->samples ? sector->area.global_limit : 0;
+  be_plan_of(code, sector->llr, sector->samples, &sector->area, sector->from_samples, globals, plan);
 }
 
 // Area of a re-decode: fields of every set bit come from the slot's settings

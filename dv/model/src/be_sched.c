@@ -119,21 +119,8 @@ static int ready_at(const be_ready_t *ready, long cycle, uint32_t *lcg) {
 // stored LLRs) is decoded from its slot LLRs without global iterations instead.
 static void job_plan(const ldpc_code_t *code, const be_sector_t *sector, const eng_area_t *area,
                      be_plan_t *plan) {
-  eng_result_t result;
   int from_samples = sector->samples != NULL;
-  memset(plan, 0, sizeof(*plan));
-  if (eng_run(code, sector->llr, sector->samples, area, from_samples, from_samples ? area->global_limit : 0, 0,
-              &result, NULL)) {
-    return;
-  }
-  plan->passes = result.runs;
-  for (int p = 0; p < result.runs && p < BE_PASSES_MAX; p++) {
-    plan->decoder_start[p] = result.start[p];
-    plan->done_offset[p] = result.done[p];
-    plan->decide_offset[p] = result.decide[p];
-    plan->converged[p] = result.converged[p];
-    plan->iterations[p] = result.iterations[p];
-  }
+  be_plan_of(code, sector->llr, sector->samples, area, from_samples, from_samples ? area->global_limit : 0, plan);
 }
 
 static long job_abort_done(const ldpc_code_t *code, const be_sector_t *sector, const eng_area_t *area,
