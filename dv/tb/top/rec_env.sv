@@ -166,9 +166,7 @@ module rec_env;
 
   // Re-decode the starved gate in the read chain model with every job since the handover
   task automatic model_job(input string name, input int slot, input logic [31:0] cmd);
-    string bin;
     string taps;
-    string rows_path;
     string jobs_path;
     string result_path;
     string line;
@@ -180,7 +178,6 @@ module rec_env;
     int cycles;
     logic [DATA_W-1:0] word;
 
-    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
     taps = "";
     for (int k = 2 * TAPS - 1; k >= 0; k--) taps = {taps, $sformatf("%03x", set_taps[slot][k])};
     job_lines.push_back($sformatf(
@@ -193,39 +190,15 @@ module rec_env;
                         taps
                         ));
 
-    // Rows of the starved set and the job list
-    rows_path = {rt.outdir, "/rec_jobs.rows"};
+    // Job list, then the model on the starved gate
     jobs_path = {rt.outdir, "/rec_jobs.txt"};
     result_path = {rt.outdir, "/", name, ".model"};
-    fd = $fopen(rows_path, "w");
-    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
-    for (int row = 0; row < 32; row++) begin
-      if (rt.zone_written[SET_STARVED][row])
-        $fdisplay(fd, "%0d %0d %032h", SET_STARVED, row, rt.zone_image[SET_STARVED][row]);
-    end
-    $fclose(fd);
     fd = $fopen(jobs_path, "w");
     if (fd == 0) h.fail($sformatf("cannot write %s", jobs_path));
     foreach (job_lines[i]) $fdisplay(fd, "%s", job_lines[i]);
     $fclose(fd);
-    code = $system(
-        $sformatf(
-            "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/starved.samples --gate %0d %0d %0d 0x%04x --rec-jobs %s %s/rec_job > %s",
-            bin,
-            rt.root,
-            rt.code_name,
-            rows_path,
-            rt.outdir,
-            starved_first,
-            starved_last,
-            SET_STARVED,
-            TAG,
-            jobs_path,
-            rt.outdir,
-            result_path
-        )
-    );
-    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
+    rt.run_read_chain("starved", starved_first, starved_last, SET_STARVED, TAG, {
+                      "--rec-jobs ", jobs_path, " ", rt.outdir, "/rec_job"}, result_path);
 
     // Take the last job's line and its data
     fd = $fopen(result_path, "r");

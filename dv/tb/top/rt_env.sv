@@ -479,4 +479,40 @@ module rt_env;
     end
   endtask
 
+  // Run the read chain model on one gate of a sample file with the set's rows as programmed
+  task automatic run_read_chain(input string name, input int first, input int last, input int set,
+                                input logic [TAG_W-1:0] tag, input string options,
+                                input string result_path);
+    string bin;
+    string rows_path;
+    int fd;
+    int code;
+    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
+    rows_path = {result_path, ".rows"};
+    fd = $fopen(rows_path, "w");
+    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
+    for (int row = 0; row < 32; row++) begin
+      if (zone_written[set][row]) $fdisplay(fd, "%0d %0d %032h", set, row, zone_image[set][row]);
+    end
+    $fclose(fd);
+    code = $system(
+        $sformatf(
+            "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x %s > %s",
+            bin,
+            root,
+            code_name,
+            rows_path,
+            outdir,
+            name,
+            first,
+            last,
+            set,
+            tag,
+            options,
+            result_path
+        )
+    );
+    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
+  endtask
+
 endmodule

@@ -67,42 +67,15 @@ module rt_erase_stat_tb;
 
   // Run the read chain model on a rendered gate and take its erased-bit count
   task automatic model_count(input string name, output int count);
-    string bin;
-    string rows_path;
     string result_path;
     string line;
     int fd;
-    int code;
     int gate;
     logic [15:0] tag;
 
-    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
-    rows_path = {rt.outdir, "/", name, ".rows"};
     result_path = {rt.outdir, "/", name, ".model"};
-    fd = $fopen(rows_path, "w");
-    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
-    for (int row = 0; row < 32; row++) begin
-      if (rt.zone_written[rt.played_set][row])
-        $fdisplay(fd, "%0d %0d %032h", rt.played_set, row, rt.zone_image[rt.played_set][row]);
-    end
-    $fclose(fd);
-    code = $system(
-        $sformatf(
-            "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x > %s",
-            bin,
-            rt.root,
-            rt.code_name,
-            rows_path,
-            rt.outdir,
-            name,
-            rt.played_first,
-            rt.played_last,
-            rt.played_set,
-            rt.played_tag,
-            result_path
-        )
-    );
-    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
+    rt.run_read_chain(name, rt.played_first, rt.played_last, rt.played_set, rt.played_tag, "",
+                      result_path);
 
     fd = $fopen(result_path, "r");
     if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
