@@ -1001,6 +1001,22 @@ run the vectors of ``ldpc_vectors`` and ``det_vectors`` through the unit
 testbenches, which compare every decision, iteration count, ``o_done`` and
 ``o_abort_done`` cycle, and every detector LLR.
 
+``make test-det_chain`` runs ``mk_det_tb`` on samples from the channel
+generator instead of the partial-response channel. ``dv/gen/rt_run.py``
+writes two sectors of the 23 x 152 code at the design SNR of 19 dB and a
+ratio of 1.5, ``read_chain --det-in`` takes them through conditioning, timing
+recovery, the equalizer with taps fitted by ``dv/gen/rt_eq_fit.py`` and
+framing, and writes each gate's detector fields and codeword beats, and
+``det_chain_vectors`` makes three cases of them. ``chain_full`` sends both
+sectors back to back at full rate with the line's own erasure flags and no a
+priori. ``chain_gaps`` puts a hole before three beats in ten, draws the a
+priori from −32 to 31 and erases three percent more bits. ``chain_apriori``
+sends the first sector with a hole before one beat in ten, an a priori whose
+sign is the full-rate decision (one in ten flipped) and a burst of 400 erased
+bits. Every output LLR is compared, 24,185 beats in all, and the run passes.
+The generator's sectors carry no asperity or drop-out, so every erasure
+flag of ``chain_full`` is zero.
+
 Engine and back-end model
 -------------------------
 

@@ -307,8 +307,11 @@ test requires the failure, since otherwise it shows nothing. A re-decode then
 runs with ``RLIMITS`` set to 20 iterations and ``SET_LIMITS``. The expected
 result is the written payload with ``OK``, the recovery flag and an energy of
 zero. Statuses and register values follow the recovery specification and the
-interface description. The job's iteration count is compared only with
-``RFIRST``, because the model has no recovery jobs.
+interface description. Every result record is also compared with the read
+chain model's re-decode of the same kept samples and area (status, LDPC and
+global iterations, every data beat), as the reference model specification
+describes in "Recovery tests at the top". The shared setup is in
+``dv/tb/top/rec_env.sv``.
 
 .. list-table::
    :header-rows: 1
