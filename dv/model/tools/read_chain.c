@@ -904,6 +904,7 @@ int main(int argc, char **argv) {
       const front_row_t *back = &rows[gate->set][25];
       memset(sector, 0, sizeof(*sector));
       sector->gate_cycle = gate->first;
+      sector->gate_last = gate->last;
       // Scheduler events in the cycles framing presents them; a line end 129 cycles after the stop beat
       if (gate->status == 5) {
         if (gate->nosync_index < 0) fail("a gate without a sync mark has no nosync event");
