@@ -54,6 +54,26 @@ build-itr_acq: $(BUILD)/itr_acq/cases.list
 $(eval $(call vtest,itr_sector,mk_itr_tb,$(ITR_TB_F),,+case=sector))
 build-itr_sector: $(BUILD)/itr_sector/sector.samples
 
+# Gates whose first 32 samples are saturated and erased, so the fit must leave out the first windows
+ITR_HEAD_CASES := \
+	r102h:1.02:-0.003:0.30:2:61 r150h:1.50:0.003:0.50:1:62 r240h:2.40:0.003:0.70:3:63
+
+$(BUILD)/itr_erase_head/cases.list: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@for c in $(ITR_HEAD_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  $(PYTHON) $(ITR_GEN) --ratio $$2 --offset $$3 --phase $$4 --pattern $$5 --seed $$6 \
+	    $(call ITR_GAINS,$$2) --bits 1200 --out $(BUILD)/itr_erase_head/$$1 || exit 1; \
+	  echo $$1 >> $@; \
+	done
+
+$(eval $(call vtest,itr_erase_head,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +erase_head=32))
+build-itr_erase_head: $(BUILD)/itr_erase_head/cases.list
+
+# The gate at 1.5 keeps only four windows for its fit and misses 4%; README lists it
+KNOWN_FAIL += itr_erase_head
+
 # Two readers from the committed case
 $(eval $(call vtest,itr_tdmr,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+case=$(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel))
 
@@ -74,6 +94,10 @@ ITR_RTL_OFFSETS := 0.003 -0.003
 ITR_RTL_GATES := 32
 ITR_RTL_SEED_BASE := 200000
 
+# ITR_RTL_FLAGS=+clean keeps the testbench's erasure flags clear, a separate labelled figure
+ITR_RTL_FLAGS :=
+ITR_RTL_LOG = sim$(subst +,_,$(ITR_RTL_FLAGS)).log
+
 .PHONY: itr-acq-rtl
 itr-acq-rtl: build-itr_acq
 	@mkdir -p $(BUILD)/itr_acq_rtl
@@ -93,9 +117,9 @@ itr-acq-rtl: build-itr_acq
 	  echo "itr-acq-rtl: ratio $$r offset $$o generated"; \
 	  o_index=$$((o_index + 1)); \
 	done; done
-	@echo "itr-acq-rtl: running $$(wc -l < $(BUILD)/itr_acq_rtl/cases.list) gates, log in $(BUILD)/itr_acq_rtl/sim.log"
-	@cd $(BUILD)/itr_acq_rtl && $(abspath $(BUILD))/vbuild/$(VKEY_itr_acq)/sim +list=cases.list +points > sim.log 2>&1; \
-	  status=$$?; grep -E "point|FAIL|PASS|Fatal" sim.log; exit $$status
+	@echo "itr-acq-rtl: running $$(wc -l < $(BUILD)/itr_acq_rtl/cases.list) gates, log in $(BUILD)/itr_acq_rtl/$(ITR_RTL_LOG)"
+	@cd $(BUILD)/itr_acq_rtl && $(abspath $(BUILD))/vbuild/$(VKEY_itr_acq)/sim +list=cases.list +points $(ITR_RTL_FLAGS) > $(ITR_RTL_LOG) 2>&1; \
+	  status=$$?; grep -E "point|FAIL|PASS|Fatal" $(ITR_RTL_LOG); exit $$status
 
 # Tracking path alone against a model of the loop, with random window counts
 $(eval $(call vtest,itr_track,mk_itr_track_tb,dv/tb/itr/mk_itr_track_tb.f,,))
