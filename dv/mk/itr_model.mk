@@ -129,3 +129,14 @@ $(BUILD)/itr_model_edge/vectors.txt: $(BUILD)/itr_model_edge/cases.done $(ITRM_T
 
 $(eval $(call vtest,itr_model_edge,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_edge: $(BUILD)/itr_model_edge/vectors.txt
+
+# Gates whose first four words are erased, as under an asperity, so that the fit leaves windows
+# out: 1.02, 1.7 and 2.4, then random gates
+ITRM_SEED_ERASED := 6141
+$(BUILD)/itr_model_erased/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
+	@mkdir -p $(dir $@)
+	$(ITRM_TOOL) --readers 1 --erase-head 4 --out $@ $(BUILD)/itr_model/low $(BUILD)/itr_model/mid \
+	  $(BUILD)/itr_model/high noise:$(ITRM_SEED_ERASED):12
+
+$(eval $(call vtest,itr_model_erased,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_erased: $(BUILD)/itr_model_erased/vectors.txt

@@ -17,6 +17,7 @@
 #define ITRX_WINDOWS 6
 #define ITRX_WINDOW_BITS 16
 #define ITRX_PHASE_BIT 48
+#define ITRX_WINDOW_ERASED_MAX 4
 #define ITRX_POSITION_STAGE 1
 #define ITRX_TAP_STAGE 4
 #define ITRX_THRESHOLD_STAGE 5
@@ -96,6 +97,8 @@ typedef struct {
   long long accum_s[ITRX_WINDOWS];
   int angle[ITRX_WINDOWS];
   int window_done[ITRX_WINDOWS];
+  int window_erased[ITRX_WINDOWS];
+  int window_mask;
   long long issue;
   long long freq;
   long long error_d;

@@ -88,20 +88,40 @@ static int sample(const itrx_t *model, long long word, int lane, int reader, int
   return (int)(int8_t)(entry->data[reader] >> (8 * lane));
 }
 
-// Correction from a line fitted through the six window angles
+// Correction from a line fitted through the angles of the windows with few erased samples
 static void estimate(itrx_gate_t *gate) {
-  long long r[ITRX_WINDOWS];
   long long ratio = gate->row.ratio >> 8;
-  long long sum = 0;
+  long long count = 0, sum_t = 0, sum_tt = 0, sum_r = 0, sum_tr = 0;
+  long long weight = 0;
+  int reference = -1;
 
+  gate->window_mask = 0;
   for (int w = 0; w < ITRX_WINDOWS; w++) {
-    r[w] = wrap_signed(gate->angle[w] - gate->angle[2], 18);
-    sum += r[w];
+    if (gate->window_erased[w] > ITRX_WINDOW_ERASED_MAX) continue;
+    gate->window_mask |= 1 << w;
+    if (reference < 0) reference = w;
+    long long t = 2 * w - 5;
+    long long r = wrap_signed(gate->angle[w] - gate->angle[reference], 18);
+    count++;
+    sum_t += t;
+    sum_tt += t * t;
+    sum_r += r;
+    sum_tr += t * r;
   }
-  long long sigma = 5 * (r[5] - r[0]) + 3 * (r[4] - r[1]) + (r[3] - r[2]);
 
-  gate->error_d = itrx_floor_shift(7490 * sigma + (1LL << 15), 16);
-  gate->phase_e = (gate->angle[2] + (1LL << 15) + itrx_floor_shift(10923 * sum + (1LL << 15), 16)) & 0xffff;
+  // Reciprocal of the fit's determinant, as the constant table holds it
+  if (count >= 2) {
+    long long determinant = count * sum_tt - sum_t * sum_t;
+    weight = ((1LL << 21) + determinant) / (2 * determinant);
+  }
+
+  gate->error_d = itrx_floor_shift(8 * (count * sum_tr - sum_t * sum_r) * weight + (1LL << 19), 20);
+  if (reference < 0) {
+    gate->phase_e = 0;
+  } else {
+    long long offset = itrx_floor_shift((sum_tt * sum_r - sum_t * sum_tr) * weight + (1LL << 19), 20);
+    gate->phase_e = (gate->angle[reference] + (1LL << 15) + offset) & 0xffff;
+  }
   gate->freq = clamp(itrx_round_shift(ratio * gate->error_d, 14), -FREQ_MAX - 1, FREQ_MAX);
 }
 
@@ -132,6 +152,7 @@ static void estimator_word(itrx_t *model, const itrx_in_t *in) {
     long long v = erased ? 0 : itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
     for (int w = 0; w < ITRX_WINDOWS; w++) {
       if (index < low[w] || index >= high[w]) continue;
+      gate->window_erased[w] += erased;
       gate->accum_c[w] = wrap_signed(gate->accum_c[w] + v * itrx_sine[(s + 16) & 63], 24);
       gate->accum_s[w] = wrap_signed(gate->accum_s[w] + v * itrx_sine[s], 24);
     }

@@ -32,13 +32,15 @@ static uint32_t erase_state = SEED_ERASE_FLAGS;
 static void usage(void) {
   fprintf(stderr,
           "usage: itrx_vectors --readers N --out FILE [--skip-model-checks] [--reset-cycles N]\n"
+          "                    [--erase-head WORDS]\n"
           "                    [--trace] PREFIX[@ABORT]...\n"
           "  PREFIX names the .samples and .zone files of dv/gen/channel.py, or is\n"
           "  noise:SEED:GATES[:GAP] for random samples and random zone fields with the\n"
           "  recommended gains and gaps of GAP (default 1) to 40 cycles after each stop,\n"
           "  or widenoise:SEED:GATES[:GAP] with gains of 6 to 14 and 10 to 22,\n"
           "  or lownoise:SEED:GATES[:GAP] with gains of 0 to 5 and 0 to 9\n"
-          "  @ABORT resets the block at that case cycle and ends the case there\n");
+          "  @ABORT resets the block at that case cycle and ends the case there\n"
+          "  --erase-head flags every sample of reader 0 in the first WORDS words of each gate\n");
   exit(2);
 }
 
@@ -231,6 +233,7 @@ int main(int argc, char **argv) {
   int model_checks = 1;
   int trace = 0;
   int reset_cycles = 4;
+  int erase_head = 0;
   FILE *out;
   itrx_t *model = calloc(1, sizeof *model);
   itrx_in_t in;
@@ -246,6 +249,8 @@ int main(int argc, char **argv) {
       out_name = argv[++i];
     } else if (!strcmp(argv[i], "--skip-model-checks")) {
       model_checks = 0;
+    } else if (!strcmp(argv[i], "--erase-head") && i + 1 < argc) {
+      erase_head = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--reset-cycles") && i + 1 < argc) {
       reset_cycles = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--trace")) {
@@ -321,6 +326,11 @@ int main(int argc, char **argv) {
         if (r >= readers) in.erase[r] = 0;
       }
 
+      // Erase whole words at the head of each gate, as an asperity does
+      for (int g = 0; g < item->gates; g++) {
+        if (cycle >= item->gate_cycle[g] && cycle < item->gate_cycle[g] + erase_head) in.erase[0] = 0xff;
+      }
+
       // Broadcast each gate's rows ahead of its first word
       for (int g = 0; g < item->gates; g++) {
         int from = item->gate_cycle[g] > ROW_LEAD ? item->gate_cycle[g] - ROW_LEAD : 0;
@@ -367,10 +377,10 @@ int main(int argc, char **argv) {
       const itrx_gate_t *gate = &model->gates[g % ITRX_GATES];
       int complete = item->abort_at < 0;
       printf("itrx_vectors: gate %lld ratio %.6f issue g+%lld stop g+%lld step bit %lld F %lld "
-             "step %lld terms %lld elastic %lld to %lld%s%s\n",
+             "step %lld terms %lld elastic %lld to %lld windows 0x%02x%s%s\n",
              g, gate->row.ratio / 4194304.0, gate->issue >= 0 ? gate->issue - gate->nco_start : -1,
              gate->nco_stop < (1LL << 62) ? gate->nco_stop - gate->nco_start : -1, gate->step_bit, gate->freq, gate->step, gate->terms, gate->level_min,
-             gate->level_max, gate->freq_dropped ? ", frequency dropped" : "",
+             gate->level_max, gate->window_mask, gate->freq_dropped ? ", frequency dropped" : "",
              gate->step_dropped ? ", step dropped" : "");
       if (complete && model_checks && (gate->issue < 0 || gate->step_bit < 0 || gate->terms == 0)) {
         printf("itrx_vectors: FAIL gate %lld never reached tracking\n", g);
