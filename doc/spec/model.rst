@@ -490,10 +490,15 @@ the one-cycle reset. A row 0 in the same cycle as a start marker is kept for
 the next gate.
 
 The estimator sums reader 0's samples into the six windows of 16 nominal
-bits, leaves out every sample whose registered erasure flag is set, and fits
-the frequency and the phase at bit 48 from the six angles, as the timing
-recovery specification's "Acquisition estimator" and "Combined correction"
-give them. The tracking loop takes erased samples as before.
+bits, leaves out every sample whose registered erasure flag is set, counts
+them per window, and fits the frequency and the phase at bit 48 through the
+windows with at most four erased samples, as the timing recovery
+specification's "Acquisition estimator" and "Combined correction" give them.
+The fit's reciprocal ``FIT_RECIP`` is computed from its formula for the mask
+of the windows used, not read from the RTL package. The tracking loop takes
+erased samples as before. ``itrx_vectors`` prints each gate's mask, and
+``--erase-head WORDS`` flags every sample of reader 0 in the first words of
+each gate.
 
 The combined correction is applied only while its gate is open at the NCO.
 With *L* the cycle in which the frequency is issued and *s* the cycle in which
@@ -594,6 +599,12 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        each followed by a short gate at 1.02 that stops before its step, then
        a normal gate at 1.7
      - Pass, 5 gates, 3,538 baud samples
+   * - ``make test-itr_model_erased``
+     - The first four words of every gate erased: single gates at 1.02, 1.7
+       and 2.4 and 12 random gates, which leave windows 0 and 1 or window 0
+       out of the fit (masks 0x3C and 0x3E, and 0x1C where a random flag
+       also drops window 5)
+     - Pass, 15 gates, 20,344 baud samples
    * - ``make test-itr_model_edge``
      - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
        *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
