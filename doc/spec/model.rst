@@ -583,22 +583,22 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,138 baud samples
+     - Pass, 35 gates, 80,146 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,352 baud samples
+     - Pass, 15 gates, 36,480 baud samples
    * - ``make test-itr_model_wide``
      - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
        gains
-     - Pass, 24 gates, 26,228 baud samples, *F* saturated in 884 cycles
+     - Pass, 24 gates, 26,900 baud samples, *F* saturated in 898 cycles
    * - ``make test-itr_model_short``
      - A gate of 52 bits at 2.4 that stops after the frequency load and
        before the step, one of 20 bits that stops before the frequency load,
        each followed by a short gate at 1.02 that stops before its step, then
        a normal gate at 1.7
-     - Pass, 5 gates, 3,538 baud samples
+     - Pass, 5 gates, 3,530 baud samples
    * - ``make test-itr_model_erased``
      - The first four words of every gate erased: single gates at 1.02, 1.7
        and 2.4 and 12 random gates, which leave windows 0 and 1 or window 0
@@ -609,7 +609,7 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
      - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
        *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
        *L* + 7, each followed by a short gate at 1.02
-     - Pass, 20 gates, 10,540 baud samples
+     - Pass, 20 gates, 10,548 baud samples
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
