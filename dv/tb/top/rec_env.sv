@@ -144,8 +144,10 @@ module rec_env;
   // Play the starved sector, which must fail at the line, and return its status
   task automatic play_starved(input logic [TAG_W-1:0] tag, input string name,
                               output int line_status);
-    logic [DATA_W-1:0] beats  [$];
+    logic [DATA_W-1:0] beats[$];
     logic [DATA_W-1:0] status;
+    int model_status[$];
+    int model_iterations[$];
     rt.play("starved", SET_STARVED, tag, 0);
     starved_first = rt.played_first;
     starved_last  = rt.played_last;
@@ -155,6 +157,20 @@ module rec_env;
       h.fail($sformatf("line record status beat 0x%016x", status));
     if (line_status == 0) h.fail("the starved line decode passed, so the test shows nothing");
     if (beats.size() != DATA_BEATS) h.fail("the failed line record lacks its data beats");
+
+    // The line record's status and iterations against the model's first pass
+    model_gates("starved", SET_STARVED, '{starved_first}, '{starved_last}, '{tag}, model_status,
+                model_iterations);
+    if (line_status != model_status[0] || int'(status[31:24]) != model_iterations[0])
+      h.fail($sformatf(
+             "%s status %0d iterations %0d, model %0d %0d",
+             name,
+             line_status,
+             status[31:24],
+             model_status[0],
+             model_iterations[0]
+             ));
+    h.note($sformatf("%s: line record %s equals the model's first pass", test_name, name));
   endtask
 
   // Command a slot and check the outcome in RERROR
@@ -278,6 +294,51 @@ module rec_env;
     end
     compared++;
     h.note($sformatf("%s: %s equals the model", test_name, name));
+  endtask
+
+  // First-pass status and iterations of gates of one sample file in the read chain model
+  task automatic model_gates(input string name, input int set, input int first[$],
+                             input int last[$], input logic [TAG_W-1:0] tag[$],
+                             output int status[$], output int iterations[$]);
+    string options;
+    string result_path;
+    string line;
+    int fd;
+    int gate;
+    int fields[4];
+    logic [15:0] model_tag;
+
+    options = "";
+    for (int g = 1; g < first.size(); g++)
+      options = {options, $sformatf(" --gate %0d %0d %0d 0x%04x", first[g], last[g], set, tag[g])};
+    result_path = {rt.outdir, "/", name, ".model"};
+    rt.run_read_chain(name, first[0], last[0], set, tag[0], options, result_path);
+    status = {};
+    iterations = {};
+    fd = $fopen(result_path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
+      if ($sscanf(
+              line,
+              "gate %d tag 0x%h status %d iterations %d globals %d corrected %d",
+              gate,
+              model_tag,
+              fields[0],
+              fields[1],
+              fields[2],
+              fields[3]
+          ) != 6 || gate != status.size() || model_tag != tag[gate])
+        h.fail($sformatf("unparsed model line: %s", line));
+      status.push_back(fields[0]);
+      iterations.push_back(fields[1]);
+    end
+    $fclose(fd);
+    if (status.size() != first.size())
+      h.fail($sformatf("the model gives %0d of %0d gates of %s", status.size(), first.size(), name
+             ));
   endtask
 
 endmodule

@@ -26,6 +26,24 @@ module rec_b2b_tb;
     if (|h.dut.u_read.u_back.abort) aborts++;
   end
 
+  // Second gate of a pair file, as rt.play places it with its default tail
+  task automatic second_gate(input string name, output int first, output int last);
+    int fd;
+    string line;
+    int stop;
+    first = -1;
+    fd = $fopen({rt.outdir, "/", name, ".samples"}, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s.samples", name));
+    while ($fgets(
+        line, fd
+    ) != 0 && line[0] == "#") begin
+      void'($sscanf(line, "# next gate %d stop %d", first, stop));
+    end
+    $fclose(fd);
+    if (first < 0) h.fail($sformatf("%s has no second gate", name));
+    last = stop + 23;
+  endtask
+
   initial begin
     logic [DATA_W-1:0] beats[$];
     logic [DATA_W-1:0] status;
@@ -33,6 +51,11 @@ module rec_b2b_tb;
     int line_status;
     int results;
     int normals;
+    int model_status[$];
+    int pair_status[$];
+    int pair_iterations[$];
+    int next_first;
+    int next_last;
 
     wait (active);
     rec.test_name = "rec_b2b";
@@ -75,6 +98,13 @@ module rec_b2b_tb;
           h.note("rec_b2b: both re-decodes commanded during the first read gate");
         end
       join
+
+      // First-pass statuses of the pair in the model
+      second_gate(name, next_first, next_last);
+      rec.model_gates(name, SET_NORMAL, '{rt.played_first, next_first},
+                      '{rt.played_last, next_last}, '{16'hB200 + 16'(2 * p), 16'hB201 + 16'(2 * p)},
+                      pair_status, pair_iterations);
+      foreach (pair_status[k]) model_status.push_back(pair_status[k]);
     end
 
     // Normal records in gate order, each result once and equal to the model
@@ -91,6 +121,13 @@ module rec_b2b_tb;
         results++;
       end else begin
         if (normals >= 2 * PAIRS) h.fail("an unexpected normal record");
+        if (int'(status[19:16]) != model_status[normals])
+          h.fail($sformatf(
+                 "normal record %0d has status %0d, the model %0d",
+                 normals,
+                 status[19:16],
+                 model_status[normals]
+                 ));
         if (status[15:0] !== expected_tags[normals] || status[19:16] !== 4'd0)
           h.fail($sformatf(
                  "normal record %0d status beat 0x%016x, expected tag 0x%04x and OK",
