@@ -490,10 +490,15 @@ the one-cycle reset. A row 0 in the same cycle as a start marker is kept for
 the next gate.
 
 The estimator sums reader 0's samples into the six windows of 16 nominal
-bits, leaves out every sample whose registered erasure flag is set, and fits
-the frequency and the phase at bit 48 from the six angles, as the timing
-recovery specification's "Acquisition estimator" and "Combined correction"
-give them. The tracking loop takes erased samples as before.
+bits, leaves out every sample whose registered erasure flag is set, counts
+them per window, and fits the frequency and the phase at bit 48 through the
+windows with at most four erased samples, as the timing recovery
+specification's "Acquisition estimator" and "Combined correction" give them.
+The fit's reciprocal ``FIT_RECIP`` is computed from its formula for the mask
+of the windows used, not read from the RTL package. The tracking loop takes
+erased samples as before. ``itrx_vectors`` prints each gate's mask, and
+``--erase-head WORDS`` flags every sample of reader 0 in the first words of
+each gate.
 
 The combined correction is applied only while its gate is open at the NCO.
 With *L* the cycle in which the frequency is issued and *s* the cycle in which
@@ -578,27 +583,33 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,138 baud samples
+     - Pass, 35 gates, 80,146 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,352 baud samples
+     - Pass, 15 gates, 36,480 baud samples
    * - ``make test-itr_model_wide``
      - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
        gains
-     - Pass, 24 gates, 26,228 baud samples, *F* saturated in 884 cycles
+     - Pass, 24 gates, 26,900 baud samples, *F* saturated in 898 cycles
    * - ``make test-itr_model_short``
      - A gate of 52 bits at 2.4 that stops after the frequency load and
        before the step, one of 20 bits that stops before the frequency load,
        each followed by a short gate at 1.02 that stops before its step, then
        a normal gate at 1.7
-     - Pass, 5 gates, 3,538 baud samples
+     - Pass, 5 gates, 3,530 baud samples
+   * - ``make test-itr_model_erased``
+     - The first four words of every gate erased: single gates at 1.02, 1.7
+       and 2.4 and 12 random gates, which leave windows 0 and 1 or window 0
+       out of the fit (masks 0x3C and 0x3E, and 0x1C where a random flag
+       also drops window 5)
+     - Pass, 15 gates, 20,344 baud samples
    * - ``make test-itr_model_edge``
      - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
        *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
        *L* + 7, each followed by a short gate at 1.02
-     - Pass, 20 gates, 10,540 baud samples
+     - Pass, 20 gates, 10,548 baud samples
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
@@ -1000,6 +1011,22 @@ Model against RTL
 run the vectors of ``ldpc_vectors`` and ``det_vectors`` through the unit
 testbenches, which compare every decision, iteration count, ``o_done`` and
 ``o_abort_done`` cycle, and every detector LLR.
+
+``make test-det_chain`` runs ``mk_det_tb`` on samples from the channel
+generator instead of the partial-response channel. ``dv/gen/rt_run.py``
+writes two sectors of the 23 x 152 code at the design SNR of 19 dB and a
+ratio of 1.5, ``read_chain --det-in`` takes them through conditioning, timing
+recovery, the equalizer with taps fitted by ``dv/gen/rt_eq_fit.py`` and
+framing, and writes each gate's detector fields and codeword beats, and
+``det_chain_vectors`` makes three cases of them. ``chain_full`` sends both
+sectors back to back at full rate with the line's own erasure flags and no a
+priori. ``chain_gaps`` puts a hole before three beats in ten, draws the a
+priori from −32 to 31 and erases three percent more bits. ``chain_apriori``
+sends the first sector with a hole before one beat in ten, an a priori whose
+sign is the full-rate decision (one in ten flipped) and a burst of 400 erased
+bits. Every output LLR is compared, 24,185 beats in all, and the run passes.
+The generator's sectors carry no asperity or drop-out, so every erasure
+flag of ``chain_full`` is zero.
 
 Engine and back-end model
 -------------------------

@@ -261,7 +261,7 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        after reset (refused, ``GATE_REFUSED`` alone, no record), a code
        reload and the sector read again
    * - ``make test-rt_servo``
-     - One sector read by two gates 400 cycles apart with a servo wedge from
+     - One sector read by two gates 900 cycles apart with a servo wedge from
        the servo generator spliced into the gap and read by a servo gate on
        its own set. Both records must be ``OK``, and the servo frame must
        carry the gate's tag and set, the stamp of the mark word counted from
@@ -307,8 +307,11 @@ test requires the failure, since otherwise it shows nothing. A re-decode then
 runs with ``RLIMITS`` set to 20 iterations and ``SET_LIMITS``. The expected
 result is the written payload with ``OK``, the recovery flag and an energy of
 zero. Statuses and register values follow the recovery specification and the
-interface description. The job's iteration count is compared only with
-``RFIRST``, because the model has no recovery jobs.
+interface description. Every result record is also compared with the read
+chain model's re-decode of the same kept samples and area (status, LDPC and
+global iterations, every data beat), as the reference model specification
+describes in "Recovery tests at the top". The shared setup is in
+``dv/tb/top/rec_env.sv``.
 
 .. list-table::
    :header-rows: 1
