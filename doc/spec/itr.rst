@@ -470,53 +470,60 @@ until bit 200 (gain shifting) raised the worst gate at 1.02 and took it above
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 5.00%
-     - 10.41%
-     - 1 and 6
-     - 2.81%
-     - 3.71%
+     - 6.53%
+     - 10.46%
+     - 5 and 9
+     - 3.15%
+     - 3.78%
    * - 1.20
-     - 7.43%
-     - 4.91%
-     - 3 and 3
+     - 5.96%
+     - 5.20%
+     - 4 and 2
      - 2.71%
-     - 2.69%
+     - 2.36%
    * - 1.35
-     - 4.89%
-     - 5.97%
-     - 7 and 6
-     - 3.41%
-     - 3.44%
-   * - 1.50
-     - 4.46%
-     - 4.36%
-     - 2 and 2
-     - 2.76%
-     - 2.78%
-   * - 1.80
-     - 2.68%
-     - 3.07%
-     - 0 and 0
-     - 2.06%
-     - 2.05%
-   * - 2.10
-     - 3.32%
-     - 3.69%
-     - 0 and 0
-     - 2.44%
-     - 2.42%
-   * - 2.40
-     - 4.00%
-     - 2.82%
+     - 5.21%
+     - 3.45%
      - 1 and 0
-     - 2.12%
-     - 2.13%
+     - 2.73%
+     - 2.45%
+   * - 1.50
+     - 3.55%
+     - 3.71%
+     - 0 and 0
+     - 2.29%
+     - 2.34%
+   * - 1.80
+     - 3.35%
+     - 3.93%
+     - 0 and 0
+     - 1.95%
+     - 1.87%
+   * - 2.10
+     - 2.51%
+     - 3.01%
+     - 0 and 0
+     - 1.62%
+     - 1.89%
+   * - 2.40
+     - 3.49%
+     - 5.42%
+     - 0 and 1
+     - 1.80%
+     - 2.01%
 
-The RTL sweep uses channels from ``dv/gen/channel.py``. Nine of its 14
-points miss the target, and 31 of its 448 gates are at or above 4%. One of
-them is at 2.4 with +0.3%, at 4.00% to two decimals. Every point at 1.8 and
-2.1 meets the target. ``make test-itr_acq`` runs one gate per point at six ratios in CI,
-and each of its twelve gates is under 4%.
+The RTL sweep uses channels from ``dv/gen/channel.py`` and the testbench's
+erasure flags (about one sample in 32, see "Tests"). Six of its 14 points
+miss the target, and 22 of its 448 gates are at or above 4%. The worst gate
+is 10.46% (1.02 with −0.3%). Every point from 1.5 to 2.1 meets the target.
+``make test-itr_acq`` runs one gate per point at six ratios in CI, and each
+of its twelve gates is under 4%.
+
+The flags weigh on these figures, because the estimator leaves an erased
+sample out of its window, and an isolated missing sample upsets the balance
+of a window of only 17 samples at a ratio of 1.02. The channel of the target
+has no erasures, and ``make itr-acq-rtl ITR_RTL_FLAGS=+clean`` runs the same
+gates with every flag clear.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.76% over bits 96 to 1,119
