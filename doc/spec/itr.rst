@@ -523,7 +523,64 @@ The flags weigh on these figures, because the estimator leaves an erased
 sample out of its window, and an isolated missing sample upsets the balance
 of a window of only 17 samples at a ratio of 1.02. The channel of the target
 has no erasures, and ``make itr-acq-rtl ITR_RTL_FLAGS=+clean`` runs the same
-gates with every flag clear.
+gates with every flag clear. It is an extra figure, and the table above
+stays the RTL result.
+
+.. list-table:: RTL with erasure flags clear (``make itr-acq-rtl ITR_RTL_FLAGS=+clean``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.72%
+     - 8.28%
+     - 0 and 3
+     - 2.48%
+     - 3.18%
+   * - 1.20
+     - 5.91%
+     - 4.15%
+     - 1 and 1
+     - 2.12%
+     - 2.01%
+   * - 1.35
+     - 3.77%
+     - 3.41%
+     - 0 and 0
+     - 2.57%
+     - 2.42%
+   * - 1.50
+     - 3.08%
+     - 3.46%
+     - 0 and 0
+     - 2.22%
+     - 2.27%
+   * - 1.80
+     - 2.92%
+     - 3.12%
+     - 0 and 0
+     - 1.87%
+     - 1.75%
+   * - 2.10
+     - 2.79%
+     - 2.95%
+     - 0 and 0
+     - 1.62%
+     - 1.69%
+   * - 2.40
+     - 5.38%
+     - 3.37%
+     - 1 and 0
+     - 1.76%
+     - 1.68%
+
+With the flags clear, four of the 14 points miss the target (1.02 with
+−0.3%, both points at 1.2, and 2.4 with +0.3%), and 6 of the 448 gates are
+at or above 4%. The worst gate is 8.28% (1.02 with −0.3%).
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.76% over bits 96 to 1,119
@@ -621,7 +678,11 @@ Known limitations
 
 * The acquisition target is not met. Judged per gate over 32 gates per
   point, 4 of 14 points miss 4% in the model (worst gate 6.01%, ratios 1.02
-  and 1.2). The RTL figures are in "Acquisition performance".
+  and 1.2), and 6 of 14 in the RTL with the testbench's erasure flags (worst
+  gate 10.46%). With the flags clear the RTL misses 4 points (worst gate
+  8.28%).
+* The estimator leaves isolated erased samples out of their windows, which
+  costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
   it, and the frequency error grows with it. ``make test-itr_erase_head``
   erases and saturates the first 32 samples of three gates, and its gate at
