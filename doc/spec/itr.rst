@@ -449,16 +449,18 @@ latencies, the 32-phase interpolator and the same estimator and loop. A
 second set of seeds (``itr_acq --seed-base 50000``) also misses 4 points,
 with 5 gates at or above 4% and a worst gate of 5.98% (1.02 with +0.3%).
 
-On the tuning seeds every failing gate starts tracking with a frequency error
-of 0.06% to 0.12%, two to four times the spread of the fit over all gates
-(0.023% to 0.041% rms per point), and its phase error grows to about 10% of a
-bit over the first 300 bits before the integrator removes it. The fit already
-uses the whole 96-bit preamble. Eleven half-overlapping windows lowered that
-spread by about 10% in the model and were not adopted. A faster loop is
-limited by the tracking path's 8 cycles from the NCO to its correction, about
-63 bits at a ratio of 1.02. Widening ``KP`` by one step and ``KI`` by two
-until bit 200 (gain shifting) raised the worst gate at 1.02 and took it above
-28% at 1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
+With ``KP`` = 12 and ``KI`` = 20 at every ratio, every gate of the tuning
+seeds that failed started tracking with a frequency error of 0.05% to 0.12%,
+two to four times the spread of the fit over all gates (0.023% to 0.041% rms
+per point), and its phase error grew to about 10% of a bit over the first
+300 bits before the integrator removed it. The fit already uses the whole
+96-bit preamble. Eleven half-overlapping windows lowered that spread by about
+10% in the model and were not adopted. The tracking path takes 8 cycles from
+the NCO to its correction, about 63 bits at a ratio of 1.02, but a model with
+3 cycles fewer still left 1.02 above 4% on the tuning seeds. Widening the
+earlier recommended ``KP`` by one step and ``KI`` by two until bit 200 (gain
+shifting) raised the worst gate at 1.02 and took it above 28% at 1.35 and 1.5
+on the tuning seeds, so the loop keeps one pair of gains.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
