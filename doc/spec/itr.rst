@@ -457,10 +457,10 @@ per point), and its phase error grew to about 10% of a bit over the first
 96-bit preamble. Eleven half-overlapping windows lowered that spread by about
 10% in the model and were not adopted. The tracking path takes 8 cycles from
 the NCO to its correction, about 63 bits at a ratio of 1.02, but a model with
-3 cycles fewer still left 1.02 with +0.3% above 4% on the tuning seeds. Widening the
-earlier recommended ``KP`` by one step and ``KI`` by two until bit 200 (gain
-shifting) raised the worst gate at 1.02 and took it above 28% at 1.35 and 1.5
-on the tuning seeds, so the loop keeps one pair of gains.
+3 cycles fewer still left 1.02 with +0.3% above 4% on the tuning seeds.
+Widening the earlier recommended ``KP`` by one step and ``KI`` by two until
+bit 200 (gain shifting) raised the worst gate at 1.02 and took it above 28% at
+1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
