@@ -462,6 +462,22 @@ Widening the earlier recommended ``KP`` by one step and ``KI`` by two until
 bit 200 (gain shifting) raised the worst gate at 1.02 and took it above 28% at
 1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
 
+Three further changes were tried in a study copy of the model, tuned on the
+tuning seeds with 96 gates per point, and none was adopted. Without them, 20
+of the 1,344 gates are at or above 4%, 15 of them at 1.02 and 4 at 1.2. A
+zone-selected schedule that runs ``KP`` = 11 and ``KI`` = 19 for the first 96
+to 160 bits after the step at ratios below 1.35 cleared 1.2 but left 15 to 17
+gates over at 1.02, and longer schedules left more. A single frequency update
+from the mean phase correction over 16 to 128 cycles after the step left 17 to
+54 gates over, because the sum also holds the phase error that the step
+leaves. Subtracting the corrections still in flight from the detector output
+(a Smith predictor with the detector gain measured in the model) did not help
+at 1.02 either, because a frequency offset keeps corrections in flight in the
+steady state. In the same study, only a phase path 5 cycles shorter, with
+``KP`` = 11 and ``KI`` = 19, brought every tuning gate at 1.02 under 4%. The
+interpolator alone takes 4 cycles of that path, so it cannot be built as the
+loop is arranged now.
+
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
 
