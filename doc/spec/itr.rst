@@ -473,10 +473,14 @@ from the mean phase correction over 16 to 128 cycles after the step left 17 to
 leaves. Subtracting the corrections still in flight from the detector output
 (a Smith predictor with the detector gain measured in the model) did not help
 at 1.02 either, because a frequency offset keeps corrections in flight in the
-steady state. In the same study, only a phase path 5 cycles shorter, with
-``KP`` = 11 and ``KI`` = 19, brought every tuning gate at 1.02 under 4%. The
-interpolator alone takes 4 cycles of that path, so it cannot be built as the
-loop is arranged now.
+steady state. The same study shows that the phase path's latency limits the
+loop. With the phase correction 3 cycles sooner and the frequency correction
+at its present cycle, ``KP`` = 11 and ``KI`` = 19 left no tuning gate at any
+ratio over 4% (worst 3.98%). Shortening both paths by 3 cycles with the same
+gains left 5 gates over at 1.02. The phase correction then has to reach ``mu``
+in the cycle the baud samples leave the interpolator, so the short equalizer,
+the detector and the loop output would need another arrangement at 360 MHz,
+and that was not attempted.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
