@@ -234,10 +234,12 @@ with ``SINE``\ [*j*] = round(127 sin(2π *j* / 64)) and
 16 bits and starts at *i* = 0, so it rises and falls once inside every window.
 A sample at or beyond ⌈96 · ``RATIO``\ ⌉ contributes nothing.
 
-A sample whose erasure flag is set contributes nothing either (*v* = 0). An
-asperity at the start of the gate therefore leaves window 0 with only its
-unerased samples, so that window's phase becomes noisier but is not pulled by
-the erased samples. The windows, the fit and the timing below do not change.
+A sample whose erasure flag is set contributes nothing either (*v* = 0), and
+each window counts its erased samples. A window with more than 4 erased
+samples is left out of the fit below. Real erasure flags cover whole words,
+so an asperity at the start of the gate removes the windows that it touches,
+and the fit uses the windows after it. A window with 1 to 4 erased samples
+is kept without them. The windows and the timing below do not change.
 
 Window *k*'s angle *a*\ :sub:`k` (18 bits, turns) is the arctangent of
 (*C*\ :sub:`k`, *S*\ :sub:`k`) from 16 CORDIC iterations: when
@@ -252,22 +254,30 @@ The sums are 24 bits wide and cannot overflow.
 Combined correction
 ~~~~~~~~~~~~~~~~~~~
 
-A straight line is fitted through the six angles, taken relative to window 2
-as signed 18-bit differences modulo 4 bits:
+A straight line is fitted through the angles of the windows used, at times
+*t*\ :sub:`k` = 2\ *k* − 5 (units of 8 bits from bit 48). The first window
+used is the reference *a*\ :sub:`ref`, and every sum runs over the windows
+used:
 
-* *r*\ :sub:`k` = (*a*\ :sub:`k` − *a*\ :sub:`2`) mod 2\ :sup:`18`, read as
-  two's complement
-* *Σ* = 5 (*r*\ :sub:`5` − *r*\ :sub:`0`) + 3 (*r*\ :sub:`4` − *r*\ :sub:`1`)
-  + (*r*\ :sub:`3` − *r*\ :sub:`2`) and *M* = *r*\ :sub:`0` + … + *r*\ :sub:`5`
-* *D* = ⌊(7,490 · *Σ* + 2\ :sup:`15`) / 2\ :sup:`16`\ ⌋, so the frequency
-  error is *D* · 2\ :sup:`−22` bits per bit (7,490 / 2\ :sup:`16` stands for
-  64 / 560)
-* *e* = (*a*\ :sub:`2` + 2\ :sup:`15` + ⌊(10,923 · *M* + 2\ :sup:`15`) /
-  2\ :sup:`16`\ ⌋) mod 2\ :sup:`16`, the phase error at bit 48 in Q0.16 bits
+* *r*\ :sub:`k` = (*a*\ :sub:`k` − *a*\ :sub:`ref`) mod 2\ :sup:`18`, read
+  as two's complement
+* *N* = Σ 1, *T* = Σ *t*\ :sub:`k`, *Q* = Σ *t*\ :sub:`k`\ :sup:`2`,
+  *P* = Σ *r*\ :sub:`k` and *A* = Σ *t*\ :sub:`k` *r*\ :sub:`k`
+* *W* = ``FIT_RECIP``\ [*u*], with *u* the 6-bit mask of the windows used
+  (bit *k* for window *k*) and ``FIT_RECIP``\ [*u*] =
+  ⌊2\ :sup:`20` / (*NQ* − *T*\ :sup:`2`) + 0.5⌋ when *N* ≥ 2, else 0
+* *D* = ⌊(8 (*NA* − *TP*) *W* + 2\ :sup:`19`) / 2\ :sup:`20`\ ⌋, so the
+  frequency error is *D* · 2\ :sup:`−22` bits per bit
+* *e* = (*a*\ :sub:`ref` + 2\ :sup:`15` + ⌊((*QP* − *TA*) *W* +
+  2\ :sup:`19`) / 2\ :sup:`20`\ ⌋) mod 2\ :sup:`16`, the phase error at bit
+  48 in Q0.16 bits, and *e* = 0 when no window is used
 * *F* ← round(*R* · *D* / 2\ :sup:`14`) with *R* = ⌊\ ``RATIO`` / 2\ :sup:`8`\ ⌋
 
 The floors are arithmetic shifts of the exact products, and the rounding of
-*F* adds 2\ :sup:`13` before an arithmetic shift by 14.
+*F* adds 2\ :sup:`13` before an arithmetic shift by 14. ``FIT_RECIP`` is a
+constant table that ``rtl/itr/mk_itr_coef.py`` writes. With one window used
+*D* = 0 and *e* is that window's phase, and with none the correction is
+*F* = 0 and a step of 0, which still starts tracking.
 
 The frequency is issued 21 cycles after the word that holds window 5's last
 sample is seen, but never before cycle *g* + 1. It replaces the loop's *F* at
@@ -439,16 +449,38 @@ latencies, the 32-phase interpolator and the same estimator and loop. A
 second set of seeds (``itr_acq --seed-base 50000``) also misses 4 points,
 with 5 gates at or above 4% and a worst gate of 5.98% (1.02 with +0.3%).
 
-On the tuning seeds every failing gate starts tracking with a frequency error
-of 0.06% to 0.12%, two to four times the spread of the fit over all gates
-(0.023% to 0.041% rms per point), and its phase error grows to about 10% of a
-bit over the first 300 bits before the integrator removes it. The fit already
-uses the whole 96-bit preamble. Eleven half-overlapping windows lowered that
-spread by about 10% in the model and were not adopted. A faster loop is
-limited by the tracking path's 8 cycles from the NCO to its correction, about
-63 bits at a ratio of 1.02. Widening ``KP`` by one step and ``KI`` by two
-until bit 200 (gain shifting) raised the worst gate at 1.02 and took it above
-28% at 1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
+With ``KP`` = 12 and ``KI`` = 20 at every ratio, every gate of the tuning
+seeds that failed started tracking with a frequency error of 0.05% to 0.12%,
+two to four times the spread of the fit over all gates (0.023% to 0.041% rms
+per point), and its phase error grew to about 10% of a bit over the first
+300 bits before the integrator removed it. The fit already uses the whole
+96-bit preamble. Eleven half-overlapping windows lowered that spread by about
+10% in the model and were not adopted. The tracking path takes 8 cycles from
+the NCO to its correction, about 63 bits at a ratio of 1.02, but a model with
+3 cycles fewer still left 1.02 with +0.3% above 4% on the tuning seeds.
+Widening the earlier recommended ``KP`` by one step and ``KI`` by two until
+bit 200 (gain shifting) raised the worst gate at 1.02 and took it above 28% at
+1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
+
+Three further changes were tried in a study copy of the model, tuned on the
+tuning seeds with 96 gates per point, and none was adopted. Without them, 20
+of the 1,344 gates are at or above 4%, 15 of them at 1.02 and 4 at 1.2. A
+zone-selected schedule that runs ``KP`` = 11 and ``KI`` = 19 for the first 96
+to 160 bits after the step at ratios below 1.35 cleared 1.2 but left 15 to 17
+gates over at 1.02, and longer schedules left more. A single frequency update
+from the mean phase correction over 16 to 128 cycles after the step left 17 to
+54 gates over, because the sum also holds the phase error that the step
+leaves. Subtracting the corrections still in flight from the detector output
+(a Smith predictor with the detector gain measured in the model) did not help
+at 1.02 either, because a frequency offset keeps corrections in flight in the
+steady state. The same study shows that the phase path's latency limits the
+loop. With the phase correction 3 cycles sooner and the frequency correction
+at its present cycle, ``KP`` = 11 and ``KI`` = 19 left no tuning gate at any
+ratio over 4% (worst 3.98%). Shortening both paths by 3 cycles with the same
+gains left 5 gates over at 1.02. The phase correction then has to reach ``mu``
+in the cycle the baud samples leave the interpolator, so the short equalizer,
+the detector and the loop output would need another arrangement at 360 MHz,
+and that was not attempted.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1
@@ -460,62 +492,128 @@ until bit 200 (gain shifting) raised the worst gate at 1.02 and took it above
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 5.00%
-     - 10.41%
-     - 1 and 6
-     - 2.81%
-     - 3.71%
+     - 6.53%
+     - 10.46%
+     - 5 and 9
+     - 3.15%
+     - 3.78%
    * - 1.20
-     - 7.43%
-     - 4.91%
-     - 3 and 3
+     - 5.96%
+     - 5.20%
+     - 4 and 2
      - 2.71%
-     - 2.69%
+     - 2.36%
    * - 1.35
-     - 4.89%
-     - 5.97%
-     - 7 and 6
-     - 3.41%
-     - 3.44%
-   * - 1.50
-     - 4.46%
-     - 4.36%
-     - 2 and 2
-     - 2.76%
-     - 2.78%
-   * - 1.80
-     - 2.68%
-     - 3.07%
-     - 0 and 0
-     - 2.06%
-     - 2.05%
-   * - 2.10
-     - 3.32%
-     - 3.69%
-     - 0 and 0
-     - 2.44%
-     - 2.42%
-   * - 2.40
-     - 4.00%
-     - 2.82%
+     - 5.21%
+     - 3.45%
      - 1 and 0
-     - 2.12%
-     - 2.13%
+     - 2.73%
+     - 2.45%
+   * - 1.50
+     - 3.55%
+     - 3.71%
+     - 0 and 0
+     - 2.29%
+     - 2.34%
+   * - 1.80
+     - 3.35%
+     - 3.93%
+     - 0 and 0
+     - 1.95%
+     - 1.87%
+   * - 2.10
+     - 2.51%
+     - 3.01%
+     - 0 and 0
+     - 1.62%
+     - 1.89%
+   * - 2.40
+     - 3.49%
+     - 5.42%
+     - 0 and 1
+     - 1.80%
+     - 2.01%
 
-The RTL sweep uses channels from ``dv/gen/channel.py``. Nine of its 14
-points miss the target, and 31 of its 448 gates are at or above 4%. One of
-them is at 2.4 with +0.3%, at 4.00% to two decimals. Every point at 1.8 and
-2.1 meets the target. ``make test-itr_acq`` runs one gate per point at six ratios in CI,
-and each of its twelve gates is under 4%.
+The RTL sweep uses channels from ``dv/gen/channel.py`` and the testbench's
+erasure flags (about one sample in 32, see "Tests"). Six of its 14 points
+miss the target, and 22 of its 448 gates are at or above 4%. The worst gate
+is 10.46% (1.02 with −0.3%). Every point from 1.5 to 2.1 meets the target.
+``make test-itr_acq`` runs one gate per point at six ratios in CI, and each
+of its twelve gates is under 4%.
+
+The flags weigh on these figures, because the estimator leaves an erased
+sample out of its window, and an isolated missing sample upsets the balance
+of a window of only 17 samples at a ratio of 1.02. The channel of the target
+has no erasures, and ``make itr-acq-rtl ITR_RTL_FLAGS=+clean`` runs the same
+gates with every flag clear. It is an extra figure, and the table above
+stays the RTL result.
+
+.. list-table:: RTL with erasure flags clear (``make itr-acq-rtl ITR_RTL_FLAGS=+clean``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.72%
+     - 8.28%
+     - 0 and 3
+     - 2.48%
+     - 3.18%
+   * - 1.20
+     - 5.91%
+     - 4.15%
+     - 1 and 1
+     - 2.12%
+     - 2.01%
+   * - 1.35
+     - 3.77%
+     - 3.41%
+     - 0 and 0
+     - 2.57%
+     - 2.42%
+   * - 1.50
+     - 3.08%
+     - 3.46%
+     - 0 and 0
+     - 2.22%
+     - 2.27%
+   * - 1.80
+     - 2.92%
+     - 3.12%
+     - 0 and 0
+     - 1.87%
+     - 1.75%
+   * - 2.10
+     - 2.79%
+     - 2.95%
+     - 0 and 0
+     - 1.62%
+     - 1.69%
+   * - 2.40
+     - 5.38%
+     - 3.37%
+     - 1 and 0
+     - 1.76%
+     - 1.68%
+
+With the flags clear, four of the 14 points miss the target (1.02 with
+−0.3%, both points at 1.2, and 2.4 with +0.3%), and 6 of the 448 gates are
+at or above 4%. The worst gate is 8.28% (1.02 with −0.3%).
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
-39,100 bits in a gate of 4,971 cycles) measures 2.88% over bits 96 to 1,119
-and 2.24% over the whole gate, with the elastic buffer level between 7 and 15
-throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.44% at a
-ratio of 1.5 and 2.31% at 1.02 after the switch, and two readers at 2.4 with
-−0.3% (``make test-itr_tdmr``) measure 1.52%. The testbench measures the
-NCO's instants against the true bit centres that ``dv/gen/channel.py``
-writes, never against the RTL.
+39,100 bits in a gate of 4,971 cycles) measures 2.76% over bits 96 to 1,119
+and 2.23% over the whole gate, with the elastic buffer level between 7 and 15
+throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.28% at a
+ratio of 1.5 and 2.06% at 1.02 after the switch, and two readers at 2.4 with
+−0.3% (``make test-itr_tdmr``) measure 1.49%. These three runs keep the gains
+that their case files carry (the earlier recommendation, which differs from
+the current one only at 1.5 and 2.4). The testbench measures the NCO's
+instants against the true bit centres that ``dv/gen/channel.py`` writes,
+never against the RTL.
 
 Tests
 -----
@@ -545,6 +643,9 @@ gate above 4% fails the test.
    * - ``make test-itr_tdmr``
      - Two readers with a reader delay of 1.5 samples, from the committed
        case ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel``
+   * - ``make test-itr_erase_head``
+     - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
+       and erased (``+erase_head=32``), so the fit leaves out the first windows
    * - ``make test-itr_model``, ``make test-itr_model_tdmr``
      - Cycle-by-cycle comparison with the bit-exact model (one and two
        readers, zone switches, resets, random gates)
@@ -567,7 +668,8 @@ gate above 4% fails the test.
      - The interpolator-fed variant, figures only
    * - ``make itr-acq-rtl``
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
-       judged on its own rms (outside CI)
+       judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
+       same gates with every erasure flag clear
 
 Acquisition latency review
 --------------------------
@@ -598,10 +700,15 @@ Known limitations
 
 * The acquisition target is not met. Judged per gate over 32 gates per
   point, 4 of 14 points miss 4% in the model (worst gate 6.01%, ratios 1.02
-  and 1.2). The RTL figures are in "Acquisition performance".
-* A window whose samples are all erased has no phase information, and the
-  fit still takes its angle. An asperity that covers more than about 16 bits
-  of the preamble therefore spoils the combined correction.
+  and 1.2), and 6 of 14 in the RTL with the testbench's erasure flags (worst
+  gate 10.46%). With the flags clear the RTL misses 4 points (worst gate
+  8.28%).
+* The estimator leaves isolated erased samples out of their windows, which
+  costs accuracy at low ratios (see "Acquisition performance").
+* An asperity at the start of the gate shortens the fit to the windows after
+  it, and the frequency error grows with it. ``make test-itr_erase_head``
+  erases and saturates the first 32 samples of three gates, and its gate at
+  1.5 with +0.3% measures 5.66%, so the test is a known failure.
 * Erased samples still reach the tracking detector. Leaving them out with the
   testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
   from 3.45% to 4.49%, so the tracking path was left unchanged.
