@@ -987,6 +987,187 @@ run the vectors of ``ldpc_vectors`` and ``det_vectors`` through the unit
 testbenches, which compare every decision, iteration count, ``o_done`` and
 ``o_abort_done`` cycle, and every detector LLR.
 
+Accuracy
+--------
+
+``make accuracy`` measures the accuracy target over the whole read chain. Every
+sector is read by the bit-exact chain and by a double-precision chain of the
+same algorithms from the same ADC words, and the SNR at which each chain
+reaches a sector failure rate of 1e-2 is compared. The target is met when the
+bit-exact chain needs at most 0.25 dB more than the double-precision chain,
+for both target codes. The target runs outside CI.
+
+The driver is ``dv/model/tools/accuracy.c``, and the double-precision stages
+that the model did not have are ``dv/model/src/cond_double.c`` and
+``dv/model/src/chain_double.c`` with the header ``mk_model_acc.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Bit-exact chain
+     - Double-precision chain
+   * - Conditioning
+     - ``front_cond_word``
+     - ``cond_double_word``: the baseline and gain loops with their steps
+       applied two and three words late, on real values with no rounding,
+       floor or clamp
+   * - Timing recovery
+     - ``itrx_step``
+     - ``itr_chain_double``: the loop of the timing recovery study
+       (``itr_double.c``) on the conditioned samples of the gate. It
+       estimates phase and frequency from three Hann-weighted preamble
+       windows, loads the frequency in the cycle in which the bit-exact path
+       issues it, takes the phase step six cycles later and then tracks with
+       the Mueller-Muller detector and the row's ``KP``, ``KI``, ``TAP``,
+       ``THRESHOLD`` and ``HANDOVER``. It interpolates at the exact fraction
+   * - Equalizer
+     - ``front_eq_beat`` with ``ADAPT_CTRL.EQ`` set
+     - ``lms_eq_double_beat``
+   * - Framing
+     - ``front_frame_beat``
+     - ``front_frame_beat`` on the double-precision slicer decisions. Framing
+       does no arithmetic on samples, so the sample index is passed through
+       it in place of the sample
+   * - Line detector
+     - ``det_fixed_run`` on the slots, first beat at phase 0
+     - ``det_real_run``: max-log BCJR over the whole sector with the branch
+       metric, a priori term and start and pad penalties of the bit-exact
+       detector, and no rounding, clamp, saturation or windows
+   * - Detector adaptation
+     - ``dadapt_beat`` with ``ADAPT_CTRL.DET`` set
+     - ``det_adapt_real_sector``: the same errors, eligibility and update
+       instants on real values
+   * - Engine
+     - ``eng_run`` with the parameter area taken from both captures
+     - ``eng_real_run``: layered min-sum with a normalization of 0.75, the
+       same stop rule and kept check messages, and global iterations that
+       equalize the kept samples with the captured taps and run the detector
+       with the captured target, predictors and biases
+
+Both chains end with the commit checks: the decoder must converge, the
+descrambled payload must pass its CRC, and the payload must equal the
+written one.
+
+Definition
+~~~~~~~~~~
+
+The definition below was written and committed before the first measurement
+run, and the results further down were measured with it unchanged.
+
+Each sector is read on its own, from a reset chain, in a gate of its own, with
+the rows of set 0 loaded from the programmed copy. Both adaptive loops
+therefore start from the programmed values, and keep-live between sectors is
+not exercised.
+
+The sector is written by the write path model (``mkw_run``) with a payload of
+512 words from the named seed, the zone fields of the rows below (preamble of
+200 bits, SM1 of 24 bits, no gap or SM2, pad of 32 bits, scrambler seed
+0x1D2C) and no precompensation. The driver renders it with the read-back
+model of ``dv/gen/channel.py``, coded in C with the model's own splitmix64
+generator, as ``dv/gen/rt_run.py`` lays it out.
+
+.. list-table:: Channel
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Ratio and bit-rate offset
+     - 1.02 samples per bit, +0.3 %
+   * - Lorentzian PW50, transition jitter
+     - 2.5 bits, 0.02 bits rms
+   * - MR asymmetry
+     - 0.05
+   * - First bit centre after the gate
+     - 0.5 bits
+   * - SNR
+     - Transition peak over electronics noise rms, as the generator defines it
+   * - ADC
+     - 6 bits, 24 codes per transition peak
+   * - Layout
+     - 48 preamble bits before the gate, 8 words before it, and the gate
+       closes 24 words after the word of the last written sample
+
+The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
+0x1D2C, iteration limit 4, global limit 1) with the equalizer and detector rows
+of ``dv/gen/rt_eq_fit.py`` at the SNR of the point. The driver then sets the
+fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
+
+.. list-table:: Zone fields set by the driver
+   :header-rows: 1
+
+   * - Row
+     - Fields
+   * - 1
+     - ``BLR_EN`` 1, ``BLR_SHIFT`` 6, ``AGC_EN`` 1, ``AGC_TARGET`` 30,
+       ``AGC_SHIFT`` 10, ``TA_EN`` and ``DROP_EN`` 0, ``ASYM`` and
+       ``AGC_GAIN0`` as programmed (−9 and 64)
+   * - 3
+     - ``SM1_TOL`` 6
+   * - 8
+     - ``MU_FIR`` 8, ``MU_TARGET`` 8, no freeze, ``G1_LIMIT`` and
+       ``G2_LIMIT`` 127
+   * - 23
+     - ``MU_PRED`` 10, ``MU_BIAS`` 10, no freeze
+
+``AGC_TARGET`` is the mean magnitude of the conditioned samples at unit gain
+at the design SNR of 19 dB. The loop shifts are small because both specified
+steps are floors, so each loop settles where its mean step is half an LSB
+rather than zero. For the gain loop that leaves the mean magnitude
+2\ :sup:`AGC_SHIFT − 12` below the target, 8 at ``AGC_SHIFT`` 15. With
+``BLR_SHIFT`` 12 and ``AGC_SHIFT`` 15, the bit-exact chain made about 1.5
+times as many line-detector errors as the double-precision chain on three
+sectors at 20 dB. ``SM1_TOL`` is 6 rather than the 2 of the round-trip rows,
+because at 20 to 22 dB the tentative decisions missed SM1 by three or more
+errors in a tenth to a quarter of 30 sectors. Every window that overlaps the
+preamble differs from SM1 in at least 8 bits. These settings were chosen from
+probes of 12 to 100 sectors at 20 to 25 dB before the definition was
+committed, and those probes are not part of the measurement.
+
+The two-engine budget is applied as a fixed allowance that is the same for
+every sector and both chains: each decoder run stops after 4 iterations, and
+a sector that does not converge in its first run gets exactly one global
+iteration. The requirement states that two engines afford about one global
+iteration per sector beyond the first pass, and at the fastest zone the
+``BUDGET`` of the throughput target (9,902 cycles, twice ``SECTOR_TIME``)
+holds a first run of 4 iterations and one ``GLOBAL_COST`` of 7,300 cycles.
+Borrowing between sectors is not modelled.
+
+A sector fails when it is not delivered with status OK: no sync mark, a
+codeword cut short or of the wrong length, a decoder that does not converge,
+a CRC failure, or a payload that differs from the written one. A missed sync
+mark counts as a failure. As a second figure, the driver also gives the
+crossings over the sectors in which both chains found the sync mark.
+
+Sector *i* of a point uses the seed 1000 + *i* for its payload and for its
+channel (jitter and noise), at every point and for both chains. The grid has
+points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
+per point. For each chain the crossing is found between the first pair of
+neighbouring points, in increasing SNR, whose failure rates lie at or above
+1e-2 and below it. The SNR is interpolated linearly in log\ :sub:`10` of the
+failure rate. A point with no failure enters as half a failure. When no pair
+brackets the rate for a chain, or a point has fewer than 2,000 sectors, the
+target fails. The gap is the bit-exact crossing minus the double-precision
+crossing.
+
+The grid was placed from the probes above. In 100 sectors at 22, 23 and 24 dB
+the bit-exact chain failed 5, 3 and 1 sectors of the 23 x 152 code, and in 87
+sectors at 22 dB it failed 6 of the 17 x 152 code.
+
+Running
+~~~~~~~
+
+``make accuracy`` builds the driver, writes the rows of every point into
+``build/accuracy``, runs the points in chunks of 500 sectors as three parallel
+processes (``ACC_JOBS``), and then runs ``make accuracy-merge``, which prints
+the failure counts of every point, both crossings and the gap of each code,
+and fails when a gap is above 0.25 dB or cannot be found. You can rerun the
+merge alone on the result files in ``build/accuracy/parts``. ``ACC_SECTORS``,
+``ACC_SNR_23`` and ``ACC_SNR_17`` change the size and the grid, and a run
+with fewer than 2,000 sectors per point fails the merge as partial. With
+``--verbose`` the driver also prints the framing outcome, the line-detector
+bit errors and the mean LLR magnitude of both chains for every sector.
+
 Engine and back-end model
 -------------------------
 

@@ -1,0 +1,63 @@
+# Whole-chain accuracy: bit-exact chain against the double-precision chain, outside CI
+
+ACC_DIR := $(BUILD)/accuracy
+ACC_BIN := $(BUILD)/model/bin/accuracy
+ACC_CODES := dv/tests/cases/codes
+
+# Named seed: sector i uses ACC_SEED + i at every point and in both paths
+ACC_SEED := 1000
+
+# Size, grid and parallel processes
+ACC_SECTORS ?= 2000
+ACC_CHUNK ?= 500
+ACC_JOBS ?= 3
+ACC_FAILURE := 0.01
+ACC_LIMIT := 0.25
+ACC_SNR_23 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
+ACC_SNR_17 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
+
+.PHONY: accuracy accuracy-run accuracy-merge
+
+# Zone rows of every point: round-trip rows with the equalizer and detector fitted at its SNR
+define acc_rows
+$(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py
+	@mkdir -p $(ACC_DIR)
+	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(1) --out $(ACC_DIR)/eq_$(1).txt
+	$(PYTHON) dv/gen/rt_rows.py --set 0 --ratio 1.02 --seed 0x1D2C --iter-limit 4 --global-limit 1 \
+	  --eq $(ACC_DIR)/eq_$(1).txt --out $$@
+endef
+$(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(eval $(call acc_rows,$(snr))))
+
+ACC_ROWS := $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(ACC_DIR)/rows_$(snr).txt)
+
+# Run every chunk of every point of both codes, at most ACC_JOBS at a time
+accuracy-run: $(ACC_BIN) $(ACC_ROWS)
+	@mkdir -p $(ACC_DIR)/parts
+	@rm -f $(ACC_DIR)/parts/*.txt
+	@for code in 23 17; do \
+	  snrs="$(ACC_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_SNR_17)"; \
+	  for snr in $$snrs; do \
+	    first=0; while [ $$first -lt $(ACC_SECTORS) ]; do \
+	      echo $$code $$snr $$first; first=$$((first + $(ACC_CHUNK))); \
+	    done; \
+	  done; \
+	done | xargs -P $(ACC_JOBS) -n 3 sh -c '\
+	  out=$(ACC_DIR)/parts/code$$0_snr$$1_from$$2.txt; \
+	  count=$$(( $(ACC_SECTORS) - $$2 )); [ $$count -gt $(ACC_CHUNK) ] && count=$(ACC_CHUNK); \
+	  $(ACC_BIN) --code $(ACC_CODES) code_$${0}x152 --rows $(ACC_DIR)/rows_$$1.txt --snr $$1 \
+	    --first $$2 --count $$count --seed $(ACC_SEED) > $$out.tmp || { echo "accuracy: FAIL code $$0 SNR $$1"; exit 255; }; \
+	  mv $$out.tmp $$out; \
+	  echo "accuracy: code $${0}x152 SNR $$1 sectors $$2 to $$(( $$2 + count - 1 )) done"'
+
+# Crossings and gap of each code from the result files
+accuracy-merge: $(ACC_BIN)
+	@set -e; for code in 23 17; do \
+	  echo "accuracy: code $${code}x152"; \
+	  $(ACC_BIN) merge $(ACC_FAILURE) $(ACC_LIMIT) $(ACC_SECTORS) $(ACC_DIR)/parts/code$${code}_*.txt \
+	    | tee $(ACC_DIR)/gap_$$code.log; \
+	done
+	@grep -q "^PASS: 0" $(ACC_DIR)/gap_23.log && grep -q "^PASS: 0" $(ACC_DIR)/gap_17.log
+
+accuracy:
+	@$(MAKE) --no-print-directory accuracy-run
+	@$(MAKE) --no-print-directory accuracy-merge
