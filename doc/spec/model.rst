@@ -1158,10 +1158,21 @@ Running
 ~~~~~~~
 
 ``make accuracy`` builds the driver, writes the rows of every point into
-``build/accuracy``, runs the points in chunks of 500 sectors as three parallel
-processes (``ACC_JOBS``), and then runs ``make accuracy-merge``, which prints
-the failure counts of every point, both crossings and the gap of each code,
-and fails when a gap is above 0.25 dB or cannot be found. You can rerun the
+``build/accuracy`` and runs ``make accuracy-check``. Then it runs the points
+in chunks of 500 sectors as three parallel processes (``ACC_JOBS``), and
+``make accuracy-merge`` prints the failure counts of every point, both
+crossings and the gap of each code. The merge fails when a gap is above
+0.25 dB or cannot be found.
+
+``make accuracy-check`` holds the new double-precision stages to the model's
+references. For each code it decodes 20 frames of BPSK at 3.0 and 4.0 dB
+with the resumable min-sum and with ``ldpc_decode_double``, which must give
+the same iterations and decisions. It runs the real-valued detector and
+``det_fixed_run`` on 40,000 quantized samples of the partial-response
+channel of ``make model-chain-gap`` (white noise of rms 0.4, colour 0.5, as
+much transition noise) with fitted fields, and their bit errors must lie
+within a factor of 1.5 of each other. Finally both chains must deliver 10
+sectors at 30 dB. You can rerun the
 merge alone on the result files in ``build/accuracy/parts``. ``ACC_SECTORS``,
 ``ACC_SNR_23`` and ``ACC_SNR_17`` change the size and the grid, and a run
 with fewer than 2,000 sectors per point fails the merge as partial. With

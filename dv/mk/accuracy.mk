@@ -16,7 +16,7 @@ ACC_LIMIT := 0.25
 ACC_SNR_23 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
 ACC_SNR_17 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
 
-.PHONY: accuracy accuracy-run accuracy-merge
+.PHONY: accuracy accuracy-check accuracy-run accuracy-merge
 
 # Zone rows of every point: round-trip rows with the equalizer and detector fitted at its SNR
 define acc_rows
@@ -26,9 +26,19 @@ $(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py
 	$(PYTHON) dv/gen/rt_rows.py --set 0 --ratio 1.02 --seed 0x1D2C --iter-limit 4 --global-limit 1 \
 	  --eq $(ACC_DIR)/eq_$(1).txt --out $$@
 endef
-$(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(eval $(call acc_rows,$(snr))))
+$(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17) 30.0),$(eval $(call acc_rows,$(snr))))
 
 ACC_ROWS := $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(ACC_DIR)/rows_$(snr).txt)
+
+# Check the double-precision stages, and require every sector at 30 dB from both chains
+accuracy-check: $(ACC_BIN) $(ACC_DIR)/rows_30.0.txt
+	@set -e; for code in 23 17; do \
+	  $(ACC_BIN) --code $(ACC_CODES) code_$${code}x152 --check | tee $(ACC_DIR)/check_$$code.log; \
+	  grep -q "^PASS: 0" $(ACC_DIR)/check_$$code.log; \
+	  $(ACC_BIN) --code $(ACC_CODES) code_$${code}x152 --rows $(ACC_DIR)/rows_30.0.txt --snr 30 --first 0 \
+	    --count 10 --seed $(ACC_SEED) --require-ok; \
+	done
+	@echo "accuracy-check: PASS"
 
 # Run every chunk of every point of both codes, at most ACC_JOBS at a time
 accuracy-run: $(ACC_BIN) $(ACC_ROWS)
@@ -59,5 +69,6 @@ accuracy-merge: $(ACC_BIN)
 	@grep -q "^PASS: 0" $(ACC_DIR)/gap_23.log && grep -q "^PASS: 0" $(ACC_DIR)/gap_17.log
 
 accuracy:
+	@$(MAKE) --no-print-directory accuracy-check
 	@$(MAKE) --no-print-directory accuracy-run
 	@$(MAKE) --no-print-directory accuracy-merge

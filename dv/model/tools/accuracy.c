@@ -632,6 +632,7 @@ typedef struct {
   long sync_missed[2];
   long both_synced;
   long failed_synced[2];
+  long global_ok[2];
 } point_t;
 
 static int crossing(const point_t *points, int count, int path, int synced, double target, double *snr,
@@ -687,6 +688,7 @@ static int merge(int argc, char **argv) {
         point->failed[path] += status[path] != OK;
         point->sync_missed[path] += status[path] == NO_SYNC;
         if (both) point->failed_synced[path] += status[path] != OK;
+        point->global_ok[path] += status[path] == OK && runs[path] > 1;
       }
       lines++;
     }
@@ -703,10 +705,12 @@ static int merge(int argc, char **argv) {
     }
   }
   printf("accuracy: %ld sectors in %d points\n", lines, count);
-  printf("accuracy: SNR sectors fixed_failed fixed_sync_missed double_failed double_sync_missed\n");
+  printf("accuracy: SNR sectors, then failed, sync missed and delivered after the global iteration, bit-exact "
+         "and double\n");
   for (int i = 0; i < count; i++) {
-    printf("accuracy: %.3f %ld %ld %ld %ld %ld\n", points[i].snr, points[i].sectors, points[i].failed[0],
-           points[i].sync_missed[0], points[i].failed[1], points[i].sync_missed[1]);
+    printf("accuracy: %.3f %ld  %ld %ld %ld  %ld %ld %ld\n", points[i].snr, points[i].sectors, points[i].failed[0],
+           points[i].sync_missed[0], points[i].global_ok[0], points[i].failed[1], points[i].sync_missed[1],
+           points[i].global_ok[1]);
   }
 
   int errors = 0;
@@ -736,9 +740,100 @@ static int merge(int argc, char **argv) {
   return errors ? 1 : 0;
 }
 
+
+// Checks of the double-precision stages against the model's own references
+static int check(void) {
+  int errors = 0;
+  chan_rng_t rng;
+  chan_rng_seed(&rng, 4242);
+
+  // Resumable min-sum against the model's min-sum on the same LLRs, at 3.0 and 4.0 dB
+  {
+    int n = code.nb * code.z;
+    uint8_t *info = calloc((size_t)k_bits, 1);
+    uint8_t *codeword = malloc((size_t)n);
+    uint8_t *first = malloc((size_t)n);
+    uint8_t *second = malloc((size_t)n);
+    double *channel = malloc(sizeof(double) * (size_t)n);
+    ldpc_double_cfg_t cfg = {LDPC_DOUBLE_MINSUM, 0.75, 20};
+    ldpc_real_state_t state;
+    int differ = 0, converged = 0;
+    if (ldpc_real_new(&state, &code, 0.75)) fail("no memory");
+    for (int frame = 0; frame < 20; frame++) {
+      for (int j = 0; j < PAYLOAD; j++) info[j] = (uint8_t)(chan_rng_next(&rng) & 1);
+      ldpc_encode(&code, info, codeword);
+      ldpc_awgn_llr(&code, &rng, ldpc_sigma_for_ebn0(&code, frame < 10 ? 3.0 : 4.0), codeword, channel);
+      ldpc_result_t reference = ldpc_decode_double(&code, &cfg, channel, first);
+      ldpc_real_load(&state, channel);
+      ldpc_result_t result = ldpc_real_run(&state, 20, second);
+      converged += result.converged;
+      if (reference.iterations != result.iterations || reference.converged != result.converged ||
+          memcmp(first, second, (size_t)n)) {
+        differ++;
+      }
+    }
+    printf("accuracy: check min-sum, %d of 20 frames differ from ldpc_decode_double, %d converged\n", differ,
+           converged);
+    errors += differ > 0;
+    ldpc_real_free(&state);
+    free(info);
+    free(codeword);
+    free(first);
+    free(second);
+    free(channel);
+  }
+
+  // Real-valued detector against the bit-exact detector on the same quantized samples
+  {
+    enum { BITS = 40000, BEATS = BITS / 8 };
+    static uint8_t bits[BITS];
+    static int y[BITS];
+    static double y_real[BITS];
+    static double llr[BITS];
+    static int out[BITS];
+    static det_beat_t beats[BEATS];
+    chan_pr_t pr = {38, 12, 0.40, 0.5, 0.40};
+    uint8_t prefix[2] = {0, 0};
+    det_param_t param;
+    det_real_param_t real;
+    memset(&param, 0, sizeof(param));
+    param.g1 = pr.g1;
+    param.g2 = pr.g2;
+    for (int pass = 0; pass < 2; pass++) {
+      for (int k = 0; k < BITS; k++) bits[k] = (uint8_t)(chan_rng_next(&rng) & 1);
+      chan_pr_run(&pr, &rng, bits, BITS, prefix, NULL, y);
+      if (pass == 0) det_fixed_fit(&param, y, bits, BITS);
+    }
+    memset(beats, 0, sizeof(beats));
+    for (int b = 0; b < BEATS; b++) {
+      beats[b].valid = 1;
+      beats[b].start = b == 0;
+      beats[b].stop = b == BEATS - 1;
+      for (int l = 0; l < 8; l++) beats[b].y[l] = y[8 * b + l];
+    }
+    for (int k = 0; k < BITS; k++) y_real[k] = y[k];
+    if (det_fixed_run(beats, BEATS, &param, 1, out)) fail("detector model failed");
+    det_real_from_fixed(&real, &param);
+    det_real_run(&real, y_real, NULL, BEATS, llr);
+    int fixed_errors = 0, real_errors = 0;
+    for (int k = 0; k < BITS; k++) {
+      fixed_errors += (out[k] < 0) != bits[k];
+      real_errors += (llr[k] < 0.0) != bits[k];
+    }
+    int ok = fixed_errors > 0 && real_errors > 0 && 2 * real_errors <= 3 * fixed_errors &&
+             2 * fixed_errors <= 3 * real_errors;
+    printf("accuracy: check detector, bit-exact %d and real-valued %d errors in %d bits, %s\n", fixed_errors,
+           real_errors, BITS, ok ? "within a factor of 1.5" : "FAIL");
+    errors += !ok;
+  }
+  printf("PASS: %d\n", errors);
+  return errors ? 1 : 0;
+}
+
 static void usage(void) {
   fprintf(stderr,
-          "usage: accuracy --code DIR NAME --rows FILE --snr SNR --first N --count N --seed SEED\n"
+          "usage: accuracy --code DIR NAME --rows FILE --snr SNR --first N --count N --seed SEED [--require-ok]\n"
+          "       accuracy --code DIR NAME --check\n"
           "       accuracy merge TARGET LIMIT SECTORS FILES...\n"
           "  The first form runs sectors FIRST to FIRST + COUNT - 1 through both chains and prints\n"
           "  one line per sector; the second finds the crossings and the gap.\n");
@@ -750,6 +845,7 @@ int main(int argc, char **argv) {
   double snr = 0.0;
   long first_sector = 0, sectors = 0;
   uint64_t seed = 0;
+  int checks = 0, require_ok = 0, not_ok = 0;
   char path[1024];
   static uint64_t words[WORDS_MAX];
   static written_t written;
@@ -767,6 +863,10 @@ int main(int argc, char **argv) {
       first_sector = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--count") && i + 1 < argc) {
       sectors = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--check")) {
+      checks = 1;
+    } else if (!strcmp(argv[i], "--require-ok")) {
+      require_ok = 1;
     } else if (!strcmp(argv[i], "--verbose")) {
       verbose = 1;
     } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
@@ -775,7 +875,7 @@ int main(int argc, char **argv) {
       usage();
     }
   }
-  if (!code_dir || !rows_path || sectors <= 0) usage();
+  if (!code_dir || (!checks && (!rows_path || sectors <= 0))) usage();
 
   // Code, rows and zone
   snprintf(path, sizeof path, "%s/%s_dec.hex", code_dir, code_name);
@@ -786,6 +886,7 @@ int main(int argc, char **argv) {
   if (mkw_code_read(&wrun.code, code_dir, code_name) || mkw_code_check(&wrun.code)) fail("cannot read the code");
   wcode = wrun.code;
   transmitted = mkw_transmitted_bits(&wcode);
+  if (checks) return check();
   read_rows(rows_path);
   set_zone();
   itrx_tables_init();
@@ -803,6 +904,11 @@ int main(int argc, char **argv) {
     printf("sector %ld snr %.3f fixed %d %d %d double %d %d %d\n", s, snr, fixed.status, fixed.runs,
            fixed.iterations, real.status, real.runs, real.iterations);
     fflush(stdout);
+    not_ok += fixed.status != OK || real.status != OK;
+  }
+  if (require_ok && not_ok) {
+    printf("accuracy: FAIL %d sectors not delivered OK by both chains\n", not_ok);
+    return 1;
   }
   return 0;
 }
