@@ -1170,9 +1170,13 @@ with the resumable min-sum and with ``ldpc_decode_double``, which must give
 the same iterations and decisions. It runs the real-valued detector and
 ``det_fixed_run`` on 40,000 quantized samples of the partial-response
 channel of ``make model-chain-gap`` (white noise of rms 0.4, colour 0.5, as
-much transition noise) with fitted fields, and their bit errors must lie
-within a factor of 1.5 of each other. Finally both chains must deliver 10
-sectors at 30 dB. You can rerun the
+much transition noise) with fitted fields. Their bit errors must lie within a
+factor of 1.5 of each other, and at least 99 % of the bit-exact LLRs must lie
+within 1 of the real-valued LLR clamped to ±31 (99.5 % do for both codes).
+Finally both chains must deliver 10 sectors at 30 dB. With the offset term
+left out of the real-valued branch metric in a copy, only 57.5 % of the LLRs
+agree, and with the min-sum stop rule one layer short, 2 of the 20 frames
+differ, so both checks fail. You can rerun the
 merge alone on the result files in ``build/accuracy/parts``. ``ACC_SECTORS``,
 ``ACC_SNR_23`` and ``ACC_SNR_17`` change the size and the grid, and a run
 with fewer than 2,000 sectors per point fails the merge as partial. With

@@ -815,13 +815,16 @@ static int check(void) {
     if (det_fixed_run(beats, BEATS, &param, 1, out)) fail("detector model failed");
     det_real_from_fixed(&real, &param);
     det_real_run(&real, y_real, NULL, BEATS, llr);
-    int fixed_errors = 0, real_errors = 0;
+    int fixed_errors = 0, real_errors = 0, close = 0;
     for (int k = 0; k < BITS; k++) {
+      double clamped = llr[k] > DET_LLR_MAX ? DET_LLR_MAX : llr[k] < -DET_LLR_MAX ? -DET_LLR_MAX : llr[k];
       fixed_errors += (out[k] < 0) != bits[k];
       real_errors += (llr[k] < 0.0) != bits[k];
+      close += fabs(out[k] - clamped) <= 1.0;
     }
+    printf("accuracy: check detector, %d of %d LLRs within 1 of the clamped real-valued LLR\n", close, BITS);
     int ok = fixed_errors > 0 && real_errors > 0 && 2 * real_errors <= 3 * fixed_errors &&
-             2 * fixed_errors <= 3 * real_errors;
+             2 * fixed_errors <= 3 * real_errors && 100 * close >= 99 * BITS;
     printf("accuracy: check detector, bit-exact %d and real-valued %d errors in %d bits, %s\n", fixed_errors,
            real_errors, BITS, ok ? "within a factor of 1.5" : "FAIL");
     errors += !ok;
