@@ -1085,8 +1085,8 @@ generator, as ``dv/gen/rt_run.py`` lays it out.
    * - ADC
      - 6 bits, 24 codes per transition peak
    * - Layout
-     - 48 preamble bits before the gate, 8 words before it, and the gate
-       closes 24 words after the word of the last written sample
+     - 48 preamble bits before the gate, which opens at word 8 and closes
+       24 words after the word of the last written sample
 
 The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
 0x1D2C, iteration limit 4, global limit 1) with the equalizer and detector rows
@@ -1176,12 +1176,14 @@ within 1 of the real-valued LLR clamped to ±31 (99.5 % do for both codes).
 Finally both chains must deliver 10 sectors at 30 dB. With the offset term
 left out of the real-valued branch metric in a copy, only 57.5 % of the LLRs
 agree, and with the min-sum stop rule one layer short, 2 of the 20 frames
-differ, so both checks fail. You can rerun the
-merge alone on the result files in ``build/accuracy/parts``. ``ACC_SECTORS``,
-``ACC_SNR_23`` and ``ACC_SNR_17`` change the size and the grid, and a run
-with fewer than 2,000 sectors per point fails the merge as partial. With
-``--verbose`` the driver also prints the framing outcome, the line-detector
-bit errors and the mean LLR magnitude of both chains for every sector.
+differ, so both checks fail.
+
+You can rerun the merge alone on the result files in
+``build/accuracy/parts``. ``ACC_SECTORS``, ``ACC_SNR_23`` and ``ACC_SNR_17``
+change the size and the grid, and a run with fewer than 2,000 sectors per
+point fails the merge as partial. With ``--verbose`` the driver also prints
+the framing outcome, the line-detector bit errors and the mean LLR magnitude
+of both chains for every sector.
 
 Engine and back-end model
 -------------------------
