@@ -7,6 +7,7 @@
 
 #include "mk_model_acc.h"
 #include "mk_model_eng.h"
+#include "mk_model_itrx.h"
 
 #define PI 3.14159265358979323846
 #define LANES 8
@@ -63,6 +64,26 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
   int instants = 0;
   int tracking = 0;
 
+#ifdef ITRX_WINDOWS
+  // Fit a line through the phases of six contiguous preamble windows, relative to window 2
+  double peak[ITRX_WINDOWS];
+  double slope = 0.0;
+  double mean = 0.0;
+  for (int w = 0; w < ITRX_WINDOWS; w++) {
+    int low = (int)ceil(16.0 * w * ratio);
+    int high = (int)ceil(16.0 * (w + 1) * ratio);
+    peak[w] = peak_bits(correlate(samples, low, high, 16.0 * w * ratio, ratio));
+  }
+  for (int w = 0; w < ITRX_WINDOWS; w++) {
+    double relative = wrap(peak[w] - peak[2], 4.0);
+    slope += (2 * w - 5) * relative;
+    mean += relative;
+  }
+  double delta = slope / 560.0;
+  double est_b = peak[2] + mean / ITRX_WINDOWS;
+  double centre = ITRX_PHASE_BIT;
+  int last_sample = (int)ceil(96.0 * ratio) - 1;
+#else
   // Estimate phase and frequency from three preamble windows of the raw samples
   int a_high = (int)ceil(16.0 * ratio);
   int b_low = (int)ceil(32.0 * ratio);
@@ -75,10 +96,13 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
   double from_a = wrap(est_a - est_b, 4.0);
   double from_c = wrap(est_c - est_b, 4.0);
   double delta = (from_c - from_a) / 64.0;
+  double centre = 40.0;
+  int last_sample = c_high - 1;
   est_b += (from_a + from_c) / 3.0;
+#endif
 
   // Issue at the fixed path's cycle, relative to the gate's first window
-  int issue = (c_high - 1) / LANES + 1 + 19 - 35;
+  int issue = last_sample / LANES + 1 + ITRX_ISSUE_DELAY - ITRX_LINE_LATENCY;
   if (issue < 1) issue = 1;
 
   for (int c = 0; c < words && instants < max_baud - LANES; c++) {
@@ -122,7 +146,7 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
     // Load the frequency, then take the phase step
     if (c == issue) freq = ratio * delta;
     if (c == issue + 2) {
-      double e_now = wrap(est_b + 0.5, 1.0) + delta * ((double)(instants - n) - 40.0);
+      double e_now = wrap(est_b + 0.5, 1.0) + delta * ((double)(instants - n) - centre);
       step_samples = (e_now - floor(e_now)) * ratio;
     }
     mu = p[n] - LANES + phase_add[c];
