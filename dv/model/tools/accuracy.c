@@ -633,7 +633,14 @@ typedef struct {
   long both_synced;
   long failed_synced[2];
   long global_ok[2];
+  uint8_t *flags;
 } point_t;
+
+// Flags of one sector in the merge
+#define FLAG_FIXED_FAILED 1
+#define FLAG_DOUBLE_FAILED 2
+#define FLAG_BOTH_SYNCED 4
+#define RESAMPLES 1000
 
 static int crossing(const point_t *points, int count, int path, int synced, double target, double *snr,
                     int *half) {
@@ -678,9 +685,15 @@ static int merge(int argc, char **argv) {
       while (p < count && fabs(points[p].snr - snr) > 1e-9) p++;
       if (p == count) {
         if (count == POINTS_MAX) fail("too many SNR points");
+        points[count].flags = calloc((size_t)expected, 1);
+        if (!points[count].flags) fail("no memory");
         points[count++].snr = snr;
       }
       point_t *point = &points[p];
+      if (sector < 0 || sector >= expected) fail("sector number outside the run");
+      point->flags[sector] = (uint8_t)((status[0] != OK ? FLAG_FIXED_FAILED : 0) |
+                                       (status[1] != OK ? FLAG_DOUBLE_FAILED : 0) |
+                                       (status[0] != NO_SYNC && status[1] != NO_SYNC ? FLAG_BOTH_SYNCED : 0));
       point->sectors++;
       int both = status[0] != NO_SYNC && status[1] != NO_SYNC;
       point->both_synced += both;
@@ -735,6 +748,61 @@ static int merge(int argc, char **argv) {
            half[1] ? " (upper point without failure)" : "", snr[0], half[0] ? " (upper point without failure)" : "",
            gap, limit, gap <= limit ? "within" : "MISSED");
     if (!synced && gap > limit) errors++;
+  }
+  // Resample the sectors, the same draw at every point, for the spread of each gap
+  {
+    chan_rng_t rng;
+    static point_t draw[POINTS_MAX];
+    static long *picks;
+    chan_rng_seed(&rng, 2718);
+    picks = malloc(sizeof(long) * (size_t)expected);
+    if (!picks) fail("no memory");
+    for (int synced = 0; synced < 2; synced++) {
+      double sum = 0.0, square = 0.0;
+      double *gaps = malloc(sizeof(double) * RESAMPLES);
+      int found = 0;
+      for (int r = 0; r < RESAMPLES; r++) {
+        for (long k = 0; k < expected; k++) picks[k] = (long)(chan_rng_next(&rng) % (uint64_t)expected);
+        for (int i = 0; i < count; i++) {
+          memset(&draw[i], 0, sizeof(draw[i]));
+          draw[i].snr = points[i].snr;
+          for (long k = 0; k < expected; k++) {
+            uint8_t flag = points[i].flags[picks[k]];
+            int both = (flag & FLAG_BOTH_SYNCED) != 0;
+            draw[i].sectors++;
+            draw[i].both_synced += both;
+            draw[i].failed[0] += (flag & FLAG_FIXED_FAILED) != 0;
+            draw[i].failed[1] += (flag & FLAG_DOUBLE_FAILED) != 0;
+            draw[i].failed_synced[0] += both && (flag & FLAG_FIXED_FAILED);
+            draw[i].failed_synced[1] += both && (flag & FLAG_DOUBLE_FAILED);
+          }
+        }
+        double snr[2];
+        int half[2];
+        if (crossing(draw, count, 0, synced, target, &snr[0], &half[0]) ||
+            crossing(draw, count, 1, synced, target, &snr[1], &half[1])) {
+          continue;
+        }
+        gaps[found++] = snr[0] - snr[1];
+        sum += snr[0] - snr[1];
+        square += (snr[0] - snr[1]) * (snr[0] - snr[1]);
+      }
+      for (int i = 1; i < found; i++) {
+        for (int j = i; j > 0 && gaps[j] < gaps[j - 1]; j--) {
+          double swap = gaps[j];
+          gaps[j] = gaps[j - 1];
+          gaps[j - 1] = swap;
+        }
+      }
+      if (found > 1) {
+        double mean = sum / found;
+        printf("accuracy: %s, gap over %d of %d resamples: standard deviation %.3f dB, 5 %% to 95 %% %.3f to %.3f dB\n",
+               synced ? "synced sectors only" : "every sector", found, RESAMPLES,
+               sqrt(square / found - mean * mean), gaps[found / 20], gaps[found - 1 - found / 20]);
+      }
+      free(gaps);
+    }
+    free(picks);
   }
   printf("PASS: %d\n", errors);
   return errors ? 1 : 0;
