@@ -727,8 +727,10 @@ static int merge(int argc, char **argv) {
   }
 
   int errors = 0;
+  int partial = 0;
   for (int i = 0; i < count; i++) {
     if (points[i].sectors != expected) {
+      partial++;
       printf("accuracy: FAIL partial run, %ld of %ld sectors at %.3f dB\n", points[i].sectors, expected, points[i].snr);
       errors++;
     }
@@ -749,8 +751,9 @@ static int merge(int argc, char **argv) {
            gap, limit, gap <= limit ? "within" : "MISSED");
     if (!synced && gap > limit) errors++;
   }
+
   // Resample the sectors, the same draw at every point, for the spread of each gap
-  {
+  if (!partial) {
     chan_rng_t rng;
     static point_t draw[POINTS_MAX];
     static long *picks;
