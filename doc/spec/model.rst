@@ -1185,6 +1185,157 @@ point fails the merge as partial. With ``--verbose`` the driver also prints
 the framing outcome, the line-detector bit errors and the mean LLR magnitude
 of both chains for every sector.
 
+Results
+~~~~~~~
+
+``make accuracy`` ran the whole grid with 2,000 sectors at every point, 28,000
+sectors in all, in 64 minutes as three processes on a shared machine. One
+sector takes about 0.1 to 0.17 s of one core for both chains. The run started
+before ``make accuracy-check`` was added to the target, and the check was run
+on its own and passed. The target is met for both codes over every sector,
+which is the figure the definition names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Sectors
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - Every sector
+     - 22.718
+     - 22.877
+     - 0.159
+     - 0.173
+   * - ``make accuracy``
+     - 17 x 152
+     - Every sector
+     - 22.718
+     - 22.680
+     - −0.038
+     - 0.152
+   * - ``make accuracy``
+     - 23 x 152
+     - Both chains synced
+     - 22.382
+     - 22.778
+     - 0.397
+     - 0.108
+   * - ``make accuracy``
+     - 17 x 152
+     - Both chains synced
+     - 22.362
+     - 22.598
+     - 0.236
+     - 0.096
+
+The spread is the standard deviation of the gap over 1,000 draws of 2,000
+sectors with replacement, the same draw at every point. The merge prints it
+together with the 5 % and 95 % points, and it was added after the run, so it
+is not part of the definition. Both crossings lie between 22.5 and 23.0 dB
+for both codes.
+
+.. list-table:: Failed sectors of 2,000 (missed sync marks in parentheses)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152 bit-exact
+     - 23 x 152 double
+     - 17 x 152 bit-exact
+     - 17 x 152 double
+   * - 22.0
+     - 61 (8)
+     - 53 (20)
+     - 40 (2)
+     - 43 (13)
+   * - 22.5
+     - 33 (1)
+     - 25 (8)
+     - 28 (5)
+     - 25 (8)
+   * - 23.0
+     - 17 (1)
+     - 15 (8)
+     - 11 (0)
+     - 15 (6)
+   * - 23.5
+     - 10 (2)
+     - 9 (5)
+     - 4 (1)
+     - 4 (1)
+   * - 24.0
+     - 3 (0)
+     - 2 (2)
+     - 2 (0)
+     - 0 (0)
+   * - 24.5
+     - 2 (0)
+     - 1 (1)
+     - 0 (0)
+     - 2 (2)
+   * - 25.0
+     - 1 (0)
+     - 1 (1)
+     - 0 (0)
+     - 0 (0)
+
+Near the crossings almost every failure is a bit slip of the timing loop or a
+missed sync mark, not a decoder failure. The failing sectors at 22.5 and
+23.0 dB were read again with ``--verbose``, and a sector counts as slipped
+when its line detector gets more than 5,000 bits wrong.
+
+.. list-table:: Failures at 22.5 and 23.0 dB by kind
+   :header-rows: 1
+
+   * - Code and chain
+     - Slip
+     - Missed sync
+     - Other
+   * - 23 x 152 bit-exact
+     - 47
+     - 2
+     - 1 (wrong codeword length)
+   * - 23 x 152 double
+     - 23
+     - 16
+     - 1 (wrong codeword length)
+   * - 17 x 152 bit-exact
+     - 33
+     - 5
+     - 1 (decoder)
+   * - 17 x 152 double
+     - 26
+     - 14
+     - 0
+
+The figures therefore measure the timing loop and framing more than the
+detector and the decoder. Only 4 sectors of the 28,000 were delivered after
+their global iteration, all at 22.0 and 22.5 dB, so the global path hardly
+enters the crossing. The bit-exact timing loop slips about twice as often as
+the double-precision loop for the 23 x 152 code. The double-precision chain,
+on the other hand, misses the sync mark more often. In the three such
+sectors examined (23 x 152 at 22 dB) it never qualified the preamble while
+the bit-exact chain did. In the one traced beat by beat, its timing estimate
+and phase step were within 0.01 sample of the bit-exact ones, and single
+tentative decisions near the slicer threshold broke the run of 32 bits. The
+cause of the excess was not found.
+These misses lower the gap over every sector, so the gap over synced sectors
+is the better measure of the precision loss. For the 23 x 152 code it is
+0.397 dB, above the 0.25 dB of the target, and its 5 % to 95 % range (0.22
+to 0.58 dB) lies mostly above it. Read that way, the accuracy target is
+missed for the 23 x 152 code.
+
+The run used the three-window acquisition estimator of the timing recovery
+model. The double-precision loop switches to a six-window estimator when the
+model header defines ``ITRX_WINDOWS``, but no measurement was made with it,
+so the figures above must be measured again when the model changes its
+estimator.
+
 Engine and back-end model
 -------------------------
 
