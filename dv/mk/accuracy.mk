@@ -16,6 +16,13 @@ ACC_LIMIT := 0.25
 ACC_SNR_23 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
 ACC_SNR_17 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
 
+# Result folders; ACC_ONLY=double reruns the double-precision chain alone into its own folder, and the
+# merge takes each chain's outcome from the last folder that gives it
+ACC_ONLY ?=
+ACC_PARTS ?= $(ACC_DIR)/parts
+ACC_MERGE_DIRS ?= $(ACC_PARTS)
+acc_only_flag = $(if $(filter double,$(ACC_ONLY)),--double-only)
+
 .PHONY: accuracy accuracy-check accuracy-run accuracy-merge
 
 # Zone rows of every point: round-trip rows with the equalizer and detector fitted at its SNR
@@ -42,8 +49,8 @@ accuracy-check: $(ACC_BIN) $(ACC_DIR)/rows_30.0.txt
 
 # Run every chunk of every point of both codes, at most ACC_JOBS at a time
 accuracy-run: $(ACC_BIN) $(ACC_ROWS)
-	@mkdir -p $(ACC_DIR)/parts
-	@rm -f $(ACC_DIR)/parts/*.txt
+	@mkdir -p $(ACC_PARTS)
+	@rm -f $(ACC_PARTS)/*.txt
 	@for code in 23 17; do \
 	  snrs="$(ACC_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_SNR_17)"; \
 	  for snr in $$snrs; do \
@@ -52,10 +59,10 @@ accuracy-run: $(ACC_BIN) $(ACC_ROWS)
 	    done; \
 	  done; \
 	done | xargs -P $(ACC_JOBS) -n 3 sh -c '\
-	  out=$(ACC_DIR)/parts/code$$0_snr$$1_from$$2.txt; \
+	  out=$(ACC_PARTS)/code$$0_snr$$1_from$$2.txt; \
 	  count=$$(( $(ACC_SECTORS) - $$2 )); [ $$count -gt $(ACC_CHUNK) ] && count=$(ACC_CHUNK); \
 	  $(ACC_BIN) --code $(ACC_CODES) code_$${0}x152 --rows $(ACC_DIR)/rows_$$1.txt --snr $$1 \
-	    --first $$2 --count $$count --seed $(ACC_SEED) > $$out.tmp || { echo "accuracy: FAIL code $$0 SNR $$1"; exit 255; }; \
+	    --first $$2 --count $$count --seed $(ACC_SEED) $(acc_only_flag) > $$out.tmp || { echo "accuracy: FAIL code $$0 SNR $$1"; exit 255; }; \
 	  mv $$out.tmp $$out; \
 	  echo "accuracy: code $${0}x152 SNR $$1 sectors $$2 to $$(( $$2 + count - 1 )) done"'
 
@@ -63,7 +70,8 @@ accuracy-run: $(ACC_BIN) $(ACC_ROWS)
 accuracy-merge: $(ACC_BIN)
 	@set -e; for code in 23 17; do \
 	  echo "accuracy: code $${code}x152"; \
-	  $(ACC_BIN) merge $(ACC_FAILURE) $(ACC_LIMIT) $(ACC_SECTORS) $(ACC_DIR)/parts/code$${code}_*.txt \
+	  $(ACC_BIN) merge $(ACC_FAILURE) $(ACC_LIMIT) $(ACC_SECTORS) \
+	    $(foreach dir,$(ACC_MERGE_DIRS),$(dir)/code$${code}_*.txt) \
 	    | tee $(ACC_DIR)/gap_$$code.log; \
 	done
 	@grep -q "^PASS: 0" $(ACC_DIR)/gap_23.log && grep -q "^PASS: 0" $(ACC_DIR)/gap_17.log

@@ -143,8 +143,9 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
       freq_add[c + 7] += ldexp(error_sum, -cfg->ki);
     }
 
-    // Load the frequency, then take the phase step
-    if (c == issue) freq = ratio * delta;
+    // Load the frequency so that it first shapes window issue + 2, as the bit-exact loop does,
+    // then take the phase step
+    if (c == issue + 1) freq = ratio * delta;
     if (c == issue + 2) {
       double e_now = wrap(est_b + 0.5, 1.0) + delta * ((double)(instants - n) - centre);
       step_samples = (e_now - floor(e_now)) * ratio;

@@ -51,7 +51,7 @@
 #define MU_BIAS 10
 #define SM1_TOL 6
 
-enum { OK = 0, NOT_CONVERGED = 1, CRC_BAD = 3, WRONG_DATA = 4, NO_SYNC = 5, SHORT = 6 };
+enum { NOT_RUN = -1, OK = 0, NOT_CONVERGED = 1, CRC_BAD = 3, WRONG_DATA = 4, NO_SYNC = 5, SHORT = 6 };
 
 static front_row_t rows[32];
 static int row_seen[32];
@@ -634,6 +634,8 @@ typedef struct {
   long failed_synced[2];
   long global_ok[2];
   uint8_t *flags;
+  int8_t *status[2];
+  int8_t *runs[2];
 } point_t;
 
 // Flags of one sector in the merge
@@ -686,26 +688,46 @@ static int merge(int argc, char **argv) {
       if (p == count) {
         if (count == POINTS_MAX) fail("too many SNR points");
         points[count].flags = calloc((size_t)expected, 1);
+        for (int path = 0; path < 2; path++) {
+          points[count].status[path] = malloc((size_t)expected);
+          points[count].runs[path] = calloc((size_t)expected, 1);
+          if (!points[count].status[path] || !points[count].runs[path]) fail("no memory");
+          memset(points[count].status[path], NOT_RUN, (size_t)expected);
+        }
         if (!points[count].flags) fail("no memory");
         points[count++].snr = snr;
       }
-      point_t *point = &points[p];
+
+      // Take each chain's outcome from the last file that gives it
       if (sector < 0 || sector >= expected) fail("sector number outside the run");
-      point->flags[sector] = (uint8_t)((status[0] != OK ? FLAG_FIXED_FAILED : 0) |
-                                       (status[1] != OK ? FLAG_DOUBLE_FAILED : 0) |
-                                       (status[0] != NO_SYNC && status[1] != NO_SYNC ? FLAG_BOTH_SYNCED : 0));
-      point->sectors++;
+      for (int path = 0; path < 2; path++) {
+        if (status[path] == NOT_RUN) continue;
+        points[p].status[path][sector] = (int8_t)status[path];
+        points[p].runs[path][sector] = (int8_t)runs[path];
+      }
+      lines++;
+    }
+    fclose(file);
+  }
+
+  // Count every sector that has both outcomes
+  for (int p = 0; p < count; p++) {
+    point_t *point = &points[p];
+    for (long sector = 0; sector < expected; sector++) {
+      int status[2] = {point->status[0][sector], point->status[1][sector]};
+      if (status[0] == NOT_RUN || status[1] == NOT_RUN) continue;
       int both = status[0] != NO_SYNC && status[1] != NO_SYNC;
+      point->flags[sector] = (uint8_t)((status[0] != OK ? FLAG_FIXED_FAILED : 0) |
+                                       (status[1] != OK ? FLAG_DOUBLE_FAILED : 0) | (both ? FLAG_BOTH_SYNCED : 0));
+      point->sectors++;
       point->both_synced += both;
       for (int path = 0; path < 2; path++) {
         point->failed[path] += status[path] != OK;
         point->sync_missed[path] += status[path] == NO_SYNC;
         if (both) point->failed_synced[path] += status[path] != OK;
-        point->global_ok[path] += status[path] == OK && runs[path] > 1;
+        point->global_ok[path] += status[path] == OK && point->runs[path][sector] > 1;
       }
-      lines++;
     }
-    fclose(file);
   }
   if (count < 2) fail("fewer than two SNR points");
 
@@ -717,7 +739,7 @@ static int merge(int argc, char **argv) {
       points[j - 1] = swap;
     }
   }
-  printf("accuracy: %ld sectors in %d points\n", lines, count);
+  printf("accuracy: %ld result lines in %d points\n", lines, count);
   printf("accuracy: SNR sectors, then failed, sync missed and delivered after the global iteration, bit-exact "
          "and double\n");
   for (int i = 0; i < count; i++) {
@@ -909,6 +931,8 @@ static void usage(void) {
           "usage: accuracy --code DIR NAME --rows FILE --snr SNR --first N --count N --seed SEED [--require-ok]\n"
           "       accuracy --code DIR NAME --check\n"
           "       accuracy merge TARGET LIMIT SECTORS FILES...\n"
+          "  --double-only runs the double-precision chain alone. The merge takes each chain's outcome\n"
+          "  of a sector from the last file that gives it.\n"
           "  The first form runs sectors FIRST to FIRST + COUNT - 1 through both chains and prints\n"
           "  one line per sector; the second finds the crossings and the gap.\n");
   exit(2);
@@ -919,7 +943,7 @@ int main(int argc, char **argv) {
   double snr = 0.0;
   long first_sector = 0, sectors = 0;
   uint64_t seed = 0;
-  int checks = 0, require_ok = 0, not_ok = 0;
+  int checks = 0, require_ok = 0, not_ok = 0, double_only = 0;
   char path[1024];
   static uint64_t words[WORDS_MAX];
   static written_t written;
@@ -937,6 +961,8 @@ int main(int argc, char **argv) {
       first_sector = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--count") && i + 1 < argc) {
       sectors = atol(argv[++i]);
+    } else if (!strcmp(argv[i], "--double-only")) {
+      double_only = 1;
     } else if (!strcmp(argv[i], "--check")) {
       checks = 1;
     } else if (!strcmp(argv[i], "--require-ok")) {
@@ -973,12 +999,16 @@ int main(int argc, char **argv) {
     if (written.count - written.header < transmitted) fail("written sector shorter than its codeword");
     if (commit_status(&written, &written.bits[written.header], 1) != OK) fail("written sector fails its own CRC");
     int word_count = render(&written, snr, sector_seed, words, &first, &last);
-    fixed_chain(words, word_count, first, last, &written, &fixed);
+    if (double_only) {
+      fixed = (outcome_t){NOT_RUN, 0, 0};
+    } else {
+      fixed_chain(words, word_count, first, last, &written, &fixed);
+    }
     double_chain(words, word_count, first, last, &written, &real);
     printf("sector %ld snr %.3f fixed %d %d %d double %d %d %d\n", s, snr, fixed.status, fixed.runs,
            fixed.iterations, real.status, real.runs, real.iterations);
     fflush(stdout);
-    not_ok += fixed.status != OK || real.status != OK;
+    not_ok += (fixed.status != OK && fixed.status != NOT_RUN) || real.status != OK;
   }
   if (require_ok && not_ok) {
     printf("accuracy: FAIL %d sectors not delivered OK by both chains\n", not_ok);
