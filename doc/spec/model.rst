@@ -1188,12 +1188,9 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
-``make accuracy`` ran the whole grid with 2,000 sectors at every point, 28,000
-sectors in all, in 64 minutes as three processes on a shared machine. One
-sector takes about 0.1 to 0.17 s of one core for both chains. The run started
-before ``make accuracy-check`` was added to the target, and the check was run
-on its own and passed. The target is met for both codes over every sector,
-which is the figure the definition names.
+The target is missed for both codes. The bit-exact chain needs 0.483 dB more
+than the double-precision chain for the 23 x 152 code and 0.449 dB more for
+the 17 x 152 code, at a sector failure rate of 1e-2 over every sector.
 
 .. list-table::
    :header-rows: 1
@@ -1208,37 +1205,54 @@ which is the figure the definition names.
    * - ``make accuracy``
      - 23 x 152
      - Every sector
-     - 22.718
+     - 22.394
      - 22.877
-     - 0.159
-     - 0.173
+     - 0.483
+     - 0.099
    * - ``make accuracy``
      - 17 x 152
      - Every sector
-     - 22.718
+     - 22.231
      - 22.680
-     - −0.038
-     - 0.152
+     - 0.449
+     - 0.088
    * - ``make accuracy``
      - 23 x 152
      - Both chains synced
-     - 22.382
-     - 22.778
-     - 0.397
-     - 0.108
+     - 22.354
+     - 22.839
+     - 0.485
+     - 0.092
    * - ``make accuracy``
      - 17 x 152
      - Both chains synced
-     - 22.362
-     - 22.598
-     - 0.236
-     - 0.096
+     - 22.212
+     - 22.596
+     - 0.384
+     - 0.091
 
 The spread is the standard deviation of the gap over 1,000 draws of 2,000
 sectors with replacement, the same draw at every point. The merge prints it
-together with the 5 % and 95 % points, and it was added after the run, so it
-is not part of the definition. Both crossings lie between 22.5 and 23.0 dB
-for both codes.
+with the 5 % and 95 % points (0.337 to 0.653 dB and 0.291 to 0.578 dB over
+every sector). It was added after the first run, so it is not part of the
+definition.
+
+The figures come from two runs of the whole grid with 2,000 sectors at every
+point. The first ran both chains, 28,000 sectors, in 64 minutes as three
+processes on a shared machine (about 0.1 to 0.17 s of one core per sector for
+both chains). It showed a defect in the double-precision timing loop, which
+loaded the frequency estimate one window earlier than the bit-exact loop, so
+the specification's instant was not followed. With the defect the
+double-precision chain missed the sync mark in 20 of 2,000 sectors of the
+23 x 152 code at 22 dB, against 8 for the bit-exact chain, and the gaps over
+every sector came out as 0.159 and −0.038 dB. Those figures are withdrawn.
+After the fix the double-precision chain alone was run again over the whole
+grid (``make accuracy-run ACC_ONLY=double ACC_PARTS=build/accuracy/parts_double``,
+19 minutes), and the merge took its outcomes from that run
+(``make accuracy-merge ACC_MERGE_DIRS="build/accuracy/parts build/accuracy/parts_double"``).
+The bit-exact chain was not changed, and 12 of its sectors run again gave the
+same result lines. ``make accuracy-check`` was added after the first run
+started, and it was run on its own after each run and passed.
 
 .. list-table:: Failed sectors of 2,000 (missed sync marks in parentheses)
    :header-rows: 1
@@ -1250,85 +1264,87 @@ for both codes.
      - 17 x 152 double
    * - 22.0
      - 61 (8)
-     - 53 (20)
+     - 46 (2)
      - 40 (2)
-     - 43 (13)
+     - 31 (2)
    * - 22.5
      - 33 (1)
-     - 25 (8)
+     - 16 (1)
      - 28 (5)
-     - 25 (8)
+     - 12 (0)
    * - 23.0
      - 17 (1)
-     - 15 (8)
+     - 8 (0)
      - 11 (0)
-     - 15 (6)
+     - 5 (0)
    * - 23.5
      - 10 (2)
-     - 9 (5)
+     - 2 (1)
      - 4 (1)
-     - 4 (1)
+     - 2 (0)
    * - 24.0
      - 3 (0)
-     - 2 (2)
+     - 1 (0)
      - 2 (0)
      - 0 (0)
    * - 24.5
      - 2 (0)
-     - 1 (1)
+     - 1 (0)
      - 0 (0)
-     - 2 (2)
+     - 0 (0)
    * - 25.0
      - 1 (0)
-     - 1 (1)
+     - 1 (0)
      - 0 (0)
      - 0 (0)
 
-Near the crossings almost every failure is a bit slip of the timing loop or a
-missed sync mark, not a decoder failure. The failing sectors at 22.5 and
-23.0 dB were read again with ``--verbose``, and a sector counts as slipped
-when its line detector gets more than 5,000 bits wrong.
+Near the crossings almost every failure is a bit slip of the timing loop, and
+a few are missed sync marks. The failing sectors at the two points around
+each crossing were read again with ``--verbose``, and a sector counts as
+slipped when its line detector gets more than 5,000 bits wrong.
 
-.. list-table:: Failures at 22.5 and 23.0 dB by kind
+.. list-table:: Failures by kind at the points around each crossing
    :header-rows: 1
 
    * - Code and chain
+     - SNR (dB)
      - Slip
      - Missed sync
      - Other
    * - 23 x 152 bit-exact
-     - 47
-     - 2
-     - 1 (wrong codeword length)
+     - 22.5, 23.0
+     - 32, 15
+     - 1, 1
+     - 0, 1 (wrong codeword length)
    * - 23 x 152 double
-     - 23
-     - 16
-     - 1 (wrong codeword length)
+     - 22.0, 22.5
+     - 43, 15
+     - 2, 1
+     - 1 (wrong codeword length), 0
    * - 17 x 152 bit-exact
-     - 33
-     - 5
-     - 1 (decoder)
+     - 22.5, 23.0
+     - 22, 11
+     - 5, 0
+     - 1 (decoder), 0
    * - 17 x 152 double
-     - 26
-     - 14
-     - 0
+     - 22.0, 22.5
+     - 29, 12
+     - 2, 0
+     - 0, 0
 
-The figures therefore measure the timing loop and framing more than the
-detector and the decoder. Only 4 sectors of the 28,000 were delivered after
-their global iteration, all at 22.0 and 22.5 dB, so the global path hardly
-enters the crossing. The bit-exact timing loop slips about twice as often as
-the double-precision loop for the 23 x 152 code. The double-precision chain,
-on the other hand, misses the sync mark more often. In the three such
-sectors examined (23 x 152 at 22 dB) it never qualified the preamble while
-the bit-exact chain did. In the one traced beat by beat, its timing estimate
-and phase step were within 0.01 sample of the bit-exact ones, and single
-tentative decisions near the slicer threshold broke the run of 32 bits. The
-cause of the excess was not found.
-These misses lower the gap over every sector, so the gap over synced sectors
-is the better measure of the precision loss. For the 23 x 152 code it is
-0.397 dB, above the 0.25 dB of the target, and its 5 % to 95 % range (0.22
-to 0.58 dB) lies mostly above it. Read that way, the accuracy target is
-missed for the 23 x 152 code.
+At 22.5 dB the bit-exact chain fails about twice as often as the
+double-precision chain for both codes. Slips make up 17 of the 17 extra
+failures for the 23 x 152 code and 10 of the 16 for the 17 x 152 code, where
+5 more are missed sync marks. The gap therefore measures the timing loop far
+more than the detector and the decoder. Which of its quantizations (the 32
+interpolator phases, the 8-bit interpolator output and coefficients, or the
+rounded loop terms) causes the extra slips was not found. In a probe made
+before the definition was fixed, rounding the double-precision loop's
+fraction to 1/32 or its output to 8 bits changed the equalizer error of one
+sector at 20 dB by less than 0.5 %, but slips are too rare for one sector to
+show them. Only 4 of the 56,000 outcomes (28,000 sectors in each chain) were
+deliveries after a global iteration, all at 22.0 and 22.5 dB, so the global
+path hardly enters the crossing.
 
 The run used the three-window acquisition estimator of the timing recovery
 model. The double-precision loop switches to a six-window estimator when the
