@@ -1028,6 +1028,371 @@ bits. Every output LLR is compared, 24,185 beats in all, and the run passes.
 The generator's sectors carry no asperity or drop-out, so every erasure
 flag of ``chain_full`` is zero.
 
+Accuracy
+--------
+
+``make accuracy`` measures the accuracy target over the whole read chain. Every
+sector is read by the bit-exact chain and by a double-precision chain of the
+same algorithms from the same ADC words, and the SNR at which each chain
+reaches a sector failure rate of 1e-2 is compared. The target is met when the
+bit-exact chain needs at most 0.25 dB more than the double-precision chain,
+for both target codes. The target runs outside CI.
+
+The driver is ``dv/model/tools/accuracy.c``, and the double-precision stages
+that the model did not have are ``dv/model/src/cond_double.c`` and
+``dv/model/src/chain_double.c`` with the header ``mk_model_acc.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Bit-exact chain
+     - Double-precision chain
+   * - Conditioning
+     - ``front_cond_word``
+     - ``cond_double_word``: the baseline and gain loops with their steps
+       applied two and three words late, on real values with no rounding,
+       floor or clamp
+   * - Timing recovery
+     - ``itrx_step``
+     - ``itr_chain_double``: the loop of the timing recovery study
+       (``itr_double.c``) on the conditioned samples of the gate. It
+       estimates phase and frequency from three Hann-weighted preamble
+       windows, loads the frequency in the cycle in which the bit-exact path
+       issues it, takes the phase step six cycles later and then tracks with
+       the Mueller-Muller detector and the row's ``KP``, ``KI``, ``TAP``,
+       ``THRESHOLD`` and ``HANDOVER``. It interpolates at the exact fraction
+   * - Equalizer
+     - ``front_eq_beat`` with ``ADAPT_CTRL.EQ`` set
+     - ``lms_eq_double_beat``
+   * - Framing
+     - ``front_frame_beat``
+     - ``front_frame_beat`` on the double-precision slicer decisions. Framing
+       does no arithmetic on samples, so the sample index is passed through
+       it in place of the sample
+   * - Line detector
+     - ``det_fixed_run`` on the slots, first beat at phase 0
+     - ``det_real_run``: max-log BCJR over the whole sector with the branch
+       metric, a priori term and start and pad penalties of the bit-exact
+       detector, and no rounding, clamp, saturation or windows
+   * - Detector adaptation
+     - ``dadapt_beat`` with ``ADAPT_CTRL.DET`` set
+     - ``det_adapt_real_sector``: the same errors, eligibility and update
+       instants on real values
+   * - Engine
+     - ``eng_run`` with the parameter area taken from both captures
+     - ``eng_real_run``: layered min-sum with a normalization of 0.75, the
+       same stop rule and kept check messages, and global iterations that
+       equalize the kept samples with the captured taps and run the detector
+       with the captured target, predictors and biases
+
+Both chains end with the commit checks: the decoder must converge, the
+descrambled payload must pass its CRC, and the payload must equal the
+written one.
+
+Definition
+~~~~~~~~~~
+
+The definition below was written and committed before the first measurement
+run, and the results further down were measured with it unchanged.
+
+Each sector is read on its own, from a reset chain, in a gate of its own, with
+the rows of set 0 loaded from the programmed copy. Both adaptive loops
+therefore start from the programmed values, and keep-live between sectors is
+not exercised.
+
+The sector is written by the write path model (``mkw_run``) with a payload of
+512 words from the named seed, the zone fields of the rows below (preamble of
+200 bits, SM1 of 24 bits, no gap or SM2, pad of 32 bits, scrambler seed
+0x1D2C) and no precompensation. The driver renders it with the read-back
+model of ``dv/gen/channel.py``, coded in C with the model's own splitmix64
+generator, as ``dv/gen/rt_run.py`` lays it out.
+
+.. list-table:: Channel
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Ratio and bit-rate offset
+     - 1.02 samples per bit, +0.3 %
+   * - Lorentzian PW50, transition jitter
+     - 2.5 bits, 0.02 bits rms
+   * - MR asymmetry
+     - 0.05
+   * - First bit centre after the gate
+     - 0.5 bits
+   * - SNR
+     - Transition peak over electronics noise rms, as the generator defines it
+   * - ADC
+     - 6 bits, 24 codes per transition peak
+   * - Layout
+     - 48 preamble bits before the gate, which opens at word 8 and closes
+       24 words after the word of the last written sample
+
+The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
+0x1D2C, iteration limit 4, global limit 1) with the equalizer and detector rows
+of ``dv/gen/rt_eq_fit.py`` at the SNR of the point. The driver then sets the
+fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
+
+.. list-table:: Zone fields set by the driver
+   :header-rows: 1
+
+   * - Row
+     - Fields
+   * - 1
+     - ``BLR_EN`` 1, ``BLR_SHIFT`` 6, ``AGC_EN`` 1, ``AGC_TARGET`` 30,
+       ``AGC_SHIFT`` 10, ``TA_EN`` and ``DROP_EN`` 0, ``ASYM`` and
+       ``AGC_GAIN0`` as programmed (−9 and 64)
+   * - 3
+     - ``SM1_TOL`` 6
+   * - 8
+     - ``MU_FIR`` 8, ``MU_TARGET`` 8, no freeze, ``G1_LIMIT`` and
+       ``G2_LIMIT`` 127
+   * - 23
+     - ``MU_PRED`` 10, ``MU_BIAS`` 10, no freeze
+
+``AGC_TARGET`` is the mean magnitude of the conditioned samples at unit gain
+at the design SNR of 19 dB. The loop shifts are small because both specified
+steps are floors, so each loop settles where its mean step is half an LSB
+rather than zero. For the gain loop that leaves the mean magnitude
+2\ :sup:`AGC_SHIFT − 12` below the target, 8 at ``AGC_SHIFT`` 15. With
+``BLR_SHIFT`` 12 and ``AGC_SHIFT`` 15, the bit-exact chain made about 1.5
+times as many line-detector errors as the double-precision chain on three
+sectors at 20 dB. ``SM1_TOL`` is 6 rather than the 2 of the round-trip rows,
+because at 20 to 22 dB the tentative decisions missed SM1 by three or more
+errors in a tenth to a quarter of 30 sectors. Every window that overlaps the
+preamble differs from SM1 in at least 8 bits. These settings were chosen from
+probes of 12 to 100 sectors at 20 to 25 dB before the definition was
+committed, and those probes are not part of the measurement.
+
+The two-engine budget is applied as a fixed allowance that is the same for
+every sector and both chains: each decoder run stops after 4 iterations, and
+a sector that does not converge in its first run gets exactly one global
+iteration. The requirement states that two engines afford about one global
+iteration per sector beyond the first pass, and at the fastest zone the
+``BUDGET`` of the throughput target (9,902 cycles, twice ``SECTOR_TIME``)
+holds a first run of 4 iterations and one ``GLOBAL_COST`` of 7,300 cycles.
+Borrowing between sectors is not modelled.
+
+A sector fails when it is not delivered with status OK: no sync mark, a
+codeword cut short or of the wrong length, a decoder that does not converge,
+a CRC failure, or a payload that differs from the written one. A missed sync
+mark counts as a failure. As a second figure, the driver also gives the
+crossings over the sectors in which both chains found the sync mark.
+
+Sector *i* of a point uses the seed 1000 + *i* for its payload and for its
+channel (jitter and noise), at every point and for both chains. The grid has
+points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
+per point. For each chain the crossing is found between the first pair of
+neighbouring points, in increasing SNR, whose failure rates lie at or above
+1e-2 and below it. The SNR is interpolated linearly in log\ :sub:`10` of the
+failure rate. A point with no failure enters as half a failure. When no pair
+brackets the rate for a chain, or a point has fewer than 2,000 sectors, the
+target fails. The gap is the bit-exact crossing minus the double-precision
+crossing.
+
+The grid was placed from the probes above. In 100 sectors at 22, 23 and 24 dB
+the bit-exact chain failed 5, 3 and 1 sectors of the 23 x 152 code, and in 87
+sectors at 22 dB it failed 6 of the 17 x 152 code.
+
+Running
+~~~~~~~
+
+``make accuracy`` builds the driver, writes the rows of every point into
+``build/accuracy`` and runs ``make accuracy-check``. Then it runs the points
+in chunks of 500 sectors as three parallel processes (``ACC_JOBS``), and
+``make accuracy-merge`` prints the failure counts of every point, both
+crossings and the gap of each code. The merge fails when a gap is above
+0.25 dB or cannot be found.
+
+``make accuracy-check`` holds the new double-precision stages to the model's
+references. For each code it decodes 20 frames of BPSK at 3.0 and 4.0 dB
+with the resumable min-sum and with ``ldpc_decode_double``, which must give
+the same iterations and decisions. It runs the real-valued detector and
+``det_fixed_run`` on 40,000 quantized samples of the partial-response
+channel of ``make model-chain-gap`` (white noise of rms 0.4, colour 0.5, as
+much transition noise) with fitted fields. Their bit errors must lie within a
+factor of 1.5 of each other, and at least 99 % of the bit-exact LLRs must lie
+within 1 of the real-valued LLR clamped to ±31 (99.5 % do for both codes).
+Finally both chains must deliver 10 sectors at 30 dB. With the offset term
+left out of the real-valued branch metric in a copy, only 57.5 % of the LLRs
+agree, and with the min-sum stop rule one layer short, 2 of the 20 frames
+differ, so both checks fail.
+
+You can rerun the merge alone on the result files in
+``build/accuracy/parts``. ``ACC_SECTORS``, ``ACC_SNR_23`` and ``ACC_SNR_17``
+change the size and the grid, and a run with fewer than 2,000 sectors per
+point fails the merge as partial. With ``--verbose`` the driver also prints
+the framing outcome, the line-detector bit errors and the mean LLR magnitude
+of both chains for every sector.
+
+Results
+~~~~~~~
+
+The target is missed for both codes. The bit-exact chain needs 0.483 dB more
+than the double-precision chain for the 23 x 152 code and 0.449 dB more for
+the 17 x 152 code, at a sector failure rate of 1e-2 over every sector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Sectors
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - Every sector
+     - 22.394
+     - 22.877
+     - 0.483
+     - 0.099
+   * - ``make accuracy``
+     - 17 x 152
+     - Every sector
+     - 22.231
+     - 22.680
+     - 0.449
+     - 0.088
+   * - ``make accuracy``
+     - 23 x 152
+     - Both chains synced
+     - 22.354
+     - 22.839
+     - 0.485
+     - 0.092
+   * - ``make accuracy``
+     - 17 x 152
+     - Both chains synced
+     - 22.212
+     - 22.596
+     - 0.384
+     - 0.091
+
+The spread is the standard deviation of the gap over 1,000 draws of 2,000
+sectors with replacement, the same draw at every point. The merge prints it
+with the 5 % and 95 % points (0.337 to 0.653 dB and 0.291 to 0.578 dB over
+every sector). It was added after the first run, so it is not part of the
+definition.
+
+The figures come from two runs of the whole grid with 2,000 sectors at every
+point. The first ran both chains, 28,000 sectors, in 64 minutes as three
+processes on a shared machine (about 0.1 to 0.17 s of one core per sector for
+both chains). It showed a defect in the double-precision timing loop, which
+loaded the frequency estimate one window earlier than the bit-exact loop, so
+the specification's instant was not followed. With the defect the
+double-precision chain missed the sync mark in 20 of 2,000 sectors of the
+23 x 152 code at 22 dB, against 8 for the bit-exact chain, and the gaps over
+every sector came out as 0.159 and −0.038 dB. Those figures are withdrawn.
+After the fix the double-precision chain alone was run again over the whole
+grid (``make accuracy-run ACC_ONLY=double ACC_PARTS=build/accuracy/parts_double``,
+19 minutes), and the merge took its outcomes from that run
+(``make accuracy-merge ACC_MERGE_DIRS="build/accuracy/parts build/accuracy/parts_double"``).
+The bit-exact chain was not changed, and 12 of its sectors run again gave the
+same result lines. ``make accuracy-check`` was added after the first run
+started, and it was run on its own after each run and passed.
+
+.. list-table:: Failed sectors of 2,000 (missed sync marks in parentheses)
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152 bit-exact
+     - 23 x 152 double
+     - 17 x 152 bit-exact
+     - 17 x 152 double
+   * - 22.0
+     - 61 (8)
+     - 46 (2)
+     - 40 (2)
+     - 31 (2)
+   * - 22.5
+     - 33 (1)
+     - 16 (1)
+     - 28 (5)
+     - 12 (0)
+   * - 23.0
+     - 17 (1)
+     - 8 (0)
+     - 11 (0)
+     - 5 (0)
+   * - 23.5
+     - 10 (2)
+     - 2 (1)
+     - 4 (1)
+     - 2 (0)
+   * - 24.0
+     - 3 (0)
+     - 1 (0)
+     - 2 (0)
+     - 0 (0)
+   * - 24.5
+     - 2 (0)
+     - 1 (0)
+     - 0 (0)
+     - 0 (0)
+   * - 25.0
+     - 1 (0)
+     - 1 (0)
+     - 0 (0)
+     - 0 (0)
+
+Near the crossings almost every failure is a bit slip of the timing loop, and
+a few are missed sync marks. The failing sectors at the two points around
+each crossing were read again with ``--verbose``, and a sector counts as
+slipped when its line detector gets more than 5,000 bits wrong.
+
+.. list-table:: Failures by kind at the points around each crossing
+   :header-rows: 1
+
+   * - Code and chain
+     - SNR (dB)
+     - Slip
+     - Missed sync
+     - Other
+   * - 23 x 152 bit-exact
+     - 22.5, 23.0
+     - 32, 15
+     - 1, 1
+     - 0, 1 (wrong codeword length)
+   * - 23 x 152 double
+     - 22.0, 22.5
+     - 43, 15
+     - 2, 1
+     - 1 (wrong codeword length), 0
+   * - 17 x 152 bit-exact
+     - 22.5, 23.0
+     - 22, 11
+     - 5, 0
+     - 1 (decoder), 0
+   * - 17 x 152 double
+     - 22.0, 22.5
+     - 29, 12
+     - 2, 0
+     - 0, 0
+
+At 22.5 dB the bit-exact chain fails about twice as often as the
+double-precision chain for both codes. Slips make up 17 of the 17 extra
+failures for the 23 x 152 code and 10 of the 16 for the 17 x 152 code, where
+5 more are missed sync marks. The gap therefore measures the timing loop far
+more than the detector and the decoder. Which of its quantizations (the 32
+interpolator phases, the 8-bit interpolator output and coefficients, or the
+rounded loop terms) causes the extra slips was not found. In a probe made
+before the definition was fixed, rounding the double-precision loop's
+fraction to 1/32 or its output to 8 bits changed the equalizer error of one
+sector at 20 dB by less than 0.5 %, but slips are too rare for one sector to
+show them. Only 4 of the 56,000 outcomes (28,000 sectors in each chain) were
+deliveries after a global iteration, all at 22.0 and 22.5 dB, so the global
+path hardly enters the crossing.
+
+The run used the three-window acquisition estimator of the timing recovery
+model. The double-precision loop switches to a six-window estimator when the
+model header defines ``ITRX_WINDOWS``, but no measurement was made with it,
+so the figures above must be measured again when the model changes its
+estimator.
+
 Engine and back-end model
 -------------------------
 
