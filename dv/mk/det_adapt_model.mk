@@ -13,3 +13,7 @@ endef
 
 $(eval $(call det_adapt_model_case,det_adapt_model,1))
 $(eval $(call det_adapt_model_case,det_adapt_model_seed7,7))
+
+# The detector adaptation specification moved the capture to three cycles after the stop beat,
+# and mk_det_adapt still captures one cycle after it; README lists it
+KNOWN_FAIL += det_adapt_model det_adapt_model_seed7

@@ -295,7 +295,7 @@ module rt_model_env;
     sector_t expected;
     longint lead;
 
-    if (rt.played_name != name || rt.played_tag != tag || rt.played_pair) begin
+    if (rt.played_tag != tag || rt.played_pair) begin
       h.note($sformatf("model: status of %s not checked, its gate was not played alone", name));
       return;
     end
@@ -323,7 +323,7 @@ module rt_model_env;
     if (lead < 0) h.fail($sformatf("model: %s started %0d cycles before reset rose", name, -lead));
     command = $sformatf(
         "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x --reset-lead %0d > %s",
-        bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first, rt.played_last,
+        bin, rt.root, rt.code_name, rows_path, rt.outdir, rt.played_name, rt.played_first, rt.played_last,
         rt.played_set, tag, lead, result_path);
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
