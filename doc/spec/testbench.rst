@@ -298,6 +298,51 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
 You can change the SNR with ``RT_SNR`` (all tests but ``rt_noisy``) and
 ``RT_SNR_rt_noisy``.
 
+The comparison with the model was run on every round trip. A record is
+compared when its gate was played alone and ``ADAPT_CTRL`` is 0. The error
+energy is never compared there, because the model runs the gate alone from
+reset, so the equalizer history before it is unknown. The model runs of the
+next sections compare the energy of every sector but the first.
+
+.. list-table:: Status beats of single-gate round trips against the model
+   :header-rows: 1
+
+   * - Target
+     - Records compared
+     - Result
+   * - ``make test-rt_write_read``, ``make test-rt_offset``
+     - 3 and 2
+     - Pass, no corrected bits
+   * - ``make test-rt_noisy``, ``make test-rt_global``
+     - 2 each
+     - Pass, 27 and 17 corrected bits in the two records of each, one global
+       iteration per record in ``rt_global``
+   * - ``make test-rt_nosync``, ``make test-rt_trunc``
+     - 3 and 2
+     - Pass, including the two ``NOSYNC`` and the ``TRUNC`` records
+   * - ``make test-rt_false_sync``
+     - 3
+     - Pass
+   * - ``make test-rt_backpressure``, ``make test-rt_reset``
+     - 2 and 1
+     - Pass
+   * - ``make test-rt_dropout``
+     - 1
+     - Pass, 78 corrected bits with erasure flags from the conditioning
+       model
+   * - ``make test-rt_write_model``
+     - 4
+     - Pass, and every written cycle equal to the write path model
+   * - ``make test-rt_b2b``, ``make test-rt_servo``, ``make test-rt_adapt_switch``
+     - None, every gate is played in a pair
+     - Pass without the comparison
+   * - ``make test-rt_adapt_rules``
+     - None, pairs and one gate under ``ADAPT_CTRL``
+     - Pass without the comparison
+   * - ``make test-rt_asperity``
+     - None, the first gate is played in a pair
+     - Known failure on the second record's data, as before
+
 Recovery and credit tests
 -------------------------
 
@@ -470,8 +515,39 @@ the scheduler's two-engine rules added to the RTL, the four tests pass.
      - 27 s
      - Pass. Two force-ends as in the model, every field equal
 
-The Verilator build of the ``sr`` configuration takes about 9 minutes on the
-same machine and is shared with every other top-level test.
+With the model on the specified read path timing and each run started
+16,000 cycles after reset, the four tests were run again on the same RTL.
+The corrected-bit difference of ``rt_deadline`` is gone. The wall times are
+those of two simulations side by side on a machine shared with other builds.
+
+.. list-table:: Results with the specified read path timing
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Simulator wall time
+     - Result
+   * - ``make test-rt_throughput``
+     - 267,073
+     - 190 s
+     - Pass. 35 of 35 decoded sectors delivered ``OK`` in order, 45 global
+       iterations (the model's 45), no force-end, no field difference
+   * - ``make test-rt_deadline``
+     - 202,510
+     - 161 s
+     - Pass. All 32 statuses equal, 23 at the deadline, no field difference
+   * - ``make test-rt_zone_write``
+     - 86,844
+     - 124 s
+     - Pass. 11 of 11 decodable sectors ``OK``, no field difference
+   * - ``make test-rt_held``
+     - 100,278
+     - 138 s
+     - Pass. Two force-ends as in the model, no field difference
+
+The Verilator build of the ``sr`` configuration takes about 9 minutes on an
+unloaded machine (21 minutes with two threads on a loaded one) and is shared
+with every other top-level test.
 
 Adaptation runs checked against the model
 -----------------------------------------
@@ -511,6 +587,29 @@ programmed copy.
        whose next gate selects the other set, so its global pass runs while
        the line equalizer works on another set's taps. The working copies
        of both sets must equal the model's at the end
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_adapt_converge``
+     - 70,506
+     - Pass. All 8 records equal the model (two ``ITER`` before the taps
+       converge, one ``NOSYNC``, five ``OK``), and 112 working-copy rows
+       after 8 gates. The model's error energy falls from 902 to 669
+   * - ``make test-rt_adapt_global``
+     - 83,173
+     - Pass. All 12 records ``OK`` and equal the model, sector 1 (mistuned
+       set 1) after two global iterations with sector 2 on set 0, and the
+       28 rows of both working copies
+
+A probe with a copy of the model that gave sector 1's area the taps and
+target of the other set changed its record to one global iteration and 8
+LDPC iterations (against 2 and 9), so the record comparison of
+``rt_adapt_global`` fails on a global pass with another set's taps. The
+probe is not part of the tests.
 
 Model comparison benches
 ------------------------
