@@ -82,6 +82,16 @@ module rt_model_env;
     h.note($sformatf("model: %0d zone rows programmed from %s", rows_written, path));
   endtask
 
+  // Take the run folder from +model, reset, program the run's rows, load its code and read it
+  task automatic start_run(input longint watchdog, output string dir);
+    if (!$value$plusargs("model=%s", dir)) h.fail("missing +model=<run folder>");
+    h.watchdog_limit = watchdog;
+    h.reset(8);
+    program_rows({dir, "/rows.txt"});
+    rt.load("code_23x152");
+    load_run(dir);
+  endtask
+
   // Read the gates, the payloads and the model's expectations of a run folder
   task automatic load_run(input string dir);
     int fd;

@@ -29,12 +29,7 @@ module rt_adapt_global_tb;
     int cases;
     int row_mismatches;
     wait (active);
-    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
-    h.watchdog_limit = 400000;
-    h.reset(8);
-    model.program_rows({run_dir, "/rows.txt"});
-    rt.load("code_23x152");
-    model.load_run(run_dir);
+    model.start_run(400000, run_dir);
     model.load_writebacks();
 
     // The case needs a decoded sector with a global iteration whose next gate selects another set

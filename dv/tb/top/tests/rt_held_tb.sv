@@ -28,13 +28,8 @@ module rt_held_tb;
   initial begin
     int forced;
     wait (active);
-    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
     if (!$value$plusargs("held=%d", held_words)) h.fail("missing +held=<words>");
-    h.watchdog_limit = 300000;
-    h.reset(8);
-    model.program_rows({run_dir, "/rows.txt"});
-    rt.load("code_23x152");
-    model.load_run(run_dir);
+    model.start_run(300000, run_dir);
 
     h.rs_ready_period = HOLD_PERIOD;
     h.rs_ready_mode = 2;

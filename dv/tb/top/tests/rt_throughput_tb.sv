@@ -14,12 +14,7 @@ module rt_throughput_tb;
 
   initial begin
     wait (active);
-    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
-    h.watchdog_limit = 420000;
-    h.reset(8);
-    model.program_rows({run_dir, "/rows.txt"});
-    rt.load("code_23x152");
-    model.load_run(run_dir);
+    model.start_run(420000, run_dir);
 
     // Play every sector back to back with the read stream always ready
     fork

@@ -82,13 +82,8 @@ module rt_zone_write_tb;
 
   initial begin
     wait (active);
-    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
-    h.watchdog_limit = 300000;
-    h.reset(8);
-    model.program_rows({run_dir, "/rows.txt"});
+    model.start_run(300000, run_dir);
     keep_rows({run_dir, "/rows.txt"});
-    rt.load("code_23x152");
-    model.load_run(run_dir);
 
     fork
       model.play_run();
