@@ -1209,11 +1209,6 @@ updates the live weights at the stop beat rather than three cycles later.
    * - Start marker on the first equalizer beat after reset, with no FIR
        event of an earlier beat
      - The gate loads at its start beat
-   * - Cycle of the equalizer's FIR event
-     - The cycle after the input beat that completes the window, so
-       ``o_cap_valid`` comes two cycles after input beat *c*
-   * - Detector output against its input beat at ``mk_det_adapt``
-     - 129 cycles after the input beat
    * - Decisions and samples before a gate's first load
      - Unknown, and the vector tool fails if a capture depends on them
 
