@@ -1374,7 +1374,9 @@ gate, a held stream, cell rate drift, mark errors, low SNR, a weak signal,
 gate ends at *m*, *m* + 1, *L* and *L* + 1, and twenty random wedges). All
 eleven pass with the 132-cell bursts and 128-word windows of
 ``dv/gen/servo.py``. The held stream of ``servo_model_full`` is released in
-cycle 3,900, so three of its eight frames are dropped.
+cycle 3,900, so three of its eight frames are dropped. At the top, ``make test-rt_servo`` compares its
+servo frame word for word with ``servo_chain_vectors`` and passes with this
+model.
 
 Recovery model
 --------------
@@ -1493,9 +1495,10 @@ job in status, LDPC iterations, global iterations and every data beat.
 its two results (one model job, because both held copies have the same
 samples and area) and ``make test-rec_reset`` the result after the reset.
 The corrected-bit count is printed and not compared, because it depends on
-the line pass's first-pass signs. The normal records of ``rec_b2b`` are
-checked against the written payload and for ``OK`` and gate order, not
-against the model.
+the line pass's first-pass signs. Each line record of the starved sector is
+compared with the model's first pass of the same gate in status and LDPC
+iterations, and each normal record of ``rec_b2b`` with the model's status of
+its gate, besides the written payload and the gate order.
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~
@@ -1513,5 +1516,7 @@ same samples and rows. It checks ``ERASE_LEVEL``, ``ERASE_READY`` in
 ``IRQ_STATUS``, a read of the empty FIFO, a write to ``ERASE_LEVEL``, that a
 gate falling inside the codeword makes no entry, that seventeen sectors
 without a read leave 16 entries in gate order and set ``ERASE_OVERFLOW``, and
-that reset empties the FIFO.
+that reset empties the FIFO. It passes with the erasure FIFO of the register
+block, the model counting 241 erased bits in the sector with events and none
+in the clean one.
 
