@@ -1127,8 +1127,9 @@ input in cycle *R*. The tests give the lead that they played: a run of
 single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, recovery jobs, SM2 and a gap after
-SM1, software writes of a zone set during the run, ``RESTORE``, and detector
+be checked with it yet: a second reader, recovery commands in a
+``--backend`` run (``--rec-jobs`` gives each job's result alone), SM2 and a
+gap after SM1, software writes of a zone set during the run, ``RESTORE``, and detector
 adaptation over a truncated sector (the tool fails on it). Conditioning's
 asperity and drop-out flags are modeled, and so is adaptation (see
 `Adaptation in the read chain`_).
