@@ -242,7 +242,8 @@ Verification
        written over APB, the broadcast of every row and its copy flag against a
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,
-       the statistics, write status and erasure FIFOs with overflow,
+       the statistics, write status and erasure FIFOs with overflow, an
+       erasure entry that meets the read of a full FIFO,
        the counters, the interrupt, an access held through reset, an access
        cut by reset, an access in the first cycle after reset, and a
        broadcast cut by reset
@@ -268,3 +269,5 @@ cycles apart, and a read or write start follows a cycle with a valid code.
 The write-back port, the statistics FIFO, the write status FIFO and erasure
 FIFO inputs and the scheduler counters are driven by ``force`` in
 ``top_regs``, so that test does not check the erased-bit count.
+``make test-rt_erase_stat`` compares the count with the read chain model at
+the top level.
