@@ -44,8 +44,16 @@ is written with the unit.
      - ``test-itr_model``, ``test-itr_model_tdmr``
      - issue of the front end
    * - Acquisition under 4% after 96 bits, whole sector at 1.02 with +0.3%
-     - ``test-itr_acq``, ``test-itr_sector``, ``make itr-acq-model``
+     - ``test-itr_acq``, ``test-itr_sector``, ``make itr-acq-model``,
+       ``make itr-acq-rtl`` (both miss the target, listed in README)
      - R6, S5
+   * - Acquisition with erased preamble windows, and gates that stop at the
+       edges of the frequency load and the step, against the model
+     - ``test-itr_model_erased``, ``test-itr_model_edge``
+     - timing recovery
+   * - Acquisition with the first 32 samples of a gate erased
+     - ``test-itr_erase_head`` (known failure)
+     - erasure detection
    * - Elastic buffer never overflows or underflows
      - ``make formal`` (``elastic``)
      - requirements
@@ -58,8 +66,9 @@ is written with the unit.
    * - Detector against the model at full rate and with valid gaps
      - ``test-det_model``
      - detector
-   * - Detector on equalized samples from the channel generator
-     -
+   * - Detector on equalized samples from the channel generator, at full
+       rate, with valid gaps, random a priori and erased bursts
+     - ``test-det_chain``
      - detector
    * - LDPC against the model for both codes, stalls, bypass, early stop,
        iteration limit, abort in mid-layer, dispatch after abort-done
@@ -127,9 +136,16 @@ is written with the unit.
        ``test-rt_held``
      - round trip
    * - Round trip through the RTL write path compared with the C model
-       sector by sector
-     -
+       sector by sector, every written cycle and every status beat
+     - ``test-rt_write_model``
      - round trip
+   * - Status beat of every single-gate round trip equal to the read chain
+       model (status, iterations, corrected bits)
+     - ``test-rt_write_read``, ``test-rt_noisy``, ``test-rt_offset``,
+       ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_false_sync``,
+       ``test-rt_backpressure``, ``test-rt_reset``, ``test-rt_global``,
+       ``test-rt_dropout``, ``test-rt_write_model``
+     - slot store, read path timing
    * - Read stream held off for nine sector times during back-to-back reads
      - ``test-rt_held``
      - R1
@@ -155,19 +171,23 @@ is written with the unit.
    * - Detector adaptation compared with the bit-exact model: every capture
        and write-back row, keep-live, restore, freeze, erasures, adaptation
        off
-     - ``test-det_adapt_model``
+     - ``test-det_adapt_model``, ``test-det_adapt_model_seed7``
+     - detector adaptation
+   * - Detector weight and offset adaptation compared with the bit-exact
+       model, every sector adapting its weights
+     - ``test-det_adapt_model_weights``, ``test-det_adapt``
      - detector adaptation
    * - Adaptation convergence at the top level from mistuned taps and target
        and from flat predictors, compared with the model sector by sector
-     -
-     - needs the adaptation in the read-chain model
+     - ``test-rt_adapt_converge``
+     - adaptation
    * - Zone switch between back-to-back gates with adaptation on
      - ``test-rt_adapt_switch``
      - requirements
    * - A sector that needs a global iteration after the next sector switched
        the equalizer to another set keeps its own taps
-     -
-     - S4, needs global iterations
+     - ``test-rt_adapt_global``
+     - S4
    * - 48 back-to-back sectors at the design SNR with two engines
      - ``test-rt_throughput``
      - R7, R10, throughput target
@@ -176,10 +196,18 @@ is written with the unit.
      - ``test-rt_deadline``
      - R7
    * - Recovery commanded during back-to-back reads, no force-end
-     -
-     - R11, needs recovery
+     - ``test-rec_b2b``
+     - R11
+   * - Recovery results equal to the model's re-decode (status, iterations,
+       data), and the records starved at the line
+     - ``test-rec_redecode``, ``test-rec_b2b``, ``test-rec_reset``
+     - R11
+   * - Recovery jobs in the back-end model: command outcomes, request cycles,
+       abort and requeue, results after the reads
+     - ``test-model_rec``
+     - R11
    * - An asperity spanning two sectors
-     - ``test-rt_asperity`` (known failure)
+     - ``test-rt_asperity``
      - requirements
    * - Servo track and sector numbers at the ends of their ranges, time
        stamp at the mark
@@ -231,3 +259,11 @@ is written with the unit.
        loops running, compared with the model word by word
      - ``test-front_cond_erase``
      - erasure detection
+   * - Erased-bit count of each sector and the erasure FIFO (level, overflow,
+       pop order, reset) against the model
+     - ``test-rt_erase_stat``, ``test-top_regs``
+     - erasure detection
+   * - Accuracy over the whole chain, bit-exact against double precision,
+       2,000 sectors per point, both codes
+     - ``make accuracy`` (outside CI, misses the target, listed in README)
+     - accuracy target
