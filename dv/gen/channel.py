@@ -28,6 +28,11 @@ def parse():
     p.add_argument("--bits-file", help="written bits, one line per cycle: count then hex bits")
     p.add_argument("--readers", type=int, default=1, choices=(1, 2))
     p.add_argument("--reader-delay", type=float, default=0.0, help="reader 1 lag in samples")
+    p.add_argument("--cross", type=float, nargs=2, default=(0.0, 0.0), metavar=("R0", "R1"),
+                   help="cross-track offset of each reader in track pitches, positive towards track +1")
+    p.add_argument("--iti", type=float, default=0.0,
+                   help="side reading of each adjacent track at zero offset, as a fraction of the signal")
+    p.add_argument("--snr1", type=float, help="reader 1 electronics SNR in dB, --snr if omitted")
     p.add_argument("--lead", type=int, default=40, help="cycles before the gate")
     p.add_argument("--tail", type=int, default=80, help="cycles after the gate")
     p.add_argument("--seed", type=int, default=1)
@@ -67,11 +72,12 @@ def lorentz(x, pw50):
     return 1.0 / (1.0 + u * u)
 
 
-def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, count, lag):
+def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, count, lag, jitter=None):
     """Sum jittered transitions into count samples starting at first_sample."""
     times = first_sample + np.arange(count, dtype=np.float64) - lag
     wave = np.zeros(count)
-    jitter = args.jitter * rng.standard_normal(len(symbols))
+    if jitter is None:
+        jitter = args.jitter * rng.standard_normal(len(symbols))
     reach = 40.0 * period
     for i in range(1, len(symbols)):
         amp = 0.5 * (symbols[i] - symbols[i - 1])
@@ -84,7 +90,31 @@ def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, coun
         if lo >= hi:
             continue
         wave[lo:hi] += amp * lorentz((times[lo:hi] - where) / period, args.pw50)
-    return wave
+    return wave, jitter
+
+
+def track_weights(args, reader):
+    """Signal of the read track and side reading of tracks -1 and +1 for one reader."""
+    offset = args.cross[reader]
+    if abs(offset) >= 1.0 or args.iti < 0.0:
+        raise SystemExit("channel: cross-track offsets must lie inside one pitch and --iti be positive")
+    return 1.0 - abs(offset), args.iti + max(-offset, 0.0), args.iti + max(offset, 0.0)
+
+
+def adjacent_tracks(args, plans, cycles, lags):
+    """Read-back of tracks -1 and +1 for each reader, each track with its own data and phase."""
+    rng = np.random.default_rng([args.seed, 1])
+    period = plans[0][1]
+    count = int(math.ceil(cycles * LANES / period)) + 2 * PRE_GATE_BITS
+    waves = []
+    for side in range(2):
+        bits = rng.integers(0, 2, count)
+        symbols = 2.0 * bits - 1.0
+        phase = float(rng.uniform(0.0, 1.0))
+        jitter = args.jitter * rng.standard_normal(count)
+        waves.append([render(symbols, -PRE_GATE_BITS, period, phase, args, rng, 0, cycles * LANES, lag,
+                             jitter)[0] for lag in lags])
+    return waves
 
 
 def gate_bits_of(args, rng, pattern, count):
@@ -159,23 +189,47 @@ def main():
     sigma = 10.0 ** (-args.snr / 20.0)
     events = place_events(args, plans)
 
-    # Render each reader, switching sectors at the next gate's first sample
+    # Render each reader, switching sectors at the next gate's first sample. Reader 1 sees the
+    # same written transitions as reader 0, so it reuses their jitter, and it draws everything of
+    # its own from a second generator to leave reader 0 as the one-reader output.
+    lags = [args.reader_delay if r == 1 else 0.0 for r in range(args.readers)]
+    weights = [track_weights(args, r) for r in range(args.readers)]
+    sides = any(w[1] != 0.0 or w[2] != 0.0 for w in weights)
+    adjacent = adjacent_tracks(args, plans, cycles, lags) if sides else None
+    reader_rng = np.random.default_rng([args.seed, 2])
+    sigma1 = 10.0 ** (-(args.snr if args.snr1 is None else args.snr1) / 20.0)
+    jitters = []
     readers = []
     for r in range(args.readers):
-        lag = args.reader_delay if r == 1 else 0.0
+        lag = lags[r]
         wave = np.zeros(cycles * LANES)
         for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
             begin = first * LANES if index > 0 else 0
             end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
             symbols = np.array([2.0 * b - 1.0 for b in payload])
-            wave[begin:end] = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
-                                     begin - first * LANES, end - begin, lag)
+            wave[begin:end], jitter = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
+                                             begin - first * LANES, end - begin, lag,
+                                             jitters[index] if r > 0 else None)
+            if r == 0:
+                jitters.append(jitter)
+
+        # Scale by the reader's position over the track and add the adjacent tracks
+        main, minus, plus = weights[r]
+        if main != 1.0:
+            wave *= main
+        if minus != 0.0:
+            wave += minus * adjacent[0][r]
+        if plus != 0.0:
+            wave += plus * adjacent[1][r]
 
         # Fade the signal over each drop-out
         for kind, gate, bit, bits, begin, end, values, period in events:
             if kind == "dropout":
                 wave[begin:min(end, len(wave))] *= 1.0 - values[0]
-        y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+        if r == 0:
+            y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+        else:
+            y = wave + args.asym * wave * wave + sigma1 * reader_rng.standard_normal(len(wave))
 
         # Add each asperity as a decaying baseline pulse
         for kind, gate, bit, bits, begin, end, values, period in events:
