@@ -1225,6 +1225,111 @@ no rounding, floor or error clamp, and ``det_adapt_vectors`` prints it beside
 the fixed-point values in the same way. Neither path is used by an accuracy
 measurement yet.
 
+Two readers
+-----------
+
+The TDMR build reads one track with two readers that sit at different
+cross-track positions and, along the track, a few samples apart. The channel
+generator renders both readers from the same written transitions, and
+``read_chain`` runs the whole read chain on both, so the top-level tests of
+the TDMR build compare every record with the model as the SR tests do.
+
+Channel of each reader
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reader *r* sits *o*\ :sub:`r` track pitches off the centre of the written
+track, positive towards track +1. It reads the written track with a gain of
+1 − \|\ *o*\ :sub:`r`\ \| and each adjacent track with a side reading of
+*ι* + max(−\ *o*\ :sub:`r`, 0) for track −1 and *ι* + max(*o*\ :sub:`r`, 0)
+for track +1, where *ι* is the side reading at zero offset. Before the noise
+is added its read-back is therefore
+
+*v*\ :sub:`r`\ (*t*) = (1 − \|\ *o*\ :sub:`r`\ \|) *s*\ :sub:`0`\ (*t* − *d*\ :sub:`r`)
++ (*ι* + max(−\ *o*\ :sub:`r`, 0)) *s*\ :sub:`−1`\ (*t* − *d*\ :sub:`r`)
++ (*ι* + max(*o*\ :sub:`r`, 0)) *s*\ :sub:`+1`\ (*t* − *d*\ :sub:`r`)
+
+with *t* in ADC samples, *d*\ :sub:`0` = 0 and *d*\ :sub:`1` the reader
+delay. *s*\ :sub:`0` is the written sector as the one-reader generator renders
+it, and both readers see the same transition jitter, because jitter belongs to
+the written transitions. Each adjacent track *s*\ :sub:`±1` carries its own
+random data with its own jitter and a random bit phase, at the first gate's
+bit period over the whole file. Asymmetry, drop-outs and asperities then act on
+each reader as in the one-reader generator, and each reader gets its own
+electronics noise.
+
+Reader 0 draws its jitter and noise from the generator's seeded stream in the
+same order as a one-reader run, and the adjacent tracks and reader 1's noise
+come from streams of their own. A run without ``--readers 2``, ``--cross`` or
+``--iti`` is therefore bit for bit the output of the one-reader generator,
+and with two readers reader 0's word is that output too when both offsets and
+*ι* are zero.
+
+.. list-table:: Generator options of the second reader
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+     - Default
+   * - ``--readers 2``
+     - Writes reader 1's word after reader 0's on every line of ``.samples``
+     - 1
+   * - ``--reader-delay D``
+     - Reader 1 lags reader 0 by *D* samples in the first gate
+     - 0
+   * - ``--next-reader-delay D``
+     - The same for a second gate
+     - As the first gate
+   * - ``--cross O0 O1``
+     - Offsets *o*\ :sub:`0` and *o*\ :sub:`1` in track pitches, each inside
+       one pitch
+     - 0, 0
+   * - ``--iti I``
+     - Side reading *ι* of each adjacent track at zero offset
+     - 0
+   * - ``--snr1 S``
+     - Reader 1's SNR in dB, in the generator's definition
+     - ``--snr``
+
+The zone row that the generator writes for each gate carries its delay in
+``READER_DELAY``, rounded to 1/32 sample, so timing recovery samples reader 1
+on reader 0's bit instants.
+
+Equalizer fit
+~~~~~~~~~~~~~
+
+``dv/gen/tdmr_eq_fit.py`` writes the equalizer and detector rows of the
+TDMR tests as ``rt_eq_fit.py`` does for one reader. It renders both readers
+with the generator's own functions at one sample per bit, sampled on the bit
+centres (the delay being compensated), and fits all 32 taps and the monic
+target jointly by least squares. With ``--alone`` it fits reader 0's 16 taps
+and the target to reader 0's samples alone and leaves reader 1's taps zero.
+Without offsets or side reading, the ``--alone`` fit gives the one-reader
+fit's target (*G1* = 3, *G2* = −52 at 30 dB).
+
+Read chain with two readers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``read_chain --readers 2`` reads both words of each line. Reader 1 passes
+through a conditioning unit of its own on the same rows, timing recovery
+takes both readers, the equalizer sums both readers' taps, and the engines
+get both readers' kept samples and taps. No specification states how the two
+readers' erasure flags combine ahead of the equalizer, so the model takes the
+OR of both. Every TDMR test runs with the erasure detectors off, so the
+reading does not reach a result. With ``--readers 1`` the tool reads only the
+first word of each line.
+
+Reader 0 alone
+~~~~~~~~~~~~~~
+
+A sector that "reader 0 alone" fails is read in the same TDMR build from the
+same sample file on a set whose reader 1 taps are all zero and whose reader 0
+taps, target and detector weight come from ``tdmr_eq_fit.py --alone``.
+Timing recovery runs on reader 0 in both cases. The combined case uses the
+joint fit on another set. The test requires that the model decodes the
+sector on the combined set and fails it on the reader 0 set, and that
+``read_chain --readers 1`` gives the same status beat as
+``read_chain --readers 2`` on the reader 0 set.
+
 Servo model
 -----------
 

@@ -43,6 +43,7 @@ def parse():
     p.add_argument("--next-offset", type=float, default=0.0)
     p.add_argument("--next-phase", type=float, default=0.25)
     p.add_argument("--next-pattern", type=int, default=3)
+    p.add_argument("--next-reader-delay", type=float, help="reader 1 lag of a second gate, as the first if omitted")
     p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
     p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY",
                    help="baseline pulse from bit BIT of gate GATE (from 1, BIT may be negative) for "
@@ -130,13 +131,13 @@ def gate_bits_of(args, rng, pattern, count):
     return payload
 
 
-def zone_row(args, ratio):
+def zone_row(args, ratio, reader_delay):
     """Pack the timing recovery zone row with the gains for the ratio."""
     kp = args.kp if args.kp is not None else (12 if ratio < 1.35 else 11 if ratio < 2.0 else 10)
     ki = args.ki if args.ki is not None else (20 if ratio < 1.35 else 18)
     ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
-    delay_q = int(math.floor(args.reader_delay * 32 + 0.5)) & 0xFF
+    delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
             | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
 
@@ -172,8 +173,10 @@ def main():
 
     # Describe each gate: ratio, offset, first bit centre, pattern phase
     gates = [(args.ratio, args.offset, args.phase, args.pattern)]
+    delays = [args.reader_delay]
     if args.next_ratio is not None:
         gates.append((args.next_ratio, args.next_offset, args.next_phase, args.next_pattern))
+        delays.append(args.reader_delay if args.next_reader_delay is None else args.next_reader_delay)
 
     # Draw the bits and lay each gate on the sample grid
     plans = []
@@ -201,9 +204,9 @@ def main():
     jitters = []
     readers = []
     for r in range(args.readers):
-        lag = lags[r]
         wave = np.zeros(cycles * LANES)
         for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            lag = delays[index] if r == 1 else 0.0
             begin = first * LANES if index > 0 else 0
             end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
             symbols = np.array([2.0 * b - 1.0 for b in payload])
@@ -279,8 +282,8 @@ def main():
     # Write one zone row per gate
     with open(args.out + ".zone", "w", encoding="ascii") as handle:
         handle.write(header)
-        for plan in plans:
-            handle.write(f"{zone_row(args, plan[0]):032x}\n")
+        for plan, delay in zip(plans, delays):
+            handle.write(f"{zone_row(args, plan[0], delay):032x}\n")
 
     print(f"channel: {cycles} cycles, {len(plans)} gate(s), {len(events)} event(s), "
           f"ratio {args.ratio}, offset {args.offset:+.4f}, written {args.out}.samples/.truth/.zone")

@@ -108,6 +108,80 @@ static long read_samples(const char *path) {
   return count;
 }
 
+// Second reader of the TDMR build. Its words sit beside reader 0's in the samples file, it has
+// its own conditioning unit on the same rows, and the two readers' erasure flags are ORed ahead
+// of the equalizer, because no specification states how they combine.
+static int readers = 1;
+static uint64_t words1[WORDS_MAX];
+static uint64_t conditioned1[WORDS_MAX + 400];
+static uint8_t erase_flags1[WORDS_MAX + 400];
+
+// Reader 1's word of every line: the second hex word, which must be present on each line
+static long read_second_reader(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  long count = 0;
+  if (!file) fail("cannot read the samples file");
+  while (fgets(line, sizeof line, file)) {
+    char *rest;
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (count >= WORDS_MAX) fail("too many sample words");
+    strtoull(line, &rest, 16);
+    char *end;
+    words1[count] = strtoull(rest, &end, 16);
+    if (end == rest) fail("a sample line has no word for reader 1");
+    count++;
+  }
+  fclose(file);
+  return count;
+}
+
+// Condition reader 1's words with the rows of each gate's set, as for reader 0
+static void condition_second_reader(long word_count, long cycles) {
+  static front_cond_t cond;
+  front_cond_reset(&cond);
+  for (long c = 0; c < cycles; c++) {
+    int adc[FRONT_LANES], out[FRONT_LANES], flag, flag_valid;
+    front_mark_t mark = {0, 0, 0, 0, 0};
+    uint64_t word = c < word_count ? words1[c] : 0;
+    for (int g = 0; g < gate_count; g++) {
+      if (gates[g].first == c) {
+        mark.start = 1;
+        mark.set = gates[g].set;
+        mark.tag = gates[g].tag;
+        mark.record = g;
+        for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
+      }
+      if (gates[g].last + 1 == c) mark.stop = 1;
+    }
+    for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
+    front_cond_word(&cond, adc, &mark, out, &flag, &flag_valid);
+    conditioned1[c] = 0;
+    for (int l = 0; l < FRONT_LANES; l++) conditioned1[c] |= (uint64_t)(out[l] & 0xff) << (8 * l);
+    if (flag_valid) erase_flags1[c - 3] = (uint8_t)flag;
+  }
+}
+
+// Reader 1's conditioned word into timing recovery
+static void second_reader_in(itrx_in_t *in, long c) {
+  if (readers < 2) return;
+  in->data[1] = conditioned1[c];
+  in->erase[1] = erase_flags1[c] ? 0xff : 0;
+}
+
+// Reader 1's baud samples into the equalizer, returning the flags of both readers
+static int second_reader_beat(const itrx_t *itr, int x[FRONT_READERS][FRONT_LANES]) {
+  if (readers < 2) return itr->out.erase[0];
+  for (int l = 0; l < FRONT_LANES; l++) x[1][l] = (int8_t)(itr->out.data[1] >> (8 * l));
+  return itr->out.erase[0] | itr->out.erase[1];
+}
+
+// Reader 1's kept sample of a codeword beat for the engines
+static void second_reader_keep(gate_t *gate, const front_cw_beat_t *beat) {
+  if (readers < 2 || gate->beats >= ENG_BEATS_MAX) return;
+  for (int l = 0; l < FRONT_LANES; l++) gate->samples.x[gate->beats][1][l] = (int8_t)beat->x[1][l];
+}
+
 // Detector parameters of a set
 static void det_param_of(int set, det_param_t *param) {
   const front_row_t *target = &rows[set][FRONT_ROW_TARGET];
@@ -250,7 +324,7 @@ static void usage(void) {
           "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
           "                  [--det-phase P] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
           "                  [--delays SYNC LINE_END] [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
-          "                  [--engine-vectors FILE CASES]\n"
+          "                  [--engine-vectors FILE CASES] [--readers 1|2]\n"
           "  FIRST and LAST are the first and last sample words inside a read gate. Without\n"
           "  --backend every engine run may take GLOBAL_LIMIT global iterations.\n");
   exit(2);
@@ -318,6 +392,9 @@ int main(int argc, char **argv) {
     } else if (!strcmp(argv[i], "--engine-vectors") && i + 2 < argc) {
       engine_path = argv[++i];
       engine_cases = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
+      readers = atoi(argv[++i]);
+      if (readers < 1 || readers > 2) fail("--readers takes 1 or 2");
     } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
       llr_prefix = argv[++i];
     } else {
@@ -334,6 +411,7 @@ int main(int argc, char **argv) {
   if (mkw_code_read(&wcode, code_dir, code_name) || mkw_code_check(&wcode)) fail("cannot read the code");
   read_rows(rows_path);
   long word_count = read_samples(samples_path);
+  if (readers == 2 && read_second_reader(samples_path) != word_count) fail("reader 1 has fewer words");
   for (int g = 0; g < gate_count; g++) {
     if (gates[g].last >= word_count || gates[g].first > gates[g].last) fail("gate outside the samples");
     if (g > 0 && gates[g].first <= gates[g - 1].last) fail("gates overlap");
@@ -348,8 +426,8 @@ int main(int argc, char **argv) {
   static front_frame_t frame;
   front_cond_reset(&cond);
   itrx_tables_init();
-  itrx_init(&itr, 1);
-  front_eq_reset(&eq, 1);
+  itrx_init(&itr, readers);
+  front_eq_reset(&eq, readers);
   front_frame_reset(&frame);
 
   // Condition every word first, because a word's erasure flag needs the three words after it
@@ -376,6 +454,7 @@ int main(int argc, char **argv) {
     for (int l = 0; l < FRONT_LANES; l++) conditioned[c] |= (uint64_t)(out[l] & 0xff) << (8 * l);
     if (flag_valid) erase_flags[c - 3] = (uint8_t)flag;
   }
+  if (readers == 2) condition_second_reader(word_count, cycles);
 
   int beat_gate = -1;
   int open_gate = -1;
@@ -401,6 +480,7 @@ int main(int argc, char **argv) {
       }
       in.data[0] = conditioned[c];
       in.erase[0] = erase_flags[c] ? 0xff : 0;
+      second_reader_in(&in, c);
       in.start = mark.start;
       in.stop = mark.stop;
       in.set = (unsigned)mark.set;
@@ -424,6 +504,7 @@ int main(int argc, char **argv) {
     int x[FRONT_READERS][FRONT_LANES] = {{0}};
     front_mark_t mark = {itr.out.start, itr.out.stop, (int)itr.out.set, (int)itr.out.tag, (int)itr.out.record};
     for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
+    int beat_erase = second_reader_beat(&itr, x);
     if (mark.start) {
       beat_gate = mark.record;
       for (int r = 0; r < FRONT_ROWS; r++) {
@@ -433,7 +514,7 @@ int main(int argc, char **argv) {
     }
     front_eq_beat_t eq_out;
     energy_count = 0;
-    if (!front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count)) continue;
+    if (!front_eq_beat(&eq, x, beat_erase, &mark, &eq_out, energy, &energy_count)) continue;
     for (int e = 0; e < energy_count; e++) {
       if (energy[e].record >= 0 && energy[e].record < gate_count) {
         gates[energy[e].record].energy = energy[e].value;
@@ -473,6 +554,7 @@ int main(int argc, char **argv) {
         if (gate->beats < ENG_BEATS_MAX) gate->samples.x[gate->beats][0][l] = (int8_t)cw[k].x[0][l];
       }
       if (gate->beats < ENG_BEATS_MAX) gate->samples.erase[gate->beats] = (uint8_t)cw[k].erase;
+      second_reader_keep(gate, &cw[k]);
       if (cw[k].last) gate->stop_index = c;
       gate->slot[gate->beats] = c + det_phase;
       gate->beats++;
@@ -527,7 +609,7 @@ int main(int argc, char **argv) {
     gate->area.global_limit = (int)front_row_field(&rows[gate->set][25], 76, 3);
     gate->area.set = gate->set;
     gate->area.tag = gate->tag;
-    gate->samples.readers = 1;
+    gate->samples.readers = readers;
     gate->samples.beats = gate->beats;
 
     if (llr_prefix) write_llr(llr_prefix, g, gate);

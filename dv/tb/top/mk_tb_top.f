@@ -5,4 +5,5 @@ dv/tb/top/mk_tb_harness.sv
 dv/tb/top/rt_env.sv
 dv/tb/top/write_env.sv
 dv/tb/top/rt_model_env.sv
+dv/tb/top/rt_tdmr_env.sv
 dv/tb/top/mk_tb_top.sv

@@ -21,5 +21,6 @@ module mk_tb_top #(
   rt_env rt ();
   write_env wr ();
   rt_model_env model ();
+  rt_tdmr_env #(.READERS(READERS)) td ();
 
 endmodule
