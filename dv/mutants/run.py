@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -13,11 +14,14 @@ RUN_SECONDS = 600
 VJOBS = 2
 
 
-def rows():
-    for line in (HERE / "mutants.tsv").read_text().splitlines():
+def rows(table):
+    for line in table.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
-        ident, unit, kind, path, number, test, old, new = line.split("\t")
+        fields = line.split("\t")
+        if len(fields) != 8:
+            sys.exit(f"mutants: {table.name} row has {len(fields)} columns, expected 8: {line}")
+        ident, unit, kind, path, number, test, old, new = fields
         yield dict(id=ident, unit=unit, kind=kind, path=path, line=int(number), tests=test.split(","),
                    old=old, new=new)
 
@@ -25,6 +29,16 @@ def rows():
 def listed(name):
     path = HERE / name
     return {l.split()[0] for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")}
+
+
+def configuration(test):
+    """Top-level configuration that a test runs in, from its run command, or None for a unit test."""
+    command = subprocess.run(["make", "--no-print-directory", "-n", f"run-{test}"], cwd=ROOT,
+                             capture_output=True, text=True, check=False)
+    if command.returncode != 0:
+        sys.exit(f"mutants: no make target run-{test}")
+    found = re.search(r"/top_(\w+)/sim ", command.stdout)
+    return found.group(1) if found else None
 
 
 def run_one(row, build):
@@ -47,9 +61,12 @@ def run_one(row, build):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
-    # Build once for every test of the row. Top-level tests of one configuration share one build,
-    # which holds only the row's own top-level tests to keep it short.
+    # Build once for every test of the row. Top-level tests of one configuration (sr or tdmr)
+    # share that configuration's build, which holds only the row's own top-level tests to keep it
+    # short, so a row can name tests of both builds.
     log = open(copy / "mutant.log", "w")
+    for test in row["tests"]:
+        log.write(f"mutant: {test} runs in {row['configs'][test] or 'its unit build'}\n")
     make = ["make", "--no-print-directory", f"VJOBS={VJOBS}", f"TOP_ONLY={' '.join(row['tests'])}"]
     built = subprocess.run(make + [f"build-{test}" for test in row["tests"]], cwd=copy,
                            stdout=log, stderr=subprocess.STDOUT)
@@ -75,19 +92,33 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--rows", help="comma-separated row ids to run instead of every active row")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"),
+                        help="table of rows, the committed one unless a scratch copy is given")
+    parser.add_argument("--list", action="store_true", help="print each row's tests and builds, run nothing")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     active = listed("active.txt")
     waived = listed("waived.txt") | listed("equivalent.txt")
     known = listed("known.txt")
-    selected = [r for r in rows() if r["unit"] in active]
+    selected = [r for r in rows(pathlib.Path(args.table).resolve()) if r["unit"] in active]
     if args.rows:
         wanted = set(args.rows.split(","))
         selected = [r for r in selected if r["id"] in wanted]
         if not selected:
             print(f"mutants: no active row among {args.rows}")
             sys.exit(1)
+    configs = {}
+    for row in selected:
+        for test in row["tests"]:
+            if test not in configs:
+                configs[test] = configuration(test)
+        row["configs"] = {test: configs[test] for test in row["tests"]}
+    if args.list:
+        for row in selected:
+            tests = ", ".join(f"{t} ({row['configs'][t] or 'unit'})" for t in row["tests"])
+            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {tests}")
+        sys.exit(0)
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
