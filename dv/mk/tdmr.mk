@@ -9,7 +9,7 @@ TDMR_CHANNEL ?= --cross,0.15,-0.15,--iti,0.05
 
 # The gain case: an operating point at which the model decodes the sector with both readers and
 # fails it with reader 0 alone (reader 1's taps zero, reader 0 fitted alone)
-TDMR_SNR_rt_tdmr_gain ?= 19
+TDMR_SNR_rt_tdmr_gain ?= 19.5
 TDMR_CHANNEL_rt_tdmr_gain ?= --cross,0.1,-0.1,--iti,0
 TDMR_SEED_rt_tdmr_gain ?= 1
 TDMR_RATIO_rt_tdmr_gain ?= 1.02

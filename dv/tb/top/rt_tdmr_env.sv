@@ -16,6 +16,7 @@ module rt_tdmr_env #(
   int played_last[2];
   int played_set[2];
   logic [TAG_W-1:0] played_tag[2];
+  longint played_lead = 0;
   int model_checks = 0;
 
   // Channel options of both readers, from +tdmr_channel with commas for spaces
@@ -130,6 +131,10 @@ module rt_tdmr_env #(
     foreach (words[i]) h.adc_words.push_back(words[i]);
     edges = 0;
     gate_words_of(gate, gate + length - 1, set, tag, words[gate], edges);
+
+    // Word 0 reached the pins this many cycles after reset rose, as the model takes it
+    played_lead = h.last_rise_cycle - longint'(gate) - model.reset_cycle;
+    if (played_lead < 0) h.fail($sformatf("%s started %0d cycles before reset rose", name, -played_lead));
     played_name = name;
     played_count = 1;
     played_first[0] = gate;
@@ -228,8 +233,9 @@ module rt_tdmr_env #(
     $fclose(fd);
 
     command = $sformatf(
-        "%s/read_chain --readers %0d --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples%s > %s",
-        bin, readers, rt.root, rt.code_name, rows_path, rt.outdir, name, gates, result_path);
+        "%s/read_chain --readers %0d --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples%s --reset-lead %0d > %s",
+        bin, readers, rt.root, rt.code_name, rows_path, rt.outdir, name, gates, played_lead,
+        result_path);
     h.note($sformatf("tdmr: %s", command));
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
