@@ -26,16 +26,18 @@ module rt_tdmr_env #(
   task automatic start();
     string text;
     if (READERS != 2) h.fail($sformatf("this test needs READERS = 2, the build has %0d", READERS));
-    if (!$value$plusargs("tdmr_channel=%s", text)) h.fail("missing +tdmr_channel=<generator options>");
+    if (!$value$plusargs("tdmr_channel=%s", text))
+      h.fail("missing +tdmr_channel=<generator options>");
     channel = "";
-    for (int i = 0; i < text.len(); i++) channel = {channel, (text[i] == ",") ? " " : string'(text[i])};
+    for (int i = 0; i < text.len(); i++)
+      channel = {channel, (text[i] == ",") ? " " : string'(text[i])};
     h.note($sformatf("tdmr: two readers, channel options '%s'", channel));
   endtask
 
   // Render a written sector for both readers
   task automatic render(input string name, input string args);
-    rt.render(name, $sformatf("--bits-file %s/%s.bits --readers 2 %s %s", rt.outdir, name, channel,
-                              args));
+    rt.render(name, $sformatf(
+              "--bits-file %s/%s.bits --readers 2 %s %s", rt.outdir, name, channel, args));
   endtask
 
   // Write row 0 of a set from row index of the generator's zone file, which adds READER_DELAY
@@ -48,7 +50,9 @@ module rt_tdmr_env #(
     fd = $fopen({rt.outdir, "/", name, ".zone"}, "r");
     if (fd == 0) h.fail($sformatf("cannot open %s/%s.zone", rt.outdir, name));
     rows = 0;
-    while (rows <= index && $fgets(line, fd) != 0) begin
+    while (rows <= index && $fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%h", row) != 1) h.fail($sformatf("unparsed zone line: %s", line));
       rows++;
@@ -58,8 +62,13 @@ module rt_tdmr_env #(
 
     // The generator's row must agree with the programmed one outside READER_DELAY
     if (!rt.zone_written[set][ZROW_ITR] || (rt.zone_image[set][ZROW_ITR][80:0] !== row[80:0])) begin
-      h.fail($sformatf("zone row 0 of %s (0x%032h) differs from set %0d's row 0 (0x%032h)", name,
-                       row, set, rt.zone_image[set][ZROW_ITR]));
+      h.fail($sformatf(
+             "zone row 0 of %s (0x%032h) differs from set %0d's row 0 (0x%032h)",
+             name,
+             row,
+             set,
+             rt.zone_image[set][ZROW_ITR]
+             ));
     end
     rt.zone_write(set, ZROW_ITR, row);
     h.note($sformatf("tdmr: set %0d READER_DELAY 0x%02h from %s.zone", set, row[88:81], name));
@@ -95,15 +104,17 @@ module rt_tdmr_env #(
     next_gate = -1;
     readers = 0;
     count = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() == 0) continue;
       if (line[0] == "#") begin
         void'($sscanf(line, "# cycles %d readers %d gate %d stop %d", cycles, readers, gate, stop));
         void'($sscanf(line, "# next gate %d stop %d", next_gate, next_stop));
         continue;
       end
-      if (readers != READERS) h.fail($sformatf("%s has %0d readers, the build %0d", name, readers,
-                                               READERS));
+      if (readers != READERS)
+        h.fail($sformatf("%s has %0d readers, the build %0d", name, readers, READERS));
       if ($sscanf(line, "%h %h", lanes[0], lanes[1]) != READERS) begin
         h.fail($sformatf("unparsed sample line: %s", line));
       end
@@ -121,7 +132,8 @@ module rt_tdmr_env #(
     end
     $fclose(fd);
     if (gate < 0) h.fail($sformatf("%s has no gate line", name));
-    if (count != cycles) h.fail($sformatf("%s holds %0d words, header says %0d", name, count, cycles));
+    if (count != cycles)
+      h.fail($sformatf("%s holds %0d words, header says %0d", name, count, cycles));
     if (next && next_gate < 0) h.fail($sformatf("%s has no second gate", name));
     length = stop - gate + tail_words;
     if (gate + length > cycles) h.fail($sformatf("gate of %s runs past its samples", name));
@@ -134,19 +146,21 @@ module rt_tdmr_env #(
 
     // Word 0 reached the pins this many cycles after reset rose, as the model takes it
     played_lead = h.last_rise_cycle - longint'(gate) - model.reset_cycle;
-    if (played_lead < 0) h.fail($sformatf("%s started %0d cycles before reset rose", name, -played_lead));
+    if (played_lead < 0)
+      h.fail($sformatf("%s started %0d cycles before reset rose", name, -played_lead));
     played_name = name;
     played_count = 1;
     played_first[0] = gate;
     played_last[0] = gate + length - 1;
     played_set[0] = set;
     played_tag[0] = tag;
-    h.note($sformatf("tdmr: read gate tag 0x%04x over %s words %0d to %0d", tag, name, gate,
-                     gate + length - 1));
+    h.note($sformatf(
+           "tdmr: read gate tag 0x%04x over %s words %0d to %0d", tag, name, gate, gate + length - 1
+           ));
     if (next) begin
       length = next_stop - next_gate + tail_words;
-      if (next_gate + length > cycles) h.fail($sformatf("second gate of %s runs past its samples",
-                                                        name));
+      if (next_gate + length > cycles)
+        h.fail($sformatf("second gate of %s runs past its samples", name));
       played_count = 2;
       played_first[1] = next_gate;
       played_last[1] = next_gate + length - 1;
@@ -154,8 +168,13 @@ module rt_tdmr_env #(
       played_tag[1] = next_tag;
       gate_words_of(next_gate, next_gate + length - 1, played_set[1], next_tag, words[next_gate],
                     edges);
-      h.note($sformatf("tdmr: read gate tag 0x%04x over %s words %0d to %0d", next_tag, name,
-                       next_gate, next_gate + length - 1));
+      h.note($sformatf(
+             "tdmr: read gate tag 0x%04x over %s words %0d to %0d",
+             next_tag,
+             name,
+             next_gate,
+             next_gate + length - 1
+             ));
     end
 
     // Let the rest of the file drain
@@ -164,16 +183,19 @@ module rt_tdmr_env #(
 
   // Raise the read gate with word first and lower it after word last, counting rising edges
   task automatic gate_words_of(input int first, input int last, input int set,
-                               input logic [TAG_W-1:0] tag, input adc_word_t word,
-                               inout int edges);
+                               input logic [TAG_W-1:0] tag, input adc_word_t word, inout int edges);
     repeat (first - edges) @(posedge h.clk);
     fork
       begin
         @(posedge h.clk);
         @(negedge h.clk);
         if (!h.rd_gate || h.adc_data !== word) begin
-          h.fail($sformatf("read gate edge missed its first ADC word, gate %0b word 0x%024x expected 0x%024x",
-                           h.rd_gate, h.adc_data, word));
+          h.fail($sformatf(
+                 "read gate edge missed its first ADC word, gate %0b word 0x%024x expected 0x%024x",
+                 h.rd_gate,
+                 h.adc_data,
+                 word
+                 ));
         end
       end
     join_none
@@ -207,8 +229,12 @@ module rt_tdmr_env #(
     bit set_listed[16];
 
     if (played_name != name || index >= played_count) begin
-      h.fail($sformatf("tdmr: model check of %s gate %0d, but the file played last is %s", name,
-                       index, played_name));
+      h.fail($sformatf(
+             "tdmr: model check of %s gate %0d, but the file played last is %s",
+             name,
+             index,
+             played_name
+             ));
     end
     if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
 
@@ -220,8 +246,16 @@ module rt_tdmr_env #(
     set_listed = '{default: 1'b0};
     gates = "";
     for (int g = 0; g < played_count; g++) begin
-      gates = {gates, $sformatf(" --gate %0d %0d %0d 0x%04x", played_first[g], played_last[g],
-                                played_set[g], played_tag[g])};
+      gates = {
+        gates,
+        $sformatf(
+            " --gate %0d %0d %0d 0x%04x",
+            played_first[g],
+            played_last[g],
+            played_set[g],
+            played_tag[g]
+        )
+      };
       if (set_listed[played_set[g]]) continue;
       set_listed[played_set[g]] = 1'b1;
       for (int row = 0; row < 32; row++) begin
@@ -234,8 +268,17 @@ module rt_tdmr_env #(
 
     command = $sformatf(
         "%s/read_chain --readers %0d --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples%s --reset-lead %0d > %s",
-        bin, readers, rt.root, rt.code_name, rows_path, rt.outdir, name, gates, played_lead,
-        result_path);
+        bin,
+        readers,
+        rt.root,
+        rt.code_name,
+        rows_path,
+        rt.outdir,
+        name,
+        gates,
+        played_lead,
+        result_path
+    );
     h.note($sformatf("tdmr: %s", command));
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
@@ -243,11 +286,22 @@ module rt_tdmr_env #(
     fd = $fopen(result_path, "r");
     if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
     found = 1'b0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
-      code = $sscanf(line,
-                     "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
-                     gate, model_tag, status, iterations, globals, corrected, energy, energy_known);
+      code = $sscanf(
+          line,
+          "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
+          gate,
+          model_tag,
+          status,
+          iterations,
+          globals,
+          corrected,
+          energy,
+          energy_known
+      );
       if (code != 8) h.fail($sformatf("unparsed model line in %s: %s", result_path, line));
       if (gate == index) begin
         found = 1'b1;
@@ -255,7 +309,8 @@ module rt_tdmr_env #(
       end
     end
     $fclose(fd);
-    if (!found) h.fail($sformatf("no model line for gate %0d of %s in %s", index, name, result_path));
+    if (!found)
+      h.fail($sformatf("no model line for gate %0d of %s in %s", index, name, result_path));
     if (model_tag != played_tag[index]) begin
       h.fail($sformatf("model line of %s gate %0d has tag 0x%04x", name, index, model_tag));
     end
@@ -265,14 +320,36 @@ module rt_tdmr_env #(
         int'(word[47:32]) != corrected || (energy_known != 0 && int'(word[63:48]) != energy)) begin
       h.fail($sformatf(
              "tdmr: %s gate %0d status beat tag 0x%04x status %0d iterations %0d globals %0d corrected %0d energy %0d, %0d-reader model %0d %0d %0d %0d %0d (energy known %0d)",
-             name, index, word[15:0], word[19:16], word[31:24], word[23:21], word[47:32],
-             word[63:48], readers, status, iterations, globals, corrected, energy, energy_known));
+             name,
+             index,
+             word[15:0],
+             word[19:16],
+             word[31:24],
+             word[23:21],
+             word[47:32],
+             word[63:48],
+             readers,
+             status,
+             iterations,
+             globals,
+             corrected,
+             energy,
+             energy_known
+             ));
     end
     model_checks++;
     h.note($sformatf(
            "tdmr: %s gate %0d status beat equals the %0d-reader model (status %0d, iterations %0d, globals %0d, corrected %0d, energy %0d%s)",
-           name, index, readers, status, iterations, globals, corrected, energy,
-           (energy_known != 0) ? "" : " not compared"));
+           name,
+           index,
+           readers,
+           status,
+           iterations,
+           globals,
+           corrected,
+           energy,
+           (energy_known != 0) ? "" : " not compared"
+           ));
   endtask
 
   // Take the next record whatever its data, requiring 512 data beats or none and the status beat
@@ -303,15 +380,25 @@ module rt_tdmr_env #(
     end
     word = h.rs_log[end_index].data;
     if (!(h.rs_log[end_index].user && h.rs_log[end_index].last)) begin
-      h.fail($sformatf("record %s status beat has TUSER %0b TLAST %0b", name,
-                       h.rs_log[end_index].user, h.rs_log[end_index].last));
+      h.fail($sformatf(
+             "record %s status beat has TUSER %0b TLAST %0b",
+             name,
+             h.rs_log[end_index].user,
+             h.rs_log[end_index].last
+             ));
     end
     differ = 0;
     for (int k = 0; k < beats; k++) differ += (h.rs_log[rt.rs_taken+k].data !== data[k]);
     rt.rs_taken = end_index + 1;
     rt.last_status = word;
-    h.note($sformatf("tdmr: record %s tag 0x%04x status %0d, %0d data beats, %0d differ from the payload",
-                     name, word[15:0], word[19:16], beats, differ));
+    h.note($sformatf(
+           "tdmr: record %s tag 0x%04x status %0d, %0d data beats, %0d differ from the payload",
+           name,
+           word[15:0],
+           word[19:16],
+           beats,
+           differ
+           ));
   endtask
 
 endmodule

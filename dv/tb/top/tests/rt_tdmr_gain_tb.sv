@@ -43,8 +43,8 @@ module rt_tdmr_gain_tb;
     for (int row = 5; row <= 6; row++) begin
       for (int bit_index = (row == 5) ? 64 : 0; bit_index < 128; bit_index++) begin
         if (rt.zone_image[SET_ALONE][row][bit_index] !== 1'b0) begin
-          h.fail($sformatf("reader 1 tap bit %0d of row %0d is set in the reader 0 rows", bit_index,
-                           row));
+          h.fail($sformatf(
+                 "reader 1 tap bit %0d of row %0d is set in the reader 0 rows", bit_index, row));
         end
       end
     end
@@ -52,8 +52,8 @@ module rt_tdmr_gain_tb;
     rt.load("code_23x152");
     rt.make_payload(SEED_PAYLOAD_GAIN, data);
     rt.write_sector("gain", SET_BOTH, 16'h6A10, data);
-    td.render("gain", $sformatf("--ratio %0.4f --reader-delay 1.25 --seed %0d --tail 200", ratio,
-                                seed));
+    td.render("gain", $sformatf(
+              "--ratio %0.4f --reader-delay 1.25 --seed %0d --tail 200", ratio, seed));
     td.program_delay(SET_BOTH, "gain");
     td.program_delay(SET_ALONE, "gain");
 
@@ -72,8 +72,11 @@ module rt_tdmr_gain_tb;
     if (differ == 0) h.fail("tdmr: a failed record carries the payload unchanged");
 
     rt.expect_quiet(2000);
-    h.note($sformatf("rt_tdmr_gain: both readers OK, reader 0 alone status %0d, %0d data beats wrong",
-                     word[19:16], differ));
+    h.note($sformatf(
+           "rt_tdmr_gain: both readers OK, reader 0 alone status %0d, %0d data beats wrong",
+           word[19:16],
+           differ
+           ));
     h.note("rt_tdmr_gain: PASS");
     $finish;
   end

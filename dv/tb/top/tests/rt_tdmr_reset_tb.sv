@@ -42,8 +42,8 @@ module rt_tdmr_reset_tb;
     rt.load("code_23x152");
     rt.make_payload(SEED_PAYLOAD_RESET, data);
     rt.write_sector("reset", SET_MID, 16'h5E70, data);
-    td.render("reset", $sformatf("--ratio 1.5 --reader-delay 1.25 --seed %0d --tail 200",
-                                 SEED_CHANNEL_RESET));
+    td.render("reset", $sformatf(
+              "--ratio 1.5 --reader-delay 1.25 --seed %0d --tail 200", SEED_CHANNEL_RESET));
     td.program_delay(SET_MID, "reset");
 
     // Reset while the line pass runs, the gate and both readers' words going on through it
@@ -59,8 +59,8 @@ module rt_tdmr_reset_tb;
 
     // The gate still high after reset rises again and is refused, because the code is invalid
     h.read_ok(rt.ERRORS, errors);
-    if (errors[2:0] !== 3'b100) h.fail($sformatf("ERRORS 0x%08x, expected GATE_REFUSED alone",
-                                                 errors));
+    if (errors[2:0] !== 3'b100)
+      h.fail($sformatf("ERRORS 0x%08x, expected GATE_REFUSED alone", errors));
     h.write_ok(rt.ERRORS, errors);
     rt.rs_taken = h.rs_log.size();
     rt.expect_quiet(2000);

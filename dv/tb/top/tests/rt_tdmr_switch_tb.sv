@@ -32,7 +32,8 @@ module rt_tdmr_switch_tb;
     // Read it at 1.5 and then at 1.02, each gate with its own reader delay, 80 cycles apart
     td.render("switch", $sformatf(
               "--ratio 1.5 --reader-delay 1.5 --next-ratio 1.02 --next-reader-delay -1.0 --gap 80 --seed %0d --tail 200",
-              SEED_CHANNEL_SWITCH));
+              SEED_CHANNEL_SWITCH
+              ));
     td.program_delay(SET_MID, "switch", 0);
     td.program_delay(SET_FAST, "switch", 1);
     td.play("switch", SET_MID, 16'h5A11, 24, 16'h5A12, 1'b1, SET_FAST);

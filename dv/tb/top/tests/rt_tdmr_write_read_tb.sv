@@ -31,8 +31,9 @@ module rt_tdmr_write_read_tb;
     rt.load(code);
     rt.make_payload(payload_seed, data);
     rt.write_sector(name, set, tag, data);
-    td.render(name, $sformatf("--ratio %0.4f --reader-delay %0.5f --seed %0d --tail 200", ratio,
-                              delay, channel_seed));
+    td.render(name, $sformatf(
+              "--ratio %0.4f --reader-delay %0.5f --seed %0d --tail 200", ratio, delay, channel_seed
+              ));
     td.program_delay(set, name);
     td.play(name, set, tag);
     rt.expect_record(name, tag, rt.STATUS_OK, data);
