@@ -1406,6 +1406,55 @@ sector on the combined set and fails it on the reader 0 set, and that
 ``read_chain --readers 1`` gives the same status beat as
 ``read_chain --readers 2`` on the reader 0 set.
 
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The TDMR tests run in the ``tdmr`` configuration and are registered in
+``dv/mk/tdmr.mk``. They use the round-trip tasks for the zone set, the code
+and the write, and the environment ``rt_tdmr_env`` (``dv/tb/top/``, as
+``td``) for the rest. It renders both readers with the channel options of
+``TDMR_CHANNEL`` (commas for spaces), programs row 0 of a set from the
+generator's zone file so that ``READER_DELAY`` matches the rendered delay,
+plays both readers' words with the read gates, and runs
+``read_chain --readers 2`` on the gates of the file with the programmed rows
+and the reset lead of the run. Every record's status beat must equal the
+model's in status, LDPC iterations, global iterations and corrected bits,
+and in error energy where the model knows it. A record with status ``OK``
+must also carry the written payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-rt_tdmr_write_read``
+     - Both codes at a ratio of 1.5 (reader delays 1.25 and 2.5 samples), then
+       the 23 x 152 code at 1.02 with reader 1 ahead by 0.75 samples, at
+       30 dB with offsets of ±0.15 pitch and a side reading of 0.05
+   * - ``make test-rt_tdmr_switch``
+     - One sector read by two gates 80 cycles apart, on a set at 1.5 with a
+       delay of 1.5 samples and then on a set at 1.02 with −1.0, both compared
+       with the model
+   * - ``make test-rt_tdmr_reset``
+     - Reset 3,000 cycles into a read gate while both readers' words go on.
+       The gate that is still high after reset is refused (``GATE_REFUSED``
+       alone) and no record follows. The code is reloaded and the sector is
+       read again, compared with the model
+   * - ``make test-rt_tdmr_gain``
+     - The 23 x 152 code at 1.02, 19.5 dB, offsets of ±0.1 pitch, no side
+       reading, channel seed 1. The sector must be ``OK`` on the combined
+       set and fail on the reader 0 set, in the RTL and in the model
+
+The gain case's SNR and channel seed were chosen by running the model alone
+on the sector that the test writes (the write path model gives the same
+bits), before the test first ran. At 19.5 dB the model decodes with both
+readers for channel seeds 1, 2 and 3 and fails for 4, 5 and 6. With reader 0
+alone it fails seeds 1 and 4 (``ITER``) and 2, 5 and 6 (``NOSYNC``) and
+decodes seed 3 in 17 iterations. Seed 1 is the case where both readers decode
+in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
+on reader 0 in both sets, so the gain shown is that of the equalizer and the
+detector.
+
 Servo model
 -----------
 
