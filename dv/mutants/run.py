@@ -41,7 +41,7 @@ def configuration(test):
     return found.group(1) if found else None
 
 
-def run_one(row, build):
+def run_one(row, build, run_seconds=RUN_SECONDS):
     copy = build / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
@@ -79,7 +79,7 @@ def run_one(row, build):
         log.flush()
         try:
             ran = subprocess.run(make + [f"run-{test}"], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                 timeout=RUN_SECONDS)
+                                 timeout=run_seconds)
         except subprocess.TimeoutExpired:
             return row, f"timed out in {test}"
         if ran.returncode != 0:
@@ -94,6 +94,7 @@ def main():
     parser.add_argument("--rows", help="comma-separated row ids to run instead of every active row")
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"),
                         help="table of rows, the committed one unless a scratch copy is given")
+    parser.add_argument("--run-seconds", type=int, default=RUN_SECONDS, help="time limit of one test run")
     parser.add_argument("--list", action="store_true", help="print each row's tests and builds, run nothing")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
@@ -122,7 +123,7 @@ def main():
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_one(r, build), selected):
+        for row, outcome in pool.map(lambda r: run_one(r, build, args.run_seconds), selected):
             accepted = outcome == "survived" and row["id"] in waived
             listed_known = outcome == "survived" and row["id"] in known
             ok = outcome.startswith("killed") or accepted or listed_known
