@@ -102,19 +102,23 @@ def track_weights(args, reader):
     return 1.0 - abs(offset), args.iti + max(-offset, 0.0), args.iti + max(offset, 0.0)
 
 
-def adjacent_tracks(args, plans, cycles, lags):
-    """Read-back of tracks -1 and +1 for each reader, each track with its own data and phase."""
+def adjacent_tracks(args, plans, cycles, delays):
+    """Read-back of tracks -1 and +1 for each reader. Each track has its own data and phase and
+    is written at the bit period of the gate whose samples it joins, as a zone's tracks are."""
     rng = np.random.default_rng([args.seed, 1])
-    period = plans[0][1]
-    count = int(math.ceil(cycles * LANES / period)) + 2 * PRE_GATE_BITS
-    waves = []
+    waves = [[np.zeros(cycles * LANES) for _ in range(args.readers)] for _ in range(2)]
     for side in range(2):
-        bits = rng.integers(0, 2, count)
-        symbols = 2.0 * bits - 1.0
-        phase = float(rng.uniform(0.0, 1.0))
-        jitter = args.jitter * rng.standard_normal(count)
-        waves.append([render(symbols, -PRE_GATE_BITS, period, phase, args, rng, 0, cycles * LANES, lag,
-                             jitter)[0] for lag in lags])
+        for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            begin = first * LANES if index > 0 else 0
+            end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
+            bits = int(math.ceil((end - begin) / period)) + 2 * PRE_GATE_BITS
+            symbols = 2.0 * rng.integers(0, 2, bits) - 1.0
+            track_phase = float(rng.uniform(0.0, 1.0))
+            jitter = args.jitter * rng.standard_normal(bits)
+            for r in range(args.readers):
+                lag = delays[index] if r == 1 else 0.0
+                waves[side][r][begin:end] = render(symbols, -PRE_GATE_BITS, period, track_phase, args,
+                                                   rng, 0, end - begin, lag, jitter)[0]
     return waves
 
 
@@ -195,10 +199,9 @@ def main():
     # Render each reader, switching sectors at the next gate's first sample. Reader 1 sees the
     # same written transitions as reader 0, so it reuses their jitter, and it draws everything of
     # its own from a second generator to leave reader 0 as the one-reader output.
-    lags = [args.reader_delay if r == 1 else 0.0 for r in range(args.readers)]
     weights = [track_weights(args, r) for r in range(args.readers)]
     sides = any(w[1] != 0.0 or w[2] != 0.0 for w in weights)
-    adjacent = adjacent_tracks(args, plans, cycles, lags) if sides else None
+    adjacent = adjacent_tracks(args, plans, cycles, delays) if sides else None
     reader_rng = np.random.default_rng([args.seed, 2])
     sigma1 = 10.0 ** (-(args.snr if args.snr1 is None else args.snr1) / 20.0)
     jitters = []

@@ -146,8 +146,6 @@ module rt_tdmr_env #(
 
     // Word 0 reached the pins this many cycles after reset rose, as the model takes it
     played_lead = h.last_rise_cycle - longint'(gate) - model.reset_cycle;
-    if (played_lead < 0)
-      h.fail($sformatf("%s started %0d cycles before reset rose", name, -played_lead));
     played_name = name;
     played_count = 1;
     played_first[0] = gate;
@@ -234,6 +232,13 @@ module rt_tdmr_env #(
              name,
              index,
              played_name
+             ));
+    end
+    if (played_lead < 0) begin
+      h.fail($sformatf(
+             "tdmr: model check of %s, whose words began %0d cycles before reset rose",
+             name,
+             -played_lead
              ));
     end
     if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
