@@ -1328,8 +1328,9 @@ with *t* in ADC samples, *d*\ :sub:`0` = 0 and *d*\ :sub:`1` the reader
 delay. *s*\ :sub:`0` is the written sector as the one-reader generator renders
 it, and both readers see the same transition jitter, because jitter belongs to
 the written transitions. Each adjacent track *s*\ :sub:`±1` carries its own
-random data with its own jitter and a random bit phase, at the first gate's
-bit period over the whole file. Asymmetry, drop-outs and asperities then act on
+random data with its own jitter and a random bit phase. Within the samples
+of each gate it is written at that gate's bit period, because the tracks of
+one zone share its rate, so a zone switch changes the adjacent tracks too. Asymmetry, drop-outs and asperities then act on
 each reader as in the one-reader generator, and each reader gets its own
 electronics noise.
 
