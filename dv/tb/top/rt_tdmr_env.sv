@@ -225,6 +225,7 @@ module rt_tdmr_env #(
     int energy_known;
     bit found;
     bit set_listed[16];
+    string energy_note;
 
     if (played_name != name || index >= played_count) begin
       h.fail($sformatf(
@@ -343,6 +344,7 @@ module rt_tdmr_env #(
              ));
     end
     model_checks++;
+    energy_note = (energy_known != 0) ? string'("") : string'(" not compared");
     h.note($sformatf(
            "tdmr: %s gate %0d status beat equals the %0d-reader model (status %0d, iterations %0d, globals %0d, corrected %0d, energy %0d%s)",
            name,
@@ -353,7 +355,7 @@ module rt_tdmr_env #(
            globals,
            corrected,
            energy,
-           (energy_known != 0) ? "" : " not compared"
+           energy_note
            ));
   endtask
 
