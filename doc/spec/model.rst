@@ -1456,6 +1456,38 @@ in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
 on reader 0 in both sets, so the gain shown is that of the equalizer and the
 detector.
 
+The results below were measured with the simulator of the ``tdmr``
+configuration built with ``TOP_ONLY`` set to the four TDMR tests, run with
+the plusargs that ``dv/mk/tdmr.mk`` gives each test and simulator seed 1.
+The model compares energy only where it knows the equalizer's history, which
+in these runs is the second gate of ``rt_tdmr_switch``. Every other gate is
+the first that the model runs after its reset, so its energy is not compared.
+
+.. list-table:: Results of the TDMR tests
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_tdmr_write_read``
+     - 61,157
+     - Pass. Three records ``OK`` with their payloads, each status beat
+       equal to the model (2 iterations, 19, 44 and 10 corrected bits)
+   * - ``make test-rt_tdmr_switch``
+     - 29,070
+     - Pass. Both records ``OK`` and equal to the model, the second with its
+       energy (521)
+   * - ``make test-rt_tdmr_reset``
+     - 37,400
+     - Pass. ``GATE_REFUSED`` alone after the reset, no record, then the
+       sector ``OK`` and equal to the model
+   * - ``make test-rt_tdmr_gain``
+     - 36,886
+     - Pass. Both readers ``OK`` in 3 iterations with 189 corrected bits.
+       Reader 0 alone ``ITER`` after 20 iterations with 895 corrected bits
+       and 371 of 512 data beats wrong, equal to the model with one and with
+       two readers
+
 Servo model
 -----------
 
