@@ -146,6 +146,11 @@ A mutant row can name several tests, separated by commas. The mutant runner
 builds each mutated copy once, with ``TOP_ONLY`` set to the row's tests so
 that the configuration holds only those, and runs the tests in turn until one
 fails.
+A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
+configuration that the row's tests use is built once in the copy.
+``dv/mutants/run.py --list`` prints every active row with the configuration
+of each of its tests and runs nothing, and ``--table FILE`` runs the rows of
+a scratch copy of the table instead of ``mutants.tsv``.
 
 Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
