@@ -82,6 +82,16 @@ module rt_model_env;
     h.note($sformatf("model: %0d zone rows programmed from %s", rows_written, path));
   endtask
 
+  // Take the run folder from +model, reset, program the run's rows, load its code and read it
+  task automatic start_run(input longint watchdog, output string dir);
+    if (!$value$plusargs("model=%s", dir)) h.fail("missing +model=<run folder>");
+    h.watchdog_limit = watchdog;
+    h.reset(8);
+    program_rows({dir, "/rows.txt"});
+    rt.load("code_23x152");
+    load_run(dir);
+  endtask
+
   // Read the gates, the payloads and the model's expectations of a run folder
   task automatic load_run(input string dir);
     int fd;
@@ -295,7 +305,7 @@ module rt_model_env;
     sector_t expected;
     longint lead;
 
-    if (rt.played_name != name || rt.played_tag != tag || rt.played_pair) begin
+    if (rt.played_tag != tag || rt.played_pair) begin
       h.note($sformatf("model: status of %s not checked, its gate was not played alone", name));
       return;
     end
@@ -323,7 +333,7 @@ module rt_model_env;
     if (lead < 0) h.fail($sformatf("model: %s started %0d cycles before reset rose", name, -lead));
     command = $sformatf(
         "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x --reset-lead %0d > %s",
-        bin, rt.root, rt.code_name, rows_path, rt.outdir, name, rt.played_first, rt.played_last,
+        bin, rt.root, rt.code_name, rows_path, rt.outdir, rt.played_name, rt.played_first, rt.played_last,
         rt.played_set, tag, lead, result_path);
     code = $system(command);
     if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
