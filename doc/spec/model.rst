@@ -1330,9 +1330,9 @@ it, and both readers see the same transition jitter, because jitter belongs to
 the written transitions. Each adjacent track *s*\ :sub:`±1` carries its own
 random data with its own jitter and a random bit phase. Within the samples
 of each gate it is written at that gate's bit period, because the tracks of
-one zone share its rate, so a zone switch changes the adjacent tracks too. Asymmetry, drop-outs and asperities then act on
-each reader as in the one-reader generator, and each reader gets its own
-electronics noise.
+one zone share its rate, so a zone switch changes the adjacent tracks too.
+Asymmetry, drop-outs and asperities then act on each reader as in the
+one-reader generator, and each reader gets its own electronics noise.
 
 Reader 0 draws its jitter and noise from the generator's seeded stream in the
 same order as a one-reader run, and the adjacent tracks and reader 1's noise
