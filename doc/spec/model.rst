@@ -1456,9 +1456,10 @@ in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
 on reader 0 in both sets, so the gain shown is that of the equalizer and the
 detector.
 
-The results below were measured with ``make run-NAME`` on the full build of
-the ``tdmr`` configuration at simulator seed 1. A build that holds only the
-four TDMR tests (``TOP_ONLY``) gave the same cycles and results.
+The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` on
+the full build of the ``tdmr`` configuration at simulator seed 1. Each run
+took 17 to 35 s of simulator wall time. A build that holds only the four
+TDMR tests (``TOP_ONLY``) gave the same cycles and results.
 The model compares energy only where it knows the equalizer's history, which
 in these runs is the second gate of ``rt_tdmr_switch``. Every other gate is
 the first that the model runs after its reset, so its energy is not compared.
