@@ -1703,6 +1703,194 @@ back-to-back reading on one set the next gate keeps the live values either
 way, and only the working copy between the two gates differs, which the tests
 do not read.
 
+Two readers
+-----------
+
+The TDMR build reads one track with two readers that sit at different
+cross-track positions and, along the track, a few samples apart. The channel
+generator renders both readers from the same written transitions, and
+``read_chain`` runs the whole read chain on both, so the top-level tests of
+the TDMR build compare every record with the model as the SR tests do.
+
+Channel of each reader
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reader *r* sits *o*\ :sub:`r` track pitches off the centre of the written
+track, positive towards track +1. It reads the written track with a gain of
+1 − \|\ *o*\ :sub:`r`\ \| and each adjacent track with a side reading of
+*ι* + max(−\ *o*\ :sub:`r`, 0) for track −1 and *ι* + max(*o*\ :sub:`r`, 0)
+for track +1, where *ι* is the side reading at zero offset. Before the noise
+is added its read-back is therefore
+
+*v*\ :sub:`r`\ (*t*) = (1 − \|\ *o*\ :sub:`r`\ \|) *s*\ :sub:`0`\ (*t* − *d*\ :sub:`r`)
++ (*ι* + max(−\ *o*\ :sub:`r`, 0)) *s*\ :sub:`−1`\ (*t* − *d*\ :sub:`r`)
++ (*ι* + max(*o*\ :sub:`r`, 0)) *s*\ :sub:`+1`\ (*t* − *d*\ :sub:`r`)
+
+with *t* in ADC samples, *d*\ :sub:`0` = 0 and *d*\ :sub:`1` the reader
+delay. *s*\ :sub:`0` is the written sector as the one-reader generator renders
+it, and both readers see the same transition jitter, because jitter belongs to
+the written transitions. Each adjacent track *s*\ :sub:`±1` carries its own
+random data with its own jitter and a random bit phase. Within the samples
+of each gate it is written at that gate's bit period, because the tracks of
+one zone share its rate, so a zone switch changes the adjacent tracks too.
+Asymmetry, drop-outs and asperities then act on each reader as in the
+one-reader generator, and each reader gets its own electronics noise.
+
+Reader 0 draws its jitter and noise from the generator's seeded stream in the
+same order as a one-reader run, and the adjacent tracks and reader 1's noise
+come from streams of their own. A run without ``--readers 2``, ``--cross`` or
+``--iti`` is therefore bit for bit the output of the one-reader generator,
+and with two readers reader 0's word is that output too when both offsets and
+*ι* are zero.
+
+.. list-table:: Generator options of the second reader
+   :header-rows: 1
+
+   * - Option
+     - Meaning
+     - Default
+   * - ``--readers 2``
+     - Writes reader 1's word after reader 0's on every line of ``.samples``
+     - 1
+   * - ``--reader-delay D``
+     - Reader 1 lags reader 0 by *D* samples in the first gate
+     - 0
+   * - ``--next-reader-delay D``
+     - The same for a second gate
+     - As the first gate
+   * - ``--cross O0 O1``
+     - Offsets *o*\ :sub:`0` and *o*\ :sub:`1` in track pitches, each inside
+       one pitch
+     - 0, 0
+   * - ``--iti I``
+     - Side reading *ι* of each adjacent track at zero offset
+     - 0
+   * - ``--snr1 S``
+     - Reader 1's SNR in dB, in the generator's definition
+     - ``--snr``
+
+The zone row that the generator writes for each gate carries its delay in
+``READER_DELAY``, rounded to 1/32 sample, so timing recovery samples reader 1
+on reader 0's bit instants.
+
+Equalizer fit
+~~~~~~~~~~~~~
+
+``dv/gen/tdmr_eq_fit.py`` writes the equalizer and detector rows of the
+TDMR tests as ``rt_eq_fit.py`` does for one reader. It renders both readers
+with the generator's own functions at one sample per bit, sampled on the bit
+centres (the delay being compensated), and fits all 32 taps and the monic
+target jointly by least squares. With ``--alone`` it fits reader 0's 16 taps
+and the target to reader 0's samples alone and leaves reader 1's taps zero.
+Without offsets or side reading, the ``--alone`` fit gives the one-reader
+fit's target (*G1* = 3, *G2* = −52 at 30 dB).
+
+Read chain with two readers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``read_chain --readers 2`` reads both words of each line. Reader 1 passes
+through a conditioning unit of its own on the same rows, timing recovery
+takes both readers, the equalizer sums both readers' taps, and the engines
+get both readers' kept samples and taps. No specification states how the two
+readers' erasure flags combine ahead of the equalizer, so the model takes the
+OR of both. Every TDMR test runs with the erasure detectors off, so the
+reading does not reach a result. With ``--readers 1`` the tool reads only the
+first word of each line.
+
+Reader 0 alone
+~~~~~~~~~~~~~~
+
+A sector that "reader 0 alone" fails is read in the same TDMR build from the
+same sample file on a set whose reader 1 taps are all zero and whose reader 0
+taps, target and detector weight come from ``tdmr_eq_fit.py --alone``.
+Timing recovery runs on reader 0 in both cases. The combined case uses the
+joint fit on another set. The test requires that the model decodes the
+sector on the combined set and fails it on the reader 0 set, and that
+``read_chain --readers 1`` gives the same status beat as
+``read_chain --readers 2`` on the reader 0 set.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The TDMR tests run in the ``tdmr`` configuration and are registered in
+``dv/mk/tdmr.mk``. They use the round-trip tasks for the zone set, the code
+and the write, and the environment ``rt_tdmr_env`` (``dv/tb/top/``, as
+``td``) for the rest. It renders both readers with the channel options of
+``TDMR_CHANNEL`` (commas for spaces), programs row 0 of a set from the
+generator's zone file so that ``READER_DELAY`` matches the rendered delay,
+plays both readers' words with the read gates, and runs
+``read_chain --readers 2`` on the gates of the file with the programmed rows
+and the reset lead of the run. Every record's status beat must equal the
+model's in status, LDPC iterations, global iterations and corrected bits,
+and in error energy where the model knows it. A record with status ``OK``
+must also carry the written payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+   * - ``make test-rt_tdmr_write_read``
+     - Both codes at a ratio of 1.5 (reader delays 1.25 and 2.5 samples), then
+       the 23 x 152 code at 1.02 with reader 1 ahead by 0.75 samples, at
+       30 dB with offsets of ±0.15 pitch and a side reading of 0.05
+   * - ``make test-rt_tdmr_switch``
+     - One sector read by two gates 80 cycles apart, on a set at 1.5 with a
+       delay of 1.5 samples and then on a set at 1.02 with −1.0, both compared
+       with the model
+   * - ``make test-rt_tdmr_reset``
+     - Reset 3,000 cycles into a read gate while both readers' words go on.
+       The gate that is still high after reset is refused (``GATE_REFUSED``
+       alone) and no record follows. The code is reloaded and the sector is
+       read again, compared with the model
+   * - ``make test-rt_tdmr_gain``
+     - The 23 x 152 code at 1.02, 19.5 dB, offsets of ±0.1 pitch, no side
+       reading, channel seed 1. The sector must be ``OK`` on the combined
+       set and fail on the reader 0 set, in the RTL and in the model
+
+The gain case's SNR and channel seed were chosen by running the model alone
+on the sector that the test writes (the write path model gives the same
+bits), before the test first ran. At 19.5 dB the model decodes with both
+readers for channel seeds 1, 2 and 3 and fails for 4, 5 and 6. With reader 0
+alone it fails seeds 1 and 4 (``ITER``) and 2, 5 and 6 (``NOSYNC``) and
+decodes seed 3 in 17 iterations. Seed 1 is the case where both readers decode
+in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
+on reader 0 in both sets, so the gain shown is that of the equalizer and the
+detector.
+
+The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` on
+the full build of the ``tdmr`` configuration at simulator seed 1. Each run
+took 17 to 35 s of simulator wall time. A build that holds only the four
+TDMR tests (``TOP_ONLY``) gave the same cycles and results.
+The model compares energy only where it knows the equalizer's history, which
+in these runs is the second gate of ``rt_tdmr_switch``. Every other gate is
+the first that the model runs after its reset, so its energy is not compared.
+
+.. list-table:: Results of the TDMR tests
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_tdmr_write_read``
+     - 61,157
+     - Pass. Three records ``OK`` with their payloads, each status beat
+       equal to the model (2 iterations, 19, 44 and 10 corrected bits)
+   * - ``make test-rt_tdmr_switch``
+     - 29,070
+     - Pass. Both records ``OK`` and equal to the model, the second with its
+       energy (521)
+   * - ``make test-rt_tdmr_reset``
+     - 37,400
+     - Pass. ``GATE_REFUSED`` alone after the reset, no record, then the
+       sector ``OK`` and equal to the model
+   * - ``make test-rt_tdmr_gain``
+     - 36,886
+     - Pass. Both readers ``OK`` in 3 iterations with 189 corrected bits.
+       Reader 0 alone ``ITER`` after 20 iterations with 895 corrected bits
+       and 371 of 512 data beats wrong, equal to the model with one and with
+       two readers
+
 Servo model
 -----------
 

@@ -28,6 +28,11 @@ def parse():
     p.add_argument("--bits-file", help="written bits, one line per cycle: count then hex bits")
     p.add_argument("--readers", type=int, default=1, choices=(1, 2))
     p.add_argument("--reader-delay", type=float, default=0.0, help="reader 1 lag in samples")
+    p.add_argument("--cross", type=float, nargs=2, default=(0.0, 0.0), metavar=("R0", "R1"),
+                   help="cross-track offset of each reader in track pitches, positive towards track +1")
+    p.add_argument("--iti", type=float, default=0.0,
+                   help="side reading of each adjacent track at zero offset, as a fraction of the signal")
+    p.add_argument("--snr1", type=float, help="reader 1 electronics SNR in dB, --snr if omitted")
     p.add_argument("--lead", type=int, default=40, help="cycles before the gate")
     p.add_argument("--tail", type=int, default=80, help="cycles after the gate")
     p.add_argument("--seed", type=int, default=1)
@@ -38,6 +43,7 @@ def parse():
     p.add_argument("--next-offset", type=float, default=0.0)
     p.add_argument("--next-phase", type=float, default=0.25)
     p.add_argument("--next-pattern", type=int, default=3)
+    p.add_argument("--next-reader-delay", type=float, help="reader 1 lag of a second gate, as the first if omitted")
     p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
     p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY",
                    help="baseline pulse from bit BIT of gate GATE (from 1, BIT may be negative) for "
@@ -67,11 +73,12 @@ def lorentz(x, pw50):
     return 1.0 / (1.0 + u * u)
 
 
-def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, count, lag):
+def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, count, lag, jitter=None):
     """Sum jittered transitions into count samples starting at first_sample."""
     times = first_sample + np.arange(count, dtype=np.float64) - lag
     wave = np.zeros(count)
-    jitter = args.jitter * rng.standard_normal(len(symbols))
+    if jitter is None:
+        jitter = args.jitter * rng.standard_normal(len(symbols))
     reach = 40.0 * period
     for i in range(1, len(symbols)):
         amp = 0.5 * (symbols[i] - symbols[i - 1])
@@ -84,7 +91,35 @@ def render(symbols, start_bit, period, phase_bits, args, rng, first_sample, coun
         if lo >= hi:
             continue
         wave[lo:hi] += amp * lorentz((times[lo:hi] - where) / period, args.pw50)
-    return wave
+    return wave, jitter
+
+
+def track_weights(args, reader):
+    """Signal of the read track and side reading of tracks -1 and +1 for one reader."""
+    offset = args.cross[reader]
+    if abs(offset) >= 1.0 or args.iti < 0.0:
+        raise SystemExit("channel: cross-track offsets must lie inside one pitch and --iti be positive")
+    return 1.0 - abs(offset), args.iti + max(-offset, 0.0), args.iti + max(offset, 0.0)
+
+
+def adjacent_tracks(args, plans, cycles, delays):
+    """Read-back of tracks -1 and +1 for each reader. Each track has its own data and phase and
+    is written at the bit period of the gate whose samples it joins, as a zone's tracks are."""
+    rng = np.random.default_rng([args.seed, 1])
+    waves = [[np.zeros(cycles * LANES) for _ in range(args.readers)] for _ in range(2)]
+    for side in range(2):
+        for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            begin = first * LANES if index > 0 else 0
+            end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
+            bits = int(math.ceil((end - begin) / period)) + 2 * PRE_GATE_BITS
+            symbols = 2.0 * rng.integers(0, 2, bits) - 1.0
+            track_phase = float(rng.uniform(0.0, 1.0))
+            jitter = args.jitter * rng.standard_normal(bits)
+            for r in range(args.readers):
+                lag = delays[index] if r == 1 else 0.0
+                waves[side][r][begin:end] = render(symbols, -PRE_GATE_BITS, period, track_phase, args,
+                                                   rng, 0, end - begin, lag, jitter)[0]
+    return waves
 
 
 def gate_bits_of(args, rng, pattern, count):
@@ -100,13 +135,13 @@ def gate_bits_of(args, rng, pattern, count):
     return payload
 
 
-def zone_row(args, ratio):
+def zone_row(args, ratio, reader_delay):
     """Pack the timing recovery zone row with the gains for the ratio."""
     kp = args.kp if args.kp is not None else (12 if ratio < 1.35 else 11 if ratio < 2.0 else 10)
     ki = args.ki if args.ki is not None else (20 if ratio < 1.35 else 18)
     ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
-    delay_q = int(math.floor(args.reader_delay * 32 + 0.5)) & 0xFF
+    delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
             | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
 
@@ -142,8 +177,10 @@ def main():
 
     # Describe each gate: ratio, offset, first bit centre, pattern phase
     gates = [(args.ratio, args.offset, args.phase, args.pattern)]
+    delays = [args.reader_delay]
     if args.next_ratio is not None:
         gates.append((args.next_ratio, args.next_offset, args.next_phase, args.next_pattern))
+        delays.append(args.reader_delay if args.next_reader_delay is None else args.next_reader_delay)
 
     # Draw the bits and lay each gate on the sample grid
     plans = []
@@ -159,23 +196,46 @@ def main():
     sigma = 10.0 ** (-args.snr / 20.0)
     events = place_events(args, plans)
 
-    # Render each reader, switching sectors at the next gate's first sample
+    # Render each reader, switching sectors at the next gate's first sample. Reader 1 sees the
+    # same written transitions as reader 0, so it reuses their jitter, and it draws everything of
+    # its own from a second generator to leave reader 0 as the one-reader output.
+    weights = [track_weights(args, r) for r in range(args.readers)]
+    sides = any(w[1] != 0.0 or w[2] != 0.0 for w in weights)
+    adjacent = adjacent_tracks(args, plans, cycles, delays) if sides else None
+    reader_rng = np.random.default_rng([args.seed, 2])
+    sigma1 = 10.0 ** (-(args.snr if args.snr1 is None else args.snr1) / 20.0)
+    jitters = []
     readers = []
     for r in range(args.readers):
-        lag = args.reader_delay if r == 1 else 0.0
         wave = np.zeros(cycles * LANES)
         for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            lag = delays[index] if r == 1 else 0.0
             begin = first * LANES if index > 0 else 0
             end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
             symbols = np.array([2.0 * b - 1.0 for b in payload])
-            wave[begin:end] = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
-                                     begin - first * LANES, end - begin, lag)
+            wave[begin:end], jitter = render(symbols, -PRE_GATE_BITS, period, phase, args, rng,
+                                             begin - first * LANES, end - begin, lag,
+                                             jitters[index] if r > 0 else None)
+            if r == 0:
+                jitters.append(jitter)
+
+        # Scale by the reader's position over the track and add the adjacent tracks
+        main, minus, plus = weights[r]
+        if main != 1.0:
+            wave *= main
+        if minus != 0.0:
+            wave += minus * adjacent[0][r]
+        if plus != 0.0:
+            wave += plus * adjacent[1][r]
 
         # Fade the signal over each drop-out
         for kind, gate, bit, bits, begin, end, values, period in events:
             if kind == "dropout":
                 wave[begin:min(end, len(wave))] *= 1.0 - values[0]
-        y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+        if r == 0:
+            y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
+        else:
+            y = wave + args.asym * wave * wave + sigma1 * reader_rng.standard_normal(len(wave))
 
         # Add each asperity as a decaying baseline pulse
         for kind, gate, bit, bits, begin, end, values, period in events:
@@ -225,8 +285,8 @@ def main():
     # Write one zone row per gate
     with open(args.out + ".zone", "w", encoding="ascii") as handle:
         handle.write(header)
-        for plan in plans:
-            handle.write(f"{zone_row(args, plan[0]):032x}\n")
+        for plan, delay in zip(plans, delays):
+            handle.write(f"{zone_row(args, plan[0], delay):032x}\n")
 
     print(f"channel: {cycles} cycles, {len(plans)} gate(s), {len(events)} event(s), "
           f"ratio {args.ratio}, offset {args.offset:+.4f}, written {args.out}.samples/.truth/.zone")

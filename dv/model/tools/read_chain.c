@@ -195,6 +195,85 @@ static long read_samples(const char *path) {
   return count;
 }
 
+// Second reader of the TDMR build. Its words sit beside reader 0's in the samples file, it has
+// its own conditioning unit on the same rows, and the two readers' erasure flags are ORed ahead
+// of the equalizer, because no specification states how they combine.
+static int readers = 1;
+static uint64_t words1[WORDS_MAX];
+static uint64_t *conditioned1;
+static uint8_t *erase_flags1;
+
+// Reader 1's word of every line: the second hex word, which must be present on each line
+static long read_second_reader(const char *path) {
+  FILE *file = fopen(path, "r");
+  char line[LINE_CHARS];
+  long count = 0;
+  if (!file) fail("cannot read the samples file");
+  while (fgets(line, sizeof line, file)) {
+    char *rest;
+    if (line[0] == '#' || line[0] == '\n') continue;
+    if (count >= WORDS_MAX) fail("too many sample words");
+    strtoull(line, &rest, 16);
+    char *end;
+    words1[count] = strtoull(rest, &end, 16);
+    if (end == rest) fail("a sample line has no word for reader 1");
+    count++;
+  }
+  fclose(file);
+  return count;
+}
+
+// Condition reader 1's words with the rows of each gate's set, as for reader 0, indexed by the
+// step from the first cycle of timing recovery
+static void condition_second_reader(long word_count, long cond_first, long itr_first, long cycles) {
+  static front_cond_t cond;
+  conditioned1 = calloc((size_t)(cycles - itr_first), sizeof(uint64_t));
+  erase_flags1 = calloc((size_t)(cycles - itr_first), sizeof(uint8_t));
+  if (!conditioned1 || !erase_flags1) fail("out of memory");
+  front_cond_reset(&cond);
+  for (long c = cond_first; c < cycles; c++) {
+    int adc[FRONT_LANES], out[FRONT_LANES], flag, flag_valid;
+    front_mark_t mark = {0, 0, 0, 0, 0};
+    uint64_t word = c >= 0 && c < word_count ? words1[c] : 0;
+    for (int g = 0; g < gate_count; g++) {
+      if (gates[g].first == c) {
+        mark.start = 1;
+        mark.set = gates[g].set;
+        mark.tag = gates[g].tag;
+        mark.record = g;
+        for (int r = 0; r < FRONT_ROWS; r++) front_cond_row(&cond, r, &rows[gates[g].set][r]);
+      }
+      if (gates[g].last + 1 == c) mark.stop = 1;
+    }
+    for (int l = 0; l < FRONT_LANES; l++) adc[l] = (int8_t)(word >> (8 * l)) >> 2;
+    front_cond_word(&cond, adc, &mark, out, &flag, &flag_valid);
+    uint64_t packed = 0;
+    for (int l = 0; l < FRONT_LANES; l++) packed |= (uint64_t)(out[l] & 0xff) << (8 * l);
+    conditioned1[c - itr_first] = packed;
+    if (flag_valid && c - 3 >= cond_first) erase_flags1[c - 3 - itr_first] = (uint8_t)flag;
+  }
+}
+
+// Reader 1's conditioned word into timing recovery
+static void second_reader_in(itrx_in_t *in, long step) {
+  if (readers < 2) return;
+  in->data[1] = conditioned1[step];
+  in->erase[1] = erase_flags1[step] ? 0xff : 0;
+}
+
+// Reader 1's baud samples into the equalizer, returning the flags of both readers
+static int second_reader_beat(const itrx_t *itr, int x[FRONT_READERS][FRONT_LANES]) {
+  if (readers < 2) return itr->out.erase[0];
+  for (int l = 0; l < FRONT_LANES; l++) x[1][l] = (int8_t)(itr->out.data[1] >> (8 * l));
+  return itr->out.erase[0] | itr->out.erase[1];
+}
+
+// Reader 1's kept sample of a codeword beat for the engines
+static void second_reader_keep(gate_t *gate, const front_cw_beat_t *beat) {
+  if (readers < 2 || gate->beats >= ENG_BEATS_MAX) return;
+  for (int l = 0; l < FRONT_LANES; l++) gate->samples.x[gate->beats][1][l] = (int8_t)beat->x[1][l];
+}
+
 // Detector parameters of a gate's broadcast
 static void det_param_of(const gate_t *gate, det_param_t *param) {
   const front_row_t *row = gate->bcast;
@@ -447,6 +526,7 @@ static void usage(void) {
           "                  [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
           "                  [--engine-vectors FILE CASES] [--adapt ADAPT_CTRL FROM_GATE]\n"
           "                  [--rec-jobs FILE DATA_PREFIX] [--det-in PREFIX]\n"
+          "                  [--readers 1|2]\n"
           "  FIRST and LAST are the first and last sample words inside a read gate. Word 0 is at\n"
           "  the pins CYCLES cycles after the cycle in which reset rises (0 by default). Without\n"
           "  --backend every engine run may take GLOBAL_LIMIT global iterations. ADAPT_CTRL applies\n"
@@ -522,6 +602,9 @@ int main(int argc, char **argv) {
     } else if (!strcmp(argv[i], "--rec-jobs") && i + 2 < argc) {
       rec_path = argv[++i];
       rec_prefix = argv[++i];
+    } else if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
+      readers = atoi(argv[++i]);
+      if (readers < 1 || readers > 2) fail("--readers takes 1 or 2");
     } else if (!strcmp(argv[i], "--llr-out") && i + 1 < argc) {
       llr_prefix = argv[++i];
     } else {
@@ -543,6 +626,7 @@ int main(int argc, char **argv) {
   if (mkw_code_read(&wcode, code_dir, code_name) || mkw_code_check(&wcode)) fail("cannot read the code");
   read_rows(rows_path);
   long word_count = read_samples(samples_path);
+  if (readers == 2 && read_second_reader(samples_path) != word_count) fail("reader 1 has fewer words");
   for (int g = 0; g < gate_count; g++) {
     if (gates[g].last >= word_count || gates[g].first > gates[g].last) fail("gate outside the samples");
     if (g > 0 && gates[g].first <= gates[g - 1].last) fail("gates overlap");
@@ -562,8 +646,8 @@ int main(int argc, char **argv) {
   static front_frame_t frame;
   front_cond_reset(&cond);
   itrx_tables_init();
-  itrx_init(&itr, 1);
-  front_eq_reset(&eq, 1);
+  itrx_init(&itr, readers);
+  front_eq_reset(&eq, readers);
   front_frame_reset(&frame);
 
   // Condition every word first, because a word's erasure flag needs the three words after it.
@@ -596,6 +680,7 @@ int main(int argc, char **argv) {
     conditioned[c - itr_first] = packed;
     if (flag_valid && c - 3 >= cond_first) erase_flags[c - 3 - itr_first] = (uint8_t)flag;
   }
+  if (readers == 2) condition_second_reader(word_count, cond_first, itr_first, cycles);
 
   int beat_gate = -1;
   int open_gate = -1;
@@ -621,6 +706,7 @@ int main(int argc, char **argv) {
       }
       in.data[0] = conditioned[c - itr_first];
       in.erase[0] = erase_flags[c - itr_first] ? 0xff : 0;
+      second_reader_in(&in, c - itr_first);
       in.start = mark.start;
       in.stop = mark.stop;
       in.set = (unsigned)mark.set;
@@ -644,6 +730,7 @@ int main(int argc, char **argv) {
     int x[FRONT_READERS][FRONT_LANES] = {{0}};
     front_mark_t mark = {itr.out.start, itr.out.stop, (int)itr.out.set, (int)itr.out.tag, (int)itr.out.record};
     for (int l = 0; l < FRONT_LANES; l++) x[0][l] = (int8_t)(itr.out.data[0] >> (8 * l));
+    int beat_erase = second_reader_beat(&itr, x);
     if (mark.start) {
       beat_gate = mark.record;
       gate_t *gate = &gates[beat_gate];
@@ -658,7 +745,7 @@ int main(int argc, char **argv) {
     }
     front_eq_beat_t eq_out;
     energy_count = 0;
-    int eq_beat = front_eq_beat(&eq, x, itr.out.erase[0], &mark, &eq_out, energy, &energy_count);
+    int eq_beat = front_eq_beat(&eq, x, beat_erase, &mark, &eq_out, energy, &energy_count);
 
     // Equalizer capture into the sector's area, and its write-back rows
     if (eq.cap.valid && eq.cap.record >= 0 && eq.cap.record < gate_count) {
@@ -716,6 +803,7 @@ int main(int argc, char **argv) {
         if (gate->beats < ENG_BEATS_MAX) gate->samples.x[gate->beats][0][l] = (int8_t)cw[k].x[0][l];
       }
       if (gate->beats < ENG_BEATS_MAX) gate->samples.erase[gate->beats] = (uint8_t)cw[k].erase;
+      second_reader_keep(gate, &cw[k]);
       if (cw[k].last) gate->stop_index = c;
       gate->slot[gate->beats] = c + reset_lead + PIN_TO_FRAME - 1;
       gate->beats++;
@@ -819,7 +907,7 @@ int main(int argc, char **argv) {
     gate->area.global_limit = (int)front_row_field(&rows[gate->set][25], 76, 3);
     gate->area.set = gate->set;
     gate->area.tag = gate->tag;
-    gate->samples.readers = 1;
+    gate->samples.readers = readers;
     gate->samples.beats = gate->beats;
 
     if (llr_prefix) write_llr(llr_prefix, g, gate);

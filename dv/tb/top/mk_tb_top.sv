@@ -22,5 +22,6 @@ module mk_tb_top #(
   write_env wr ();
   rt_model_env model ();
   rec_env rec ();
+  rt_tdmr_env #(.READERS(READERS)) td ();
 
 endmodule
