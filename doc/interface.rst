@@ -450,6 +450,9 @@ address map.
      - Both lists give the same checksum, the sum modulo 2\ :sup:`32` over the
        information blocks of (((*r* · 152 + *c*) · 256 + *s*) · 2654435761)
        modulo 2\ :sup:`32`
+   * - 9
+     - No layer of the decoder list has more than 64 blocks, parity blocks
+       included
 
 Sector format
 -------------

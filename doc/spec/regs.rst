@@ -154,8 +154,8 @@ Code loader
 -----------
 
 The loader keeps, for the load in progress, the shape registers, an entry
-count per list, the decoder's layer count and a 152-bit column mask of the
-current layer for duplicates, 3-bit saturating block counts per information
+count per list, the decoder's layer count, a 152-bit column mask and a block
+count of the current layer, 3-bit saturating block counts per information
 column for both lists, 8-bit saturating block counts per layer for both
 lists, the state of the dual-diagonal check (shift *x*, middle layer *m*,
 and one flag per parity block seen) and a single checksum. Decoder terms are
@@ -170,6 +170,12 @@ first failing check is taken in the seventh cycle. ``VALID`` and ``ERROR``
 change in the eighth cycle after the cycle that takes the ``COMMIT`` write.
 The saturating counts cannot hide a failure, because a decoder count above
 5 already fails check 6 and a decoder layer count is at most 152.
+
+Check 9 holds the decoder to its ``DEG_MAX`` of 64 blocks per layer
+(``LAYER_BLOCKS_MAX`` in ``mk_regs_pkg``). The block count of the current
+layer clears at each layer end and saturates at 64, and an entry that arrives
+while it is 64 sets a sticky flag. The two values must be kept equal, because
+a longer layer would overrun the decoder's block FIFO.
 
 Every accepted list entry is forwarded one cycle later on the code store
 write bus, with its index. ``o_code_mb``, ``o_code_nb``, ``o_code_k``,
@@ -226,9 +232,11 @@ Verification
        load, gates high through reset and rising with reset
    * - ``make test-top_loader``
      - Both target codes accepted with *K*, *x*, *m* and the code store
-       writes checked, 17 damaged codes each failing its expected check
+       writes checked, 18 damaged codes each failing its expected check
        (including encoder lists that differ from the decoder list in layer
-       counts, block count or shift), list write errors, and a load refused
+       counts, block count or shift), a generated 23 x 152 code whose layer 5
+       holds 64 blocks accepted and the same code with 65 and 131 blocks in
+       that layer failing check 9, list write errors, and a load refused
        while a read gate is open, while a write is in progress, in the cycle
        of a write-gate edge and while the write path drains a packet, and
        reset in the middle of a load and during the checks

@@ -53,85 +53,87 @@ module mk_code_loader
   localparam int STEP_W = 3;
 
   // Load control
-  logic                           load_ok;
-  logic                           loading_r;
-  logic                           checking_r;
-  logic                           started_r;
-  logic                           valid_r;
-  logic [CHECK_W-1:0]             error_r;
-  logic [ STEP_W-1:0]             step_r;
-  logic                           refused_r;
+  logic                                  load_ok;
+  logic                                  loading_r;
+  logic                                  checking_r;
+  logic                                  started_r;
+  logic                                  valid_r;
+  logic [       CHECK_W-1:0]             error_r;
+  logic [        STEP_W-1:0]             step_r;
+  logic                                  refused_r;
 
   // Shape
-  logic [LAYER_W-1:0]             mb_r;
-  logic [  COL_W-1:0]             nb_r;
-  logic [  COL_W-1:0]             k_r;
-  logic                           shape_bad_r;
-  logic [SHIFT_W-1:0]             x_r;
-  logic [LAYER_W-1:0]             m_r;
+  logic [       LAYER_W-1:0]             mb_r;
+  logic [         COL_W-1:0]             nb_r;
+  logic [         COL_W-1:0]             k_r;
+  logic                                  shape_bad_r;
+  logic [       SHIFT_W-1:0]             x_r;
+  logic [       LAYER_W-1:0]             m_r;
 
   // Decoder list state
-  logic [  NNZ_W-1:0]             dec_count_r;
-  logic [LAYER_W-1:0]             dec_layer_r;
-  logic                           dec_last_end_r;
-  logic                           dec_bad_r;
-  logic                           dup_r;
-  logic [ NB_MAX-1:0]             seen_r;
+  logic [         NNZ_W-1:0]             dec_count_r;
+  logic [       LAYER_W-1:0]             dec_layer_r;
+  logic                                  dec_last_end_r;
+  logic                                  dec_bad_r;
+  logic                                  dup_r;
+  logic [        NB_MAX-1:0]             seen_r;
+  logic [LAYER_BLOCKS_W-1:0]             layer_blocks_r;
+  logic                                  layer_long_r;
 
   // Encoder list state
-  logic [  NNZ_W-1:0]             enc_count_r;
-  logic [  COL_W-1:0]             enc_col_r;
-  logic                           enc_last_end_r;
-  logic                           enc_bad_r;
+  logic [         NNZ_W-1:0]             enc_count_r;
+  logic [         COL_W-1:0]             enc_col_r;
+  logic                                  enc_last_end_r;
+  logic                                  enc_bad_r;
 
   // Block counts
-  logic [ NB_MAX-1:0][ CNT_W-1:0] dec_col_cnt_r;
-  logic [ NB_MAX-1:0][ CNT_W-1:0] enc_col_cnt_r;
-  logic [ MB_MAX-1:0][LCNT_W-1:0] dec_layer_cnt_r;
-  logic [ MB_MAX-1:0][LCNT_W-1:0] enc_layer_cnt_r;
+  logic [        NB_MAX-1:0][ CNT_W-1:0] dec_col_cnt_r;
+  logic [        NB_MAX-1:0][ CNT_W-1:0] enc_col_cnt_r;
+  logic [        MB_MAX-1:0][LCNT_W-1:0] dec_layer_cnt_r;
+  logic [        MB_MAX-1:0][LCNT_W-1:0] enc_layer_cnt_r;
 
   // Parity part state
-  logic                           parity_bad_r;
-  logic                           x_seen_r;
-  logic                           top_seen_r;
-  logic                           bottom_seen_r;
-  logic                           mid_seen_r;
-  logic [ MB_MAX-1:0]             upper_seen_r;
-  logic [ MB_MAX-1:0]             lower_seen_r;
+  logic                                  parity_bad_r;
+  logic                                  x_seen_r;
+  logic                                  top_seen_r;
+  logic                                  bottom_seen_r;
+  logic                                  mid_seen_r;
+  logic [        MB_MAX-1:0]             upper_seen_r;
+  logic [        MB_MAX-1:0]             lower_seen_r;
 
   // Entry fields
-  logic [  COL_W-1:0]             entry_col;
-  logic [SHIFT_W-1:0]             entry_shift;
-  logic                           entry_end;
-  logic [LAYER_W-1:0]             entry_layer;
-  logic [  COL_W-1:0]             dec_col;
-  logic [LAYER_W-1:0]             dec_layer;
-  logic                           dec_info;
-  logic                           dec_parity;
-  logic [  COL_W-1:0]             parity_j;
-  logic                           enc_info;
+  logic [         COL_W-1:0]             entry_col;
+  logic [       SHIFT_W-1:0]             entry_shift;
+  logic                                  entry_end;
+  logic [       LAYER_W-1:0]             entry_layer;
+  logic [         COL_W-1:0]             dec_col;
+  logic [       LAYER_W-1:0]             dec_layer;
+  logic                                  dec_info;
+  logic                                  dec_parity;
+  logic [         COL_W-1:0]             parity_j;
+  logic                                  enc_info;
 
   // Checksum pipeline
-  logic                           sum_valid_r;
-  logic                           sum_negate_r;
-  logic [   RC_W-1:0]             sum_rc_r;
-  logic [SHIFT_W-1:0]             sum_shift_r;
-  logic                           part_valid_r;
-  logic                           part_negate_r;
-  logic [       31:0]             part_low_r;
-  logic [       31:0]             part_high_r;
-  logic                           prod_valid_r;
-  logic                           prod_negate_r;
-  logic [       31:0]             prod_r;
-  logic [       31:0]             checksum_r;
-  logic [       19:0]             block_key;
+  logic                                  sum_valid_r;
+  logic                                  sum_negate_r;
+  logic [          RC_W-1:0]             sum_rc_r;
+  logic [       SHIFT_W-1:0]             sum_shift_r;
+  logic                                  part_valid_r;
+  logic                                  part_negate_r;
+  logic [              31:0]             part_low_r;
+  logic [              31:0]             part_high_r;
+  logic                                  prod_valid_r;
+  logic                                  prod_negate_r;
+  logic [              31:0]             prod_r;
+  logic [              31:0]             checksum_r;
+  logic [              19:0]             block_key;
 
   // Commit results
-  logic [ NB_MAX-1:0]             weight_ok_r;
-  logic [ NB_MAX-1:0]             col_match_r;
-  logic [ MB_MAX-1:0]             layer_match_r;
-  logic [        8:1]             check_ok_r;
-  logic [CHECK_W-1:0]             first_fail;
+  logic [        NB_MAX-1:0]             weight_ok_r;
+  logic [        NB_MAX-1:0]             col_match_r;
+  logic [        MB_MAX-1:0]             layer_match_r;
+  logic [          CHECKS:1]             check_ok_r;
+  logic [       CHECK_W-1:0]             first_fail;
 
   assign load_ok = i_load && !i_busy;
 
@@ -209,6 +211,8 @@ module mk_code_loader
       dec_bad_r <= 1'b0;
       dup_r <= 1'b0;
       seen_r <= '0;
+      layer_blocks_r <= '0;
+      layer_long_r <= 1'b0;
     end else if (i_dec_we) begin
       dec_count_r <= dec_count_r + 1'b1;
       dec_last_end_r <= entry_end;
@@ -225,6 +229,16 @@ module mk_code_loader
         seen_r <= '0;
       end else if (int'(dec_col) < NB_MAX) begin
         seen_r[dec_col] <= 1'b1;
+      end
+
+      // Count the blocks of the current layer, saturating one past the limit
+      if (layer_blocks_r == LAYER_BLOCKS_W'(LAYER_BLOCKS_MAX)) begin
+        layer_long_r <= 1'b1;
+      end
+      if (entry_end) begin
+        layer_blocks_r <= '0;
+      end else if (layer_blocks_r != LAYER_BLOCKS_W'(LAYER_BLOCKS_MAX)) begin
+        layer_blocks_r <= layer_blocks_r + 1'b1;
       end
     end
   end
@@ -409,12 +423,13 @@ module mk_code_loader
     check_ok_r[6] <= &weight_ok_r;
     check_ok_r[7] <= (&col_match_r) && (&layer_match_r);
     check_ok_r[8] <= (checksum_r == '0) && !sum_valid_r && !part_valid_r && !prod_valid_r;
+    check_ok_r[9] <= !layer_long_r;
   end
 
   // Pick the first failing check
   always_comb begin
     first_fail = '0;
-    for (int n = 8; n >= 1; n--) begin
+    for (int n = CHECKS; n >= 1; n--) begin
       if (!check_ok_r[n]) begin
         first_fail = CHECK_W'(n);
       end
@@ -473,6 +488,9 @@ module mk_code_loader
   a_entry_in_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_dec_we || i_enc_we || i_shape_we) |-> loading_r && !checking_r);
+  a_layer_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(layer_blocks_r) <= LAYER_BLOCKS_MAX);
   a_list_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(dec_count_r) <= NNZ_MAX) && (int'(enc_count_r) <= NNZ_MAX));

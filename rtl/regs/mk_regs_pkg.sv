@@ -76,6 +76,12 @@ package mk_regs_pkg;
   localparam logic [CHECK_W-1:0] CHECK_WEIGHT = 4'd6;
   localparam logic [CHECK_W-1:0] CHECK_COUNTS = 4'd7;
   localparam logic [CHECK_W-1:0] CHECK_CHECKSUM = 4'd8;
+  localparam logic [CHECK_W-1:0] CHECK_LAYER_SIZE = 4'd9;
+  localparam int CHECKS = 9;
+
+  // Blocks per layer the decoder takes, its DEG_MAX
+  localparam int LAYER_BLOCKS_MAX = 64;
+  localparam int LAYER_BLOCKS_W = $clog2(LAYER_BLOCKS_MAX + 1);
 
   // Code list entry fields
   localparam int ENTRY_W = 17;

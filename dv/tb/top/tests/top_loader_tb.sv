@@ -74,6 +74,72 @@ module top_loader_tb;
   endfunction
 
   localparam int DAMAGES = 18;
+  localparam int LONG_LAYER = 5;
+
+  // Build a 23 x 152 code whose layer LONG_LAYER holds the given number of information blocks
+  function automatic mk_tb_pkg::mk_tb_code long_layer_code(input int info_blocks);
+    mk_tb_pkg::mk_tb_code code = new();
+    int others[$];
+    int col_layers[][$];
+    bit [7:0] shift;
+
+    code.mb = 23;
+    code.nb = 152;
+    code.k  = code.nb - code.mb;
+    code.x  = 1;
+    code.m  = 11;
+    for (int r = 0; r < code.mb; r++) if (r != LONG_LAYER) others.push_back(r);
+    col_layers = new[code.nb];
+
+    // Place three blocks per information column
+    for (int c = 0; c < code.k; c++) begin
+      if (c < info_blocks) begin
+        col_layers[c] = {LONG_LAYER, others[c%22], others[(c+11)%22]};
+      end else begin
+        col_layers[c] = {others[c%22], others[(c+7)%22], others[(c+14)%22]};
+      end
+    end
+
+    // Place the dual-diagonal parity part
+    col_layers[code.k] = {0, code.m, code.mb - 1};
+    for (int j = 1; j < code.mb; j++) col_layers[code.k+j] = {j - 1, j};
+
+    // Write the decoder list layer by layer
+    for (int r = 0; r < code.mb; r++) begin
+      for (int c = 0; c < code.nb; c++) begin
+        foreach (col_layers[c][i]) begin
+          if (col_layers[c][i] != r) continue;
+          if (c < code.k) shift = 8'((c * 37 + r * 11) % 256);
+          else if (c == code.k && r != code.m) shift = 8'(code.x);
+          else shift = 8'd0;
+          code.dec.push_back({16'd0, shift, 8'(c)});
+        end
+      end
+      code.dec[code.dec.size()-1][16] = 1'b1;
+    end
+
+    // Write the encoder list column by column
+    for (int c = 0; c < code.k; c++) begin
+      foreach (col_layers[c][i]) begin
+        shift = 8'((c * 37 + col_layers[c][i] * 11) % 256);
+        code.enc.push_back({16'd0, shift, 3'd0, 5'(col_layers[c][i])});
+      end
+      code.enc[code.enc.size()-1][16] = 1'b1;
+    end
+    return code;
+  endfunction
+
+  // Blocks of the longest decoder layer
+  function automatic int longest_layer(input mk_tb_pkg::mk_tb_code code);
+    int blocks = 0;
+    int longest = 0;
+    foreach (code.dec[i]) begin
+      blocks++;
+      if (blocks > longest) longest = blocks;
+      if (code.dec[i][16]) blocks = 0;
+    end
+    return longest;
+  endfunction
 
   // Copy a good code and damage it so that the given check is the first to fail
   function automatic void damage(input int n, input mk_tb_pkg::mk_tb_code good,
@@ -186,7 +252,8 @@ module top_loader_tb;
       end
       default: begin
         // Drop the first parity column's block in layer 0, keeping the layer end
-        foreach (bad.dec[i]) if (int'(bad.dec[i][7:0]) == bad.k && layers[i] == 0 && index < 0) index = i;
+        foreach (bad.dec[i])
+        if (int'(bad.dec[i][7:0]) == bad.k && layers[i] == 0 && index < 0) index = i;
         if (index < 0 || (index == 0 && bad.dec[0][16])) begin
           h.fail("no removable layer-0 block of the first parity column");
         end
@@ -234,6 +301,16 @@ module top_loader_tb;
       damage(n, good[1], bad, check, name);
       load_expect(bad, check, name);
     end
+
+    // A layer of exactly 64 blocks is accepted and one of 65 fails check 9
+    bad = long_layer_code(62);
+    if (longest_layer(bad) != 64) h.fail("long-layer code does not reach 64 blocks");
+    load_expect(bad, 0, "layer of 64 blocks");
+    bad = long_layer_code(63);
+    if (longest_layer(bad) != 65) h.fail("long-layer code does not reach 65 blocks");
+    load_expect(bad, 9, "check 9, layer of 65 blocks");
+    bad = long_layer_code(129);
+    load_expect(bad, 9, "check 9, layer of 131 blocks");
 
     // A failed load is repaired by a good one
     load_expect(good[0], 0, "reload after failures");
