@@ -22,7 +22,7 @@ You build the library and its tools with ``make model``. The sources are
    * - ``mkw_code_read``
      - Reads a code from its decoder list, encoder list and shape file
    * - ``mkw_code_check``
-     - Runs loader checks 1 to 8 in order and returns the first failing
+     - Runs loader checks 1 to 9 in order and returns the first failing
        number, or 0. It also finds the parity shift *x* and the middle
        layer *m*
    * - ``mkw_crc32``, ``mkw_scramble``, ``mkw_payload``

@@ -14,6 +14,7 @@ extern "C" {
 #define MKW_Z 256
 #define MKW_NB_MAX 152
 #define MKW_MB_MAX 24
+#define MKW_LAYER_BLOCKS_MAX 64
 #define MKW_NNZ_MAX 768
 #define MKW_USER_BYTES 4096
 #define MKW_DATA_BEATS 512

@@ -179,6 +179,13 @@ int mkw_code_check(mkw_code_t *code) {
 
   // Check 8, checksums
   if (mkw_checksum_dec(code) != mkw_checksum_enc(code)) return 8;
+
+  // Check 9, at most 64 blocks in a decoder layer
+  int blocks = 0;
+  for (int i = 0; i < code->dec_count; i++) {
+    if (++blocks > MKW_LAYER_BLOCKS_MAX) return 9;
+    if ((code->dec[i] >> 16) & 1) blocks = 0;
+  }
   return 0;
 }
 
