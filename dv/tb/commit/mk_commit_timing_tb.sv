@@ -79,35 +79,94 @@ module mk_commit_timing_tb;
     $display("  %s in cycle J + %0d", name, seen);
   endtask
 
-  // Offer one job in a cycle J and check the specified cycles
-  task automatic run_job(bit has_data);
-    longint job_at;
-    string  kind;
-    @(negedge clk);
-    i_job = '0;
-    i_job.has_data = has_data;
-    i_job.decoded = has_data;
-    i_job.seed = 16'h1234;
-    i_job_valid = 1'b1;
+  // Clear the records of the last job
+  task automatic clear_records();
     beats = 0;
     done_at = -1;
     status_at = -1;
     ready_at = -1;
+  endtask
+
+  // Drive a job onto the port
+  task automatic drive_job(bit has_data, logic [15:0] seed);
+    i_job = '0;
+    i_job.has_data = has_data;
+    i_job.decoded = has_data;
+    i_job.seed = seed;
+    i_job_valid = 1'b1;
+  endtask
+
+  // Wait for the status beat of a job taken in cycle J
+  task automatic wait_status(longint job_at);
+    while (status_at < 0 && cycle < job_at + 2000) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Check the recorded cycles of a job taken in cycle J against the specified ones
+  task automatic check_job(bit has_data, longint job_at);
+    string kind;
+    kind = has_data ? "with" : "without";
+    $display("commit job %s data", kind);
+    expect_at("o_done", done_at - job_at, has_data ? 518 : 1);
+    expect_at("status beat", status_at - job_at, has_data ? 519 : 2);
+    expect_at("ready again", ready_at - job_at, has_data ? 519 : 2);
+    if (has_data) expect_at("first data beat", first_beat_at - job_at, 6);
+    if (beats != (has_data ? 513 : 1)) $fatal(1, "%0d beats", beats);
+    $display("  %0d beats", beats);
+  endtask
+
+  // Offer one job in a cycle J and check the specified cycles
+  task automatic run_job(bit has_data);
+    longint job_at;
+    @(negedge clk);
+    drive_job(has_data, 16'h1234);
+    clear_records();
     @(posedge clk);
     job_at = cycle;
     if (!o_job_ready) $fatal(1, "commit not ready for a job");
     @(negedge clk);
     i_job_valid = 1'b0;
-    while (status_at < 0 && cycle < job_at + 2000) @(posedge clk);
+    wait_status(job_at);
     @(posedge clk);
-    kind = has_data ? "with" : "without";
-    $display("commit job %s data", kind);
-    expect_at("o_done", done_at - job_at, has_data ? 518 : 1);
-    expect_at("status beat", status_at - job_at, has_data ? 519 : 2);
-    expect_at("next job taken", ready_at - job_at, has_data ? 519 : 2);
-    if (has_data) expect_at("first data beat", first_beat_at - job_at, 6);
-    if (beats != (has_data ? 513 : 1)) $fatal(1, "%0d beats", beats);
-    $display("  %0d beats", beats);
+    check_job(has_data, job_at);
+  endtask
+
+  // Offer the next job while one streams and hold it until it is taken
+  task automatic run_overlapped(bit second_has_data, int offer_delay);
+    longint first_at;
+    longint second_at;
+    longint offered_at;
+    @(negedge clk);
+    drive_job(1'b1, 16'h1234);
+    clear_records();
+    @(posedge clk);
+    first_at = cycle;
+    if (!o_job_ready) $fatal(1, "commit not ready for a job");
+    @(negedge clk);
+    i_job_valid = 1'b0;
+    repeat (offer_delay) @(negedge clk);
+    drive_job(second_has_data, 16'h4321);
+    offered_at = cycle;
+    $display("next job offered in cycle J + %0d", offered_at - first_at);
+
+    // Hold the offer until a rising edge sees the unit idle
+    do begin
+      @(negedge clk);
+    end while (!o_job_ready && cycle < first_at + 2000);
+    @(posedge clk);
+    second_at = cycle;
+    @(negedge clk);
+    i_job_valid = 1'b0;
+    expect_at("held job taken", second_at - first_at, 519);
+
+    // The first job keeps its cycles and beats despite the waiting offer
+    check_job(1'b1, first_at);
+
+    // The held job then runs from the cycle it was taken
+    clear_records();
+    wait_status(second_at);
+    @(posedge clk);
+    check_job(second_has_data, second_at);
   endtask
 
   initial begin
@@ -119,6 +178,10 @@ module mk_commit_timing_tb;
     run_job(1'b1);
     run_job(1'b0);
     run_job(1'b1);
+    run_overlapped(1'b1, 20);
+    run_overlapped(1'b0, 400);
+    run_overlapped(1'b1, 516);
+    run_job(1'b0);
     $display("PASS: commit timing test");
     $finish;
   end
