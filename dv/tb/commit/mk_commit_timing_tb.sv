@@ -60,15 +60,24 @@ module mk_commit_timing_tb;
   longint cycle = 0;
   longint done_at, first_beat_at, status_at, ready_at;
   int beats;
+  int requests;
+  longint first_request_at;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Record the cycles of the stream and the outcome
+  // Record the cycles of the stream, the word requests in order and the outcome
   always @(posedge clk) begin
     if (rst_n && o_rs_tvalid && i_rs_tready) begin
       if (beats == 0) first_beat_at = cycle;
       beats++;
       if (o_rs_tlast) status_at = cycle;
+    end
+    if (rst_n && o_rd_valid) begin
+      if (int'(o_rd_word) != requests) begin
+        $fatal(1, "word %0d requested as request %0d", o_rd_word, requests);
+      end
+      if (requests == 0) first_request_at = cycle;
+      requests++;
     end
     if (rst_n && o_done) done_at = cycle;
     if (rst_n && o_job_ready && ready_at < 0 && done_at >= 0) ready_at = cycle;
@@ -82,6 +91,7 @@ module mk_commit_timing_tb;
   // Clear the records of the last job
   task automatic clear_records();
     beats = 0;
+    requests = 0;
     done_at = -1;
     status_at = -1;
     ready_at = -1;
@@ -111,6 +121,8 @@ module mk_commit_timing_tb;
     expect_at("status beat", status_at - job_at, has_data ? 519 : 2);
     expect_at("ready again", ready_at - job_at, has_data ? 519 : 2);
     if (has_data) expect_at("first data beat", first_beat_at - job_at, 6);
+    if (has_data) expect_at("first word request", first_request_at - job_at, 1);
+    if (requests != (has_data ? 129 : 0)) $fatal(1, "%0d word requests", requests);
     if (beats != (has_data ? 513 : 1)) $fatal(1, "%0d beats", beats);
     $display("  %0d beats", beats);
   endtask
