@@ -9,18 +9,16 @@ module fakeram7_64x256 (
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem_r[64];
-
-  // Leave the output unknown on a cycle without a read
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem_r[addr_in] <= wd_in;
-      rd_out <= 'x;
-    end else if (ce_in) begin
-      rd_out <= mem_r[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
+  mk_fakeram_model #(
+      .WORDS(64),
+      .WIDTH(256)
+  ) u_model (
+      .i_clk  (clk),
+      .i_ce   (ce_in),
+      .i_we   (we_in),
+      .i_addr (addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
 
 endmodule

@@ -12,22 +12,19 @@ module fakeregfile_32x46 (
     input  logic [45:0] wmask_in
 );
 
-  logic [45:0] mem_r[32];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_r[waddr_in] <= (wdata_in & wmask_in) | (mem_r[waddr_in] & ~wmask_in);
-    end
-  end
-
-  // Read the old word, and leave the output unknown on a cycle without a read
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem_r[raddr_in];
-    end else begin
-      rdata_out <= 'x;
-    end
-  end
+  mk_fakeregfile_model #(
+      .WORDS(32),
+      .WIDTH(46)
+  ) u_model (
+      .i_rclk (rclk),
+      .i_ren  (ren_in),
+      .i_raddr(raddr_in),
+      .o_rdata(rdata_out),
+      .i_wclk (wclk),
+      .i_wen  (wen_in),
+      .i_waddr(waddr_in),
+      .i_wdata(wdata_in),
+      .i_wmask(wmask_in)
+  );
 
 endmodule

@@ -1,3 +1,5 @@
+dv/macros/mk_fakeram_model.sv
+dv/macros/mk_fakeregfile_model.sv
 dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_256x32.sv

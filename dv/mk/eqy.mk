@@ -15,3 +15,24 @@ $(addprefix eqy-,$(EQY_MUTANTS)): eqy-%: dv/formal/eqy/%.eqy dv/formal/eqy/apply
 	  tail -4 $(BUILD)/eqy_$*/eqy.log; \
 	  grep -q "DONE (PASS" $(BUILD)/eqy_$*/eqy.log || { echo "eqy: $* FAIL"; exit 1; }
 	@echo "eqy: $* PASS"
+
+# Sequential miters of surviving mutants, outside CI: the mutant copy is renamed and run beside the
+# original with equal inputs, and every handshake and valid payload must match from reset (abc pdr)
+MITER_MUTANTS := M24
+
+.PHONY: miter-mutants $(addprefix miter-,$(MITER_MUTANTS))
+miter-mutants: $(addprefix miter-,$(MITER_MUTANTS))
+
+$(addprefix miter-,$(MITER_MUTANTS)): miter-%: dv/formal/eqy/%.sby dv/formal/eqy/apply_row.py dv/mutants/mutants.tsv
+	@mkdir -p $(BUILD)/miter_$*
+	$(PYTHON) dv/formal/eqy/apply_row.py $* $(BUILD)/miter_$*
+	@set -e; for f in $(BUILD)/miter_$*/mk_*.sv; do \
+	  case $$f in *_mutant.sv) continue;; esac; \
+	  name=$$(basename $$f .sv); \
+	  sed "s/^module $$name\b/module $${name}_mutant/" $$f > $(BUILD)/miter_$*/$${name}_mutant.sv; \
+	done
+	@echo "miter: $* running, log in $(BUILD)/miter_$*/sby.log"
+	@$(SBY) -f -d $(BUILD)/miter_$*/work $< > $(BUILD)/miter_$*/sby.log 2>&1; \
+	  tail -4 $(BUILD)/miter_$*/sby.log; \
+	  grep -q "DONE (PASS" $(BUILD)/miter_$*/sby.log || { echo "miter: $* FAIL"; exit 1; }
+	@echo "miter: $* PASS"
