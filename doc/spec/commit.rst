@@ -93,4 +93,6 @@ Because the scheduler starts the next commit one cycle after
 sectors with data reach the stream 520 cycles apart. Under backpressure
 every event comes later, by an amount that depends on the pattern of
 ``i_rs_tready``. ``make test-commit_timing`` checks the cycles of this
-table.
+table for single jobs and for a next job offered 20, 400 and 516 cycles into
+a sector with data and held until it is taken, together with the word
+requests 0 to 128 in order from *J* + 1 and the beat count of every job.

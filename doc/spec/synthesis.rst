@@ -104,7 +104,10 @@ a fresh read, so the ports behave exactly as the behavioural array does. The
 hold registers cost one flop per data bit of every mapped RAM, about 61,000
 flops in the SR build.
 
-The macro simulation models are in ``dv/macros``. They leave the output
+The macro simulation models are in ``dv/macros``. Each named macro is a thin
+wrapper with the platform's port names around one parameterized model per
+kind, ``mk_fakeram_model`` for the single-port RAMs and
+``mk_fakeregfile_model`` for the register files. The models leave the output
 unknown on a cycle without a read. You run any test on them with
 ``RAM_MACROS=1``, for example ``make test-ldpc_codes RAM_MACROS=1
 BUILD=build/macros``.
