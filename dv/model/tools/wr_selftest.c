@@ -31,6 +31,60 @@ static void write_bits(const char *path, const uint8_t *bits, int count) {
   fclose(file);
 }
 
+// Build a 23 x 152 code whose layer 5 holds the given number of information blocks
+static void long_layer_code(mkw_code_t *code, int info_blocks) {
+  enum { LONG_LAYER = 5, OTHERS = 22 };
+  static int layers[MKW_NB_MAX][3];
+  static int count[MKW_NB_MAX];
+  int others[OTHERS];
+  int n = 0;
+  memset(code, 0, sizeof *code);
+  code->mb = 23;
+  code->nb = 152;
+  code->k = code->nb - code->mb;
+  code->x = 1;
+  code->m = 11;
+  for (int r = 0; r < code->mb; r++)
+    if (r != LONG_LAYER) others[n++] = r;
+
+  // Three blocks per information column, then the dual-diagonal parity part
+  for (int c = 0; c < code->k; c++) {
+    count[c] = 3;
+    layers[c][0] = c < info_blocks ? LONG_LAYER : others[c % OTHERS];
+    layers[c][1] = c < info_blocks ? others[c % OTHERS] : others[(c + 7) % OTHERS];
+    layers[c][2] = c < info_blocks ? others[(c + 11) % OTHERS] : others[(c + 14) % OTHERS];
+  }
+  count[code->k] = 3;
+  layers[code->k][0] = 0;
+  layers[code->k][1] = code->m;
+  layers[code->k][2] = code->mb - 1;
+  for (int j = 1; j < code->mb; j++) {
+    count[code->k + j] = 2;
+    layers[code->k + j][0] = j - 1;
+    layers[code->k + j][1] = j;
+  }
+
+  // Decoder list layer by layer, encoder list column by column
+  for (int r = 0; r < code->mb; r++) {
+    for (int c = 0; c < code->nb; c++) {
+      for (int i = 0; i < count[c]; i++) {
+        if (layers[c][i] != r) continue;
+        uint32_t shift = c < code->k ? (uint32_t)((c * 37 + r * 11) % 256)
+                                     : (c == code->k && r != code->m ? (uint32_t)code->x : 0u);
+        code->dec[code->dec_count++] = (shift << 8) | (uint32_t)c;
+      }
+    }
+    code->dec[code->dec_count - 1] |= 1u << 16;
+  }
+  for (int c = 0; c < code->k; c++) {
+    for (int i = 0; i < count[c]; i++) {
+      uint32_t shift = (uint32_t)((c * 37 + layers[c][i] * 11) % 256);
+      code->enc[code->enc_count++] = (shift << 8) | (uint32_t)layers[c][i];
+    }
+    code->enc[code->enc_count - 1] |= 1u << 16;
+  }
+}
+
 int main(int argc, char **argv) {
   if (argc != 3) {
     fprintf(stderr, "usage: wr_selftest CODE_DIR OUT_DIR\n");
@@ -83,6 +137,13 @@ int main(int argc, char **argv) {
     snprintf(path, sizeof path, "%s/%s_bad.bits", argv[2], names[n]);
     write_bits(path, bits, count);
   }
+
+  // A layer of 64 blocks passes and one of 65 fails check 9
+  static mkw_code_t long_code;
+  long_layer_code(&long_code, 62);
+  expect(mkw_code_check(&long_code) == 0, "code with a layer of 64 blocks passes the loader checks");
+  long_layer_code(&long_code, 63);
+  expect(mkw_code_check(&long_code) == 9, "code with a layer of 65 blocks fails check 9");
 
   printf("wr_selftest: %d failures\n", failures);
   return failures ? 1 : 0;
