@@ -150,10 +150,12 @@ fails.
 A surviving row can be compared with the original instead. ``make eqy-M10``
 runs eqy on the row's file and the original. ``make miter-M24`` renames the
 mutated module, instantiates it beside the original with the same inputs in
-``dv/formal/eqy/mk_commit_miter.sv`` and asks abc pdr to prove, from a reset
-in the first cycle, that every handshake output matches and that every
-payload matches while it is valid. The target fails on a counterexample, on a
-time-out of one hour and on any other undecided end.
+``dv/formal/eqy/mk_commit_miter.sv``. Both copies power up in the same
+arbitrary state and are reset in the first cycle. abc pdr must then prove
+that every handshake output matches, that every payload matches while it is
+valid, and a helper invariant that the copies differ at most in
+``req_done_r`` and only while idle. The target fails on a counterexample, on
+a time-out of one hour and on any other undecided end.
 
 Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own

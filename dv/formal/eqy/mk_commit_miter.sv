@@ -104,4 +104,44 @@ module mk_commit_miter
     end
   end
 
+  // Compare the state of the two copies register by register
+  logic state_match;
+  logic fifos_match;
+
+  always_comb begin
+    state_match = (u_gold.state_r == u_mutant.state_r) && (u_gold.job_r == u_mutant.job_r)
+        && (u_gold.req_word_r == u_mutant.req_word_r) && (u_gold.pending_r == u_mutant.pending_r)
+        && (u_gold.chunk_r == u_mutant.chunk_r) && (u_gold.part_r == u_mutant.part_r)
+        && (u_gold.corrected_r == u_mutant.corrected_r)
+        && (u_gold.plain_idx_r == u_mutant.plain_idx_r)
+        && (u_gold.crc_good_r == u_mutant.crc_good_r)
+        && (u_gold.u_descramble.state_r == u_mutant.u_descramble.state_r)
+        && (u_gold.u_descramble.o_valid == u_mutant.u_descramble.o_valid)
+        && (u_gold.u_descramble.o_data == u_mutant.u_descramble.o_data)
+        && (u_gold.u_crc.crc_r == u_mutant.u_crc.crc_r);
+    fifos_match = (u_gold.u_rsp.level_r == u_mutant.u_rsp.level_r)
+        && (u_gold.u_rsp.rd_ptr_r == u_mutant.u_rsp.rd_ptr_r)
+        && (u_gold.u_rsp.wr_ptr_r == u_mutant.u_rsp.wr_ptr_r)
+        && (u_gold.u_out.level_r == u_mutant.u_out.level_r)
+        && (u_gold.u_out.rd_ptr_r == u_mutant.u_out.rd_ptr_r)
+        && (u_gold.u_out.wr_ptr_r == u_mutant.u_out.wr_ptr_r);
+    for (int i = 0; i < 4; i++) begin
+      if (u_gold.u_rsp.mem_r[i] != u_mutant.u_rsp.mem_r[i]) fifos_match = 1'b0;
+      if (u_gold.u_out.mem_r[i] != u_mutant.u_out.mem_r[i]) fifos_match = 1'b0;
+    end
+  end
+
+  // Both copies power up in the same state, whatever it is
+  always_comb begin
+    if (first_cycle_r) begin
+      assume (state_match && fifos_match && (u_gold.req_done_r == u_mutant.req_done_r));
+    end
+  end
+
+  // Helper invariant for M24: the copies differ at most in req_done_r, and only while idle
+  always_comb begin
+    assert (state_match && fifos_match
+        && ((u_gold.state_r == 2'd0) || (u_gold.req_done_r == u_mutant.req_done_r)));
+  end
+
 endmodule
