@@ -108,11 +108,14 @@ module mk_det_sched
     end
   end
 
-  // Register the store ports
+  // Register the store ports. Each write address copy loads only with its own store's
+  // write, so the copies differ and synthesis cannot merge them onto one net.
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < SUBS; r++) begin
       write_r[r] <= write_nxt[r];
-      write_addr_r[r] <= write_addr_nxt;
+      if (write_nxt[r]) begin
+        write_addr_r[r] <= write_addr_nxt;
+      end
       read_r[r] <= read_nxt[r];
       read_addr_r[r] <= read_addr_nxt[r];
       read_hits_r[r] <= read_hits_nxt[r];
