@@ -151,6 +151,15 @@ module mk_ldpc_hazard_formal
     assume (!(i_start && i_resume && !resumable_r && !done));
   end
 
+  // Tie the harness state to the decoder for the induction step: the last code
+  // entry closes a layer, a decode runs only on a written code, and both resume
+  // flags agree
+  always @(posedge i_clk) begin
+    assert (!written_r[NNZ_MAX-1] || u_dut.u_code.g_array.mem_r[NNZ_MAX-1][ENTRY_W-1]);
+    if (i_rst_n) assert (!busy || (written_r == '1));
+    if (started_r) assert (resumable_r == u_dut.resumable_r);
+  end
+
   // Reach the end of a decode and of an abort
   always @(posedge i_clk) begin
     if (i_rst_n) begin

@@ -612,6 +612,122 @@ module mk_ldpc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_hd_re && i_app_re));
   a_port_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_app_we && i_load_valid));
+`ifndef MK_RAM_MACROS
+  // Helper invariants of the unbounded hazard proof. They read the behavioural
+  // arrays of the RAM wrappers, so the macro build leaves them out.
+  logic [POS_W-1:0] open_r;
+  logic [NB_MAX-1:0][7:0] inflight;
+  logic inflight_ok;
+  logic fifo_ok;
+  logic position_ok;
+  logic idle_ok;
+  logic control_ok;
+  logic memory_ok;
+
+  // Count blocks of the layer in the minimum search that already sit in the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+    end else if (cn_side_r.valid) begin
+      open_r <= cn_side_r.last ? '0 : open_r + POS_W'(1);
+    end
+  end
+
+  // Count the blocks of each column between issue and write
+  always_comb begin
+    logic [COL_W-1:0] column;
+    inflight = '0;
+    if (rd_side_r.valid) inflight[rd_side_r.column[COL_BITS-1:0]] += 8'd1;
+    if (rot_side_r.valid) inflight[rot_side_r.column[COL_BITS-1:0]] += 8'd1;
+    if (qs_side_r.valid) inflight[qs_side_r.column[COL_BITS-1:0]] += 8'd1;
+    if (cn_side_r.valid) inflight[cn_side_r.column[COL_BITS-1:0]] += 8'd1;
+    // The tag sits at the low end of a FIFO word, with the column lowest
+    for (int k = 0; k < DEG_MAX; k++) begin
+      column = u_fifo.g_array.mem_r[FIFO_BITS'(fifo_rptr_r+FIFO_BITS'(k))][COL_W-1:0];
+      if (k < int'(fifo_count_r)) inflight[column[COL_BITS-1:0]] += 8'd1;
+    end
+    if (u_write.w1_valid_r) inflight[w1_tag.column[COL_BITS-1:0]] += 8'd1;
+    if (u_write.w2_side_r.valid) inflight[u_write.w2_side_r.column[COL_BITS-1:0]] += 8'd1;
+    if (u_write.w3_side_r.valid) inflight[u_write.w3_side_r.column[COL_BITS-1:0]] += 8'd1;
+    if (u_write.wr_side_r.valid) inflight[u_write.wr_side_r.column[COL_BITS-1:0]] += 8'd1;
+  end
+
+  // Match the scoreboard and the read count of every column with the blocks in flight
+  always_comb begin
+    inflight_ok = 1'b1;
+    for (int c = 0; c < NB_MAX; c++) begin
+      inflight_ok &= (inflight[c] <= 8'd1) && (8'(outstanding_r[c]) == inflight[c]) &&
+          (u_hazard.pending_r[c] == (inflight[c] != 8'd0));
+    end
+  end
+
+  // Split the FIFO count into the layer being written and the layer being searched
+  always_comb begin
+    logic [POS_W+1:0] layer_blocks;
+    logic [POS_W+1:0] transfer_blocks;
+    layer_blocks = (POS_W + 2)'(u_ctrl.remain_r) + (POS_W + 2)'(open_r);
+    transfer_blocks = transfer_r ? (POS_W + 2)'(transfer_pos_r) + (POS_W + 2)'(1) : '0;
+    fifo_ok = (fifo_count_r <= (FIFO_BITS + 1)'(DEG_MAX)) &&
+        (fifo_wptr_r == fifo_rptr_r + FIFO_BITS'(fifo_count_r)) &&
+        (layer_blocks <= (POS_W + 2)'(DEG_MAX)) &&
+        ((POS_W + 2)'(fifo_count_r) == layer_blocks + transfer_blocks) &&
+        (!transfer_r || (open_r == '0));
+  end
+
+  // Follow block positions from the minimum search back to the issue pointer
+  always_comb begin
+    logic [POS_W-1:0] expected;
+    read_side_t stage[4];
+    stage[0] = cn_side_r;
+    stage[1] = qs_side_r;
+    stage[2] = rot_side_r;
+    stage[3] = rd_side_r;
+    expected = open_r;
+    position_ok = (int'(u_ctrl.pos_r) <= int'(u_ctrl.ptr_r));
+    for (int s = 0; s < 4; s++) begin
+      if (stage[s].valid) begin
+        position_ok &= (stage[s].pos == expected) && (stage[s].first == (stage[s].pos == '0)) &&
+            (int'(stage[s].pos) <= int'(stage[s].entry));
+        expected = stage[s].last ? '0 : stage[s].pos + POS_W'(1);
+      end
+    end
+    position_ok &= (u_ctrl.pos_r == expected);
+  end
+
+  // Keep the pipeline empty while the decoder is idle
+  assign idle_ok = u_ctrl.run_r || (!rd_side_r.valid && !rot_side_r.valid && !qs_side_r.valid &&
+      !cn_side_r.valid && !transfer_r && (fifo_count_r == '0) && (u_ctrl.remain_r == '0) &&
+      !write_busy && (open_r == '0) && (u_hazard.pending_r == '0) && (u_ctrl.pos_r == '0));
+
+  // Bound the iteration count and the streak of satisfied layers
+  assign control_ok = (u_ctrl.limit_r != '0) && (u_ctrl.mb_r != '0) &&
+      (!u_ctrl.run_r || u_ctrl.stop_r || (o_iterations < u_ctrl.limit_r)) &&
+      (!u_ctrl.run_r || (o_iterations <= u_ctrl.limit_r)) &&
+      ((u_ctrl.streak_r < u_ctrl.mb_r) || (u_ctrl.stop_r && (u_ctrl.streak_r == u_ctrl.mb_r))) &&
+      (!load_valid_r || !u_ctrl.run_r);
+
+  // Hold the APP array equal to its shadow and the code entry at the issue pointer
+  always_comb begin
+    memory_ok = !u_ctrl.run_r || (entry_word == u_code.g_array.mem_r[u_ctrl.ptr_r]);
+    for (int c = 0; c < NB_MAX; c++) begin
+      memory_ok &= !shadow_valid_r[c] || (u_app.g_array.mem_r[c] == shadow_r[c]);
+    end
+  end
+
+  f_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_ok);
+  f_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_ok);
+  f_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) position_ok);
+  f_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_ok);
+  f_control :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) control_ok);
+  f_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) memory_ok);
+`endif
+
   // Reach a bypass read and a hazard stall
   c_bypass :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) bypass_r);
