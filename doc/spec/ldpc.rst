@@ -492,37 +492,105 @@ code store holds the decoder list.
 ``a_stop_syndrome`` computes the syndrome in the cycle before ``o_done``
 only, so it costs simulation time only at the end of a decode.
 
-``make formal`` runs ``dv/formal/ldpc_hazard.sby``, a bounded proof of depth
-32 with the ``abc bmc3`` engine, at *Z* = 4 with ``NB_MAX`` = 4,
-``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. Every assertion of
-``mk_ldpc`` and its submodules is checked, but not the address checks of
-the RAM wrappers. The code store contents, *MB*, the loads, the APP port
-accesses, the limit, the resume flag, the abort and the hard-decision reads
-are free inputs, constrained only by the port rules of this specification,
-by the last entry ending a layer and by the whole store and every column of
-the APP memory being written before the first start. The new check messages are cut to free inputs, which lets the stop
-rule end a decode at any layer, so the proof covers more schedules than the
-decoder can take. The rest of the datapath is kept, so ``a_stop_syndrome``
-is proved for every sign pattern that the free messages can produce. Free
-messages are at most 31 in magnitude, so a shortened bit still never turns
-negative. Writing the store takes four cycles, so the first read is at step
-6 at the earliest, and depth 32 covers about two iterations of a code of up
-to four blocks.
+``make formal`` runs two proofs on one harness, at *Z* = 4 with
+``NB_MAX`` = 4, ``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. The
+address checks of the RAM wrappers are not part of either. The code store
+contents, *MB*, the loads, the APP port accesses, the limit, the resume flag,
+the abort and the hard-decision reads are free inputs, constrained only by
+the port rules of this specification, by the last entry ending a layer and by
+the whole store and every column of the APP memory being written before the
+first start. The new check messages are cut to free inputs, which lets the
+stop rule end a decode at any layer, so the proofs cover more schedules than
+the decoder can take. Free messages are at most 31 in magnitude, so a
+shortened bit still never turns negative. The code shape is held by the
+harness, so a column counts as loaded only when its load lands outside reset,
+and *MB* and *NB* stay fixed for the whole run.
 
-The proof takes about eight minutes on one core. The RAM contents and the
-code shape are held by the harness, so a column counts as loaded only when
-its load lands outside reset, and *MB* and *NB* stay fixed for the whole run.
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assertions
+     - Method
+   * - ``dv/formal/ldpc_hazard.sby``
+     - Every assertion of ``mk_ldpc`` and its submodules except the two
+       below, the helper invariants and three harness invariants
+     - Unbounded, k-induction with ``smtbmc yices``, induction length 8
+   * - ``dv/formal/ldpc_stop.sby``
+     - ``a_stop_syndrome`` and ``a_shortened_positive``
+     - Bounded, depth 32, ``abc bmc3``
+
+The induction step holds because of the helper invariants below. Each is one
+expression over registers and RAM contents in ``mk_ldpc``, and each also runs
+as a concurrent assertion in every simulation on the behavioural RAM arrays.
+A test run with ``RAM_MACROS=1`` leaves them out, because they read those
+arrays. A ghost counter (``open_r``) counts the blocks of the layer in the
+minimum search that are already in the block FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Property
+   * - ``f_inflight``
+     - Per column, the blocks between issue and write (read pipeline, live
+       FIFO entries and write stages) number at most one, equal the ghost
+       read count and match the scoreboard's pending bit
+   * - ``f_fifo``
+     - The FIFO count equals the pointer difference and the sum of the blocks
+       left in the write phase, the ghost counter and the layer handed over
+       in this cycle, and neither that count nor the first two together pass
+       ``DEG_MAX``
+   * - ``f_position``
+     - Block positions in the read pipeline run on from the ghost counter to
+       the issue position, ``first`` marks position 0, and no position passes
+       its list entry
+   * - ``f_idle``
+     - An idle decoder has an empty pipeline, FIFO, write phase, scoreboard and
+       ghost counter
+   * - ``f_control``
+     - The limit and *MB* registers are not zero, the iteration count and the
+       streak of satisfied layers stay below the limit and *MB* until a stop,
+       and no load lands while the decoder runs
+   * - ``f_memory``
+     - While the decoder runs the code store output holds the entry at the
+       issue pointer, and every written APP column equals its ghost copy
+
+The harness adds three invariants of its own: the last code entry, once
+written, ends a layer, a decode runs only on a fully written code, and its
+resume flag equals the decoder's. ``a_stop_syndrome`` and
+``a_shortened_positive`` stay bounded, because an induction step for them
+needs invariants over the datapath (the stored signs and messages against the
+APP values, and the shortened lanes through both rotators) that the design
+does not carry. Writing the store takes four cycles, so the first read is at
+step 6 at the earliest, and depth 32 covers about two iterations of a code of
+up to four blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Time
+   * - ``make proof-ldpc_hazard``
+     - PASS (base case and induction step)
+     - 1 min 53 s
+   * - ``make proof-ldpc_stop``
+     - PASS to depth 32
+     - 26 min 34 s
+
+The times are wall-clock times on a machine shared with other builds (the
+bounded proof used 12 min 41 s of processor time). Two
+faults planted in copies of the RTL each stop the proof with its induction
+step failing: issuing the last block of a layer without waiting for the gap
+count (``a_write_phase_overlap`` fails), and a scoreboard that clears a
+column after setting it when a read and a write of that column meet
+(``f_inflight`` fails).
 
 ``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
 the end of an abort (step 4), a hazard stall (step 9), a bypass read
 (step 18), the end of a decode (step 19), a resumed decode (step 19) and a
-converged stop in the middle of an iteration (step 23). The proof is bounded
-only. An unbounded proof with ``abc pdr`` on an earlier harness, with the
-write data also cut and ``a_hazard_data`` left out, ran for 20 minutes
-without an answer. k-induction with ``smtbmc yices`` at depth 12 on the
-present harness fails its induction step at ``a_hazard_read``, because the
-design carries no helper invariants that tie the scoreboard, the ghost
-counters, the FIFO contents and the memories together.
+converged stop in the middle of an iteration (step 23).
 
 Test vectors
 ------------
