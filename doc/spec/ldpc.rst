@@ -580,11 +580,11 @@ up to four blocks.
      - 26 min 34 s
 
 The times are wall-clock times on a machine shared with other builds (the
-bounded proof used 12 min 41 s of processor time). Two
-faults planted in copies of the RTL each stop the proof with its induction
-step failing: issuing the last block of a layer without waiting for the gap
-count (``a_write_phase_overlap`` fails), and a scoreboard that clears a
-column after setting it when a read and a write of that column meet
+bounded proof used 12 min 41 s of processor time). Two faults planted in
+copies of the RTL each stop the unbounded proof with its induction step
+failing: issuing the last block of a layer without waiting for the gap count
+(``a_write_phase_overlap`` fails), and a scoreboard that clears a column
+after setting it when a read and a write of that column meet
 (``f_inflight`` fails).
 
 ``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
