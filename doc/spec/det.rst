@@ -365,7 +365,10 @@ The schedule decodes each store's enables and addresses from the next value
 of the slot counter and registers them beside the store, one copy per store,
 and every sub-detector keeps its own copy of the counter. The registers take
 at each edge exactly the values that the counter decodes to in the following
-cycle, so no instant in the table below moves.
+cycle, so no instant in the table below moves. A write address copy loads
+only at an edge where its own store is written and holds its value
+otherwise. The eight copies therefore differ, and synthesis cannot merge
+them into one register that drives every store.
 
 .. list-table:: Schedule of segment σ, in edges after the edge that samples slot 4σ
    :header-rows: 1
