@@ -35,10 +35,10 @@ module mk_det_sched
   logic [SUBS-1:0][3:0] read_hits_nxt;
 
   // Store ports, registered one copy per store
-  (* keep *) logic [SUBS-1:0] write_r;
-  (* keep *) logic [SUBS-1:0][STORE_ADDR_W-1:0] write_addr_r;
-  (* keep *) logic [SUBS-1:0] read_r;
-  (* keep *) logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr_r;
+  logic [SUBS-1:0] write_r;
+  logic [SUBS-1:0][STORE_ADDR_W-1:0] write_addr_r;
+  logic [SUBS-1:0] read_r;
+  logic [SUBS-1:0][STORE_ADDR_W-1:0] read_addr_r;
   logic [SUBS-1:0][3:0] read_hits_r;
 
   // Count slots
@@ -108,18 +108,24 @@ module mk_det_sched
     end
   end
 
-  // Register the store ports. Each write address copy loads only with its own store's
-  // write, so the copies differ and synthesis cannot merge them onto one net.
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < SUBS; r++) begin
+  // Register the store ports, one copy per store. Every store is read in the same phases, so
+  // several copies decode to the same value, and the keep attribute stops synthesis from merging
+  // them onto one net that drives the macros of several stores. Each write address copy also
+  // loads only with its own store's write.
+  for (genvar r = 0; r < SUBS; r++) begin : g_port
+    (* keep *)
+    always_ff @(posedge i_clk) begin
       write_r[r] <= write_nxt[r];
       if (write_nxt[r]) begin
         write_addr_r[r] <= write_addr_nxt;
       end
       read_r[r] <= read_nxt[r];
       read_addr_r[r] <= read_addr_nxt[r];
-      read_hits_r[r] <= read_hits_nxt[r];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_hits_r <= read_hits_nxt;
   end
 
   assign o_write = write_r;
