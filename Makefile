@@ -205,20 +205,22 @@ SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs
 
 # Synthesize the largest units on their own, then the rest of the channel around them
 SYN_PARTS_channel := engine ldpc det det_lane slot
-SYN_PARTS_engine := ldpc
+SYN_PARTS_engine := ldpc det det_lane
 SYN_PARTS_det := det_lane
-SYN_COPIES_channel := engine:2 ldpc:2 det:1 det_lane:8 slot:1
-SYN_COPIES_engine := ldpc:1
+SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 slot:1
+SYN_COPIES_engine := ldpc:1 det:1 det_lane:8
 SYN_COPIES_det := det_lane:8
 
 synth:
 	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot
-	@$(MAKE) --no-print-directory -j2 synth-engine synth-det
+	@$(MAKE) --no-print-directory synth-det
+	@$(MAKE) --no-print-directory synth-engine
 	@$(MAKE) --no-print-directory synth-channel
 
 synth-units:
 	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
-	@$(MAKE) --no-print-directory -k -j2 synth-engine synth-det
+	@$(MAKE) --no-print-directory -k synth-det
+	@$(MAKE) --no-print-directory -k synth-engine
 
 synth-%:
 	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*

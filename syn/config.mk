@@ -47,10 +47,10 @@ export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
 export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
 endif
 
-# Engine around the decoder's own netlist, and the detector around one branch
-# metric lane, which all eight lanes share
+# Engine around the netlists of its decoder and detector, and the detector
+# around one branch metric lane, which all eight lanes share
 ifeq ($(UNIT),engine)
-export SYNTH_BLACKBOXES = mk_ldpc
+export SYNTH_BLACKBOXES = mk_ldpc mk_det
 endif
 ifeq ($(UNIT),det)
 export SYNTH_BLACKBOXES = mk_det_bm_lane
