@@ -365,10 +365,12 @@ The schedule decodes each store's enables and addresses from the next value
 of the slot counter and registers them beside the store, one copy per store,
 and every sub-detector keeps its own copy of the counter. The registers take
 at each edge exactly the values that the counter decodes to in the following
-cycle, so no instant in the table below moves. A write address copy loads
-only at an edge where its own store is written and holds its value
-otherwise. The eight copies therefore differ, and synthesis cannot merge
-them into one register that drives every store.
+cycle, so no instant in the table below moves. Each store's port registers sit in
+an always block of their own with a keep attribute, because every store is
+read in the same phases and synthesis would otherwise merge copies that
+decode to the same value into one register that drives several stores. A
+write address copy also loads only at an edge where its own store is
+written and holds its value otherwise.
 
 .. list-table:: Schedule of segment σ, in edges after the edge that samples slot 4σ
    :header-rows: 1

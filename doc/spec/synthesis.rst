@@ -18,8 +18,9 @@ Running
      - Run
    * - ``make synth``
      - LDPC decoder, branch metric lane and slot store on their own (two at
-       a time), then engine and detector around them, then the rest of the
-       channel around all of them, then timing of the assembled netlist
+       a time), then the detector around its lanes, then the engine around
+       its decoder and detector, then the rest of the channel around all of
+       them, then timing of the assembled netlist
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
@@ -39,11 +40,12 @@ technology mapping at the 12 GB limit (10.2 GB resident), and a flat run of
 the detector was killed by the kernel at 6.6 GB while other builds shared the
 machine. ``make synth`` therefore takes ``mk_engine``, ``mk_det`` and
 ``mk_slot_store`` as black boxes and links their own netlists in for timing.
-The engine run in turn takes the LDPC decoder (``synth-ldpc``) whole, and the
-detector run takes one branch metric lane (``synth-det_lane``), which has no
-parameters and serves all eight lanes. Both engines use one netlist because
-their parameters are identical. Note that no optimization crosses these
-boundaries.
+The engine run in turn takes its LDPC decoder (``synth-ldpc``) and its
+detector (``synth-det``) whole, and the detector run takes one branch metric
+lane (``synth-det_lane``), which has no parameters and serves all eight
+lanes. The line detector and the detectors of both engines use one netlist,
+and so do both engines, because their parameters are identical. Note that no
+optimization crosses these boundaries.
 
 Constraints
 -----------
@@ -233,13 +235,12 @@ includes the macros.
      - 942.0
      - Condition weight to the weighted squared error
    * - ``make synth-det`` (with eight lanes)
-     - 1,697,368
-     - 269,039
+     - 1,695,427
+     - 268,853
      - 512
-     - -1,105.2
-     - -1,105.2
-     - Schedule's write address register to the detector store address pins
-       (fails)
+     - 411.7
+     - 411.7
+     - The branch metric lanes' path above, from the level register
    * - ``make synth-slot``
      - 175,495
      - 415,382
@@ -342,38 +343,47 @@ includes the macros.
      - 411.7
    * - Detector add-compare-select, forward and backward units
      - ``make synth-det``
-     - 1,429.8 and 1,463.4
+     - 1,429.6 and 1,453.8
    * - Detector LLR trees
      - ``make synth-det``
-     - 1,588.3
+     - 1,584.3
+   * - Detector store port registers to the store macro pins
+     - ``make synth-det``
+     - 2,156.2
 
 Failing paths
 -------------
 
-Every unit except the detector meets 2,778 ps after fanout repair, in its
-own run and in the channel. Before repair, the LDPC decoder fails by up to
-1,015.7 ps on nets that drive many macro pins (the check-message read
-enable drives 95 tiles), and buffering alone closes them. Note that the
-figures carry no wire delay, so the equalizer's 172.9 ps in the channel is
-the margin most at risk after placement.
+Every unit meets 2,778 ps after fanout repair in its own run. Before
+repair, the LDPC decoder fails by up to 1,015.7 ps on nets that drive many
+macro pins (the check-message read enable drives 95 tiles), and buffering
+alone closes them. Note that the figures carry no wire delay, so the
+equalizer's 172.9 ps in the channel is the margin most at risk after
+placement.
 
-The detector fails by 1,105.2 ps at 1,857 endpoints in ``make synth-det``.
-Of these, 1,856 are write address pins of the detector stores, and one is a
-store wrapper's read row register (-137.5 ps), fed from the registered read
-enable. The schedule registers the store enables and addresses one cycle
-ahead, one copy per store, but Yosys merges the eight copies of the write
-address despite their keep attribute, so one flop drives 471 loads (2.3 pF).
-``repair_design`` leaves that net unbuffered. The sub-detectors' own copies
-of the slot counter are merged in the same way. The sub-detectors, the
-add-compare-select units, the LLR trees and the branch metric lanes pass.
-This path is not fixed. The next cut keeps the copies apart in synthesis,
-either in a register module that is not flattened or by making each copy
-drive only its own store's tiles.
+The detector meets timing with 411.7 ps of slack before and after repair, at
+the same path as its branch metric lanes. Two earlier cuts failed on the
+store port registers, which the schedule keeps as one copy per store. In the
+first, Yosys merged the eight write address copies, which decode to the same
+value, despite a keep attribute on the signals, so one flop drove 471 macro
+pins (2.3 pF) and the detector failed by 1,105.2 ps at 1,857 endpoints. In
+the second, each write address copy loaded only with its own store's write,
+which kept those copies apart, but every store is read in the same phases.
+Five read enable copies were merged into one flop with 295 loads (1.45 pF),
+and one wrapper read register failed by 137.5 ps behind a 5.2 ns slew.
+``repair_design`` only resized that driver and inserted no buffers before
+placement. The store port registers now sit in one always block per store
+with a keep attribute, which Yosys passes to the flops, so that every store
+has its own ten port flops (and the write address copies still load only
+with their own store's write). Each enable and address net then drives one
+store's 58 tiles, with at least 2,090.6 ps of slack.
 
-The three detector rows of the table of expected long paths are from
-``make synth-det`` before the store ports were registered, and the channel
-figures below are from ``make synth`` at that time. Neither has been measured
-again since.
+The sub-detectors' own copies of the slot counter are still merged into the
+schedule's counter and pass with at least 1,347.2 ps of slack, so they are
+left as they are. The channel figures below are from ``make synth`` before
+the store ports were registered and have not been measured again since. The
+engine row is from a time when the engine held no detector. The engine run
+now links in the detector's netlist as well.
 
 Channel
 -------
