@@ -240,7 +240,7 @@ includes the macros.
      - 512
      - 411.7
      - 411.7
-     - The branch metric lanes' path above, from the level register
+     - Input stage's level register into a branch metric lane
    * - ``make synth-slot``
      - 175,495
      - 415,382
@@ -361,8 +361,8 @@ alone closes them. Note that the figures carry no wire delay, so the
 equalizer's 172.9 ps in the channel is the margin most at risk after
 placement.
 
-The detector meets timing with 411.7 ps of slack before and after repair, at
-the same path as its branch metric lanes. Two earlier cuts failed on the
+The detector meets timing with 411.7 ps of slack before and after repair, on
+the path from the input stage's level register into a branch metric lane. Two earlier cuts failed on the
 store port registers, which the schedule keeps as one copy per store. In the
 first, Yosys merged the eight write address copies, which decode to the same
 value, despite a keep attribute on the signals, so one flop drove 471 macro
