@@ -214,12 +214,12 @@ includes the macros.
      - Worst slack (ps)
      - Worst path
    * - ``make synth-ldpc``
-     - 278,120
-     - 78,188
+     - 292,662
+     - 79,255
      - 230
-     - -1,015.7
-     - 524.0
-     - Layer end to the unsatisfied-check flag (OR over 256 lanes)
+     - -1,015.6
+     - 394.5
+     - Code store output to the APP memory's read row register
    * - ``make synth-engine`` (with the decoder)
      - 280,507
      - 78,505
@@ -313,13 +313,14 @@ includes the macros.
      - Worst slack (ps)
    * - LDPC circulant rotation, read and write rotators
      - ``make synth-ldpc``
-     - 2,090.8 and 2,230.5
+     - 2,046.3 and 2,229.9
    * - LDPC minimum search over 256 lanes
      - ``make synth-ldpc``
-     - 2,017.0
-   * - LDPC unsatisfied-check flag over 256 lanes
+     - 2,090.0
+   * - LDPC stop decision, block FIFO output through the layer check into
+       the control registers
      - ``make synth-ldpc``
-     - 524.0
+     - 1,292.9
    * - Scheduler, every path including the two pickers over 16 records
      - ``make synth-sched``
      - 957.0
@@ -355,7 +356,7 @@ Failing paths
 -------------
 
 Every unit meets 2,778 ps after fanout repair in its own run. Before
-repair, the LDPC decoder fails by up to 1,015.7 ps on nets that drive many
+repair, the LDPC decoder fails by up to 1,015.6 ps on nets that drive many
 macro pins (the check-message read enable drives 95 tiles), and buffering
 alone closes them. Note that the figures carry no wire delay, so the
 equalizer's 172.9 ps in the channel is the margin most at risk after
