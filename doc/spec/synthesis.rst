@@ -220,13 +220,14 @@ includes the macros.
      - -1,015.6
      - 394.5
      - Code store output to the APP memory's read row register
-   * - ``make synth-engine`` (with the decoder)
-     - 280,507
-     - 78,505
-     - 230
-     - -1,015.7
-     - 524.0
-     - The decoder's path above
+   * - ``make synth-engine`` (with the decoder and the detector)
+     - 2,155,888
+     - 386,333
+     - 841
+     - -1,015.6
+     - -226.4
+     - ``i_code_mb`` to the read register of the extrinsic store wrapper
+       (fails)
    * - ``make synth-det_lane`` (one of eight)
      - 102,578
      - 12,763
@@ -383,8 +384,11 @@ The sub-detectors' own copies of the slot counter are still merged into the
 schedule's counter and pass with at least 1,347.2 ps of slack, so they are
 left as they are. The channel figures below are from ``make synth`` before
 the store ports were registered and have not been measured again since. The
-engine row is from a time when the engine held no detector. The engine run
-now links in the detector's netlist as well.
+engine run links in the netlists of its decoder and its detector. It fails
+by 226.4 ps at one endpoint, the read register of the engine's extrinsic
+store wrapper, reached from the ``i_code_mb`` input port through the engine's
+own logic. That path is not fixed. The detector inside the engine keeps its
+411.7 ps.
 
 Channel
 -------
