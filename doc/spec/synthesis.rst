@@ -356,7 +356,8 @@ includes the macros.
 Failing paths
 -------------
 
-Every unit meets 2,778 ps after fanout repair in its own run. Before
+Every unit except the engine meets 2,778 ps after fanout repair in its own
+run. Before
 repair, the LDPC decoder fails by up to 1,015.6 ps on nets that drive many
 macro pins (the check-message read enable drives 95 tiles), and buffering
 alone closes them. Note that the figures carry no wire delay, so the
