@@ -188,6 +188,7 @@ formal:
 	@echo "formal: $(words $(FORMAL)) proved"
 
 proof-%:
+	@mkdir -p $(BUILD)/formal
 	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL)) > $(BUILD)/formal/$*.log 2>&1 || true
 	@if grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then echo "formal: PASS $*"; \
 	  else echo "formal: FAIL $*"; tail -20 $(BUILD)/formal/$*.log; exit 1; fi
