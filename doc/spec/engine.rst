@@ -15,7 +15,10 @@ number and generation bit of its dispatch.
 Every parameter the engine uses comes from the sector's parameter area
 (:doc:`slot`), so a later zone write or adaptation never reaches a sector in
 flight. The code comes from the loader's decoder-list bus, which the engine
-passes to its decoder.
+passes to its decoder. The engine registers the word, column and beat counts
+it derives from the code's *MB* and *NB*, so they follow a load one cycle
+later. A load is refused while an engine is busy, so no dispatch sees the
+difference.
 
 Sequence
 --------

@@ -113,11 +113,11 @@ module mk_engine
 
   // Slot reads and column loads
   logic [LLR_ADDR_W-1:0] rd_addr_r;
-  logic [LLR_ADDR_W-1:0] words;
+  logic [LLR_ADDR_W-1:0] words_r;
   logic [RD_LATENCY-1:0] rd_pipe_r;
   logic [RD_LATENCY-1:0][LLR_ADDR_W-1:0] rd_word_r;
   logic [LLR_ADDR_W-1:0] rsp_word;
-  logic [COL_W-1:0] parity_column;
+  logic [COL_W-1:0] parity_column_r;
   logic [COL_W-1:0] fill_column_r;
   logic rsp_load;
   logic load_valid;
@@ -126,7 +126,7 @@ module mk_engine
   logic [Z*LLR_W-1:0] load_llr;
 
   // Pass
-  logic [BEAT_W-1:0] beats;
+  logic [BEAT_W-1:0] beats_r;
   logic [PASS_CNT_W-1:0] pass_count_r;
   logic pass_active;
   logic pass_end;
@@ -190,9 +190,18 @@ module mk_engine
   logic done_nxt;
   logic abort_done_nxt;
 
-  assign words = LLR_ADDR_W'(INFO_WORDS) + LLR_ADDR_W'(i_code_mb);
-  assign parity_column = i_code_nb - COL_W'(i_code_mb);
-  assign beats = BEAT_W'(PAYLOAD_BEATS + 1) + (BEAT_W'(i_code_mb) << 5);
+  // Register the code sizes, which the loader changes only while every engine is idle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_r         <= '0;
+      parity_column_r <= '0;
+      beats_r         <= '0;
+    end else begin
+      words_r         <= LLR_ADDR_W'(INFO_WORDS) + LLR_ADDR_W'(i_code_mb);
+      parity_column_r <= i_code_nb - COL_W'(i_code_mb);
+      beats_r         <= BEAT_W'(PAYLOAD_BEATS + 1) + (BEAT_W'(i_code_mb) << 5);
+    end
+  end
   assign dispatch = state_r == ENG_IDLE && i_dispatch_valid && !i_abort;
 
   // Read the eight area words after the dispatch
@@ -275,9 +284,9 @@ module mk_engine
       if (rsp_word < LLR_ADDR_W'(INFO_WORDS)) begin
         load_column = COL_W'(rsp_word);
       end else begin
-        load_column = parity_column + COL_W'(rsp_word - LLR_ADDR_W'(INFO_WORDS));
+        load_column = parity_column_r + COL_W'(rsp_word - LLR_ADDR_W'(INFO_WORDS));
       end
-    end else if (state_r == ENG_FILL && fill_column_r < parity_column && !i_abort) begin
+    end else if (state_r == ENG_FILL && fill_column_r < parity_column_r && !i_abort) begin
       load_valid  = 1'b1;
       load_column = fill_column_r;
       load_llr    = '0;
@@ -322,7 +331,7 @@ module mk_engine
 
   // Run the detector pass
   assign pass_active = (state_r == ENG_PASS) && !i_abort;
-  assign pass_end = pass_active && pass_count_r == PASS_CNT_W'(beats) + PASS_CNT_W'(UPDATE_START - 1);
+  assign pass_end = pass_active && pass_count_r == PASS_CNT_W'(beats_r) + PASS_CNT_W'(UPDATE_START - 1);
 
   mk_engine_pass #(
       .READERS(READERS),
@@ -335,8 +344,8 @@ module mk_engine
       .i_active      (pass_active),
       .i_abort       (i_abort),
       .i_count       (pass_count_r),
-      .i_beats       (beats),
-      .i_info_columns(parity_column),
+      .i_beats       (beats_r),
+      .i_info_columns(parity_column_r),
       .i_from_samples(from_samples_r),
       .i_erase_mode  (area.erase_mode),
       .i_erase_start (area.erase_start),
@@ -367,8 +376,8 @@ module mk_engine
       .i_rst_n       (i_rst_n),
       .i_active      (pass_active),
       .i_count       (pass_count_r),
-      .i_beats       (beats),
-      .i_info_columns(parity_column),
+      .i_beats       (beats_r),
+      .i_info_columns(parity_column_r),
       .i_from_samples(from_samples_r),
       .i_det_valid   (pass_det_valid),
       .i_det_llr     (pass_det_llr),
@@ -450,7 +459,7 @@ module mk_engine
   );
 
   // Start after the last column load, resuming after a global pass
-  assign fill_done = (rd_pipe_r == '0) && (fill_column_r >= parity_column);
+  assign fill_done = (rd_pipe_r == '0) && (fill_column_r >= parity_column_r);
   assign ldpc_start = ((state_r == ENG_FILL) && fill_done && !i_abort) || pass_end;
   assign ldpc_resume = pass_end && !from_samples_r;
 
@@ -470,7 +479,7 @@ module mk_engine
         if (prd_count_r == (AREA_ADDR_W + 1)'(1)) state_nxt = ENG_PASS;
       end
       ENG_READ: begin
-        if (rd_addr_r == words - LLR_ADDR_W'(1)) state_nxt = ENG_FILL;
+        if (rd_addr_r == words_r - LLR_ADDR_W'(1)) state_nxt = ENG_FILL;
       end
       ENG_FILL: begin
         if (fill_done) state_nxt = ENG_DECODE;
@@ -549,10 +558,10 @@ module mk_engine
       end
 
       // Step the slot reads and the filler columns
-      if (o_rd_valid && rd_addr_r != words - LLR_ADDR_W'(1)) begin
+      if (o_rd_valid && rd_addr_r != words_r - LLR_ADDR_W'(1)) begin
         rd_addr_r <= rd_addr_r + LLR_ADDR_W'(1);
       end
-      if (state_r == ENG_FILL && !rd_pipe_r[RD_LATENCY-1] && fill_column_r < parity_column) begin
+      if (state_r == ENG_FILL && !rd_pipe_r[RD_LATENCY-1] && fill_column_r < parity_column_r) begin
         fill_column_r <= fill_column_r + COL_W'(1);
       end
 
