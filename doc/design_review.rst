@@ -182,7 +182,10 @@ result, the fix now in the design, and the test or run that covers it.
        step disturbed the second estimate at ratio 2.4.
      - high
      - The estimator reads the samples 34 cycles ahead of the interpolator,
-       the first step is gone, and one combined correction from three
-       windows lands by bit 56 at every ratio.
+       the first step is gone, and one combined correction from a line fit
+       over six windows (bits 0 to 95) is issued 21 cycles after the last
+       window. Judged per gate the target is still missed at ratios 1.02 and
+       1.2 (README, known issues).
      - ``make itr-acq-review`` (the reviewed scheme misses), ``make
-       itr-acq-model``, ``test-itr_acq``.
+       itr-acq-model``, ``make itr-acq-rtl``, ``test-itr_acq``,
+       ``test-itr_model_erased``.
