@@ -22,8 +22,9 @@ is written with the unit.
    * - Gate rules: overlap, 64-cycle spacing, refusal, first cycle after reset
      - ``test-top_gates``
      - interface
-   * - Loader accepts both target codes and rejects each failing check
-     - ``test-top_loader``
+   * - Loader accepts both target codes and rejects each failing check,
+       a layer of 65 or more blocks included
+     - ``test-top_loader``, ``test-model_w``
      - R8
    * - Written sector equals the model bit for bit, parity H · c = 0
      - ``test-write_basic``, ``test-write_random``
@@ -84,8 +85,12 @@ is written with the unit.
      - ``test-rt_global``
      - R3
    * - No layer reads a column before the previous layer writes it
-     - ``make formal`` (``ldpc_hazard``, bounded)
+     - ``make formal`` (``ldpc_hazard``, k-induction of length 8 at Z = 4)
      - requirements
+   * - The decoder stops only on a zero syndrome and shortened bits stay
+       positive
+     - ``make formal`` (``ldpc_stop``, bounded at depth 32)
+     - LDPC decoder
    * - Every synced sector committed once and in order, no slot reused early
      - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),
        ``test-sched_random``
@@ -119,7 +124,8 @@ is written with the unit.
    * - Credit pool cap and read-back registers
      - ``test-top_credit``
      - interface
-   * - Commit cycle timing without backpressure
+   * - Commit cycle timing without backpressure, with the next job offered
+       while a job streams and held until taken
      - ``test-commit_timing``
      - throughput model
    * - Write-read round trip for both codes
@@ -267,3 +273,20 @@ is written with the unit.
        2,000 sectors per point, both codes
      - ``make accuracy`` (outside CI, misses the target, listed in README)
      - accuracy target
+   * - Two-reader round trip for both codes, data and status beats equal to
+       the two-reader model
+     - ``test-rt_tdmr_write_read``
+     - round trip, TDMR
+   * - Zone switch between back-to-back gates in TDMR
+     - ``test-rt_tdmr_switch``
+     - requirements
+   * - Reset in mid-sector in TDMR, then a clean read
+     - ``test-rt_tdmr_reset``
+     - requirements
+   * - Combined readers decode a sector that reader 0 alone fails on, in RTL
+       and in the model
+     - ``test-rt_tdmr_gain``
+     - TDMR
+   * - TDMR with the erasure detectors on
+     -
+     - TDMR
