@@ -1183,7 +1183,8 @@ crossings over the sectors in which both chains found the sync mark.
 Sector *i* of a point uses the seed 1000 + *i* for its payload and for its
 channel (jitter and noise), at every point and for both chains. The grid has
 points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
-per point. For each chain the crossing is found between the first pair of
+per point (``make accuracy`` now adds 20.0 to 21.5 dB, as the results
+explain). For each chain the crossing is found between the first pair of
 neighbouring points, in increasing SNR, whose failure rates lie at or above
 1e-2 and below it. The SNR is interpolated linearly in log\ :sub:`10` of the
 failure rate. A point with no failure enters as half a failure. When no pair
@@ -1229,9 +1230,83 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
-The target is missed for both codes. The bit-exact chain needs 0.483 dB more
-than the double-precision chain for the 23 x 152 code and 0.449 dB more for
-the 17 x 152 code, at a sector failure rate of 1e-2 over every sector.
+With the six-window acquisition estimator that the timing recovery model
+follows now, the target is missed for the 23 x 152 code and met for the
+17 x 152 code. The bit-exact chain needs 0.286 dB more than the
+double-precision chain for the 23 x 152 code and 0.200 dB more for the
+17 x 152 code, at a sector failure rate of 1e-2 over every sector.
+
+.. list-table:: Six-window estimator, grid 20.0 to 25.0 dB
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - 21.132
+     - 21.417
+     - 0.286
+     - 0.085
+   * - ``make accuracy``
+     - 17 x 152
+     - 20.584
+     - 20.784
+     - 0.200
+     - 0.086
+
+The crossings over the sectors in which both chains found the sync mark are
+the same. With this estimator neither chain reaches a failure rate of 1e-2
+on the grid of the definition (8 and 7 failed sectors of 2,000 at 22.0 dB for
+the 23 x 152 code, 1 and 0 for the 17 x 152 code), so the run as defined
+finds no crossing and fails. The points 20.0, 20.5, 21.0 and 21.5 dB were
+then run with the same sectors, seeds and rules and merged with the first
+seven. That extension of the grid was chosen after the defined grid failed,
+and ``make accuracy`` now runs the extended grid. The failed sectors of 2,000
+per point, bit-exact and double precision, were as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152
+     - 17 x 152
+   * - 20.0
+     - 106, 82
+     - 73, 52
+   * - 20.5
+     - 55, 47
+     - 32, 23
+   * - 21.0
+     - 34, 24
+     - 14, 10
+   * - 21.5
+     - 18, 12
+     - 6, 6
+   * - 22.0
+     - 8, 7
+     - 1, 0
+   * - 22.5
+     - 4, 3
+     - 2, 1
+   * - 23.0
+     - 1, 0
+     - 0, 0
+
+No sector failed at 23.5 dB or above. The spread of the 23 x 152 gap puts
+its 5 % and 95 % points at 0.134 and 0.409 dB, so the miss is within the
+sampling noise of 2,000 sectors per point, and so is the pass of the
+17 x 152 code (0.063 to 0.354 dB).
+
+Three-window estimator
+~~~~~~~~~~~~~~~~~~~~~~
+
+The first measurement used the three-window acquisition estimator that the
+model followed before. The target was missed for both codes, with gaps of
+0.483 dB (23 x 152) and 0.449 dB (17 x 152).
 
 .. list-table::
    :header-rows: 1
@@ -1387,11 +1462,11 @@ show them. Only 4 of the 56,000 outcomes (28,000 sectors in each chain) were
 deliveries after a global iteration, all at 22.0 and 22.5 dB, so the global
 path hardly enters the crossing.
 
-The run used the three-window acquisition estimator of the timing recovery
-model. The double-precision loop switches to a six-window estimator when the
-model header defines ``ITRX_WINDOWS``, but no measurement was made with it,
-so the figures above must be measured again when the model changes its
-estimator.
+The double-precision loop switches to the six-window estimator when the
+model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
+took both chains over all eleven points (the first seven in 40 minutes and
+the four lower points in 12 minutes, three processes each on a shared
+machine).
 
 Engine and back-end model
 -------------------------

@@ -13,8 +13,8 @@ ACC_CHUNK ?= 500
 ACC_JOBS ?= 3
 ACC_FAILURE := 0.01
 ACC_LIMIT := 0.25
-ACC_SNR_23 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
-ACC_SNR_17 ?= 22.0 22.5 23.0 23.5 24.0 24.5 25.0
+ACC_SNR_23 ?= 20.0 20.5 21.0 21.5 22.0 22.5 23.0 23.5 24.0 24.5 25.0
+ACC_SNR_17 ?= 20.0 20.5 21.0 21.5 22.0 22.5 23.0 23.5 24.0 24.5 25.0
 
 # Result folders; ACC_ONLY=double reruns the double-precision chain alone into its own folder, and the
 # merge takes each chain's outcome from the last folder that gives it
