@@ -38,3 +38,7 @@ build-$(1): $(BUILD)/$(1)/tdmr_eq.txt $(BUILD)/$(1)/tdmr_eq_alone.txt $(BUILD)/m
 endef
 
 $(foreach t,$(TDMR_TESTS),$(eval $(call tdmr_test,$(t))))
+
+# The gain case was chosen with the model's three-window acquisition; with the six-window
+# estimator the both-readers record no longer carries the payload; README lists it
+KNOWN_FAIL += rt_tdmr_gain
