@@ -224,12 +224,12 @@ includes the macros.
      - 394.5
      - Code store output to the APP memory's read row register
    * - ``make synth-engine`` (with the decoder and the detector)
-     - 2,155,888
-     - 386,333
+     - 2,155,157
+     - 386,273
      - 841
      - -1,015.6
-     - -226.4
-     - ``i_code_mb`` to the read register of the extrinsic store wrapper
+     - -68.7
+     - Pass counter to the read register of the extrinsic store wrapper
        (fails)
    * - ``make synth-det_lane`` (one of eight)
      - 102,578
@@ -388,10 +388,13 @@ The sub-detectors' own copies of the slot counter are still merged into the
 schedule's counter and pass with at least 1,347.2 ps of slack, so they are
 left as they are. The channel figures below are from ``make synth`` before
 the store ports were registered and have not been measured again since. The
-engine run links in the netlists of its decoder and its detector. It fails
-by 226.4 ps at one endpoint, the read register of the engine's extrinsic
-store wrapper, reached from the ``i_code_mb`` input port through the engine's
-own logic. That path is not fixed. The detector inside the engine keeps its
+engine run links in the netlists of its decoder and its detector. It first
+failed by 226.4 ps at one endpoint, the read register of the engine's
+extrinsic store wrapper, reached from the ``i_code_mb`` input port through
+the engine's own logic. The engine now registers the word, column and beat
+counts it derives from the code, and the same endpoint fails by 68.7 ps,
+now from the pass counter through the beat compare to the extrinsic read
+address. That path is not fixed. The detector inside the engine keeps its
 411.7 ps.
 
 Channel
