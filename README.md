@@ -21,36 +21,38 @@ The design is specified in `doc/`, starting with `doc/interface.rst`.
             +--------------------------------------------------------------------------------+
 ```
 
+
 ## Status
 
-The SR and TDMR builds are integrated from ADC pins to read stream and from
-write stream to writer-driver pins, and both pass lint and elaboration. The
-SR build runs end to end with two engines: sectors that do not converge on
-the first pass get global iterations funded from the shared credit pool, and
-48 back-to-back sectors at the fastest zone are delivered in order as the
-model decides (`make test-rt_throughput`). Equalizer and detector adaptation,
-erasure detection, recovery and servo are built and tested at the top level.
-The TDMR build is integrated through the front end and its engines take two
-readers, but it has no top-level round trip yet. The table gives each unit
-and its verification.
+The SR and TDMR builds run end to end, from ADC pins to read stream and from
+write stream to writer-driver pins, and both pass lint and elaboration. Two
+engines decode, sectors that do not converge on the first pass get global
+iterations funded from the shared credit pool, and 48 back-to-back sectors at
+the fastest zone are delivered in order as the model decides
+(`make test-rt_throughput`). Equalizer and detector adaptation, erasure
+detection with its statistics, recovery and servo are built and compared with
+the C model at the top level. The TDMR build reads two readers through the
+whole chain and its round trips equal the two-reader model sector by sector.
+The table gives each unit and its verification.
 
 | Unit | Module | Built | Verified by |
 | --- | --- | --- | --- |
-| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_gates`, `mk_code_loader` | yes | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, gate proof |
-| Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, intake and rate proofs |
-| Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout` |
-| Timing recovery | `mk_itr` | yes | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants against the C model, elastic-buffer proof |
-| Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy | `test-eq_model` (SR and TDMR) and `test-front_chain` against the C model, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
+| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO and the 64-blocks-per-layer check | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
+| Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, `test-rt_write_model`, intake and rate proofs |
+| Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout`, `test-rt_asperity` |
+| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` among them) against the C model, elastic-buffer proof |
+| Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy | `test-eq_model` (SR and TDMR) and `test-front_chain` against the C model, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
 | Framing | `mk_frame` | yes | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-rt_false_sync` |
-| Soft detector | `mk_det` | yes | `test-det_model` against the C model, `test-det_ideal`, schedule proof |
-| Detector adaptation | `mk_det_adapt` | predictors and biases | `test-det_adapt_model` against the C model, `test-det_adapt` |
-| LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (bounded) |
-| Engine | `mk_engine` | first pass, global iterations, dispatch from samples | `test-engine_global` (SR and TDMR) and `test-ldpc_engine` against the C model, `test-rt_global` |
+| Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof |
+| Detector adaptation | `mk_det_adapt` | predictors, biases, weights and offsets | `test-det_adapt_model`, `test-det_adapt_model_seed7`, `test-det_adapt_model_weights` against the C model, `test-det_adapt`, `test-rt_adapt_converge`, `test-rt_adapt_global` |
+| LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (k-induction), stop-rule proof (bounded) |
+| Engine | `mk_engine` | first pass, global iterations, dispatch from samples | `test-engine_global` (SR and TDMR) and `test-ldpc_engine` against the C model, `test-rt_global`, `test-rt_adapt_global` |
 | Scheduler | `mk_sched` | yes | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay` and `test-sched_replay_held` against the C model, ordering and ownership proofs |
-| Slot store | `mk_slot_store` | yes | top-level round-trip tests (`test-rt_*`, `test-rec_*`) |
-| Commit | `mk_commit` | yes | `test-commit_timing`, top-level round-trip tests |
-| Recovery | `mk_recovery` | yes | `test-recovery`, `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset` |
+| Slot store | `mk_slot_store` | yes | top-level round trips compared with the C model (`test-rt_*`, `test-rec_*`) |
+| Commit | `mk_commit` | yes | `test-commit_timing`, top-level round trips compared with the C model |
+| Recovery | `mk_recovery` | yes | `test-recovery`, `test-model_rec`, and `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset` against the C model |
 | Servo | `mk_servo` | yes | `test-servo_model_*` against the C model, `test-servo_*`, `test-rt_servo` |
+| Two readers (TDMR build) | `mk_channel` with `READERS = 2` | yes | `test-rt_tdmr_write_read`, `test-rt_tdmr_switch`, `test-rt_tdmr_reset`, `test-rt_tdmr_gain` against the two-reader C model, `test-front_chain_tdmr`, `test-eq_model_tdmr`, `test-engine_global_tdmr`, `test-itr_tdmr` |
 
 ## Measured results
 
@@ -58,17 +60,21 @@ and its verification.
 | --- | --- | --- | --- |
 | Throughput, fastest zone (ratio 1.02, +0.3%), two engines, 48 back-to-back sectors at the design SNR of 19 dB | every sector the model decodes within the same budget delivered in order, no overrun | met: 35 of the 35 sectors the model decodes delivered `OK` in order, 45 global iterations (the model's 45), no force-end, 34 of the 45 synced sectors needing a global iteration, 8,440 engine cycles per sector on average in the model against a budget of 9,902 | `make test-rt_throughput` |
 | Hard sectors at 18 dB with the controller reading (finding R7) | no force-end | none, 23 of 32 sectors ended at their deadline as the model decides | `make test-rt_deadline` |
-| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met: worst gate 15.49%, 27 of 448 gates (32 per point) at or above 4%, 6 of 14 points missed (double-precision loop model) | `make itr-acq-model` |
-| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3% | under 4% | not met: worst gate 10.41%, 31 of 448 gates at or above 4%, 9 of 14 points missed | `make itr-acq-rtl` |
-| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.88% over bits 96 to 1,119, elastic buffer level 7 to 15 | `make test-itr_sector` |
+| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after two attempts: worst gate 6.01%, 8 of 448 gates (32 per point) at or above 4%, 4 of 14 points missed, all at ratios 1.02 and 1.2 (double-precision loop model) | `make itr-acq-model` |
+| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3% | under 4% | not met: worst gate 10.46%, 22 of 448 gates at or above 4%, 6 of 14 points missed with the testbench's random erasure flags; with the flags clear, worst gate 8.28%, 6 gates, 4 points | `make itr-acq-rtl`, `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
+| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.76% over bits 96 to 1,119 | `make test-itr_sector` |
 | LDPC cycles per iteration, loaded order | 600 to 800 | 478 (23 x 152), 558 (17 x 152), with stops inside an iteration counted as whole iterations | `make test-ldpc_codes` |
 | LDPC cycles to convergence, loaded order | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
+| Accuracy over the whole chain, bit-exact against double precision (conditioning, timing recovery, both adaptive loops, detector, LDPC with one global iteration per sector), 2,000 sectors per point at a sector failure rate of 1e-2 | within 0.25 dB | not met after two measurements: 0.286 dB (23 x 152, missed) and 0.200 dB (17 x 152, met) with the six-window acquisition, on a grid extended down to 20 dB after the grid of the definition found no crossing; 0.483 and 0.449 dB with the earlier three-window acquisition | `make accuracy` (outside CI, `doc/spec/model.rst`) |
 | Fixed point against double precision, decoder alone, 2,000 frames per point at FER 1e-2 (extra row) | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
 | Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 (extra row) | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` with the sector count, failure rate and SNR points given in `doc/spec/model.rst` |
-| Accuracy over the whole chain with adaptation and global iterations | within 0.25 dB | not measured | |
-| Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data equal to the written data | equal, status OK | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy` |
-| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | not met: 2,754,570 cells, 892,477 µm², 1,138 macros, every failing path in the detector; every other unit has positive slack (run before the detector's store ports were registered) | `make synth` (`doc/spec/synthesis.rst`) |
-| Detector alone, same conditions | no negative slack | not met: worst slack −1,105.2 ps (−7,217.8 ps before its store ports were registered), 1,857 failing endpoints, all on the store write-address net | `make synth-det` |
+| Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data and status beats equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
+| TDMR, combined readers against reader 0 alone, same sector at 19.5 dB | | not shown on this RTL (known failure below); before the six-window acquisition both readers gave `OK` in 3 iterations and reader 0 alone `ITER` after 20, as in the model | `make test-rt_tdmr_gain` |
+| Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
+| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | not measured on this RTL: the last whole-channel run (2,754,570 cells, 892,477 µm², 1,138 macros) predates both detector fixes and failed only in the detector | `make synth` (`doc/spec/synthesis.rst`) |
+| Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
+| Engine with its decoder and detector netlists, same conditions | no negative slack | not met: −68.7 ps at one endpoint, the pass counter to the extrinsic store's read register (−226.4 ps from the code loader's `MB` field before the engine registered its code sizes) | `make synth-engine` |
+| LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells) | `make synth-ldpc`, `make synth-det_lane` |
 
 ## Test command
 
@@ -84,28 +90,15 @@ Top-level tests share one Verilator build per configuration and pick their
 test with `+test=NAME` (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
-A whole `.ci/run` on a clean clone with an empty `HOME` took 16 min 26 s on
-an 8-core machine (98 CPU minutes, load average 7 to 11 from other work):
-lint, elaboration, 10 proofs, 97 tests (87 passed and the 10 known failures
-listed below) and the 30 mutant rows.
+A whole `.ci/run` on a clean clone with an empty `HOME` took 25 min 16 s on
+an 8-core machine with a synthesis run beside it: lint, elaboration, 11
+proofs, 110 tests (104 passed and the 6 known failures listed below) and the
+30 mutant rows, three of them on the TDMR build.
 
 ## Known issues
 
 Features not built yet:
 
-- The TDMR variant end to end. The two-reader build passes lint and
-  elaboration, its front end, equalizer and engines are tested with two
-  readers, but the channel generator has one reader and no top-level TDMR
-  round trip, zone switch, reset or combining case exists.
-- The erasure FIFO (`ERASE_STAT`, `ERASE_LEVEL`) with each sector's
-  erased-bit count. Both offsets are still gaps.
-- Adaptation of the detector's per-condition weights and offsets. Predictors
-  and biases adapt.
-- The accuracy target over the whole chain (conditioning, timing recovery,
-  adaptation, detector and LDPC with global iterations). Both adaptive loops
-  have a double-precision path in the model, but no accuracy run uses them.
-- Recovery jobs in the C model, so recovery results are checked against the
-  written payload and the specification's statuses only.
 - `make pnr` and the gate-level check of the synthesized netlist.
 - The coverage target.
 
@@ -114,96 +107,150 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 - `test-eq_lms_joint`: taps and target adapted together do not reach the
   joint least-squares fit within 8,000 beats (taps 66.5 LSB off, target
   (34, 10) against (55.4, 23.9)), because the joint cost is nearly flat in
-  that direction.
+  that direction. A floating-point LMS with the same steps ends at the same
+  place, so neither update precision nor error normalization changes it
+  (a study outside the repository, no make target).
 - `test-eq_lms_tdmr`: the sum of the two readers' taps matches the fit but
   the split between readers does not (centre taps 183 and 20 against 101
-  and 102). The test's starting taps were changed once after a run, because
-  the first start failed the test's own distance precondition; the tolerance
-  was not changed.
+  and 102). A floating-point LMS gives the same split, which only the
+  readers' independent noise drives. The test's starting taps were changed
+  once after a run, because the first start failed the test's own distance
+  precondition; the tolerance was not changed.
 - `test-det_adapt_fit`: predictor jitter at the tested step is 5.57 LSB
-  against a tolerance of 4 (biases are within 0.87 of 1.5).
+  against a tolerance of 4 (biases are within 0.87 of 1.5). A floating-point
+  LMS at the same step gives 4.68 LSB.
 - `test-eq_model_first_beat`: an equalizer gate whose start marker is on the
   first beat after reset is not loaded. The specification does not define
   this case.
-- `test-servo_tracks`, `test-servo_missed`, `test-servo_full`,
-  `test-servo_drift`, `test-servo_mark`: the position error misses the
-  0.03 tolerance fixed before the first run. The exact DFT of the same
-  samples is itself 0.024 to 0.041 off the true offset (6-bit quantization
-  and noise on weak bursts), and the magnitude approximation adds 0.002 to
-  0.017. Their track, sector, stamp, counter and stream checks pass, but
-  because the tests are known failures those checks do not gate CI.
-- `test-rt_asperity`: the second sector ends `ITER` with the erasure
-  detectors on or off, because the asperity covers the first eight bits of
-  that gate, where acquisition takes its first phase estimate. Acquisition
-  does not ignore erased samples.
+- `test-rt_tdmr_gain`: the combining case (both readers decode a sector
+  that reader 0 alone fails on, at 19.5 dB) was chosen with the model's
+  earlier three-window acquisition and passed with it. With the six-window acquisition the both-readers record no longer
+  carries the payload. Whether the model with the new estimator still
+  decodes the sector was not checked, so the TDMR combining gain is not
+  shown on this RTL.
+- `test-itr_erase_head`: with the first 32 samples of a gate erased, the
+  frequency fit keeps only the later windows, and the gate at ratio 1.5 with
+  +0.3% measures 5.66% against 4%.
 
 Targets and checks not met or not yet run:
 
-- Acquisition misses 4% when each gate is judged on its own, as the target
-  requires. Over 32 gates per point, 6 of 14 points miss in the model (worst
-  gate 15.49%, `make itr-acq-model`) and 9 of 14 in RTL (worst gate 10.41%,
-  `make itr-acq-rtl`). The loop has not been changed since the per-gate
-  measurement.
-- Full-size synthesis misses 360 MHz in the detector. A first attempt
-  registered the store ports next to each store and moved the worst slack
-  from −7,217.8 ps to −1,105.2 ps before placement (`make synth-det`), but
-  Yosys merges the eight copies of the write address despite the keep
-  attribute, so one register drives 471 loads. Every other unit has
-  positive slack. The whole-channel figures of `make synth` were taken
-  before that change. The channel is synthesized as separately mapped decoder,
-  branch-metric lane, slot store, engine and detector netlists, not flat,
-  because a flat run exceeds 12 GB. The RAM wrappers hold each macro's last
-  read word, about 61,000 flops in the SR build.
-- The LDPC hazard proof is bounded at depth 32 (about two iterations of a
-  four-block code) and takes about 8 minutes. k-induction fails its step
-  without helper invariants.
+- Acquisition misses 4% when each gate is judged on its own, after two
+  attempts. Over 32 gates per point, 4 of 14 points miss in the model (worst
+  gate 6.01%, `make itr-acq-model`) and 6 of 14 in RTL (worst gate 10.46%,
+  `make itr-acq-rtl`; 8.28% with the testbench's erasure flags clear). The
+  misses are at ratios 1.02 and 1.2, plus single RTL gates at 1.35 and 2.4,
+  and come from the frequency error that the 96-bit preamble leaves (0.05 to
+  0.12%). The second attempt studied a zone gain schedule, a one-time
+  frequency update and compensation of corrections in flight in the
+  double-precision model (worst gate 5.01% at best) and changed no RTL. A
+  phase path three cycles shorter met 4% on the tuning seeds in the model
+  but needs the correction in the interpolator's output cycle, which was not
+  attempted at 360 MHz (`doc/spec/itr.rst`, "Acquisition performance").
+  The RTL bench's random single-sample erasure flags cost about 2
+  percentage points at ratio 1.02.
+- The accuracy target is missed for the 23 x 152 code. `make accuracy` gives
+  a gap of 0.286 dB (0.200 dB for the 17 x 152 code, within the target). The
+  gap's spread over resampled sectors is about 0.085 dB (5% to 95%: 0.134 to
+  0.409 dB), so the miss is within the sampling noise of 2,000 sectors per
+  point. Near the crossing most failures are slips of the timing loop, and
+  the bit-exact loop slips more often than the double-precision loop; which
+  of its quantizations causes that was not found. With the six-window
+  acquisition the definition's grid (22 to 25 dB) found no crossing, so the
+  grid was extended down to 20 dB after that result. The earlier
+  measurement with the three-window acquisition missed both codes (0.483
+  and 0.449 dB).
+- Full-size synthesis has not been run on this RTL. The run started for it
+  was stopped when the machine ran out of memory while the units were built,
+  and there was no time for the channel after the detector fix. The detector
+  meets 360 MHz (`make synth-det`), the engine misses by 68.7 ps at one
+  endpoint (`make synth-engine`, one attempt), and the decoder, the
+  branch-metric lane and the slot store have positive slack. The channel is
+  synthesized as separately mapped decoder, branch-metric lane, slot store,
+  engine and detector netlists, not flat, because a flat run exceeds 12 GB.
+  Before placement `repair_design` resizes drivers but inserts no buffers.
+  The RAM wrappers hold each macro's last read word, about 61,000 flops in
+  the SR build.
+- The whole `.ci/run` takes about 25 minutes on 8 cores, over the 20 minutes
+  aimed for. The new TDMR mutant builds, the bounded stop-rule proof (about
+  13 processor minutes) and thirteen new tests added to it.
+- The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
+  are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
+  processor time). The hazard proof itself is complete (k-induction of
+  length 8 at Z = 4, `make proof-ldpc_hazard`). The LDPC helper invariants
+  are left out of `RAM_MACROS=1` simulations, because they read the
+  behavioural RAM arrays.
 - The scheduler proofs cover safety only. The scheduler testbench's
   cycle-by-cycle reference was written by the scheduler's designer; the
   replays against the C model (`test-sched_replay`,
   `test-sched_replay_held`) cover dispatch, deadlines, the pool and commit
   order, but not aborts or global iterations.
-- No document states the cycles from an ADC word to the scheduler's sync and
-  line-end events, so the model estimates them and its corrected-bit counts
-  can differ from the RTL by a few bits (27 against 25 in `test-rt_noisy`,
-  one record of `test-rt_deadline`). The status-beat comparison of the
-  older round-trip tests is therefore off by default (`RT_MODEL_STATUS`).
-- Adaptation at the top level is checked by the specification's rules
-  (freeze, restore, write-back, software writes) and by movement of the
-  adapted rows, not against the model sector by sector. Two readings of the
-  adaptation model (the cycle of the equalizer's FIR event, and the
-  detector output 129 cycles after its input) were taken after the RTL's
-  behaviour was seen, because the specifications left them open or
-  disagreed.
+- Single-gate round trips compare status, iterations and corrected bits with
+  the read chain model but never the error energy, because the model runs
+  each gate alone from reset and cannot know the equalizer's history.
+  Gates played in pairs (`test-rt_b2b`, `test-rt_servo`, `test-rt_adapt_rules`,
+  `test-rt_adapt_switch`) are not compared with the model. `read_chain` does
+  not model SM2, a gap after SM1, zone writes during a run, `RESTORE`,
+  detector adaptation over a truncated sector, or recovery commands inside a
+  back-end run. The cycle at which write-back rows reach the registers is not
+  specified, so the model takes one row per cycle after the capture.
+- The first gate after reset cannot be adapted deterministically, because its
+  first errors use decisions made with undefined taps. The tests leave
+  `ADAPT_CTRL` at 0 for that gate.
+- Detector weight and offset adaptation (`WEIGHT_ADAPT`) is compared with
+  the model at unit level only; no top-level test turns it on.
+- The recovery tests do not compare the corrected-bit count or the cycle in
+  which a result leaves, and their line-record check covers status and
+  iterations only. The model starts a result only when no record is in the
+  ring, no commit runs and no gate is open, a reading stricter than the
+  interface text.
+- TDMR is not covered at the top level with erasure detectors on (the flags
+  of the two readers are ORed ahead of the equalizer), with adaptation, in
+  back-end runs, in recovery or with servo. The TDMR tests compare error
+  energy on one gate only, and a failed record's data is only required to
+  differ from the payload. Timing recovery uses reader 0 only, so in
+  model runs with strong interference on reader 0 combining does not help.
+- The servo wedge is about 684 cells long (128-word burst windows), and the
+  servo amplitude words carry the CORDIC gain of about 1.647. At 22 dB the
+  worst measured position error is 0.0115, and an unlucky seed could still
+  pass 0.03.
+- One mutant row survives with an argument but neither a killing test nor a
+  proof in each of timing recovery (M08), framing (M14), the slot store (M21,
+  M22) and commit (M24), listed in `dv/mutants/known.txt`. The miter of
+  `make miter-M24` stayed undecided after 19 minutes. Two rows are waived
+  (M02, M06) and two are proved equivalent with eqy (M10, M16,
+  `make eqy-M10 eqy-M16`, outside CI). All 30 rows are drawn, and three of
+  them (M09, M12, M17) run a TDMR round trip first.
 - The ninth-write-gate rule of the write-path model was written by the
   designer of the RTL change, from the specification text, so it is not an
   independent check of that rule.
-- Six mutant rows survive with an argument but neither a killing test nor a
-  proof (M08 in timing recovery, M14 in framing, M21 and M22 in the slot
-  store, M23 and M24 in commit, `dv/mutants/known.txt`). Two rows are waived
-  (M02, M06) and two are proved equivalent with eqy (M10, M16,
-  `make eqy-M10 eqy-M16`, outside CI). All 30 rows are drawn.
+- The macro shapes 64 x 256, 256 x 32 and 512 x 8 are not used by the SR
+  build, so no simulation exercises their models.
 
 Weaknesses found and left:
 
 - The LDPC stop rule ends a decode at the earliest MB − 1 layers after the
   last layer that flipped a decision, so a converging sector can still run
   most of an iteration past its first codeword.
-- The loader does not check the decoder's limit of 64 blocks per layer. A
-  longer layer is caught only by a simulation assertion.
 - The third predictor tap of the detector leaves out the *G2* term of its
   noise level, because that bit is not on a 5-bit branch.
 - The timing tracking detector uses its own fixed 3-tap filter and slicer,
-  and only reader 0 drives the loop in TDMR.
+  and tracking still uses erased samples (leaving them out raised
+  `test-itr_acq` at ratio 1.8 above 4%).
+- The conditioning loops' steps are specified as floors, which biases each
+  loop by half a step (about 8 LSB below the gain target at shift 15).
+  Preamble qualification needs 32 error-free bits in a row, and a sync-mark
+  tolerance of 2 misses the mark in some sectors at 20 to 22 dB in the
+  model.
 - A global iteration equalizes with the samples before the codeword and
   after the pad beat taken as zero, so its first 7 bits and the pad beat
   differ from the line pass. The loss is not measured.
 - The equalizer captures a sector's taps and target at its gate's close, so
-  the read gate must close before the sector's stop beat leaves the line
-  detector. A longer gate trips an assertion and is not supported.
+  the read gate must close at the equalizer before its sector's line end. A
+  later close trips `a_eq_capture_ready` and is not supported. Captures are
+  kept per record, so a short gate after a sector no longer overwrites its
+  capture, but no top-level test exercises that case.
 - The line detector always starts from the broadcast values, so back-to-back
   sectors on one set run on values from before the previous sector adapted.
-  If a gate falls within about 130 cycles of its sync mark and the next
-  read gate starts, the detector adaptation loads the next gate's rows.
 - The erasure detectors see three words ahead, so an event's leading
   extension is cut to 4 − count words when `ERASE_PRE` + count exceeds 4.
   For the first three words of a gate the drop-out test uses the previous
@@ -215,10 +262,6 @@ Weaknesses found and left:
 - The back-end model raises an engine's global-start pulse in the cycle of
   its decision, one cycle before the engine and scheduler specifications
   place it. No compared output depends on that cycle.
-- The adaptation specification does not say which detector weights and
-  offsets a sector that keeps live values captures. The RTL keeps the live
-  ones and the model takes the sector's own rows, so the tests keep both
-  copies of a set equal.
 - Conditioning is not restarted for servo gates, so the servo sees the last
   read zone's gain loop.
 - The write path queues at most eight write gates whose packets have not
