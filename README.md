@@ -275,6 +275,12 @@ Weaknesses found and left:
   no sector is on its way to the stream, but a record that becomes ready
   while a result streams (a short gate without a sync mark, or a long hold
   of `TREADY`) waits for the result's status beat.
+- The duplicates tool pairs new verification code with older code of the
+  same shape: the two-reader test environment with `rt_env` (reading a
+  record's beats), the two-reader equalizer fit with `rt_eq_fit.py`, the
+  double-precision min-sum of the accuracy chain with the decoder model's
+  own, and the result-file reading of the recovery, model and read-chain
+  environments. They were not merged into shared code.
 - `RERROR` code `CODE` cannot occur in the channel, because a code load is
   refused while a recovery slot holds a buffer. Only `test-recovery` reaches
   it.
