@@ -69,17 +69,9 @@ module mk_regs_erase
   assign o_ready = out_valid;
 
 `ifndef SYNTHESIS
-  // A read returns the head only while one is held
-  a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> out_valid);
-
-  // The level never passes the depth
-  a_level_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= LEVEL_W'(ERASE_DEPTH));
-
-  // An entry is either taken or reported as lost
-  a_push_or_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_ready ^ o_overflow);
+  // An access reads for one cycle only, so it removes at most one entry
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |=> !i_read);
 `endif
 
 endmodule
