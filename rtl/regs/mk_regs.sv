@@ -622,10 +622,13 @@ module mk_regs
   );
 
 `ifndef SYNTHESIS
-  // Exactly one wait state
+  // Exactly one wait state, and one more for an access phase in the cycle reset rises
   a_one_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && i_penable && !access_r |-> !o_pready ##1 o_pready);
+      run_r && i_psel && i_penable && !access_r |-> !o_pready ##1 o_pready);
+  a_reset_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !run_r && i_psel && i_penable |-> !o_pready ##1 !o_pready ##1 o_pready);
 
   // A late zone read always finds the RAM port free
   a_late_port_free :
