@@ -179,9 +179,11 @@ module mk_gates
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stop != '0) |-> ((stop & ~active_r) == '0));
 
-  // Nothing is accepted in the cycle reset ends
-  a_quiet_after_reset :
-  assert property (@(posedge i_clk) !run_r |-> (accept == '0) && (rise == '0));
+  // A gate high in the first cycle after reset rises in that cycle
+  a_rise_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && !$past(
+      run_r
+  ) |-> rise == level);
 `endif
 
 endmodule
