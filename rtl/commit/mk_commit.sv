@@ -288,6 +288,10 @@ module mk_commit
   a_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> rsp_room);
 
+  // Check that every descrambled beat finds room in the output queue
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready);
+
   // Check that the status beat never meets a data beat
   a_status_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(state_r == ST_STATUS && plain_valid));
