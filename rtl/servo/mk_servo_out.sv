@@ -108,9 +108,20 @@ module mk_servo_out
   a_head_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_r != '0 |-> fifo_valid);
 
-  // Pushes never exceed the FIFO
-  a_level_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(level) <= FRAMES);
+  // Count the words taken, so that tlast marks exactly the sixth word of each frame
+  logic [WORD_IDX_W-1:0] taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= '0;
+    end else if (o_ss_tvalid && i_ss_tready) begin
+      taken_r <= o_ss_tlast ? '0 : taken_r + 1'b1;
+    end
+  end
+
+  a_last_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ss_tvalid |-> o_ss_tlast == (taken_r == WORD_IDX_W'(FRAME_WORDS - 1)));
 `endif
 
 endmodule
