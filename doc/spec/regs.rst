@@ -226,8 +226,10 @@ Assertions
 ----------
 
 Each module ends with concurrent assertions: at most one open accepted gate,
-no two events in one cycle, accepted edges at least 64 cycles apart, exactly
-one wait state, no broadcast restart while one runs, a deferred zone read
+no two events in one cycle, accepted edges at least 64 cycles apart, a gate
+high in the first cycle after reset rising in that cycle, exactly one wait
+state (two for an access phase that begins in the cycle reset rises), one
+erasure entry removed per read at most, no broadcast restart while one runs, a deferred zone read
 never meeting a broadcast read, rows leaving in order, write-back never
 meeting a broadcast copy, list entries only inside a load, a refused load
 leaving the code unchanged, the checksum pipeline drained when the result is
@@ -251,8 +253,8 @@ Verification
        the statistics, write status and erasure FIFOs with overflow, an
        erasure entry that meets the read of a full FIFO,
        the counters, the interrupt, an access held through reset, an access
-       cut by reset, an access in the first cycle after reset, and a
-       broadcast cut by reset
+       cut by reset, an access in the first cycle after reset, an access
+       phase that begins in the cycle reset rises, and a broadcast cut by reset
    * - ``make test-top_gates``
      - Start, stop and ignore events with their cycles, set and tag, the
        close rule at 63 and 64 cycles, overlap, two gates rising together, a

@@ -382,6 +382,37 @@ module top_regs_tb;
     h.read_expect(16'h0000, 32'h4D4B_5244);
     h.note("access in the first cycle after reset completed");
 
+    // Access phase in the cycle reset rises, which gets one extra wait state
+    @(posedge h.clk);
+    h.rst_n <= 1'b0;
+    h.psel <= 1'b1;
+    h.penable <= 1'b0;
+    h.pwrite <= 1'b0;
+    h.paddr <= 16'h0000;
+    h.pstrb <= 4'h0;
+    repeat (3) @(posedge h.clk);
+    h.rst_n <= 1'b1;
+    h.penable <= 1'b1;
+    begin
+      int waits;
+      waits = 0;
+      forever begin
+        @(negedge h.clk);
+        if (h.pready) break;
+        waits++;
+        if (waits > 8) h.fail("access phase begun as reset rose never completed");
+        @(posedge h.clk);
+      end
+      if (waits != 2) begin
+        h.fail($sformatf("access phase begun as reset rose had %0d wait states, expected 2", waits));
+      end
+      if (h.prdata != 32'h4D4B_5244 || h.pslverr) h.fail("access phase begun as reset rose read wrong");
+    end
+    @(posedge h.clk);
+    h.psel <= 1'b0;
+    h.penable <= 1'b0;
+    h.note("access phase begun in the cycle reset rose took two wait states");
+
     check_registers();
     check_gaps();
 
