@@ -448,8 +448,9 @@ address map.
        layer
    * - 8
      - Both lists give the same checksum, the sum modulo 2\ :sup:`32` over the
-       information blocks of (((*r* · 152 + *c*) · 256 + *s*) · 2654435761)
-       modulo 2\ :sup:`32`
+       information blocks of *p* XOR rotl(*p*, 13) XOR rotl(*p*, 27), where
+       *p* = (((*r* · 152 + *c*) · 256 + *s*) · 2654435761) modulo
+       2\ :sup:`32` and rotl rotates a 32-bit word left
    * - 9
      - No layer of the decoder list has more than 64 blocks, parity blocks
        included

@@ -162,7 +162,11 @@ and one flag per parity block seen) and a single checksum. Decoder terms are
 added to the checksum and encoder terms subtracted, so check 8 passes when it
 is zero. Each term goes through a four-stage pipeline: the block index
 *r* · 152 + *c*, two 10-bit by 32-bit partial products with the constant,
-their sum, and the accumulation.
+their sum, and the accumulation, which first mixes the product *p* into
+*p* XOR rotl(*p*, 13) XOR rotl(*p*, 27). A plain sum of the products would
+check only the sum of the block keys, so a list in which two blocks trade
+their shifts would pass. The mix is invertible, so a single changed block
+still fails check 8.
 
 ``COMMIT`` sets ``CHECKING`` for seven cycles. The per-column and per-layer
 comparisons are registered, then reduced to one flag per check, and the

@@ -385,12 +385,17 @@ module mk_code_loader
     prod_r <= part_low_r + (part_high_r << 10);
   end
 
-  // Checksum stage 4, decoder terms add and encoder terms subtract
+  // Checksum stage 4, decoder terms add and encoder terms subtract. Each product is mixed
+  // first, because a plain sum of key times a constant checks only the sum of the keys and
+  // would pass two blocks that trade shifts. The three-way rotation XOR is invertible, so a
+  // single changed block still changes the sum.
   always_ff @(posedge i_clk) begin
+    logic [31:0] term;
+    term = prod_r ^ {prod_r[18:0], prod_r[31:19]} ^ {prod_r[4:0], prod_r[31:5]};
     if (!i_rst_n || load_ok) begin
       checksum_r <= '0;
     end else if (prod_valid_r) begin
-      checksum_r <= prod_negate_r ? checksum_r - prod_r : checksum_r + prod_r;
+      checksum_r <= prod_negate_r ? checksum_r - term : checksum_r + term;
     end
   end
 

@@ -73,7 +73,7 @@ module top_loader_tb;
     return weight;
   endfunction
 
-  localparam int DAMAGES = 18;
+  localparam int DAMAGES = 19;
   localparam int LONG_LAYER = 5;
 
   // Build a 23 x 152 code whose layer LONG_LAYER holds the given number of information blocks
@@ -249,6 +249,20 @@ module top_loader_tb;
         bad.dec[5][15:8] = bad.dec[5][15:8] ^ 8'h01;
         check = 8;
         name = "check 8, decoder shift differs";
+      end
+      17: begin
+        // Two encoder blocks of one column trade shifts, which keeps every count and the
+        // sum of the block keys
+        foreach (bad.enc[i]) begin
+          if (i + 1 < bad.enc.size() && !bad.enc[i][16] && index < 0
+              && bad.enc[i][15:8] != bad.enc[i+1][15:8]) begin
+            index = i;
+          end
+        end
+        if (index < 0) h.fail("no column with two different shifts found");
+        {bad.enc[index][15:8], bad.enc[index+1][15:8]} = {bad.enc[index+1][15:8], bad.enc[index][15:8]};
+        check = 8;
+        name  = "check 8, two encoder blocks of a column trade shifts";
       end
       default: begin
         // Drop the first parity column's block in layer 0, keeping the layer end
