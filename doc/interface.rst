@@ -524,7 +524,7 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
    * - 31:24
      - LDPC iterations, all passes
    * - 47:32
-     - Corrected bits, saturating at 65,535
+     - Corrected bits, saturating at 65,535, zero in a record without data
    * - 63:48
      - Error energy of the equalizer (mean squared slicer error over the
        gate's first 4,096 beats times 4,096, saturating at 65,535), zero in a
@@ -594,7 +594,7 @@ same format as a normal record: 512 data beats and a status beat when the
 result's status is ``OK``, else the status beat alone. The status beat
 carries the held sector's tag, the job's status, ``Recovery result`` set, the
 job's LDPC and global iterations, the corrected bits against the sector's
-first-pass signs, and an energy of zero. The CRC is checked as for a normal
+first-pass signs (zero for a result without data), and an energy of zero. The CRC is checked as for a normal
 record, so a result whose job ended ``OK`` but whose CRC fails comes out with
 its data beats and ``CRC``. The status beat also enters the statistics FIFO.
 

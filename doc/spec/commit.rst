@@ -5,7 +5,7 @@ Commit
 A record with data reads the sector's 129 decoded words from its slot,
 removes the scrambler, checks the CRC, counts the corrected bits and sends
 512 data beats followed by the status beat. A record without data sends the
-status beat alone.
+status beat alone, with a corrected-bit count of zero.
 
 Job
 ---
