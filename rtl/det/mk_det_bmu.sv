@@ -205,17 +205,19 @@ module mk_det_bmu
   assign o_word.metric = metric;
 
 `ifndef SYNTHESIS
-  // An erased bit carries no channel metric, and only lane 0 can hold the first bit of a sector
+  // An erased bit carries no channel metric
   for (genvar l = 0; l < LANES; l++) begin : g_check
     a_erase_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_word.slot.valid && o_word.slot.lane[l].erase |-> (o_word.metric[l] == '0));
-    if (l > 0) begin : g_later
-      a_first_lane :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_word.slot.valid |-> !o_word.slot.lane[l].first);
-    end
   end
+
+  // A slot is marked first exactly when it carries a start beat, LAST cycles after it entered
+  a_first_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_word.slot.valid |-> o_word.slot.lane[0].first == $past(
+      i_valid && i_start, LAST
+  ));
 `endif
 
 endmodule
