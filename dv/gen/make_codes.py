@@ -254,11 +254,16 @@ def shared_columns(code):
     return max(info), max(every)
 
 
+def rotl32(value, amount):
+    return ((value << amount) | (value >> (32 - amount))) & 0xFFFFFFFF
+
+
 def checksum(code):
     total = 0
     for (r, c, s) in code["blocks"]:
         if c < code["k"]:
-            total = (total + ((((r * NB + c) * Z + s) * CHECKSUM_MULT) & 0xFFFFFFFF)) & 0xFFFFFFFF
+            p = (((r * NB + c) * Z + s) * CHECKSUM_MULT) & 0xFFFFFFFF
+            total = (total + (p ^ rotl32(p, 13) ^ rotl32(p, 27))) & 0xFFFFFFFF
     return total
 
 

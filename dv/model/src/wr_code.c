@@ -68,6 +68,12 @@ int mkw_code_read(mkw_code_t *code, const char *dir, const char *name) {
   return 0;
 }
 
+// Mix one product so that the sum depends on more than the sum of the block keys
+static uint32_t checksum_term(uint32_t key) {
+  uint32_t p = key * CHECKSUM_MULT;
+  return p ^ ((p << 13) | (p >> 19)) ^ ((p << 27) | (p >> 5));
+}
+
 uint32_t mkw_checksum_dec(const mkw_code_t *code) {
   uint32_t sum = 0;
   int layer = 0;
@@ -75,7 +81,7 @@ uint32_t mkw_checksum_dec(const mkw_code_t *code) {
     uint32_t column = code->dec[i] & 0xff;
     uint32_t shift = (code->dec[i] >> 8) & 0xff;
     if ((int)column < code->k)
-      sum += (((uint32_t)layer * 152u + column) * 256u + shift) * CHECKSUM_MULT;
+      sum += checksum_term(((uint32_t)layer * 152u + column) * 256u + shift);
     if ((code->dec[i] >> 16) & 1) layer++;
   }
   return sum;
@@ -87,7 +93,7 @@ uint32_t mkw_checksum_enc(const mkw_code_t *code) {
   for (int i = 0; i < code->enc_count; i++) {
     uint32_t layer = code->enc[i] & 0x1f;
     uint32_t shift = (code->enc[i] >> 8) & 0xff;
-    sum += ((layer * 152u + (uint32_t)column) * 256u + shift) * CHECKSUM_MULT;
+    sum += checksum_term((layer * 152u + (uint32_t)column) * 256u + shift);
     if ((code->enc[i] >> 16) & 1) column++;
   }
   return sum;

@@ -138,6 +138,24 @@ int main(int argc, char **argv) {
     write_bits(path, bits, count);
   }
 
+  // Two blocks of one encoder column trading their shifts fail check 8
+  static mkw_code_t swapped;
+  if (mkw_code_read(&swapped, argv[1], "code_23x152")) return 2;
+  int swap_at = -1;
+  for (int i = 0; i + 1 < swapped.enc_count && swap_at < 0; i++) {
+    int both_inside = !((swapped.enc[i] >> 16) & 1) && !((swapped.enc[i + 1] >> 16) & 1);
+    int shifts_differ = ((swapped.enc[i] ^ swapped.enc[i + 1]) >> 8) & 0xff;
+    if (both_inside && shifts_differ) swap_at = i;
+  }
+  expect(swap_at >= 0, "code_23x152 has two blocks of one column with different shifts");
+  if (swap_at >= 0) {
+    uint32_t first = swapped.enc[swap_at];
+    uint32_t second = swapped.enc[swap_at + 1];
+    swapped.enc[swap_at] = (first & ~0xff00u) | (second & 0xff00u);
+    swapped.enc[swap_at + 1] = (second & ~0xff00u) | (first & 0xff00u);
+    expect(mkw_code_check(&swapped) == 8, "two encoder blocks trading their shifts fail check 8");
+  }
+
   // A layer of 64 blocks passes and one of 65 fails check 9
   static mkw_code_t long_code;
   long_layer_code(&long_code, 62);
