@@ -63,6 +63,10 @@ typedef struct {
 ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_t *cfg,
                                  const double *channel, uint8_t *decision);
 
+// Layered iterations on caller-held sums, messages and scratch, which keep their state between calls
+ldpc_result_t ldpc_layers_double(const ldpc_code_t *code, const ldpc_double_cfg_t *cfg, double *app,
+                                 double *message, double *q);
+
 // BPSK over AWGN: codeword bits to channel LLRs, known bits at full confidence
 double ldpc_sigma_for_ebn0(const ldpc_code_t *code, double ebn0_db);
 void ldpc_awgn_llr(const ldpc_code_t *code, chan_rng_t *rng, double sigma, const uint8_t *codeword,

@@ -352,75 +352,10 @@ void ldpc_real_load(ldpc_real_state_t *state, const double *channel) {
 
 ldpc_result_t ldpc_real_run(ldpc_real_state_t *state, int limit, uint8_t *decision) {
   const ldpc_code_t *code = state->code;
-  int z = code->z;
-  double *app = state->app;
-  double *message = state->message;
-  double *q = state->q;
-  ldpc_result_t result = {0, 0};
-  int run = 0;
-
-  for (int iteration = 0; iteration < limit && !result.converged; iteration++) {
-    result.iterations = iteration + 1;
-    for (int r = 0; r < code->mb; r++) {
-      int first = code->layer_start[r];
-      int last = code->layer_start[r + 1];
-
-      // Subtract the old messages
-      for (int b = first; b < last; b++) {
-        const double *column = app + code->column[b] * z;
-        for (int i = 0; i < z; i++) q[b * z + i] = column[(i + code->shift[b]) % z] - message[b * z + i];
-      }
-
-      // Normalized min-sum check update
-      for (int i = 0; i < z; i++) {
-        int sign = 0;
-        int index = -1;
-        double min1 = HUGE_VAL;
-        double min2 = HUGE_VAL;
-        for (int b = first; b < last; b++) {
-          double v = q[b * z + i];
-          double magnitude = fabs(v);
-          sign ^= v < 0.0;
-          if (magnitude < min1) {
-            min2 = min1;
-            min1 = magnitude;
-            index = b;
-          } else if (magnitude < min2) {
-            min2 = magnitude;
-          }
-        }
-        for (int b = first; b < last; b++) {
-          double v = q[b * z + i];
-          double magnitude = state->alpha * (b == index ? min2 : min1);
-          message[b * z + i] = (sign ^ (v < 0.0)) ? -magnitude : magnitude;
-        }
-      }
-
-      // Write back and check the layer on the new decisions
-      int satisfied = 1;
-      int flipped = 0;
-      for (int i = 0; i < z; i++) {
-        int check = 0;
-        for (int b = first; b < last; b++) {
-          double *sum = app + code->column[b] * z + (i + code->shift[b]) % z;
-          double updated = q[b * z + i] + message[b * z + i];
-          if ((updated < 0.0) != (*sum < 0.0)) flipped = 1;
-          check ^= updated < 0.0;
-          *sum = updated;
-        }
-        if (check) satisfied = 0;
-      }
-
-      // Stop once MB layers in a row were satisfied and all but the first flipped nothing
-      run = !satisfied ? 0 : flipped ? 1 : run + 1;
-      if (run >= code->mb) {
-        result.converged = 1;
-        break;
-      }
-    }
-  }
+  ldpc_double_cfg_t cfg = {LDPC_DOUBLE_MINSUM, state->alpha, limit};
+  ldpc_result_t result = ldpc_layers_double(code, &cfg, state->app, state->message, state->q);
   if (decision) {
-    for (int j = 0; j < code->nb * z; j++) decision[j] = app[j] < 0.0;
+    for (int j = 0; j < code->nb * code->z; j++) decision[j] = state->app[j] < 0.0;
   }
   return result;
 }

@@ -19,17 +19,12 @@ static void hard_decisions(const ldpc_code_t *code, const double *app, uint8_t *
   for (int j = 0; j < code->nb * code->z; j++) decision[j] = app[j] < 0.0;
 }
 
-ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_t *cfg,
-                                 const double *channel, uint8_t *decision) {
+ldpc_result_t ldpc_layers_double(const ldpc_code_t *code, const ldpc_double_cfg_t *cfg, double *app,
+                                 double *message, double *q) {
   int z = code->z;
-  int n = code->nb * z;
-  double *app = malloc(sizeof(double) * (size_t)n);
-  double *message = calloc((size_t)code->blocks * (size_t)z, sizeof(double));
-  double *q = malloc(sizeof(double) * (size_t)code->blocks * (size_t)z);
   ldpc_result_t result = {0, 0};
   int run = 0;
 
-  memcpy(app, channel, sizeof(double) * (size_t)n);
   for (int iteration = 0; iteration < cfg->max_iterations && !result.converged; iteration++) {
     result.iterations = iteration + 1;
     for (int r = 0; r < code->mb; r++) {
@@ -107,6 +102,19 @@ ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_
       }
     }
   }
+  return result;
+}
+
+ldpc_result_t ldpc_decode_double(const ldpc_code_t *code, const ldpc_double_cfg_t *cfg,
+                                 const double *channel, uint8_t *decision) {
+  int n = code->nb * code->z;
+  double *app = malloc(sizeof(double) * (size_t)n);
+  double *message = calloc((size_t)code->blocks * (size_t)code->z, sizeof(double));
+  double *q = malloc(sizeof(double) * (size_t)code->blocks * (size_t)code->z);
+  ldpc_result_t result;
+
+  memcpy(app, channel, sizeof(double) * (size_t)n);
+  result = ldpc_layers_double(code, cfg, app, message, q);
   hard_decisions(code, app, decision);
   free(app);
   free(message);

@@ -840,7 +840,8 @@ static int check(void) {
   chan_rng_t rng;
   chan_rng_seed(&rng, 4242);
 
-  // Resumable min-sum against the model's min-sum on the same LLRs, at 3.0 and 4.0 dB
+  // Kept-state min-sum against the one-shot decoder on the same LLRs, at 3.0 and 4.0 dB. Both run
+  // the same layered loop, so this checks the loading and clearing of the kept state.
   {
     int n = code.nb * code.z;
     uint8_t *info = calloc((size_t)k_bits, 1);
