@@ -5,6 +5,8 @@
 
 #include <stdint.h>
 
+#include "mk_model_det.h"
+
 #define FRONT_LANES 8
 #define FRONT_TAPS 16
 #define FRONT_READERS 2
@@ -40,6 +42,9 @@ typedef struct {
 // Unsigned field of a row, at most 32 bits wide
 uint32_t front_row_field(const front_row_t *row, int low, int width);
 int front_row_signed(const front_row_t *row, int low, int width);
+
+// Row from up to 32 hex digits, word 0 in the last eight. Returns -1 on a longer string.
+int front_row_parse(front_row_t *row, const char *hex);
 
 // Conditioning fields (row 1)
 typedef struct {
@@ -307,6 +312,10 @@ typedef struct {
 } front_frame_t;
 
 void front_frame_zone(front_frame_zone_t *zone, const front_row_t *row2, const front_row_t *row3);
+
+// Detector parameters of a set's rows: target, rows 12 to 22 and the head from SM1. Returns -1
+// when SM2 or the gap is on, whose head the parameters do not cover.
+int front_det_zone(det_param_t *param, const front_row_t *rows);
 void front_frame_reset(front_frame_t *frame);
 void front_frame_row(front_frame_t *frame, int index, const front_row_t *row);
 

@@ -75,17 +75,8 @@ static void read_rows(const char *path) {
   while (fgets(line, sizeof line, file)) {
     int set, row;
     char hex[64];
-    char padded[33];
     if (line[0] == '#' || sscanf(line, "%d %d %63s", &set, &row, hex) != 3) continue;
-    if (set != 0 || row < 0 || row >= 32 || strlen(hex) > 32) fail("bad row line");
-    snprintf(padded, sizeof padded, "%32s", hex);
-    for (int i = 0; i < 32; i++) if (padded[i] == ' ') padded[i] = '0';
-    for (int w = 0; w < 4; w++) {
-      char part[9];
-      memcpy(part, padded + 24 - 8 * w, 8);
-      part[8] = 0;
-      rows[row].word[w] = (uint32_t)strtoul(part, NULL, 16);
-    }
+    if (set != 0 || row < 0 || row >= 32 || front_row_parse(&rows[row], hex)) fail("bad row line");
     row_seen[row] = 1;
   }
   fclose(file);
@@ -124,29 +115,7 @@ static void set_zone(void) {
 
 // Detector parameters of the set, SM1 without gap or SM2
 static void det_param_of(det_param_t *param) {
-  uint8_t vector[1280];
-  front_frame_zone_t frame;
-  memset(param, 0, sizeof(*param));
-  param->g1 = front_row_signed(&rows[FRONT_ROW_TARGET], 0, 8);
-  param->g2 = front_row_signed(&rows[FRONT_ROW_TARGET], 8, 8);
-  param->head_known = (int)front_row_field(&rows[22], 0, 1);
-  param->pad_known = (int)front_row_field(&rows[22], 1, 1);
-  front_frame_zone(&frame, &rows[FRONT_ROW_FRAME], &rows[FRONT_ROW_MARKS]);
-  if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
-  for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
-  param->pad = frame.pad_pattern & 0xff;
-  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&rows[12 + b / 128], b % 128, 1);
-  for (int c = 0; c < DET_CONDITIONS; c++) {
-    int field[6] = {0};
-    const int width[6] = {7, 7, 7, 6, 8, 5};
-    int low = 40 * c;
-    for (int f = 0; f < 6; f++) {
-      for (int i = 0; i < width[f]; i++) field[f] |= vector[low + i] << i;
-      if (f < 4 && (field[f] >> (width[f] - 1))) field[f] -= 1 << width[f];
-      low += width[f];
-    }
-    param->cond[c] = (det_cond_t){field[0], field[1], field[2], field[3], field[4], field[5]};
-  }
+  if (front_det_zone(param, rows)) fail("the chain handles SM1 without gap or SM2 only");
 }
 
 // Sector written by the write path model: payload words and the bits at the pins
@@ -271,6 +240,31 @@ typedef struct {
   int iterations;
 } outcome_t;
 
+// Frame one beat: follow sync and truncation, and return the codeword beats kept with their indices
+static int frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int *sync, int *trunc, int *beats,
+                      front_cw_beat_t kept[2], int at[2]) {
+  front_cw_beat_t cw[2];
+  front_event_t events[2];
+  int emitted = 0;
+  int taken = 0;
+  int event_count = front_frame_beat(frame, in, code.mb, cw, &emitted, events);
+  for (int e = 0; e < event_count; e++) {
+    if (events[e].kind == FRONT_EVENT_SYNC) {
+      *sync = 1;
+      *beats = 0;
+    }
+    if (events[e].kind == FRONT_EVENT_TRUNC) *trunc = 1;
+  }
+  for (int k = 0; k < emitted; k++) {
+    if (!*sync || cw[k].closing) continue;
+    if (cw[k].first) *beats = 0;
+    if (*beats >= BEATS_MAX) fail("too many codeword beats");
+    kept[taken] = cw[k];
+    at[taken++] = (*beats)++;
+  }
+  return taken;
+}
+
 // Bit-exact chain: conditioning, timing recovery, equalizer with LMS, framing, line detector
 // with its adaptation, and the engine with one global allowance
 static void fixed_chain(const uint64_t *words, int word_count, long first, long last, const written_t *written,
@@ -352,21 +346,10 @@ static void fixed_chain(const uint64_t *words, int word_count, long first, long 
     }
 
     front_cw_beat_t cw[2];
-    front_event_t events[2];
-    int emitted = 0;
-    int event_count = front_frame_beat(&frame, &eq_out, code.mb, cw, &emitted, events);
-    for (int e = 0; e < event_count; e++) {
-      if (events[e].kind == FRONT_EVENT_SYNC) {
-        sync = 1;
-        beats = 0;
-      }
-      if (events[e].kind == FRONT_EVENT_TRUNC) trunc = 1;
-    }
-    for (int k = 0; k < emitted; k++) {
-      if (!sync || cw[k].closing) continue;
-      if (cw[k].first) beats = 0;
-      if (beats >= BEATS_MAX) fail("too many codeword beats");
-      det_beat_t *beat = &det[beats];
+    int at[2];
+    int taken = frame_beat(&frame, &eq_out, &sync, &trunc, &beats, cw, at);
+    for (int k = 0; k < taken; k++) {
+      det_beat_t *beat = &det[at[k]];
       memset(beat, 0, sizeof(*beat));
       beat->valid = 1;
       beat->start = cw[k].first;
@@ -374,11 +357,10 @@ static void fixed_chain(const uint64_t *words, int word_count, long first, long 
       for (int l = 0; l < FRONT_LANES; l++) {
         beat->y[l] = cw[k].y[l];
         beat->erase[l] = (cw[k].erase >> l) & 1;
-        if (beats < ENG_BEATS_MAX) kept.x[beats][0][l] = (int8_t)cw[k].x[0][l];
+        if (at[k] < ENG_BEATS_MAX) kept.x[at[k]][0][l] = (int8_t)cw[k].x[0][l];
       }
-      if (beats < ENG_BEATS_MAX) kept.erase[beats] = (uint8_t)cw[k].erase;
-      slot[beats] = c;
-      beats++;
+      if (at[k] < ENG_BEATS_MAX) kept.erase[at[k]] = (uint8_t)cw[k].erase;
+      slot[at[k]] = c;
     }
   }
   memset(result, 0, sizeof(*result));
@@ -544,22 +526,10 @@ static void double_chain(const uint64_t *words, int word_count, long first, long
     in.bits_known = 0xff;
     in.mark = marks[b];
     front_cw_beat_t cw[2];
-    front_event_t events[2];
-    int emitted = 0;
-    int event_count = front_frame_beat(&frame, &in, code.mb, cw, &emitted, events);
-    for (int e = 0; e < event_count; e++) {
-      if (events[e].kind == FRONT_EVENT_SYNC) {
-        sync = 1;
-        beats = 0;
-      }
-      if (events[e].kind == FRONT_EVENT_TRUNC) trunc = 1;
-    }
-    for (int k = 0; k < emitted; k++) {
-      if (!sync || cw[k].closing) continue;
-      if (cw[k].first) beats = 0;
-      if (beats >= BEATS_MAX) fail("too many codeword beats");
-      for (int l = 0; l < FRONT_LANES; l++) index[8 * beats + l] = cw[k].y[l];
-      beats++;
+    int at[2];
+    int taken = frame_beat(&frame, &in, &sync, &trunc, &beats, cw, at);
+    for (int k = 0; k < taken; k++) {
+      for (int l = 0; l < FRONT_LANES; l++) index[8 * at[k] + l] = cw[k].y[l];
     }
   }
   if (verbose) {

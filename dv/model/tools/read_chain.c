@@ -165,15 +165,8 @@ static void read_rows(const char *path) {
     int set, row;
     char hex[64];
     if (line[0] == '#' || sscanf(line, "%d %d %63s", &set, &row, hex) != 3) continue;
-    if (set < 0 || set >= SETS || row < 0 || row >= FRONT_ROWS || strlen(hex) > 32) fail("bad row line");
-    char padded[33];
-    snprintf(padded, sizeof padded, "%32s", hex);
-    for (int i = 0; i < 32; i++) if (padded[i] == ' ') padded[i] = '0';
-    for (int w = 0; w < 4; w++) {
-      char part[9];
-      memcpy(part, padded + 24 - 8 * w, 8);
-      part[8] = 0;
-      rows[set][row].word[w] = (uint32_t)strtoul(part, NULL, 16);
+    if (set < 0 || set >= SETS || row < 0 || row >= FRONT_ROWS || front_row_parse(&rows[set][row], hex)) {
+      fail("bad row line");
     }
     row_seen[set][row] = 1;
   }
@@ -276,33 +269,7 @@ static void second_reader_keep(gate_t *gate, const front_cw_beat_t *beat) {
 
 // Detector parameters of a gate's broadcast
 static void det_param_of(const gate_t *gate, det_param_t *param) {
-  const front_row_t *row = gate->bcast;
-  uint8_t vector[1280];
-  memset(param, 0, sizeof(*param));
-  param->g1 = front_row_signed(&row[FRONT_ROW_TARGET], 0, 8);
-  param->g2 = front_row_signed(&row[FRONT_ROW_TARGET], 8, 8);
-  param->head_known = (int)front_row_field(&row[22], 0, 1);
-  param->pad_known = (int)front_row_field(&row[22], 1, 1);
-
-  // Head: the last four bits of SM1, most recent in bit 0 (SM2 and gap off)
-  front_frame_zone_t frame;
-  front_frame_zone(&frame, &row[FRONT_ROW_FRAME], &row[FRONT_ROW_MARKS]);
-  if (frame.sm2_en || frame.gap_len) fail("the chain handles SM1 without gap or SM2 only");
-  for (int i = 0; i < 4; i++) param->head |= (int)((frame.sm1_pattern >> (frame.sm1_len - 1 - i)) & 1) << i;
-  param->pad = frame.pad_pattern & 0xff;
-
-  for (int b = 0; b < 1280; b++) vector[b] = (uint8_t)front_row_field(&row[12 + b / 128], b % 128, 1);
-  for (int c = 0; c < DET_CONDITIONS; c++) {
-    int field[6] = {0};
-    const int width[6] = {7, 7, 7, 6, 8, 5};
-    int low = 40 * c;
-    for (int f = 0; f < 6; f++) {
-      for (int i = 0; i < width[f]; i++) field[f] |= vector[low + i] << i;
-      if (f < 4 && (field[f] >> (width[f] - 1))) field[f] -= 1 << width[f];
-      low += width[f];
-    }
-    param->cond[c] = (det_cond_t){field[0], field[1], field[2], field[3], field[4], field[5]};
-  }
+  if (front_det_zone(param, gate->bcast)) fail("the chain handles SM1 without gap or SM2 only");
 }
 
 // Commit checks: corrected bits against the first-pass signs, then descramble and check the CRC
