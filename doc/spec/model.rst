@@ -1082,7 +1082,8 @@ that the model did not have are ``dv/model/src/cond_double.c`` and
    * - Engine
      - ``eng_run`` with the parameter area taken from both captures
      - ``eng_real_run``: layered min-sum with a normalization of 0.75, the
-       same stop rule and kept check messages, and global iterations that
+       same stop rule and kept check messages (the loop of
+       ``ldpc_decode_double``), and global iterations that
        equalize the kept samples with the captured taps and run the detector
        with the captured target, predictors and biases
 
@@ -1209,7 +1210,10 @@ crossings and the gap of each code. The merge fails when a gap is above
 ``make accuracy-check`` holds the new double-precision stages to the model's
 references. For each code it decodes 20 frames of BPSK at 3.0 and 4.0 dB
 with the resumable min-sum and with ``ldpc_decode_double``, which must give
-the same iterations and decisions. It runs the real-valued detector and
+the same iterations and decisions. Both run the same layered loop
+(``ldpc_layers_double``), so this check holds the kept state of the resumable
+decoder to the one-shot decoder, and ``make model-ldpc-sanity`` holds the loop
+itself to theory. It runs the real-valued detector and
 ``det_fixed_run`` on 40,000 quantized samples of the partial-response
 channel of ``make model-chain-gap`` (white noise of rms 0.4, colour 0.5, as
 much transition noise) with fitted fields. Their bit errors must lie within a
@@ -1217,8 +1221,9 @@ factor of 1.5 of each other, and at least 99 % of the bit-exact LLRs must lie
 within 1 of the real-valued LLR clamped to ±31 (99.5 % do for both codes).
 Finally both chains must deliver 10 sectors at 30 dB. With the offset term
 left out of the real-valued branch metric in a copy, only 57.5 % of the LLRs
-agree, and with the min-sum stop rule one layer short, 2 of the 20 frames
-differ, so both checks fail.
+agree, and with the check messages of the previous frame left in the kept
+state in a copy, 19 of the 20 frames differ for either code, so both checks
+fail.
 
 You can rerun the merge alone on the result files in
 ``build/accuracy/parts``. ``ACC_SECTORS``, ``ACC_SNR_23`` and ``ACC_SNR_17``
