@@ -3,6 +3,8 @@
 module rt_model_env;
   import mk_pkg::*;
 
+  `include "model_result.svh"
+
   localparam logic [APB_ADDR_W-1:0] OVERRUN = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] FORCED = 16'h0034;
   localparam int STATUS_OK = 0;
@@ -97,12 +99,9 @@ module rt_model_env;
     int fd;
     string line;
     sector_t sector;
-    logic [DATA_W-1:0] word;
-    int index;
-    int got;
+    model_gate_t gates[$];
     model_dir = dir;
     sectors = {};
-    payload = {};
 
     fd = $fopen({dir, "/run.gates"}, "r");
     if (fd == 0) h.fail($sformatf("cannot open %s/run.gates", dir));
@@ -117,48 +116,25 @@ module rt_model_env;
     end
     $fclose(fd);
 
-    fd = $fopen({dir, "/run.payload"}, "r");
-    if (fd == 0) h.fail($sformatf("cannot open %s/run.payload", dir));
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if (line.len() < 2 || line[0] == "#") continue;
-      if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed payload word: %s", line));
-      payload.push_back(word);
-    end
-    $fclose(fd);
+    read_hex_words({dir, "/run.payload"}, payload);
     if (payload.size() != DATA_BEATS * sectors.size())
       h.fail($sformatf("%0d payload words for %0d sectors", payload.size(), sectors.size()));
 
     // Model results, one line per gate in order
-    fd = $fopen({dir, "/expect.txt"}, "r");
-    if (fd == 0) h.fail($sformatf("cannot open %s/expect.txt", dir));
-    index = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int gate;
-      logic [15:0] tag;
-      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
-      got = $sscanf(
-          line,
-          "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
-          gate,
-          tag,
-          sectors[index].status,
-          sectors[index].iterations,
-          sectors[index].globals,
-          sectors[index].corrected,
-          sectors[index].energy,
-          sectors[index].energy_known
-      );
-      if (got != 8 || gate != index || tag != sectors[index].tag)
-        h.fail($sformatf("unparsed model line: %s", line));
-      index++;
+    read_model_gates({dir, "/expect.txt"}, gates);
+    if (gates.size() != sectors.size())
+      h.fail($sformatf("model gives %0d gates, the run has %0d", gates.size(), sectors.size()));
+    foreach (gates[i]) begin
+      if (gates[i].tag != sectors[i].tag)
+        h.fail($sformatf("model gate %0d has tag 0x%04x, the run 0x%04x", i, gates[i].tag,
+                         sectors[i].tag));
+      sectors[i].status = gates[i].status;
+      sectors[i].iterations = gates[i].iterations;
+      sectors[i].globals = gates[i].globals;
+      sectors[i].corrected = gates[i].corrected;
+      sectors[i].energy = gates[i].energy;
+      sectors[i].energy_known = gates[i].energy_known != 0;
     end
-    $fclose(fd);
-    if (index != sectors.size())
-      h.fail($sformatf("model gives %0d gates, the run has %0d", index, sectors.size()));
     h.note($sformatf("model: run %s with %0d sectors loaded", dir, sectors.size()));
   endtask
 
@@ -166,9 +142,7 @@ module rt_model_env;
   // +run_lead cycles after reset rises, the lead that the model was run with.
   task automatic play_run();
     int run_lead;
-    int fd;
-    string line;
-    logic [63:0] word;
+    logic [63:0] lines[$];
     logic [7:0] sample;
     logic [0:0][LANES-1:0][ADC_W-1:0] adc;
     logic [0:0][LANES-1:0][ADC_W-1:0] words[$];
@@ -176,21 +150,15 @@ module rt_model_env;
 
     @(negedge h.clk);
     if (h.adc_words.size() != 0) h.fail("ADC queue was not empty before the run");
-    fd = $fopen({model_dir, "/run.samples"}, "r");
-    if (fd == 0) h.fail($sformatf("cannot open %s/run.samples", model_dir));
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if (line.len() < 2 || line[0] == "#") continue;
-      if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed sample line: %s", line));
+    read_hex_words({model_dir, "/run.samples"}, lines);
+    foreach (lines[i]) begin
       for (int l = 0; l < LANES; l++) begin
-        sample = word[8*l+:8];
+        sample = lines[i][8*l+:8];
         if (sample[1:0] != 2'b00) h.fail($sformatf("sample 0x%02x is not an ADC code", sample));
         adc[0][l] = sample[7:2];
       end
       words.push_back(adc);
     end
-    $fclose(fd);
     if (!$value$plusargs("run_lead=%d", run_lead)) h.fail("missing +run_lead=<cycles>");
     if (h.cycle >= reset_cycle + run_lead)
       h.fail($sformatf("model: the run should start %0d cycles after reset, it is %0d already",
@@ -293,16 +261,9 @@ module rt_model_env;
   // Compare a round trip's status beat with the read chain model on the same samples
   task automatic check_rt_status(input string name, input logic [TAG_W-1:0] tag, input int status,
                                  input logic [DATA_W-1:0] word);
-    string bin;
-    string rows_path;
     string result_path;
-    string command;
-    string line;
-    int fd;
-    int code;
-    int gate;
-    logic [15:0] model_tag;
-    sector_t expected;
+    model_gate_t gates[$];
+    model_gate_t expected;
     longint lead;
 
     if (rt.played_tag != tag || rt.played_pair) begin
@@ -315,51 +276,17 @@ module rt_model_env;
       h.note($sformatf("model: status of %s not checked, ADAPT_CTRL is 0x%0x", name, adapt_ctrl));
       return;
     end
-    if (!$value$plusargs("model_bin=%s", bin)) h.fail("missing +model_bin=<model tools folder>");
-
-    // Rows of the played set as written
-    rows_path = {rt.outdir, "/", name, ".rows"};
-    result_path = {rt.outdir, "/", name, ".model"};
-    fd = $fopen(rows_path, "w");
-    if (fd == 0) h.fail($sformatf("cannot write %s", rows_path));
-    for (int row = 0; row < 32; row++) begin
-      if (rt.zone_written[rt.played_set][row])
-        $fdisplay(fd, "%0d %0d %032h", rt.played_set, row, rt.zone_image[rt.played_set][row]);
-    end
-    $fclose(fd);
 
     // Word 0 of the file reached the pins played_first cycles before the gate rose
     lead = read_rise_cycle - longint'(rt.played_first) - reset_cycle;
     if (lead < 0) h.fail($sformatf("model: %s started %0d cycles before reset rose", name, -lead));
-    command = $sformatf(
-        "%s/read_chain --code %s/dv/tests/cases/codes %s --rows %s --samples %s/%s.samples --gate %0d %0d %0d 0x%04x --reset-lead %0d > %s",
-        bin, rt.root, rt.code_name, rows_path, rt.outdir, rt.played_name, rt.played_first, rt.played_last,
-        rt.played_set, tag, lead, result_path);
-    code = $system(command);
-    if (code != 0) h.fail($sformatf("read chain model failed for %s, exit %0d", name, code));
-
-    fd = $fopen(result_path, "r");
-    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
-    code = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
-      code = $sscanf(
-          line,
-          "gate %d tag 0x%h status %d iterations %d globals %d corrected %d energy %d energy_known %d",
-          gate,
-          model_tag,
-          expected.status,
-          expected.iterations,
-          expected.globals,
-          expected.corrected,
-          expected.energy,
-          expected.energy_known
-      );
-    end
-    $fclose(fd);
-    if (code != 8) h.fail($sformatf("no model line for %s in %s", name, result_path));
+    result_path = {rt.outdir, "/", name, ".model"};
+    rt.run_read_chain(rt.played_name, rt.played_first, rt.played_last, rt.played_set, tag,
+                      $sformatf("--reset-lead %0d", lead), result_path);
+    read_model_gates(result_path, gates);
+    if (gates.size() != 1)
+      h.fail($sformatf("model gives %0d gate lines for %s in %s", gates.size(), name, result_path));
+    expected = gates[0];
 
     if (int'(word[19:16]) != expected.status || int'(word[31:24]) != expected.iterations ||
         int'(word[23:21]) != expected.globals || int'(word[47:32]) != expected.corrected ||
