@@ -3,8 +3,6 @@
 module rec_env;
   import mk_pkg::*;
 
-  `include "model_result.svh"
-
   // Recovery region of slot 0 and slot 1
   localparam logic [APB_ADDR_W-1:0] SLOT0 = 16'h1000;
   localparam logic [APB_ADDR_W-1:0] SLOT1 = 16'h1100;
@@ -194,6 +192,7 @@ module rec_env;
     int gate;
     int corrected;
     int cycles;
+    logic [DATA_W-1:0] word;
 
     taps = "";
     for (int k = 2 * TAPS - 1; k >= 0; k--) taps = {taps, $sformatf("%03x", set_taps[slot][k])};
@@ -243,7 +242,16 @@ module rec_env;
       h.fail($sformatf("no model line for job %0d in %s", job_lines.size() - 1, result_path));
     job_data = {};
     if (job_has_data) begin
-      read_hex_words($sformatf("%s/rec_job%0d.data", rt.outdir, index), job_data);
+      fd = $fopen($sformatf("%s/rec_job%0d.data", rt.outdir, index), "r");
+      if (fd == 0) h.fail($sformatf("cannot open the model data of job %0d", index));
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        if (line.len() < 2 || line[0] == "#") continue;
+        if ($sscanf(line, "%h", word) != 1) h.fail($sformatf("unparsed model data: %s", line));
+        job_data.push_back(word);
+      end
+      $fclose(fd);
       if (job_data.size() != DATA_BEATS)
         h.fail($sformatf("model data of job %0d has %0d words", index, job_data.size()));
     end
@@ -294,22 +302,40 @@ module rec_env;
                              output int status[$], output int iterations[$]);
     string options;
     string result_path;
-    model_gate_t gates[$];
+    string line;
+    int fd;
+    int gate;
+    int fields[4];
+    logic [15:0] model_tag;
 
     options = "";
     for (int g = 1; g < first.size(); g++)
       options = {options, $sformatf(" --gate %0d %0d %0d 0x%04x", first[g], last[g], set, tag[g])};
     result_path = {rt.outdir, "/", name, ".model"};
     rt.run_read_chain(name, first[0], last[0], set, tag[0], options, result_path);
-    read_model_gates(result_path, gates);
     status = {};
     iterations = {};
-    foreach (gates[g]) begin
-      if (g >= tag.size() || gates[g].tag != tag[g])
-        h.fail($sformatf("model gate %0d of %s has tag 0x%04x", g, name, gates[g].tag));
-      status.push_back(gates[g].status);
-      iterations.push_back(gates[g].iterations);
+    fd = $fopen(result_path, "r");
+    if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 5 || line.substr(0, 4) != "gate ") continue;
+      if ($sscanf(
+              line,
+              "gate %d tag 0x%h status %d iterations %d globals %d corrected %d",
+              gate,
+              model_tag,
+              fields[0],
+              fields[1],
+              fields[2],
+              fields[3]
+          ) != 6 || gate != status.size() || model_tag != tag[gate])
+        h.fail($sformatf("unparsed model line: %s", line));
+      status.push_back(fields[0]);
+      iterations.push_back(fields[1]);
     end
+    $fclose(fd);
     if (status.size() != first.size())
       h.fail($sformatf("the model gives %0d of %0d gates of %s", status.size(), first.size(), name
              ));
