@@ -1567,12 +1567,15 @@ input in cycle *R*. The tests give the lead that they played: a run of
 single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, recovery commands in a
-``--backend`` run (``--rec-jobs`` gives each job's result alone), SM2 and a
+be checked with it yet: recovery commands in a ``--backend`` run
+(``--rec-jobs`` gives each job's result alone), SM2 and a
 gap after SM1, software writes of a zone set during the run, ``RESTORE``, and detector
 adaptation over a truncated sector (the tool fails on it). Conditioning's
-asperity and drop-out flags are modeled, and so is adaptation (see
-`Adaptation in the read chain`_).
+asperity and drop-out flags are modeled, and so are two readers (see `Two
+readers`_) and adaptation (see `Adaptation in the read chain`_). With
+``--readers 2`` the engines of a ``--backend`` run and every ``--rec-jobs`` job
+take both readers' kept samples and taps, because the slot store keeps the
+samples of every reader.
 
 Engine vectors
 ~~~~~~~~~~~~~~
@@ -2114,15 +2117,36 @@ starved set, the starved sector, the record reader, commands and a copy of
 each slot's settings registers as the test writes them. After each accepted
 re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
 job since the handover, and each result record must then equal the model's
-job in status, LDPC iterations, global iterations and every data beat.
-``make test-rec_redecode`` compares its four results, ``make test-rec_b2b``
-its two results (one model job, because both held copies have the same
-samples and area) and ``make test-rec_reset`` the result after the reset.
-The corrected-bit count is printed and not compared, because it depends on
-the line pass's first-pass signs. Each line record of the starved sector is
-compared with the model's first pass of the same gate in status and LDPC
-iterations, and each normal record of ``rec_b2b`` with the model's status of
-its gate, besides the written payload and the gate order.
+job in status, LDPC iterations, global iterations and every data beat, and
+in corrected bits when the result has data. The model is run with the reset
+lead at which the held copy was played, so its first-pass signs are those of
+the line pass. ``make test-rec_redecode`` compares its four results,
+``make test-rec_b2b`` its two results (one model job for each slot, because
+the two held copies were played at different leads) and ``make
+test-rec_reset`` the result after the reset. Each line record of the starved
+sector is compared with the model's first pass of the same gate in status,
+LDPC iterations and corrected bits, and each normal record of ``rec_b2b``
+with the model's status and corrected bits of its gate, besides the written
+payload and the gate order.
+
+The tests do not check the cycle in which a result leaves. The interface
+description states when a result may start (no gate open, no sector on its
+way to the stream, no record waiting) but not how many cycles after the
+job's completion it starts, so no cycle can be derived from the
+specifications.
+
+``make test-rt_tdmr_rec_redecode`` runs the same starved sector on the TDMR
+build with both readers rendered (``--cross 0.15 -0.15 --iti 0.05``, reader 1
+lagging by 1.25 samples, 27 dB) and the model run with ``--readers 2``. The
+line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
+with the line pass's area, with reader 0's taps zero and reader 1's taps and
+the target from the fit to reader 0 alone (``tdmr_eq_fit.py --alone``), and
+with the same taps on reader 0 and reader 1's taps zero. Every result must
+equal the model and carry the payload, and the model must decode each of
+them, so that each reader's kept samples alone decide a result. The SNR was
+chosen with the model on a sector of the same rate and channel before the
+test first ran: at 23 dB none of the three jobs decoded, and at 27 dB the
+line decode fails and all three jobs decode in two iterations.
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~

@@ -44,6 +44,14 @@ module rec_env;
   int starved_first = 0;
   int starved_last = 0;
 
+  // Readers of the starved sector, set to 2 by the two-reader tests before setup_starved
+  int readers = 1;
+  localparam real TDMR_READER_DELAY = 1.25;
+
+  // Cycles from the reset rise to word 0 of the starved file at the pins, for the model, as
+  // played for the copy held in each slot
+  longint slot_lead[2] = '{0, 0};
+
   // Settings registers as written, per slot
   logic [31:0] set_limits[2];
   logic [31:0] set_target[2];
@@ -54,9 +62,11 @@ module rec_env;
   int job_status = 0;
   int job_iterations = 0;
   int job_globals = 0;
+  int job_corrected = 0;
   int job_has_data = 0;
   logic [DATA_W-1:0] job_data[$];
   int compared = 0;
+  int corrected_compared = 0;
 
   // Clear the register shadows, as a reset does
   task automatic clear_settings();
@@ -99,10 +109,34 @@ module rec_env;
     rt.load("code_23x152");
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
-    rt.render(
-        "starved", $sformatf(
-        "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL));
+    if (readers == 2) begin
+      td.render("starved", $sformatf(
+                "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200",
+                TDMR_READER_DELAY,
+                SEED_CHANNEL
+                ));
+      td.program_delay(SET_STARVED, "starved");
+    end else begin
+      rt.render("starved", $sformatf(
+                "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200",
+                rt.outdir,
+                SEED_CHANNEL
+                ));
+    end
   endtask
+
+  // Model options of the starved file: readers and the reset lead of the slot's copy
+  function automatic string model_options(input int slot);
+    return $sformatf(" --readers %0d --reset-lead %0d", readers, slot_lead[slot]);
+  endfunction
+
+  // Cycles from the reset rise to word 0 of the file played last, whose last gate rose last
+  function automatic longint played_lead(input int last_first);
+    longint lead;
+    lead = h.last_rise_cycle - longint'(last_first) - model.reset_cycle;
+    if (lead < 0) h.fail($sformatf("rec: the file began %0d cycles before reset rose", -lead));
+    return lead;
+  endfunction
 
   // Take the next record off the read stream
   task automatic next_record(input string name, input int limit, output logic [DATA_W-1:0] beats[$],
@@ -143,14 +177,22 @@ module rec_env;
 
   // Play the starved sector, which must fail at the line, and return its status
   task automatic play_starved(input logic [TAG_W-1:0] tag, input string name,
-                              output int line_status);
+                              output int line_status, input int slot = 0);
     logic [DATA_W-1:0] beats[$];
     logic [DATA_W-1:0] status;
     int model_status[$];
     int model_iterations[$];
-    rt.play("starved", SET_STARVED, tag, 0);
-    starved_first = rt.played_first;
-    starved_last  = rt.played_last;
+    int model_corrected[$];
+    if (readers == 2) begin
+      td.play("starved", SET_STARVED, tag);
+      starved_first = td.played_first[0];
+      starved_last  = td.played_last[0];
+    end else begin
+      rt.play("starved", SET_STARVED, tag, 0);
+      starved_first = rt.played_first;
+      starved_last  = rt.played_last;
+    end
+    slot_lead[slot] = played_lead(starved_first);
     next_record(name, 200000, beats, status);
     line_status = int'(status[19:16]);
     if (status[15:0] !== tag || status[20] !== 1'b0)
@@ -158,17 +200,20 @@ module rec_env;
     if (line_status == 0) h.fail("the starved line decode passed, so the test shows nothing");
     if (beats.size() != DATA_BEATS) h.fail("the failed line record lacks its data beats");
 
-    // The line record's status and iterations against the model's first pass
+    // The line record's status, iterations and corrected bits against the model's first pass
     model_gates("starved", SET_STARVED, '{starved_first}, '{starved_last}, '{tag}, model_status,
-                model_iterations);
-    if (line_status != model_status[0] || int'(status[31:24]) != model_iterations[0])
+                model_iterations, model_corrected);
+    if (line_status != model_status[0] || int'(status[31:24]) != model_iterations[0] ||
+        int'(status[47:32]) != model_corrected[0])
       h.fail($sformatf(
-             "%s status %0d iterations %0d, model %0d %0d",
+             "%s status %0d iterations %0d corrected %0d, model %0d %0d %0d",
              name,
              line_status,
              status[31:24],
+             status[47:32],
              model_status[0],
-             model_iterations[0]
+             model_iterations[0],
+             model_corrected[0]
              ));
     h.note($sformatf("%s: line record %s equals the model's first pass", test_name, name));
   endtask
@@ -190,7 +235,6 @@ module rec_env;
     int code;
     int index;
     int gate;
-    int corrected;
     int cycles;
     logic [DATA_W-1:0] word;
 
@@ -214,7 +258,8 @@ module rec_env;
     foreach (job_lines[i]) $fdisplay(fd, "%s", job_lines[i]);
     $fclose(fd);
     rt.run_read_chain("starved", starved_first, starved_last, SET_STARVED, TAG, {
-                      "--rec-jobs ", jobs_path, " ", rt.outdir, "/rec_job"}, result_path);
+                      "--rec-jobs ", jobs_path, " ", rt.outdir, "/rec_job", model_options(slot)},
+                      result_path);
 
     // Take the last job's line and its data
     fd = $fopen(result_path, "r");
@@ -232,7 +277,7 @@ module rec_env;
           job_status,
           job_iterations,
           job_globals,
-          corrected,
+          job_corrected,
           cycles,
           job_has_data
       );
@@ -262,26 +307,30 @@ module rec_env;
            job_status,
            job_iterations,
            job_globals,
-           corrected,
+           job_corrected,
            cycles
            ));
   endtask
 
-  // Compare a result record's status, counts and data with the model's latest job
+  // Compare a result record's status, counts and data with the model's latest job. The
+  // corrected bits of a result without data are not stated, so they are compared only with data.
   task automatic compare_job(input string name, input logic [DATA_W-1:0] beats[$],
                              input logic [DATA_W-1:0] status);
     if (status[20] !== 1'b1) h.fail($sformatf("%s lacks the recovery flag", name));
     if (int'(status[19:16]) != job_status || int'(status[31:24]) != job_iterations ||
-        int'(status[23:21]) != job_globals) begin
+        int'(status[23:21]) != job_globals ||
+        (job_has_data != 0 && int'(status[47:32]) != job_corrected)) begin
       h.fail($sformatf(
-             "%s status %0d iterations %0d globals %0d, model %0d %0d %0d",
+             "%s status %0d iterations %0d globals %0d corrected %0d, model %0d %0d %0d %0d",
              name,
              status[19:16],
              status[31:24],
              status[23:21],
+             status[47:32],
              job_status,
              job_iterations,
-             job_globals
+             job_globals,
+             job_corrected
              ));
     end
     if (beats.size() != job_data.size())
@@ -293,13 +342,17 @@ module rec_env;
                "%s data beat %0d is 0x%016x, model 0x%016x", name, k, beats[k], job_data[k]));
     end
     compared++;
-    h.note($sformatf("%s: %s equals the model", test_name, name));
+    if (job_has_data != 0) corrected_compared++;
+    h.note($sformatf("%s: %s equals the model (corrected %0d%s)", test_name, name, status[47:32],
+                     (job_has_data != 0) ? "" : ", not compared"));
   endtask
 
-  // First-pass status and iterations of gates of one sample file in the read chain model
+  // First-pass status, iterations and corrected bits of the gates of the sample file played
+  // last in the read chain model
   task automatic model_gates(input string name, input int set, input int first[$],
                              input int last[$], input logic [TAG_W-1:0] tag[$],
-                             output int status[$], output int iterations[$]);
+                             output int status[$], output int iterations[$],
+                             output int corrected[$]);
     string options;
     string result_path;
     string line;
@@ -311,10 +364,14 @@ module rec_env;
     options = "";
     for (int g = 1; g < first.size(); g++)
       options = {options, $sformatf(" --gate %0d %0d %0d 0x%04x", first[g], last[g], set, tag[g])};
+    options = {
+      options, $sformatf(" --readers %0d --reset-lead %0d", readers, played_lead(first[$]))
+    };
     result_path = {rt.outdir, "/", name, ".model"};
     rt.run_read_chain(name, first[0], last[0], set, tag[0], options, result_path);
     status = {};
     iterations = {};
+    corrected = {};
     fd = $fopen(result_path, "r");
     if (fd == 0) h.fail($sformatf("cannot open %s", result_path));
     while ($fgets(
@@ -334,6 +391,7 @@ module rec_env;
         h.fail($sformatf("unparsed model line: %s", line));
       status.push_back(fields[0]);
       iterations.push_back(fields[1]);
+      corrected.push_back(fields[3]);
     end
     $fclose(fd);
     if (status.size() != first.size())

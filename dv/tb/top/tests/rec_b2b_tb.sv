@@ -52,8 +52,11 @@ module rec_b2b_tb;
     int results;
     int normals;
     int model_status[$];
+    int model_corrected[$];
     int pair_status[$];
     int pair_iterations[$];
+    int pair_corrected[$];
+    int slot;
     int next_first;
     int next_last;
 
@@ -66,15 +69,12 @@ module rec_b2b_tb;
 
     // Hold two failed copies of the starved sector, one in each slot
     for (int s = 0; s < 2; s++)
-    rec.play_starved(rec.TAG + 16'(s), $sformatf("line%0d", s), line_status);
+    rec.play_starved(rec.TAG + 16'(s), $sformatf("line%0d", s), line_status, s);
     h.wait_cycles(10);
     h.read_expect(rec.SLOT0 + rec.RSTATUS, {rec.TAG, 13'd0, 3'(rec.STATE_HELD)});
     h.read_expect(rec.SLOT1 + rec.RSTATUS, {rec.TAG + 16'd1, 13'd0, 3'(rec.STATE_HELD)});
     rec.write_limits(0, 32'(rec.JOB_ITER_LIMIT));
     rec.write_limits(1, 32'(rec.JOB_ITER_LIMIT));
-
-    // Both copies hold the same samples and area, so one model job stands for both results
-    rec.model_job("job", 0, rec.CMD_REDECODE_LIMITS);
 
     // Command both re-decodes during the first of three back-to-back pairs
     expected_tags = {};
@@ -103,8 +103,11 @@ module rec_b2b_tb;
       second_gate(name, next_first, next_last);
       rec.model_gates(name, SET_NORMAL, '{rt.played_first, next_first},
                       '{rt.played_last, next_last}, '{16'hB200 + 16'(2 * p), 16'hB201 + 16'(2 * p)},
-                      pair_status, pair_iterations);
-      foreach (pair_status[k]) model_status.push_back(pair_status[k]);
+                      pair_status, pair_iterations, pair_corrected);
+      foreach (pair_status[k]) begin
+        model_status.push_back(pair_status[k]);
+        model_corrected.push_back(pair_corrected[k]);
+      end
     end
 
     // Normal records in gate order, each result once and equal to the model
@@ -117,6 +120,11 @@ module rec_b2b_tb;
         else if (status[15:0] === rec.TAG + 16'd1 && !results_seen[1]) results_seen[1] = 1'b1;
         else h.fail($sformatf("unexpected or repeated result 0x%016x", status));
         if (status[19:16] !== 4'd0) h.fail($sformatf("result status beat 0x%016x", status));
+
+        // Both copies hold the same samples, each played with its own reset lead
+        slot = int'(status[15:0] - rec.TAG);
+        rec.job_lines = {};
+        rec.model_job($sformatf("job%0d", slot), slot, rec.CMD_REDECODE_LIMITS);
         rec.compare_job($sformatf("result 0x%04x", status[15:0]), beats, status);
         results++;
       end else begin
@@ -134,6 +142,13 @@ module rec_b2b_tb;
                  normals,
                  status,
                  expected_tags[normals]
+                 ));
+        if (int'(status[47:32]) != model_corrected[normals])
+          h.fail($sformatf(
+                 "normal record %0d has %0d corrected bits, the model %0d",
+                 normals,
+                 status[47:32],
+                 model_corrected[normals]
                  ));
         normals++;
       end

@@ -1,0 +1,76 @@
+# Two-reader back-end runs and recovery, and detector weight adaptation, at the top
+
+# Channel of both readers in the run, as TDMR_CHANNEL, with reader 1 lagging by 0.75 samples
+TDMR_BACK_CHANNEL := --cross,0.15,-0.15,--iti,0.05
+TDMR_BACK_DELAY := 0.75
+TDMR_BACK_SECTORS := 12
+TDMR_BACK_SEED := 6100
+
+# An SNR at which the model funds global iterations for part of the run (doc/spec/model.rst)
+TDMR_BACK_SNR := 22
+
+# Back-to-back sectors at the fastest zone on two engines, compared with read_chain --readers 2
+$(BUILD)/rt_tdmr_back_global/expect.txt: $(MTOP_TOOLS) dv/gen/tdmr_eq_fit.py dv/mk/tdmr_back.mk
+	@mkdir -p $(BUILD)/rt_tdmr_back_global
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(TDMR_BACK_SNR) $(subst $(comma), ,$(TDMR_BACK_CHANNEL)) \
+	  --out $(BUILD)/rt_tdmr_back_global/eq.txt
+	$(PYTHON) dv/gen/rt_run.py --bin $(MTOP_BIN) --sectors $(TDMR_BACK_SECTORS) --snr $(TDMR_BACK_SNR) \
+	  --seed $(TDMR_BACK_SEED) --tag 0x6100 --readers 2 \
+	  --channel=$(TDMR_BACK_CHANNEL),--reader-delay,$(TDMR_BACK_DELAY) \
+	  --out $(BUILD)/rt_tdmr_back_global/run > $(BUILD)/rt_tdmr_back_global/run.log
+	$(PYTHON) dv/gen/rt_rows.py --set 0 $(MTOP_ZONE) --eq $(BUILD)/rt_tdmr_back_global/eq.txt --iter-limit 4 \
+	  --global-limit 2 --reader-delay $(TDMR_BACK_DELAY) --out $(BUILD)/rt_tdmr_back_global/rows.txt
+	$(MTOP_BIN)/read_chain --readers 2 --code dv/tests/cases/codes code_23x152 \
+	  --rows $(BUILD)/rt_tdmr_back_global/rows.txt --samples $(BUILD)/rt_tdmr_back_global/run.samples \
+	  --gates $(BUILD)/rt_tdmr_back_global/run.gates --backend 8 2 2 --reset-lead $(MTOP_RUN_LEAD) > $@.tmp
+	@mv $@.tmp $@
+	@tail -n 2 $@
+
+$(eval $(call toptest,rt_tdmr_back_global,tdmr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(TDMR_BACK_SNR) \
+	+outdir=$(abspath $(BUILD)/rt_tdmr_back_global) +eq=$(abspath $(BUILD)/rt_tdmr_back_global/eq.txt) \
+	+model=$(abspath $(BUILD)/rt_tdmr_back_global) +run_lead=$(MTOP_RUN_LEAD) \
+	+tdmr_channel=$(TDMR_BACK_CHANNEL)))
+build-rt_tdmr_back_global: $(BUILD)/rt_tdmr_back_global/expect.txt
+
+# Recovery on the two-reader build: the starved sector of the recovery tests, read by both readers
+TDMR_REC_SNR := 27
+
+$(eval $(call toptest,rt_tdmr_rec_redecode,tdmr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(TDMR_REC_SNR) \
+	+outdir=$(abspath $(BUILD)/rt_tdmr_rec_redecode) \
+	+eq=$(abspath $(BUILD)/rt_tdmr_rec_redecode/tdmr_eq.txt) \
+	+eq_alone=$(abspath $(BUILD)/rt_tdmr_rec_redecode/tdmr_eq_alone.txt) \
+	+tdmr_channel=$(TDMR_BACK_CHANNEL) +model_bin=$(abspath $(BUILD))/model/bin))
+
+$(BUILD)/rt_tdmr_rec_redecode/tdmr_eq.txt: dv/gen/tdmr_eq_fit.py dv/gen/channel.py dv/mk/tdmr_back.mk
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(TDMR_REC_SNR) $(subst $(comma), ,$(TDMR_BACK_CHANNEL)) --out $@
+
+$(BUILD)/rt_tdmr_rec_redecode/tdmr_eq_alone.txt: dv/gen/tdmr_eq_fit.py dv/gen/channel.py dv/mk/tdmr_back.mk
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(TDMR_REC_SNR) $(subst $(comma), ,$(TDMR_BACK_CHANNEL)) --alone --out $@
+
+build-rt_tdmr_rec_redecode: $(BUILD)/rt_tdmr_rec_redecode/tdmr_eq.txt \
+	$(BUILD)/rt_tdmr_rec_redecode/tdmr_eq_alone.txt $(BUILD)/model/bin/read_chain
+
+# Weight and offset adaptation on the SR build, with both adaptive units on from the second gate
+RTW_SNR := 21
+RTW_STEPS := --lms 9 9 127 127 --det-adapt 10 10 --weight-adapt 12
+RTW_RUN := --sectors 8 --seed 5500 --tag 0x5500 --gap 1500 --set 0
+
+$(BUILD)/rt_weight_adapt/expect.txt: $(MTOP_TOOLS) dv/mk/tdmr_back.mk
+	@mkdir -p $(BUILD)/rt_weight_adapt
+	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(RTW_SNR) --out $(BUILD)/rt_weight_adapt/eq.txt
+	$(PYTHON) dv/gen/rt_run.py --bin $(MTOP_BIN) --snr $(RTW_SNR) $(RTW_RUN) \
+	  --out $(BUILD)/rt_weight_adapt/run > $(BUILD)/rt_weight_adapt/run.log
+	$(PYTHON) dv/gen/rt_rows.py --set 0 $(RTA_BACK) $(RTW_STEPS) --eq $(BUILD)/rt_weight_adapt/eq.txt \
+	  --out $(BUILD)/rt_weight_adapt/rows.txt
+	$(MTOP_BIN)/read_chain --code dv/tests/cases/codes code_23x152 --rows $(BUILD)/rt_weight_adapt/rows.txt \
+	  --samples $(BUILD)/rt_weight_adapt/run.samples --gates $(BUILD)/rt_weight_adapt/run.gates \
+	  --backend 8 2 2 --reset-lead $(MTOP_RUN_LEAD) --adapt 3 1 > $@.tmp
+	@mv $@.tmp $@
+	@grep -v '^wb' $@ | tail -n 2
+
+$(eval $(call toptest,rt_weight_adapt,sr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(RTW_SNR) \
+	+outdir=$(abspath $(BUILD)/rt_weight_adapt) +eq=$(abspath $(BUILD)/rt_weight_adapt/eq.txt) \
+	+model=$(abspath $(BUILD)/rt_weight_adapt) +run_lead=$(MTOP_RUN_LEAD)))
+build-rt_weight_adapt: $(BUILD)/rt_weight_adapt/expect.txt
