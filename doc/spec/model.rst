@@ -1647,6 +1647,37 @@ the global cost are zone settings of the test, chosen from the budget
 figures of the architecture (about one global iteration per sector beyond
 the first pass), not from results.
 
+Two-reader and weight-adapting runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more runs of ``rt_model_env`` are registered in ``dv/mk/tdmr_back.mk``.
+Each record must equal the model in status, LDPC and global iterations,
+corrected bits and, where the model knows it, error energy, and a record
+with status ``OK`` must carry its payload.
+
+``make test-rt_tdmr_back_global`` plays 12 back-to-back sectors of both
+readers (seed 6,100, ``--cross 0.15 -0.15 --iti 0.05``, reader 1 lagging by
+0.75 samples) on the TDMR build, with the zone of the throughput target, an
+iteration limit of 4 and a global limit of 2, against ``read_chain --readers 2
+--backend 8 2 2``. ``dv/gen/rt_run.py --readers 2`` renders the run and
+``dv/gen/rt_rows.py --reader-delay`` sets ``READER_DELAY``. The test fails
+unless some sector takes a global iteration in the model, and the force-end
+count must equal the model's. The SNR of 22 dB was chosen with the model
+before the test first ran. At 21, 22 and 24 dB the sectors of this channel
+either converge within four iterations or fail with more than 1,000
+corrected bits, so no global iteration rescues a sector. At 22 dB the model
+decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
+global iterations each, which end ``ITER``.
+
+``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
+5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and
+``WEIGHT_ADAPT`` set, besides the equalizer and detector steps of the other
+adaptation runs, and with ``ADAPT_CTRL`` at 3 from the second gate. After
+every gate it reads the working copy of rows 4 to 7 and 12 to 21, weights and
+offsets among them, and compares it with the model's write-back rows. The
+test fails unless the model's write-backs move the weight or offset of some
+condition. In the model all 32 conditions move.
+
 Adaptation model
 ----------------
 

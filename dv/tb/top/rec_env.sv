@@ -110,18 +110,16 @@ module rec_env;
     rt.make_payload(SEED_PAYLOAD, data);
     rt.write_sector("starved", SET_STARVED, TAG, data);
     if (readers == 2) begin
-      td.render("starved", $sformatf(
-                "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200",
-                TDMR_READER_DELAY,
-                SEED_CHANNEL
-                ));
+      td.render(
+          "starved", $sformatf(
+          "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200", TDMR_READER_DELAY, SEED_CHANNEL
+          ));
       td.program_delay(SET_STARVED, "starved");
     end else begin
-      rt.render("starved", $sformatf(
-                "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200",
-                rt.outdir,
-                SEED_CHANNEL
-                ));
+      rt.render(
+          "starved", $sformatf(
+          "--bits-file %s/starved.bits --ratio 1.5 --seed %0d --tail 200", rt.outdir, SEED_CHANNEL
+          ));
     end
   endtask
 
@@ -215,7 +213,12 @@ module rec_env;
              model_iterations[0],
              model_corrected[0]
              ));
-    h.note($sformatf("%s: line record %s equals the model's first pass", test_name, name));
+    h.note($sformatf(
+           "%s: line record %s equals the model's first pass (corrected %0d)",
+           test_name,
+           name,
+           status[47:32]
+           ));
   endtask
 
   // Command a slot and check the outcome in RERROR
@@ -343,8 +346,13 @@ module rec_env;
     end
     compared++;
     if (job_has_data != 0) corrected_compared++;
-    h.note($sformatf("%s: %s equals the model (corrected %0d%s)", test_name, name, status[47:32],
-                     (job_has_data != 0) ? "" : ", not compared"));
+    h.note($sformatf(
+           "%s: %s equals the model (corrected %0d%s)",
+           test_name,
+           name,
+           status[47:32],
+           (job_has_data != 0) ? string'("") : string'(", not compared")
+           ));
   endtask
 
   // First-pass status, iterations and corrected bits of the gates of the sample file played

@@ -50,11 +50,17 @@ module rt_tdmr_back_global_tb;
     $fclose(fd);
     if (!$value$plusargs("run_lead=%d", run_lead)) h.fail("missing +run_lead=<cycles>");
     if (h.cycle >= model.reset_cycle + run_lead)
-      h.fail($sformatf("the run should start %0d cycles after reset, it is %0d already", run_lead,
-                       h.cycle - model.reset_cycle));
+      h.fail($sformatf(
+             "the run should start %0d cycles after reset, it is %0d already",
+             run_lead,
+             h.cycle - model.reset_cycle
+             ));
     while (h.cycle < model.reset_cycle + run_lead - 1) @(negedge h.clk);
-    h.note($sformatf("rt_tdmr_back_global: %0d words of both readers queued, word 0 at the pins %0d cycles after reset",
-                     words.size(), run_lead));
+    h.note($sformatf(
+           "rt_tdmr_back_global: %0d words of both readers queued, word 0 at the pins %0d cycles after reset",
+           words.size(),
+           run_lead
+           ));
 
     foreach (words[i]) h.adc_words.push_back(words[i]);
     edges = 0;
@@ -80,7 +86,8 @@ module rt_tdmr_back_global_tb;
            model_needing,
            model.sectors.size()
            ));
-    if (model_needing == 0) h.fail("rt_tdmr_back_global: no sector takes a global iteration in the model");
+    if (model_needing == 0)
+      h.fail("rt_tdmr_back_global: no sector takes a global iteration in the model");
 
     fork
       play_pairs();
@@ -105,7 +112,8 @@ module rt_tdmr_back_global_tb;
            ));
     if (model.status_mismatches != 0 || model.field_mismatches != 0)
       h.fail("rt_tdmr_back_global: records differ from the model");
-    if (model.forced_count != model_forced) h.fail("rt_tdmr_back_global: force-ends differ from the model");
+    if (model.forced_count != model_forced)
+      h.fail("rt_tdmr_back_global: force-ends differ from the model");
     rt.expect_quiet(2000);
     h.note("rt_tdmr_back_global: PASS");
     $finish;

@@ -54,12 +54,13 @@ module rt_tdmr_rec_redecode_tb;
 
   // Take a result, compare it with the model's latest job and require the payload
   task automatic expect_result(input string name);
-    logic [DATA_W-1:0] beats[$];
+    logic [DATA_W-1:0] beats  [$];
     logic [DATA_W-1:0] status;
     rec.next_record(name, 400000, beats, status);
     rec.compare_job(name, beats, status);
     if (status[15:0] !== rec.TAG || status[19:16] !== 4'd0)
-      h.fail($sformatf("%s status beat 0x%016x, expected tag 0x%04x and OK", name, status, rec.TAG));
+      h.fail($sformatf("%s status beat 0x%016x, expected tag 0x%04x and OK", name, status, rec.TAG
+             ));
     if (beats.size() != DATA_BEATS) h.fail($sformatf("%s has %0d data beats", name, beats.size()));
     foreach (beats[k]) begin
       if (beats[k] !== rec.data[k])
@@ -73,7 +74,7 @@ module rt_tdmr_rec_redecode_tb;
   task automatic one_reader(input string name, input int reader);
     for (int r = 0; r < 2; r++) begin
       for (int j = 0; j < TAPS; j++)
-        rec.write_tap(0, TAPS * r + j, (r == reader) ? alone_taps[j] : 12'd0);
+      rec.write_tap(0, TAPS * r + j, (r == reader) ? alone_taps[j] : 12'd0);
     end
     rec.write_target(0, 32'(alone_target));
     h.note($sformatf("rt_tdmr_rec_redecode: re-decode from reader %0d's samples alone", reader));
@@ -82,7 +83,8 @@ module rt_tdmr_rec_redecode_tb;
 
     // A failing model job would not show that the engine reads this reader's samples
     if (rec.job_status != 0)
-      h.fail($sformatf("rt_tdmr_rec_redecode: the model fails %s (status %0d)", name, rec.job_status));
+      h.fail($sformatf("rt_tdmr_rec_redecode: the model fails %s (status %0d)", name, rec.job_status
+             ));
     expect_result(name);
   endtask
 
