@@ -1667,7 +1667,15 @@ before the test first ran. At 21, 22 and 24 dB the sectors of this channel
 either converge within four iterations or fail with more than 1,000
 corrected bits, so no global iteration rescues a sector. At 22 dB the model
 decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
-global iterations each, which end ``ITER``.
+global iterations each, which end ``ITER``. The first-pass signs of each of
+these 6 sectors, compared with the written payload by a script outside the
+repository, are about half wrong from some bit of the codeword on, which is
+a slip of timing recovery, and a global iteration cannot repair that. The
+same 12 seeds on one reader at 20 dB (``rt_eq_fit.py`` rows, same zone)
+decode all 12 sectors, and two readers at 20 dB with offsets of ±0.1 pitch
+and no side reading lose 3 of 12 sectors, two to slips and one with about
+half of its first 6,000 bits wrong. Timing recovery runs on reader 0 alone,
+whose signal the offset weakens.
 
 ``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
 5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and
