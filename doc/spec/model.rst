@@ -1686,6 +1686,26 @@ offsets among them, and compares it with the model's write-back rows. The
 test fails unless the model's write-backs move the weight or offset of some
 condition. In the model all 32 conditions move.
 
+The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` at
+simulator seed 1, on builds that held only the tests of their configuration
+from this page and the recovery pages (``TOP_ONLY``).
+
+.. list-table:: Results of the two-reader and weight-adapting runs
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_tdmr_back_global``
+     - 91,205
+     - Pass. 6 records ``OK`` with their payloads, 6 ``ITER`` after two
+       global iterations each (12 in all, as in the model), no force-end,
+       every status beat equal to the model
+   * - ``make test-rt_weight_adapt``
+     - 70,604
+     - Pass. 8 records ``OK``, equal to the model, and 112 working-copy rows
+       equal to the model's write-backs, weights and offsets included
+
 Adaptation model
 ----------------
 
@@ -2186,6 +2206,30 @@ them, so that each reader's kept samples alone decide a result. The SNR was
 chosen with the model on a sector of the same rate and channel before the
 test first ran: at 23 dB none of the three jobs decoded, and at 27 dB the
 line decode fails and all three jobs decode in two iterations.
+
+.. list-table:: Results of the recovery tests at the top
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rec_redecode``
+     - 77,855
+     - Pass. Line record ``ITER`` with 17 corrected bits, four results equal
+       to the model, three of them ``OK`` with 17 corrected bits
+   * - ``make test-rec_b2b``
+     - 98,107
+     - Pass. Six normal records and both results equal to the model, one job
+       abort
+   * - ``make test-rec_reset``
+     - 83,085
+     - Pass. The result after the reset equal to the model (17 corrected
+       bits)
+   * - ``make test-rt_tdmr_rec_redecode``
+     - 62,251
+     - Pass. Line record ``ITER``, then both readers ``OK`` in 2 iterations
+       and each reader alone ``OK`` in 3, all with 52 corrected bits and
+       equal to the model
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~
