@@ -1686,7 +1686,7 @@ offsets among them, and compares it with the model's write-back rows. The
 test fails unless the model's write-backs move the weight or offset of some
 condition. In the model all 32 conditions move.
 
-The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` at
+The results below were measured with ``make test-NAME VJOBS=2`` at
 simulator seed 1, on builds that held only the tests of their configuration
 from this page and the recovery pages (``TOP_ONLY``).
 
