@@ -1687,8 +1687,9 @@ test fails unless the model's write-backs move the weight or offset of some
 condition. In the model all 32 conditions move.
 
 The results below were measured with ``make test-NAME VJOBS=2`` at
-simulator seed 1, on builds that held only the tests of their configuration
-from this page and the recovery pages (``TOP_ONLY``).
+simulator seed 1. The SR build held only these tests and the recovery tests,
+and the TDMR build only the two TDMR tests of ``dv/mk/tdmr_back.mk``
+(``TOP_ONLY``).
 
 .. list-table:: Results of the two-reader and weight-adapting runs
    :header-rows: 1
@@ -2205,7 +2206,9 @@ equal the model and carry the payload, and the model must decode each of
 them, so that each reader's kept samples alone decide a result. The SNR was
 chosen with the model on a sector of the same rate and channel before the
 test first ran: at 23 dB none of the three jobs decoded, and at 27 dB the
-line decode fails and all three jobs decode in two iterations.
+line decode fails and all three jobs decode in two iterations. The results
+below were measured on the same builds as those of `Two-reader and
+weight-adapting runs`_.
 
 .. list-table:: Results of the recovery tests at the top
    :header-rows: 1
