@@ -1675,7 +1675,8 @@ same 12 seeds on one reader at 20 dB (``rt_eq_fit.py`` rows, same zone)
 decode all 12 sectors, and two readers at 20 dB with offsets of ±0.1 pitch
 and no side reading lose 3 of 12 sectors, two to slips and one with about
 half of its first 6,000 bits wrong. At a ratio of 1.5 with +0.3% and the
-test's channel, 11 of 12 sectors slip at 22 dB (seed 6,200). Timing recovery
+test's channel, 11 of 12 sectors slip at 22 dB and the twelfth finds no sync
+mark (seed 6,200). Timing recovery
 runs on reader 0 alone, which at an offset of +0.15 pitch reads the written
 track at 0.85 and track +1 at 0.2, so the combining that helps the detector
 does not reach the timing loop.
