@@ -1676,10 +1676,9 @@ decode all 12 sectors, and two readers at 20 dB with offsets of ±0.1 pitch
 and no side reading lose 3 of 12 sectors, two to slips and one with about
 half of its first 6,000 bits wrong. At a ratio of 1.5 with +0.3% and the
 test's channel, 11 of 12 sectors slip at 22 dB and the twelfth finds no sync
-mark (seed 6,200). Timing recovery
-runs on reader 0 alone, which at an offset of +0.15 pitch reads the written
-track at 0.85 and track +1 at 0.2, so the combining that helps the detector
-does not reach the timing loop.
+mark (seed 6,200). Timing recovery runs on reader 0 alone, which at an
+offset of +0.15 pitch reads the written track at 0.85 and track +1 at 0.2,
+so the combining that helps the detector does not reach the timing loop.
 
 ``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
 5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and
