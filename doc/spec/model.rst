@@ -1655,15 +1655,19 @@ Each record must equal the model in status, LDPC and global iterations,
 corrected bits and, where the model knows it, error energy, and a record
 with status ``OK`` must carry its payload.
 
-``make test-rt_tdmr_back_global`` plays 12 back-to-back sectors of both
-readers (seed 6,100, ``--cross 0.15 -0.15 --iti 0.05``, reader 1 lagging by
-0.75 samples) on the TDMR build, with the zone of the throughput target, an
+``make test-rt_tdmr_back_global`` plays two runs of 12 back-to-back sectors
+of both readers (seed 6,100, reader 1 lagging by 0.75 samples) on the TDMR
+build, each after a reset, with the zone of the throughput target, an
 iteration limit of 4 and a global limit of 2, against ``read_chain --readers 2
---backend 8 2 2``. ``dv/gen/rt_run.py --readers 2`` renders the run and
+--backend 8 2 2``. ``dv/gen/rt_run.py --readers 2`` renders the runs and
 ``dv/gen/rt_rows.py --reader-delay`` sets ``READER_DELAY``. The test fails
-unless some sector takes a global iteration in the model, and the force-end
-count must equal the model's. The SNR of 22 dB was chosen with the model
-before the test first ran. At 21, 22 and 24 dB the sectors of this channel
+unless some sector of each run takes a global iteration in the model and,
+in the second run, some sector is decoded after one, and the force-end
+count of each run must equal the model's. Both operating points were chosen
+with the model before the runs first ran in RTL.
+
+The first run uses the channel of ``TDMR_CHANNEL`` (``--cross 0.15 -0.15
+--iti 0.05``) at 22 dB. At 21, 22 and 24 dB the sectors of this channel
 either converge within four iterations or fail with more than 1,000
 corrected bits, so no global iteration rescues a sector. At 22 dB the model
 decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
@@ -1679,6 +1683,14 @@ test's channel, 11 of 12 sectors slip at 22 dB and the twelfth finds no sync
 mark (seed 6,200). Timing recovery runs on reader 0 alone, which at an
 offset of +0.15 pitch reads the written track at 0.85 and track +1 at 0.2,
 so the combining that helps the detector does not reach the timing loop.
+
+The second run uses offsets of ±0.05 pitch and no side reading at 18 dB,
+where the model decodes one sector (tag ``0x6103``) after one global
+iteration, in 5 LDPC iterations with 783 corrected bits. It decodes one more
+in 3 iterations, ends one with 576 corrected bits after two global
+iterations, and loses the other 9 to slips. The last four sectors end
+``ITER`` after their first pass with no global iteration, and the credit
+pool falls to −4,867 during the run.
 
 ``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
 5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and

@@ -1,36 +1,43 @@
 # Two-reader back-end runs and recovery, and detector weight adaptation, at the top
 
-# Channel of both readers in the run, as TDMR_CHANNEL, with reader 1 lagging by 0.75 samples
-TDMR_BACK_CHANNEL := --cross,0.15,-0.15,--iti,0.05
-TDMR_BACK_DELAY := 0.75
+# Two runs of back-to-back sectors at the fastest zone on two engines, each compared with
+# read_chain --readers 2: the channel of TDMR_CHANNEL with reader 1 lagging by 0.75 samples, at an
+# SNR where the model funds global iterations for part of the run, and a channel of small offsets
+# at an SNR where the model rescues a sector with a global iteration (doc/spec/model.rst)
 TDMR_BACK_SECTORS := 12
 TDMR_BACK_SEED := 6100
-
-# An SNR at which the model funds global iterations for part of the run (doc/spec/model.rst)
+TDMR_BACK_DELAY := 0.75
+TDMR_BACK_CHANNEL := --cross,0.15,-0.15,--iti,0.05
 TDMR_BACK_SNR := 22
+TDMR_RESCUE_CHANNEL := --cross,0.05,-0.05,--iti,0
+TDMR_RESCUE_SNR := 18
 
-# Back-to-back sectors at the fastest zone on two engines, compared with read_chain --readers 2
-$(BUILD)/rt_tdmr_back_global/expect.txt: $(MTOP_TOOLS) dv/gen/tdmr_eq_fit.py dv/mk/tdmr_back.mk
-	@mkdir -p $(BUILD)/rt_tdmr_back_global
-	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(TDMR_BACK_SNR) $(subst $(comma), ,$(TDMR_BACK_CHANNEL)) \
-	  --out $(BUILD)/rt_tdmr_back_global/eq.txt
-	$(PYTHON) dv/gen/rt_run.py --bin $(MTOP_BIN) --sectors $(TDMR_BACK_SECTORS) --snr $(TDMR_BACK_SNR) \
-	  --seed $(TDMR_BACK_SEED) --tag 0x6100 --readers 2 \
-	  --channel=$(TDMR_BACK_CHANNEL),--reader-delay,$(TDMR_BACK_DELAY) \
-	  --out $(BUILD)/rt_tdmr_back_global/run > $(BUILD)/rt_tdmr_back_global/run.log
-	$(PYTHON) dv/gen/rt_rows.py --set 0 $(MTOP_ZONE) --eq $(BUILD)/rt_tdmr_back_global/eq.txt --iter-limit 4 \
-	  --global-limit 2 --reader-delay $(TDMR_BACK_DELAY) --out $(BUILD)/rt_tdmr_back_global/rows.txt
-	$(MTOP_BIN)/read_chain --readers 2 --code dv/tests/cases/codes code_23x152 \
-	  --rows $(BUILD)/rt_tdmr_back_global/rows.txt --samples $(BUILD)/rt_tdmr_back_global/run.samples \
-	  --gates $(BUILD)/rt_tdmr_back_global/run.gates --backend 8 2 2 --reset-lead $(MTOP_RUN_LEAD) > $@.tmp
-	@mv $@.tmp $@
-	@tail -n 2 $@
+# Folder, SNR, channel
+define tdmr_back_run
+$(1)/expect.txt: $(MTOP_TOOLS) dv/gen/tdmr_eq_fit.py dv/mk/tdmr_back.mk
+	@mkdir -p $(1)
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(2) $(subst $(comma), ,$(3)) --out $(1)/eq.txt
+	$(PYTHON) dv/gen/rt_run.py --bin $(MTOP_BIN) --sectors $(TDMR_BACK_SECTORS) --snr $(2) \
+	  --seed $(TDMR_BACK_SEED) --tag 0x6100 --readers 2 --channel=$(3),--reader-delay,$(TDMR_BACK_DELAY) \
+	  --out $(1)/run > $(1)/run.log
+	$(PYTHON) dv/gen/rt_rows.py --set 0 $(MTOP_ZONE) --eq $(1)/eq.txt --iter-limit 4 --global-limit 2 \
+	  --reader-delay $(TDMR_BACK_DELAY) --out $(1)/rows.txt
+	$(MTOP_BIN)/read_chain --readers 2 --code dv/tests/cases/codes code_23x152 --rows $(1)/rows.txt \
+	  --samples $(1)/run.samples --gates $(1)/run.gates --backend 8 2 2 --reset-lead $(MTOP_RUN_LEAD) \
+	  > $$@.tmp
+	@mv $$@.tmp $$@
+	@tail -n 2 $$@
+endef
+
+TDMR_BACK_DIR := $(BUILD)/rt_tdmr_back_global
+$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR),$(TDMR_BACK_SNR),$(TDMR_BACK_CHANNEL)))
+$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR)/rescue,$(TDMR_RESCUE_SNR),$(TDMR_RESCUE_CHANNEL)))
 
 $(eval $(call toptest,rt_tdmr_back_global,tdmr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(TDMR_BACK_SNR) \
-	+outdir=$(abspath $(BUILD)/rt_tdmr_back_global) +eq=$(abspath $(BUILD)/rt_tdmr_back_global/eq.txt) \
-	+model=$(abspath $(BUILD)/rt_tdmr_back_global) +run_lead=$(MTOP_RUN_LEAD) \
-	+tdmr_channel=$(TDMR_BACK_CHANNEL)))
-build-rt_tdmr_back_global: $(BUILD)/rt_tdmr_back_global/expect.txt
+	+outdir=$(abspath $(TDMR_BACK_DIR)) +eq=$(abspath $(TDMR_BACK_DIR)/eq.txt) \
+	+model=$(abspath $(TDMR_BACK_DIR)) +model_rescue=$(abspath $(TDMR_BACK_DIR)/rescue) \
+	+run_lead=$(MTOP_RUN_LEAD) +tdmr_channel=$(TDMR_BACK_CHANNEL)))
+build-rt_tdmr_back_global: $(TDMR_BACK_DIR)/expect.txt $(TDMR_BACK_DIR)/rescue/expect.txt
 
 # Recovery on the two-reader build: the starved sector of the recovery tests, read by both readers
 TDMR_REC_SNR := 27

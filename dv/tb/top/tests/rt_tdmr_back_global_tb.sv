@@ -13,8 +13,6 @@ module rt_tdmr_back_global_tb;
   typedef logic [1:0][LANES-1:0][ADC_W-1:0] pair_word_t;
 
   string run_dir = "";
-  int model_forced = 0;
-  int model_needing = 0;
 
   // Queue both readers' words of the run and drive a read gate over every sector. Word 0
   // reaches the pins +run_lead cycles after reset rises, the lead the model was run with.
@@ -71,32 +69,51 @@ module rt_tdmr_back_global_tb;
     while (h.adc_words.size() != 0) @(posedge h.clk);
   endtask
 
-  initial begin
-    wait (active);
-    td.start();
-    model.start_run(500000, run_dir);
+  // Play one run folder and compare every record with the model. The rescue run must hold a
+  // sector that the model decodes only after a global iteration.
+  task automatic run_folder(input string name, input string dir, input bit rescue);
+    int needing;
+    int rescued;
+    int model_forced;
+    h.reset(8);
+    model.program_rows({dir, "/rows.txt"});
+    rt.load("code_23x152");
+    model.load_run(dir);
 
     // The run must fund global iterations in the model, or it shows nothing
+    needing = 0;
+    rescued = 0;
+    model_forced = 0;
     foreach (model.sectors[i]) begin
-      if (model.sectors[i].globals > 0) model_needing++;
+      if (model.sectors[i].globals > 0) needing++;
+      if (model.sectors[i].globals > 0 && model.sectors[i].status == model.STATUS_OK) rescued++;
       if (model.sectors[i].status == model.STATUS_FORCED) model_forced++;
     end
     h.note($sformatf(
-           "rt_tdmr_back_global: the model gives global iterations to %0d of %0d sectors",
-           model_needing,
-           model.sectors.size()
+           "rt_tdmr_back_global: %s run, the model gives global iterations to %0d of %0d sectors and decodes %0d of them",
+           name,
+           needing,
+           model.sectors.size(),
+           rescued
            ));
-    if (model_needing == 0)
-      h.fail("rt_tdmr_back_global: no sector takes a global iteration in the model");
+    if (needing == 0)
+      h.fail(
+          $sformatf(
+          "rt_tdmr_back_global: no sector of the %s run takes a global iteration in the model", name
+          ));
+    if (rescue && rescued == 0)
+      h.fail(
+          "rt_tdmr_back_global: no sector of the rescue run is decoded after a global iteration in the model");
 
     fork
       play_pairs();
-      model.check_records("rt_tdmr_back_global", 60000);
+      model.check_records($sformatf("rt_tdmr_back_global %s", name), 60000);
     join
     model.read_forced();
 
     h.note($sformatf(
-           "rt_tdmr_back_global: %0d sectors, model OK %0d, delivered OK %0d, global iterations %0d (model %0d)",
+           "rt_tdmr_back_global: %s run, %0d sectors, model OK %0d, delivered OK %0d, global iterations %0d (model %0d)",
+           name,
            model.sectors.size(),
            model.model_ok,
            model.delivered_ok,
@@ -104,17 +121,31 @@ module rt_tdmr_back_global_tb;
            model.model_globals
            ));
     h.note($sformatf(
-           "rt_tdmr_back_global: force-ends %0d (model %0d), status mismatches %0d, field mismatches %0d",
+           "rt_tdmr_back_global: %s run, force-ends %0d (model %0d), status mismatches %0d, field mismatches %0d",
+           name,
            model.forced_count,
            model_forced,
            model.status_mismatches,
            model.field_mismatches
            ));
     if (model.status_mismatches != 0 || model.field_mismatches != 0)
-      h.fail("rt_tdmr_back_global: records differ from the model");
+      h.fail($sformatf("rt_tdmr_back_global: records of the %s run differ from the model", name));
     if (model.forced_count != model_forced)
-      h.fail("rt_tdmr_back_global: force-ends differ from the model");
+      h.fail($sformatf("rt_tdmr_back_global: force-ends of the %s run differ from the model", name
+             ));
     rt.expect_quiet(2000);
+  endtask
+
+  initial begin
+    string rescue_dir;
+    wait (active);
+    td.start();
+    h.watchdog_limit = 600000;
+    if (!$value$plusargs("model=%s", run_dir)) h.fail("missing +model=<run folder>");
+    if (!$value$plusargs("model_rescue=%s", rescue_dir))
+      h.fail("missing +model_rescue=<run folder>");
+    run_folder("slip", run_dir, 1'b0);
+    run_folder("rescue", rescue_dir, 1'b1);
     h.note("rt_tdmr_back_global: PASS");
     $finish;
   end
