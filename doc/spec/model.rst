@@ -1713,10 +1713,12 @@ and the TDMR build only the two TDMR tests of ``dv/mk/tdmr_back.mk``
      - Cycles simulated
      - Result
    * - ``make test-rt_tdmr_back_global``
-     - 91,205
-     - Pass. 6 records ``OK`` with their payloads, 6 ``ITER`` after two
-       global iterations each (12 in all, as in the model), no force-end,
-       every status beat equal to the model
+     - 179,701
+     - Pass. First run: 6 records ``OK`` with their payloads and 6 ``ITER``
+       after two global iterations each (12 in all, as in the model). Second
+       run: 2 records ``OK``, one of them (``0x6103``) after one global
+       iteration, and 10 ``ITER`` (13 global iterations, as in the model).
+       No force-end, every status beat equal to the model
    * - ``make test-rt_weight_adapt``
      - 70,604
      - Pass. 8 records ``OK``, equal to the model, and 112 working-copy rows
