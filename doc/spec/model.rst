@@ -2142,7 +2142,8 @@ The job's status is ``OK`` when its last decoder run converged and ``ITER``
 otherwise, the iterations are summed over its runs and saturate at 255, and
 the global iterations are the runs less one. ``read_chain`` checks the CRC
 of a converged job, so a failing CRC gives ``CRC`` with data, and it counts
-the corrected bits against the first-pass signs of the line pass.
+the corrected bits against the first-pass signs of the line pass, or gives
+zero for a result without data, as the interface description states.
 
 Where the specifications leave a case open, the model takes the following
 reading.
@@ -2162,8 +2163,6 @@ reading.
      - Its first beat waits until the result's status beat is queued
    * - Settings written while a slot is in ``SETUP``
      - Not modelled. The area takes the settings of the command's cycle
-   * - Corrected bits of a result without data
-     - Not stated. ``read_chain`` prints 0 and the tests do not compare it
    * - A job on a sector of a ``backend_run`` file, which has stored LLRs
        and no kept samples
      - The engine decodes the slot LLRs without global iterations in place
@@ -2194,8 +2193,8 @@ starved set, the starved sector, the record reader, commands and a copy of
 each slot's settings registers as the test writes them. After each accepted
 re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
 job since the handover, and each result record must then equal the model's
-job in status, LDPC iterations, global iterations and every data beat, and
-in corrected bits when the result has data. The model is run with the reset
+job in status, LDPC iterations, global iterations, corrected bits and every
+data beat. The model is run with the reset
 lead at which the held copy was played, so its first-pass signs are those of
 the line pass. ``make test-rec_redecode`` compares its four results,
 ``make test-rec_b2b`` its two results (one model job for each slot, because

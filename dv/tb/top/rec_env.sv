@@ -66,7 +66,6 @@ module rec_env;
   int job_has_data = 0;
   logic [DATA_W-1:0] job_data[$];
   int compared = 0;
-  int corrected_compared = 0;
 
   // Clear the register shadows, as a reset does
   task automatic clear_settings();
@@ -315,14 +314,13 @@ module rec_env;
            ));
   endtask
 
-  // Compare a result record's status, counts and data with the model's latest job. The
-  // corrected bits of a result without data are not stated, so they are compared only with data.
+  // Compare a result record's status, counts and data with the model's latest job
   task automatic compare_job(input string name, input logic [DATA_W-1:0] beats[$],
                              input logic [DATA_W-1:0] status);
     if (status[20] !== 1'b1) h.fail($sformatf("%s lacks the recovery flag", name));
     if (int'(status[19:16]) != job_status || int'(status[31:24]) != job_iterations ||
         int'(status[23:21]) != job_globals ||
-        (job_has_data != 0 && int'(status[47:32]) != job_corrected)) begin
+        int'(status[47:32]) != job_corrected) begin
       h.fail($sformatf(
              "%s status %0d iterations %0d globals %0d corrected %0d, model %0d %0d %0d %0d",
              name,
@@ -345,14 +343,7 @@ module rec_env;
                "%s data beat %0d is 0x%016x, model 0x%016x", name, k, beats[k], job_data[k]));
     end
     compared++;
-    if (job_has_data != 0) corrected_compared++;
-    h.note($sformatf(
-           "%s: %s equals the model (corrected %0d%s)",
-           test_name,
-           name,
-           status[47:32],
-           (job_has_data != 0) ? string'("") : string'(", not compared")
-           ));
+    h.note($sformatf("%s: %s equals the model (corrected %0d)", test_name, name, status[47:32]));
   endtask
 
   // First-pass status, iterations and corrected bits of the gates of the sample file played

@@ -160,9 +160,6 @@ module rec_redecode_tb;
     rt.expect_quiet(20000);
     if (rec.compared != RESULTS)
       h.fail($sformatf("%0d of %0d results compared with the model", rec.compared, RESULTS));
-    if (rec.corrected_compared < RESULTS - 1)
-      h.fail($sformatf(
-             "corrected bits of %0d results compared with the model", rec.corrected_compared));
     h.note("rec_redecode: PASS");
     $finish;
   end
