@@ -2235,7 +2235,8 @@ weight-adapting runs`_.
    * - ``make test-rec_redecode``
      - 77,855
      - Pass. Line record ``ITER`` with 17 corrected bits, four results equal
-       to the model, three of them ``OK`` with 17 corrected bits
+       to the model: three ``OK`` with 17 corrected bits and the zero-tap
+       result ``ITER`` with none
    * - ``make test-rec_b2b``
      - 98,107
      - Pass. Six normal records and both results equal to the model, one job
