@@ -1650,8 +1650,9 @@ the first pass), not from results.
 Two-reader and weight-adapting runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two more runs of ``rt_model_env`` are registered in ``dv/mk/tdmr_back.mk``.
-Each record must equal the model in status, LDPC and global iterations,
+Two more tests of runs are registered in ``dv/mk/tdmr_back.mk`` and checked
+with ``rt_model_env``. Each record must equal the model in status, LDPC and
+global iterations,
 corrected bits and, where the model knows it, error energy, and a record
 with status ``OK`` must carry its payload.
 
@@ -1668,8 +1669,8 @@ with the model before the runs first ran in RTL.
 
 The first run uses the channel of ``TDMR_CHANNEL`` (``--cross 0.15 -0.15
 --iti 0.05``) at 22 dB. At 21, 22 and 24 dB the sectors of this channel
-either converge within four iterations or fail with more than 1,000
-corrected bits, so no global iteration rescues a sector. At 22 dB the model
+either converge within four iterations or fail with more than 900 corrected
+bits, so no global iteration rescues a sector. At 22 dB the model
 decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
 global iterations each, which end ``ITER``. The first-pass signs of each of
 these 6 sectors, compared with the written payload by a script outside the
