@@ -1652,9 +1652,8 @@ Two-reader and weight-adapting runs
 
 Two more tests of runs are registered in ``dv/mk/tdmr_back.mk`` and checked
 with ``rt_model_env``. Each record must equal the model in status, LDPC and
-global iterations,
-corrected bits and, where the model knows it, error energy, and a record
-with status ``OK`` must carry its payload.
+global iterations, corrected bits and, where the model knows it, error
+energy, and a record with status ``OK`` must carry its payload.
 
 ``make test-rt_tdmr_back_global`` plays two runs of 12 back-to-back sectors
 of both readers (seed 6,100, reader 1 lagging by 0.75 samples) on the TDMR
@@ -2195,9 +2194,9 @@ each slot's settings registers as the test writes them. After each accepted
 re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
 job since the handover, and each result record must then equal the model's
 job in status, LDPC iterations, global iterations, corrected bits and every
-data beat. The model is run with the reset
-lead at which the held copy was played, so its first-pass signs are those of
-the line pass. ``make test-rec_redecode`` compares its four results,
+data beat. The model is run with the reset lead at which the held copy was
+played, so its first-pass signs are those of the line pass. ``make
+test-rec_redecode`` compares its four results,
 ``make test-rec_b2b`` its two results (one model job for each slot, because
 the two held copies were played at different leads) and ``make
 test-rec_reset`` the result after the reset. Each line record of the starved
