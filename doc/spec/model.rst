@@ -1572,12 +1572,15 @@ input in cycle *R*. The tests give the lead that they played: a run of
 single-gate round trip passes the cycle of its read gate's rising edge.
 
 ``read_chain`` does not model the following, so a run that needs them cannot
-be checked with it yet: a second reader, recovery commands in a
-``--backend`` run (``--rec-jobs`` gives each job's result alone), SM2 and a
+be checked with it yet: recovery commands in a ``--backend`` run
+(``--rec-jobs`` gives each job's result alone), SM2 and a
 gap after SM1, software writes of a zone set during the run, ``RESTORE``, and detector
 adaptation over a truncated sector (the tool fails on it). Conditioning's
-asperity and drop-out flags are modeled, and so is adaptation (see
-`Adaptation in the read chain`_).
+asperity and drop-out flags are modeled, and so are two readers (see `Two
+readers`_) and adaptation (see `Adaptation in the read chain`_). With
+``--readers 2`` the engines of a ``--backend`` run and every ``--rec-jobs`` job
+take both readers' kept samples and taps, because the slot store keeps the
+samples of every reader.
 
 Engine vectors
 ~~~~~~~~~~~~~~
@@ -1648,6 +1651,83 @@ with 8,440 engine cycles per sector on average. The iteration limit of 4 and
 the global cost are zone settings of the test, chosen from the budget
 figures of the architecture (about one global iteration per sector beyond
 the first pass), not from results.
+
+Two-reader and weight-adapting runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more tests of runs are registered in ``dv/mk/tdmr_back.mk`` and checked
+with ``rt_model_env``. Each record must equal the model in status, LDPC and
+global iterations, corrected bits and, where the model knows it, error
+energy, and a record with status ``OK`` must carry its payload.
+
+``make test-rt_tdmr_back_global`` plays two runs of 12 back-to-back sectors
+of both readers (seed 6,100, reader 1 lagging by 0.75 samples) on the TDMR
+build, each after a reset, with the zone of the throughput target, an
+iteration limit of 4 and a global limit of 2, against ``read_chain --readers 2
+--backend 8 2 2``. ``dv/gen/rt_run.py --readers 2`` renders the runs and
+``dv/gen/rt_rows.py --reader-delay`` sets ``READER_DELAY``. The test fails
+unless some sector of each run takes a global iteration in the model and,
+in the second run, some sector is decoded after one, and the force-end
+count of each run must equal the model's. Both operating points were chosen
+with the model before the runs first ran in RTL.
+
+The first run uses the channel of ``TDMR_CHANNEL`` (``--cross 0.15 -0.15
+--iti 0.05``) at 22 dB. At 21, 22 and 24 dB the sectors of this channel
+either converge within four iterations or fail with more than 900 corrected
+bits, so no global iteration rescues a sector. At 22 dB the model
+decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
+global iterations each, which end ``ITER``. The first-pass signs of each of
+these 6 sectors, compared with the written payload by a script outside the
+repository, are about half wrong from some bit of the codeword on, which is
+a slip of timing recovery, and a global iteration cannot repair that. The
+same 12 seeds on one reader at 20 dB (``rt_eq_fit.py`` rows, same zone)
+decode all 12 sectors, and two readers at 20 dB with offsets of ±0.1 pitch
+and no side reading lose 3 of 12 sectors, two to slips and one with about
+half of its first 6,000 bits wrong. At a ratio of 1.5 with +0.3% and the
+test's channel, 11 of 12 sectors slip at 22 dB and the twelfth finds no sync
+mark (seed 6,200). Timing recovery runs on reader 0 alone, which at an
+offset of +0.15 pitch reads the written track at 0.85 and track +1 at 0.2,
+so the combining that helps the detector does not reach the timing loop.
+
+The second run uses offsets of ±0.05 pitch and no side reading at 18 dB,
+where the model decodes one sector (tag ``0x6103``) after one global
+iteration, in 5 LDPC iterations with 783 corrected bits. It decodes one more
+in 3 iterations, ends one with 576 corrected bits after two global
+iterations, and loses the other 9 to slips. The last four sectors end
+``ITER`` after their first pass with no global iteration, and the credit
+pool falls to −4,867 during the run.
+
+``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
+5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and
+``WEIGHT_ADAPT`` set, besides the equalizer and detector steps of the other
+adaptation runs, and with ``ADAPT_CTRL`` at 3 from the second gate. After
+every gate it reads the working copy of rows 4 to 7 and 12 to 21, weights and
+offsets among them, and compares it with the model's write-back rows. The
+test fails unless the model's write-backs move the weight or offset of some
+condition. In the model all 32 conditions move.
+
+The results below were measured with ``make test-NAME VJOBS=2`` at
+simulator seed 1. The SR build held only these tests and the recovery tests,
+and the TDMR build only the two TDMR tests of ``dv/mk/tdmr_back.mk``
+(``TOP_ONLY``).
+
+.. list-table:: Results of the two-reader and weight-adapting runs
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_tdmr_back_global``
+     - 179,701
+     - Pass. First run: 6 records ``OK`` with their payloads and 6 ``ITER``
+       after two global iterations each (12 in all, as in the model). Second
+       run: 2 records ``OK``, one of them (``0x6103``) after one global
+       iteration, and 10 ``ITER`` (13 global iterations, as in the model).
+       No force-end, every status beat equal to the model
+   * - ``make test-rt_weight_adapt``
+     - 70,604
+     - Pass. 8 records ``OK``, equal to the model, and 112 working-copy rows
+       equal to the model's write-backs, weights and offsets included
 
 Adaptation model
 ----------------
@@ -2067,7 +2147,8 @@ The job's status is ``OK`` when its last decoder run converged and ``ITER``
 otherwise, the iterations are summed over its runs and saturate at 255, and
 the global iterations are the runs less one. ``read_chain`` checks the CRC
 of a converged job, so a failing CRC gives ``CRC`` with data, and it counts
-the corrected bits against the first-pass signs of the line pass.
+the corrected bits against the first-pass signs of the line pass, or gives
+zero for a result without data, as the interface description states.
 
 Where the specifications leave a case open, the model takes the following
 reading.
@@ -2087,8 +2168,6 @@ reading.
      - Its first beat waits until the result's status beat is queued
    * - Settings written while a slot is in ``SETUP``
      - Not modelled. The area takes the settings of the command's cycle
-   * - Corrected bits of a result without data
-     - Not stated. ``read_chain`` prints 0 and the tests do not compare it
    * - A job on a sector of a ``backend_run`` file, which has stored LLRs
        and no kept samples
      - The engine decodes the slot LLRs without global iterations in place
@@ -2119,15 +2198,63 @@ starved set, the starved sector, the record reader, commands and a copy of
 each slot's settings registers as the test writes them. After each accepted
 re-decode it runs ``read_chain --rec-jobs`` on the played gate with every
 job since the handover, and each result record must then equal the model's
-job in status, LDPC iterations, global iterations and every data beat.
-``make test-rec_redecode`` compares its four results, ``make test-rec_b2b``
-its two results (one model job, because both held copies have the same
-samples and area) and ``make test-rec_reset`` the result after the reset.
-The corrected-bit count is printed and not compared, because it depends on
-the line pass's first-pass signs. Each line record of the starved sector is
-compared with the model's first pass of the same gate in status and LDPC
-iterations, and each normal record of ``rec_b2b`` with the model's status of
-its gate, besides the written payload and the gate order.
+job in status, LDPC iterations, global iterations, corrected bits and every
+data beat. The model is run with the reset lead at which the held copy was
+played, so its first-pass signs are those of the line pass. ``make
+test-rec_redecode`` compares its four results,
+``make test-rec_b2b`` its two results (one model job for each slot, because
+the two held copies were played at different leads) and ``make
+test-rec_reset`` the result after the reset. Each line record of the starved
+sector is compared with the model's first pass of the same gate in status,
+LDPC iterations and corrected bits, and each normal record of ``rec_b2b``
+with the model's status and corrected bits of its gate, besides the written
+payload and the gate order.
+
+The tests do not check the cycle in which a result leaves. The interface
+description states when a result may start (no gate open, no sector on its
+way to the stream, no record waiting) but not how many cycles after the
+job's completion it starts, so no cycle can be derived from the
+specifications.
+
+``make test-rt_tdmr_rec_redecode`` runs the same starved sector on the TDMR
+build with both readers rendered (``--cross 0.15 -0.15 --iti 0.05``, reader 1
+lagging by 1.25 samples, 27 dB) and the model run with ``--readers 2``. The
+line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
+with the line pass's area, with reader 0's taps zero and reader 1's taps and
+the target from the fit to reader 0 alone (``tdmr_eq_fit.py --alone``), and
+with the same taps on reader 0 and reader 1's taps zero. Every result must
+equal the model and carry the payload, and the model must decode each of
+them, so that each reader's kept samples alone decide a result. The SNR was
+chosen with the model on a sector of the same rate and channel before the
+test first ran: at 23 dB none of the three jobs decoded, and at 27 dB the
+line decode fails and all three jobs decode in two iterations. The results
+below were measured on the same builds as those of `Two-reader and
+weight-adapting runs`_.
+
+.. list-table:: Results of the recovery tests at the top
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rec_redecode``
+     - 77,855
+     - Pass. Line record ``ITER`` with 17 corrected bits, four results equal
+       to the model: three ``OK`` with 17 corrected bits and the zero-tap
+       result ``ITER`` with none
+   * - ``make test-rec_b2b``
+     - 98,107
+     - Pass. Six normal records and both results equal to the model, one job
+       abort
+   * - ``make test-rec_reset``
+     - 83,085
+     - Pass. The result after the reset equal to the model (17 corrected
+       bits)
+   * - ``make test-rt_tdmr_rec_redecode``
+     - 62,251
+     - Pass. Line record ``ITER``, then both readers ``OK`` in 2 iterations
+       and each reader alone ``OK`` in 3, all with 52 corrected bits and
+       equal to the model
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~
