@@ -45,11 +45,13 @@ def parse():
     p.add_argument("--next-pattern", type=int, default=3)
     p.add_argument("--next-reader-delay", type=float, help="reader 1 lag of a second gate, as the first if omitted")
     p.add_argument("--gap", type=int, default=1, help="cycles from the first stop to the next gate")
-    p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY",
+    p.add_argument("--asperity", action="append", default=[], metavar="GATE:BIT:BITS:HEIGHT:DECAY[:READERS]",
                    help="baseline pulse from bit BIT of gate GATE (from 1, BIT may be negative) for "
-                   "BITS bits, HEIGHT in transition peaks, decaying with a time constant of DECAY bits")
-    p.add_argument("--dropout", action="append", default=[], metavar="GATE:BIT:BITS:DEPTH",
-                   help="signal scaled by 1 - DEPTH from bit BIT of gate GATE for BITS bits")
+                   "BITS bits, HEIGHT in transition peaks, decaying with a time constant of DECAY bits, "
+                   "on the readers listed in READERS (0, 1 or 01, every reader if omitted)")
+    p.add_argument("--dropout", action="append", default=[], metavar="GATE:BIT:BITS:DEPTH[:READERS]",
+                   help="signal scaled by 1 - DEPTH from bit BIT of gate GATE for BITS bits, on the "
+                   "readers listed in READERS")
     p.add_argument("--out", required=True, help="output prefix")
     return p.parse_args()
 
@@ -146,12 +148,17 @@ def zone_row(args, ratio, reader_delay):
             | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
 
 
-def parse_event(text, fields):
-    """Split one event option into gate, bit, bits and the remaining numbers."""
+def parse_event(text, fields, readers):
+    """Split one event option into gate, bit, bits, the remaining numbers and its readers."""
     parts = text.split(":")
-    if len(parts) != fields:
-        raise SystemExit(f"channel: event '{text}' needs {fields} fields")
-    return int(parts[0]), int(parts[1]), int(parts[2]), [float(v) for v in parts[3:]]
+    if len(parts) not in (fields, fields + 1):
+        raise SystemExit(f"channel: event '{text}' needs {fields} fields and may name its readers")
+    hit = tuple(range(readers))
+    if len(parts) == fields + 1:
+        hit = tuple(sorted({int(r) for r in parts.pop()}))
+        if not hit or hit[-1] >= readers:
+            raise SystemExit(f"channel: event '{text}' names a reader the file does not have")
+    return int(parts[0]), int(parts[1]), int(parts[2]), [float(v) for v in parts[3:]], hit
 
 
 def place_events(args, plans):
@@ -159,7 +166,7 @@ def place_events(args, plans):
     events = []
     for kind, texts, fields in (("asperity", args.asperity, 5), ("dropout", args.dropout, 4)):
         for text in texts:
-            gate, bit, bits, values = parse_event(text, fields)
+            gate, bit, bits, values, hit = parse_event(text, fields, args.readers)
             if not 1 <= gate <= len(plans) or bits <= 0:
                 raise SystemExit(f"channel: event '{text}' names no gate")
             period, phase, first = plans[gate - 1][1], plans[gate - 1][2], plans[gate - 1][5]
@@ -167,7 +174,7 @@ def place_events(args, plans):
             end = first * LANES + int(math.ceil((phase + bit + bits) * period))
             if begin < 0:
                 raise SystemExit(f"channel: event '{text}' starts before the file")
-            events.append((kind, gate, bit, bits, begin, end, values, period))
+            events.append((kind, gate, bit, bits, begin, end, values, period, hit))
     return events
 
 
@@ -229,8 +236,8 @@ def main():
             wave += plus * adjacent[1][r]
 
         # Fade the signal over each drop-out
-        for kind, gate, bit, bits, begin, end, values, period in events:
-            if kind == "dropout":
+        for kind, gate, bit, bits, begin, end, values, period, hit in events:
+            if kind == "dropout" and r in hit:
                 wave[begin:min(end, len(wave))] *= 1.0 - values[0]
         if r == 0:
             y = wave + args.asym * wave * wave + sigma * rng.standard_normal(len(wave))
@@ -238,8 +245,8 @@ def main():
             y = wave + args.asym * wave * wave + sigma1 * reader_rng.standard_normal(len(wave))
 
         # Add each asperity as a decaying baseline pulse
-        for kind, gate, bit, bits, begin, end, values, period in events:
-            if kind == "asperity":
+        for kind, gate, bit, bits, begin, end, values, period, hit in events:
+            if kind == "asperity" and r in hit:
                 stop = min(end, len(y))
                 elapsed = np.arange(stop - begin, dtype=np.float64) / (values[1] * period)
                 y[begin:stop] += values[0] * np.exp(-elapsed)
@@ -278,9 +285,14 @@ def main():
     if events:
         with open(args.out + ".events", "w", encoding="ascii") as handle:
             handle.write(header)
-            handle.write("# kind gate bit bits first_sample end_sample (end excluded)\n")
-            for kind, gate, bit, bits, begin, end, values, period in events:
-                handle.write(f"{kind} {gate} {bit} {bits} {begin} {end}\n")
+            # Name the readers of each event in a last column of a two-reader file only
+            if args.readers == 1:
+                handle.write("# kind gate bit bits first_sample end_sample (end excluded)\n")
+            else:
+                handle.write("# kind gate bit bits first_sample end_sample (end excluded) readers\n")
+            for kind, gate, bit, bits, begin, end, values, period, hit in events:
+                readers_column = "" if args.readers == 1 else " " + "".join(str(r) for r in hit)
+                handle.write(f"{kind} {gate} {bit} {bits} {begin} {end}{readers_column}\n")
 
     # Write one zone row per gate
     with open(args.out + ".zone", "w", encoding="ascii") as handle:

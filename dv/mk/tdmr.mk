@@ -7,8 +7,9 @@ TDMR_TESTS := rt_tdmr_write_read rt_tdmr_switch rt_tdmr_reset rt_tdmr_gain
 TDMR_SNR ?= 30
 TDMR_CHANNEL ?= --cross,0.15,-0.15,--iti,0.05
 
-# The gain case: an operating point at which the model decodes the sector with both readers and
-# fails it with reader 0 alone (reader 1's taps zero, reader 0 fitted alone)
+# The first gain case, chosen with the model's earlier three-window acquisition. With the six-window
+# estimator the model fails this sector with both readers too (ITER), so rt_tdmr_gain now compares
+# both records with the model and requires no gain; rt_tdmr_combine holds the combining case.
 TDMR_SNR_rt_tdmr_gain ?= 19.5
 TDMR_CHANNEL_rt_tdmr_gain ?= --cross,0.1,-0.1,--iti,0
 TDMR_SEED_rt_tdmr_gain ?= 1
@@ -39,6 +40,70 @@ endef
 
 $(foreach t,$(TDMR_TESTS),$(eval $(call tdmr_test,$(t))))
 
-# The gain case was chosen with the model's three-window acquisition; with the six-window
-# estimator the both-readers record no longer carries the payload; README lists it
-KNOWN_FAIL += rt_tdmr_gain
+# Combining case search, on the model alone and written down before any RTL run of its result.
+# The sector is rt_tdmr_gain's (23 x 152 code, ratio 1.02, payload seed 0x7D4000096A170001,
+# scrambler 0x4A1E, reader delay 1.25 samples, offsets of +0.1 and -0.1 pitch, no side reading).
+# Every SNR and channel seed of the grid is read on the joint-fit set with two readers and on the
+# reader 0 set with two readers and with one. A point qualifies when the joint set gives OK in at
+# most 5 LDPC iterations and the reader 0 set gives ITER in both runs, so the loss is the
+# decoder's and not the sync mark's. The lowest qualifying SNR is taken, then the lowest seed.
+TDMR_SEARCH_SNRS := 19.5 20.0 20.5
+TDMR_SEARCH_SEEDS := 1 2 3 4 5 6 7 8
+TDMR_SEARCH_CHANNEL := --cross 0.1 -0.1 --iti 0
+TDMR_SEARCH_RATIO := 1.0200
+TDMR_SEARCH_RATIO_Q := 0x4147AE
+TDMR_SEARCH_LEAD := 30000
+TDMR_SEARCH := $(BUILD)/tdmr_search
+TDMR_SEARCH_BIN := $(BUILD)/model/bin
+
+# Joint and reader 0 fits of one SNR
+$(TDMR_SEARCH)/fit_%/rows.txt: dv/gen/tdmr_eq_fit.py dv/gen/rt_rows.py dv/gen/channel.py dv/mk/tdmr.mk
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $* $(TDMR_SEARCH_CHANNEL) --out $(dir $@)eq.txt > $(dir $@)fit.log
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $* $(TDMR_SEARCH_CHANNEL) --alone --out $(dir $@)eq_alone.txt >> $(dir $@)fit.log
+	$(PYTHON) dv/gen/rt_rows.py --set 2 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --eq $(dir $@)eq.txt --out $(dir $@)rows2.txt
+	$(PYTHON) dv/gen/rt_rows.py --set 9 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --eq $(dir $@)eq_alone.txt --out $(dir $@)rows9.txt
+	cat $(dir $@)rows2.txt $(dir $@)rows9.txt > $@
+
+# The written sector, from the write path model
+$(TDMR_SEARCH)/gain.bits: $(TDMR_SEARCH_BIN)/wpath_vectors dv/mk/tdmr.mk
+	@mkdir -p $(dir $@)
+	$(TDMR_SEARCH_BIN)/wpath_vectors dv/tests/cases/codes code_23x152 $(TDMR_SEARCH_RATIO_Q) 200 24 \
+	  0x6D9C37 0 0 0 32 0xC3A5 0 0x4A1E 0x7D4000096A170001 $(TDMR_SEARCH)/gain > /dev/null
+	grep -v '^//' $(TDMR_SEARCH)/gain_pins.txt | awk '{print $$2, $$3}' > $@
+
+# One grid point: SNR_SEED. Row 0 of both sets takes the generator's READER_DELAY row.
+define tdmr_search_point
+$(TDMR_SEARCH)/$(1)_$(2)/result.txt: $(TDMR_SEARCH)/fit_$(1)/rows.txt $(TDMR_SEARCH)/gain.bits $(TDMR_SEARCH_BIN)/read_chain
+	@mkdir -p $$(dir $$@)
+	$(PYTHON) dv/gen/channel.py --bits-file $(TDMR_SEARCH)/gain.bits --readers 2 $(TDMR_SEARCH_CHANNEL) \
+	  --ratio $(TDMR_SEARCH_RATIO) --reader-delay 1.25 --seed $(2) --tail 200 --snr $(1) \
+	  --out $$(dir $$@)gain > $$(dir $$@)gen.log
+	awk -v zone=$$$$(grep -v '^#' $$(dir $$@)gain.zone | head -n 1) '$$$$2 == 0 {$$$$3 = zone} {print}' \
+	  $(TDMR_SEARCH)/fit_$(1)/rows.txt > $$(dir $$@)rows.txt
+	@set -e; set -- $$$$(sed -n 's/^# cycles [0-9]* readers 2 gate \([0-9]*\) stop \([0-9]*\)$$$$/\1 \2/p' $$(dir $$@)gain.samples); \
+	for run in "2 2 both" "2 9 alone2" "1 9 alone1"; do \
+	  set -- $$$$1 $$$$2 $$$$run; \
+	  $(TDMR_SEARCH_BIN)/read_chain --readers $$$$3 --code dv/tests/cases/codes code_23x152 --rows $$(dir $$@)rows.txt \
+	    --samples $$(dir $$@)gain.samples --gate $$$$1 $$$$(($$$$2 + 23)) $$$$4 0x6A11 --reset-lead $(TDMR_SEARCH_LEAD) \
+	    > $$(dir $$@)$$$$5.model; \
+	  set -- $$$$1 $$$$2; \
+	done
+	@printf 'snr %s seed %s' $(1) $(2) > $$@.tmp
+	@for run in both alone2 alone1; do \
+	  awk -v run=$$$$run '/^gate 0 /{printf " %s %s %s", run, $$$$6, $$$$8}' $$(dir $$@)$$$$run.model >> $$@.tmp; \
+	done
+	@echo >> $$@.tmp
+	@mv $$@.tmp $$@
+endef
+
+$(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH_SEEDS),\
+	$(eval $(call tdmr_search_point,$(snr),$(seed)))))
+
+# Every point's statuses and iterations, then the choice by the rule above
+.PHONY: tdmr-gain-search
+tdmr-gain-search: $(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH_SEEDS),$(TDMR_SEARCH)/$(snr)_$(seed)/result.txt))
+	@cat $^ > $(TDMR_SEARCH)/results.txt
+	@cat $(TDMR_SEARCH)/results.txt
+	@awk '$$6 == 0 && $$7 <= 5 && $$9 == 1 && $$12 == 1 {print "tdmr-gain-search: chosen snr " $$2 " seed " $$4; found = 1; exit} \
+	  END {if (!found) {print "tdmr-gain-search: FAIL no point of the grid qualifies"; exit 1}}' $(TDMR_SEARCH)/results.txt
