@@ -1809,7 +1809,11 @@ random data with its own jitter and a random bit phase. Within the samples
 of each gate it is written at that gate's bit period, because the tracks of
 one zone share its rate, so a zone switch changes the adjacent tracks too.
 Asymmetry, drop-outs and asperities then act on each reader as in the
-one-reader generator, and each reader gets its own electronics noise.
+one-reader generator, and each reader gets its own electronics noise. A
+drop-out or an asperity acts on every reader unless its option names the
+readers in a last field (``--dropout 1:12176:150:0.9:1`` fades reader 1 only,
+``0``, ``1`` and ``01`` are accepted). The ``.events`` file of a two-reader
+run names each event's readers in a last column.
 
 Reader 0 draws its jitter and noise from the generator's seeded stream in the
 same order as a one-reader run, and the adjacent tracks and reader 1's noise
@@ -1866,11 +1870,11 @@ Read chain with two readers
 ``read_chain --readers 2`` reads both words of each line. Reader 1 passes
 through a conditioning unit of its own on the same rows, timing recovery
 takes both readers, the equalizer sums both readers' taps, and the engines
-get both readers' kept samples and taps. No specification states how the two
-readers' erasure flags combine ahead of the equalizer, so the model takes the
-OR of both. Every TDMR test runs with the erasure detectors off, so the
-reading does not reach a result. With ``--readers 1`` the tool reads only the
-first word of each line.
+get both readers' kept samples and taps. The erasure flag of a baud sample at
+the equalizer is the OR of both readers' flags, as the slot store
+specification gives it, so a codeword bit counts once in ``ERASE_STAT`` when
+either reader flagged it. With ``--readers 1`` the tool reads only the first
+word of each line.
 
 Reader 0 alone
 ~~~~~~~~~~~~~~

@@ -1,6 +1,7 @@
 # Top-level round trips of the two-reader build through the channel generator
 
-TDMR_TESTS := rt_tdmr_write_read rt_tdmr_switch rt_tdmr_reset rt_tdmr_gain
+TDMR_TESTS := rt_tdmr_write_read rt_tdmr_switch rt_tdmr_reset rt_tdmr_gain rt_tdmr_combine \
+	rt_tdmr_erase rt_tdmr_adapt rt_tdmr_servo
 
 # Channel of both readers: cross-track offsets in track pitches and side reading of the
 # adjacent tracks, as dv/gen/channel.py takes them, with commas for spaces
@@ -14,6 +15,18 @@ TDMR_SNR_rt_tdmr_gain ?= 19.5
 TDMR_CHANNEL_rt_tdmr_gain ?= --cross,0.1,-0.1,--iti,0
 TDMR_SEED_rt_tdmr_gain ?= 1
 TDMR_RATIO_rt_tdmr_gain ?= 1.02
+
+# The combining case: the point that tdmr-gain-search below chose, on rt_tdmr_gain's sector
+TDMR_SNR_rt_tdmr_combine ?= 19.5
+TDMR_CHANNEL_rt_tdmr_combine ?= --cross,0.1,-0.1,--iti,0
+TDMR_SEED_rt_tdmr_combine ?= 2
+TDMR_RATIO_rt_tdmr_combine ?= 1.02
+
+# Adaptation run: six sectors at 1.02 from reader 0's taps scaled by 0.7 and a moved target, with
+# the step sizes of the one-reader adaptation runs
+TDMR_SNR_rt_tdmr_adapt ?= 22
+TDMR_ADAPT_ROWS := --set 0 --ratio 1.02 --seed 0x1D2C --lms 9 9 127 127 --det-adapt 10 10 \
+	--tap-scale 0.7 --target-offset -16 16
 
 tdmr_snr = $(or $(TDMR_SNR_$(1)),$(TDMR_SNR))
 tdmr_channel = $(or $(TDMR_CHANNEL_$(1)),$(TDMR_CHANNEL))
@@ -29,16 +42,23 @@ $(BUILD)/%/tdmr_eq_alone.txt: dv/gen/tdmr_eq_fit.py dv/gen/channel.py dv/mk/tdmr
 	@mkdir -p $(dir $@)
 	$(call tdmr_fit,$*) --alone --out $@
 
+# Rows of the adaptation run from the joint fit
+$(BUILD)/rt_tdmr_adapt/tdmr_rows.txt: $(BUILD)/rt_tdmr_adapt/tdmr_eq.txt dv/gen/rt_rows.py
+	$(PYTHON) dv/gen/rt_rows.py $(TDMR_ADAPT_ROWS) --eq $< --out $@
+
 define tdmr_test
 $(eval $(call toptest,$(1),tdmr,\
 	+root=$(CURDIR) +python=$(PYTHON) +snr=$(call tdmr_snr,$(1)) +outdir=$(abspath $(BUILD)/$(1)) \
 	+eq=$(abspath $(BUILD)/$(1)/tdmr_eq.txt) +eq_alone=$(abspath $(BUILD)/$(1)/tdmr_eq_alone.txt) \
+	+rows=$(abspath $(BUILD)/$(1)/tdmr_rows.txt) \
 	+tdmr_channel=$(call tdmr_channel,$(1)) +tdmr_seed=$(or $(TDMR_SEED_$(1)),1) +tdmr_ratio=$(or $(TDMR_RATIO_$(1)),1.5) \
 	+model_bin=$(abspath $(BUILD))/model/bin))
 build-$(1): $(BUILD)/$(1)/tdmr_eq.txt $(BUILD)/$(1)/tdmr_eq_alone.txt $(BUILD)/model/bin/read_chain
 endef
 
 $(foreach t,$(TDMR_TESTS),$(eval $(call tdmr_test,$(t))))
+build-rt_tdmr_adapt: $(BUILD)/rt_tdmr_adapt/tdmr_rows.txt
+build-rt_tdmr_servo: $(BUILD)/model/bin/servo_chain_vectors
 
 # Combining case search, on the model alone and written down before any RTL run of its result.
 # The sector is rt_tdmr_gain's (23 x 152 code, ratio 1.02, payload seed 0x7D4000096A170001,

@@ -197,7 +197,7 @@ static long read_samples(const char *path) {
 
 // Second reader of the TDMR build. Its words sit beside reader 0's in the samples file, it has
 // its own conditioning unit on the same rows, and the two readers' erasure flags are ORed ahead
-// of the equalizer, because no specification states how they combine.
+// of the equalizer, as the slot store specification and ERASE_STAT state.
 static int readers = 1;
 static uint64_t words1[WORDS_MAX];
 static uint64_t *conditioned1;

@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 -f rtl/mk_channel_sr.f
 dv/tb/top/mk_tb_pkg.sv
 dv/tb/top/write_tb_pkg.sv

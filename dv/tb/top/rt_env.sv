@@ -10,6 +10,8 @@ module rt_env;
   localparam logic [APB_ADDR_W-1:0] WSTAT = 16'h0050;
   localparam logic [APB_ADDR_W-1:0] ZONE_BASE = 16'h2000;
 
+  `include "rt_record.svh"
+
   localparam int READERS_TB = 1;
 
   localparam int STATUS_OK = 0;
@@ -397,36 +399,14 @@ module rt_env;
   // Wait for the next record and compare it
   task automatic expect_record(input string name, input logic [TAG_W-1:0] tag, input int status,
                                input logic [DATA_W-1:0] data[$], input int limit = 200000);
-    int waited;
     int end_index;
     logic [DATA_W-1:0] word;
     int beats;
 
-    // Find the status beat of the next record
-    waited = 0;
-    end_index = -1;
-    while (end_index < 0) begin
-      for (int i = rs_taken; i < h.rs_log.size(); i++) begin
-        if (h.rs_log[i].user || h.rs_log[i].last) begin
-          end_index = i;
-          break;
-        end
-      end
-      if (end_index >= 0) break;
-      @(negedge h.clk);
-      waited++;
-      if (waited > limit) begin
-        h.fail($sformatf(
-               "record %s (tag 0x%04x) did not arrive in %0d cycles, %0d beats pending",
-               name,
-               tag,
-               limit,
-               h.rs_log.size() - rs_taken
-               ));
-      end
-    end
+    // Find the status beat of the next record, with TUSER and TLAST
+    find_record($sformatf("%s (tag 0x%04x)", name, tag), rs_taken, limit, end_index);
 
-    // Data beats, then the status beat with TUSER and TLAST
+    // Data beats, then the status beat
     beats = end_index - rs_taken;
     if (beats != data.size()) begin
       h.fail($sformatf("record %s has %0d data beats, expected %0d", name, beats, data.size()));
@@ -439,14 +419,6 @@ module rt_env;
       end
     end
     word = h.rs_log[end_index].data;
-    if (!(h.rs_log[end_index].user && h.rs_log[end_index].last)) begin
-      h.fail($sformatf(
-             "record %s status beat has TUSER %0b TLAST %0b",
-             name,
-             h.rs_log[end_index].user,
-             h.rs_log[end_index].last
-             ));
-    end
     if (word[15:0] !== tag || int'(word[19:16]) != status) begin
       h.fail(
           $sformatf(

@@ -1,0 +1,162 @@
+// Two-reader adaptation from mistuned taps, sector by sector against the model
+
+module rt_tdmr_adapt_tb;
+  import mk_pkg::*;
+
+  // Run only when selected
+  bit active = 1'b0;
+  initial begin
+    active = h.selected("rt_tdmr_adapt");
+    if (active) rt.active = 1'b1;
+  end
+
+  localparam logic [APB_ADDR_W-1:0] ADAPT_CTRL = 16'h0048;
+  localparam logic [31:0] ADAPT_BOTH = 32'h3;
+  localparam int SET = 0;
+
+  // Row holding reader 1's taps 5 to 15
+  localparam int READER1_ROW = 6;
+  localparam int SECTORS = 6;
+  localparam real RATIO = 1.02;
+  localparam real READER_DELAY = 1.25;
+  localparam logic [15:0] FIRST_TAG = 16'h7A00;
+  localparam logic [63:0] SEED_PAYLOAD = 64'h7D40_000A_DA97_0000;
+  localparam int SEED_CHANNEL = 4500;
+
+  // Words between sectors, so the working copy can be read before the next gate
+  localparam int GAP = 1500;
+
+  // Write-backs land within this many cycles of the gate's fall
+  localparam int SETTLE = 700;
+
+  // Cycles the run starts after the model has been run on it
+  localparam int START_MARGIN = 200;
+
+  int row_mismatches = 0;
+  int rows_checked = 0;
+
+  // Switch adaptation on after the first gate, then check the working copy after every gate
+  task automatic follow_gates();
+    longint fall_cycle;
+    int landed;
+    foreach (model.sectors[i]) begin
+      while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
+      while (h.rd_gate === 1'b1) @(negedge h.clk);
+      fall_cycle = h.cycle;
+      if (i == 0) begin
+        h.write_ok(ADAPT_CTRL, ADAPT_BOTH);
+        h.note("rt_tdmr_adapt: ADAPT_CTRL set after the first gate");
+      end
+      while (h.cycle < fall_cycle + SETTLE) @(negedge h.clk);
+
+      // Compare the adapted rows of this gate, both readers' taps among them
+      landed = model.apply_writebacks(i);
+      model.check_working("rt_tdmr_adapt", SET, row_mismatches);
+      rows_checked += $size(model.ADAPTIVE_ROWS);
+      h.note($sformatf(
+             "rt_tdmr_adapt: gate %0d wrote back %0d rows in the model, working copy compared",
+             i,
+             landed
+             ));
+      if (i + 1 < model.sectors.size() &&
+          h.cycle >= fall_cycle + longint'(model.sectors[i+1].first - model.sectors[i].last))
+        h.fail("rt_tdmr_adapt: the working copy was read after the next gate rose");
+    end
+  endtask
+
+  initial begin
+    logic [DATA_W-1:0] data[$];
+    string rows_path;
+    string name;
+    longint lead;
+    int first_energy;
+    int last_energy;
+    int reader1_rows;
+    wait (active);
+    td.start();
+    if (!$value$plusargs("rows=%s", rows_path)) h.fail("missing +rows=<zone rows file>");
+    h.watchdog_limit = 600000;
+    h.reset(8);
+    model.program_rows(rows_path);
+    rt.load("code_23x152");
+
+    // Write every sector and render both readers, one file each
+    for (int i = 0; i < SECTORS; i++) begin
+      name = $sformatf("sector%0d", i);
+      rt.make_payload(SEED_PAYLOAD + 64'(i), data);
+      rt.write_sector(name, SET, FIRST_TAG + 16'(i), data);
+      td.render(name, $sformatf(
+                "--ratio %0.4f --reader-delay %0.5f --seed %0d --lead 8 --tail %0d",
+                RATIO,
+                READER_DELAY,
+                SEED_CHANNEL + i,
+                40 + GAP
+                ));
+      if (i == 0) td.program_delay(SET, name);
+      td.run_append(name, SET, FIRST_TAG + 16'(i), data);
+    end
+
+    // Model of the whole run, ADAPT_CTRL 3 from the second gate on
+    lead = h.cycle - model.reset_cycle + START_MARGIN;
+    td.run_model(SET, FIRST_TAG, lead, "--backend 8 2 2 --adapt 3 1");
+    model.load_writebacks();
+
+    // The run must show adaptation at work on both readers, or it checks nothing
+    first_energy = -1;
+    last_energy  = -1;
+    foreach (model.sectors[i]) begin
+      if (i == 0 || !model.sectors[i].energy_known || model.sectors[i].status > model.STATUS_CRC)
+        continue;
+      if (first_energy < 0) first_energy = model.sectors[i].energy;
+      last_energy = model.sectors[i].energy;
+    end
+    reader1_rows = 0;
+    foreach (model.writebacks[i]) begin
+      if (model.writebacks[i].row == READER1_ROW &&
+          model.writebacks[i].value !== rt.zone_image[SET][READER1_ROW])
+        reader1_rows++;
+    end
+    if (model.writebacks.size() == 0 || reader1_rows == 0 || first_energy < 0 ||
+        last_energy >= first_energy)
+      h.fail($sformatf(
+             "rt_tdmr_adapt: the model shows no convergence (energy %0d to %0d, %0d rows, %0d moving reader 1)",
+             first_energy,
+             last_energy,
+             model.writebacks.size(),
+             reader1_rows
+             ));
+    h.note($sformatf(
+           "rt_tdmr_adapt: model energy %0d to %0d, %0d rows written back",
+           first_energy,
+           last_energy,
+           model.writebacks.size()
+           ));
+
+    fork
+      td.play_run(lead, SET);
+      follow_gates();
+      model.check_records("rt_tdmr_adapt", 60000);
+    join
+    model.read_forced();
+    h.note($sformatf(
+           "rt_tdmr_adapt: %0d sectors, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, rows compared %0d, row mismatches %0d, force-ends %0d",
+           model.sectors.size(),
+           model.model_ok,
+           model.delivered_ok,
+           model.status_mismatches,
+           model.field_mismatches,
+           rows_checked,
+           row_mismatches,
+           model.forced_count
+           ));
+    if (model.status_mismatches != 0 || model.field_mismatches != 0 || row_mismatches != 0)
+      h.fail("rt_tdmr_adapt: records or working rows differ from the model");
+    if (model.forced_count != 0) h.fail("rt_tdmr_adapt: force-ends during the run");
+    rt.expect_quiet(2000);
+    h.note("rt_tdmr_adapt: PASS");
+    $finish;
+  end
+
+endmodule
+
+bind mk_tb_top rt_tdmr_adapt_tb test_rt_tdmr_adapt ();
