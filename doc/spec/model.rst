@@ -1924,18 +1924,63 @@ must also carry the written payload.
        read again, compared with the model
    * - ``make test-rt_tdmr_gain``
      - The 23 x 152 code at 1.02, 19.5 dB, offsets of ±0.1 pitch, no side
-       reading, channel seed 1. The sector must be ``OK`` on the combined
-       set and fail on the reader 0 set, in the RTL and in the model
+       reading, channel seed 1, read on the combined set and on the reader 0
+       set. Each record must equal the model, and a record that the model
+       decodes must carry the payload
+   * - ``make test-rt_tdmr_combine``
+     - The same sector at channel seed 2. The sector must be ``OK`` on the
+       combined set and fail on the reader 0 set, in the RTL and in the model
+   * - ``make test-rt_tdmr_erase``
+     - One sector at 1.5 with the drop-out and asperity detectors on, read
+       four times with a drop-out and an asperity on reader 0, on reader 1,
+       on both, and the drop-out on reader 0 with the asperity on reader 1.
+       Every record and every ``ERASE_STAT`` entry must equal the model
+   * - ``make test-rt_tdmr_adapt``
+     - Six back-to-back sectors at 1.02 in one file, from reader 0's taps
+       scaled by 0.7 and a target moved by (−16, 16), with equalizer and
+       detector adaptation on from the second gate. Every record and the
+       working copy of every adaptive row after each gate must equal the model
+   * - ``make test-rt_tdmr_servo``
+     - A servo gate between two read gates of one sector, with another wedge
+       (another track and sector) under reader 1. Both records must equal the
+       model and the servo frame must equal the servo model of reader 0's
+       wedge word for word
 
-The gain case's SNR and channel seed were chosen by running the model alone
-on the sector that the test writes (the write path model gives the same
-bits), before the test first ran. At 19.5 dB the model decodes with both
-readers for channel seeds 1, 2 and 3 and fails for 4, 5 and 6. With reader 0
-alone it fails seeds 1 and 4 (``ITER``) and 2, 5 and 6 (``NOSYNC``) and
-decodes seed 3 in 17 iterations. Seed 1 is the case where both readers decode
-in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
-on reader 0 in both sets, so the gain shown is that of the equalizer and the
-detector.
+The first gain case (channel seed 1) was chosen with the model's earlier
+three-window acquisition. With the six-window estimator the model fails that
+sector with both readers too (``ITER`` after 20 iterations), so
+``rt_tdmr_gain`` keeps the case as a comparison with the model and requires
+no gain. The combining case of ``rt_tdmr_combine`` was chosen by
+``make tdmr-gain-search``, which runs the model alone on the sector that the
+test writes (the write path model gives the same bits). It reads every point
+of a grid of SNR (19.5, 20 and 20.5 dB) and channel seed (1 to 8) on the
+combined set with two readers and on the reader 0 set with two readers and
+with one. A point qualifies when the combined set gives ``OK`` in at most 5
+iterations and the reader 0 set gives ``ITER`` in both runs. The lowest
+qualifying SNR is taken, then the lowest seed. The rule and the grid are
+written in ``dv/mk/tdmr.mk`` and were fixed before any RTL run of the case.
+
+.. list-table:: Model results of the gain search (status and iterations)
+   :header-rows: 1
+
+   * - SNR
+     - Combined set, seeds 1 to 8
+     - Reader 0 set, seeds 1 to 8
+   * - 19.5 dB
+     - ITER, OK 3, ITER, OK 3, OK 3, ITER, OK 3, OK 3
+     - ITER, ITER, ITER, ITER, OK 13, ITER, ITER, ITER
+   * - 20 dB
+     - ITER, OK 3, ITER, OK 3, OK 2, ITER, OK 2, ITER
+     - ITER, OK 6, ITER, OK 8, OK 6, ITER, OK 5, ITER
+   * - 20.5 dB
+     - OK 2, OK 2, OK 3, OK 2, OK 2, ITER, OK 2, OK 2
+     - OK 5, OK 5, OK 5, OK 5, OK 4, ITER, OK 4, OK 4
+
+Seed 2 at 19.5 dB is taken. The one-reader and two-reader runs of the reader
+0 set agree at every point. Timing recovery runs on reader 0 in both sets, so
+the gain shown is that of the equalizer and the detector. Note that seeds 1,
+3 and 6 fail on the combined set at 19.5 dB while their neighbours decode in
+3 iterations, and seed 6 still fails at 20.5 dB.
 
 The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` on
 the full build of the ``tdmr`` configuration at simulator seed 1. Each run

@@ -37,10 +37,15 @@ module rt_tdmr_env #(
     h.note($sformatf("tdmr: two readers, channel options '%s'", channel));
   endtask
 
-  // Render a written sector for both readers
-  task automatic render(input string name, input string args);
+  // Render the sector written as bits (name if empty) for both readers
+  task automatic render(input string name, input string args, input string bits = "");
     rt.render(name, $sformatf(
-              "--bits-file %s/%s.bits --readers 2 %s %s", rt.outdir, name, channel, args));
+              "--bits-file %s/%s.bits --readers 2 %s %s",
+              rt.outdir,
+              (bits == "") ? name : bits,
+              channel,
+              args
+              ));
   endtask
 
   // Program a set on the joint fit and a set on reader 0 alone (+eq_alone), whose reader 1

@@ -91,7 +91,7 @@ module rt_tdmr_erase_tb;
                 TA_BIT,
                 TA_BITS,
                 TA_READERS[c]
-                ));
+                ), "erase");
       td.program_delay(SET_ERASE, CASE_NAME[c]);
       td.play(CASE_NAME[c], SET_ERASE, tag);
 

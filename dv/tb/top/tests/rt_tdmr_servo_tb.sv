@@ -193,7 +193,7 @@ module rt_tdmr_servo_tb;
               "--ratio 1.5 --reader-delay 1.25 --next-ratio 1.5 --gap %0d --seed %0d --tail 200",
               GAP,
               SEED_CHANNEL
-              ));
+              ), "servo");
     td.program_delay(SET_READ, "servo_rd");
 
     // Servo rows of the servo set from reader 0's wedge, the same in both
