@@ -1984,11 +1984,11 @@ the gain shown is that of the equalizer and the detector. Note that seeds 1,
 
 The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` on
 the full build of the ``tdmr`` configuration at simulator seed 1. Each run
-took 17 to 35 s of simulator wall time. A build that holds only the four
-TDMR tests (``TOP_ONLY``) gave the same cycles and results.
-The model compares energy only where it knows the equalizer's history, which
-in these runs is the second gate of ``rt_tdmr_switch``. Every other gate is
-the first that the model runs after its reset, so its energy is not compared.
+took 20 to 68 s of simulator wall time. The model compares energy only where
+it knows the equalizer's history, which in these runs is the second gate of
+``rt_tdmr_switch`` and of ``rt_tdmr_servo`` and every gate of
+``rt_tdmr_adapt`` after the first. Every other gate is the first that the
+model runs after its reset, so its energy is not compared.
 
 .. list-table:: Results of the TDMR tests
    :header-rows: 1
@@ -2009,11 +2009,39 @@ the first that the model runs after its reset, so its energy is not compared.
      - Pass. ``GATE_REFUSED`` alone after the reset, no record, then the
        sector ``OK`` and equal to the model
    * - ``make test-rt_tdmr_gain``
-     - 36,886
-     - Pass. Both readers ``OK`` in 3 iterations with 189 corrected bits.
-       Reader 0 alone ``ITER`` after 20 iterations with 895 corrected bits
-       and 371 of 512 data beats wrong, equal to the model with one and with
-       two readers
+     - 47,029
+     - Pass. Combined set ``ITER`` after 20 iterations with 959 corrected
+       bits, reader 0 set ``ITER`` after 20 with 1,115, both equal to the
+       model (the reader 0 set with one and with two readers)
+   * - ``make test-rt_tdmr_combine``
+     - 36,912
+     - Pass. Combined set ``OK`` in 3 iterations with 284 corrected bits and
+       the payload. Reader 0 set ``ITER`` after 20 iterations with 948
+       corrected bits and 318 of 512 data beats wrong, equal to the model
+       with one and with two readers
+   * - ``make test-rt_tdmr_erase``
+     - 51,856
+     - Pass. Four records ``OK`` in 2 iterations with their payloads. Erased
+       bits 236 (events on reader 0), 236 (reader 1), 243 (both) and 241
+       (drop-out on reader 0, asperity on reader 1), each record and
+       ``ERASE_STAT`` entry equal to the model
+   * - ``make test-rt_tdmr_adapt``
+     - 81,291
+     - Pass. The model's energy falls from 691 to 493 over the run and 70
+       adapted rows are written back. Records ``ITER``, ``OK``, ``OK``,
+       ``ITER``, ``ITER``, ``OK`` (13, 2 and 2 iterations for the ``OK``
+       ones), all equal to the model with their energies, and 84 rows of the
+       working copy equal to the model
+   * - ``make test-rt_tdmr_servo``
+     - 32,092
+     - Pass. Both records ``OK`` (12 and 20 corrected bits) with the payload
+       and equal to the model. One frame, track 1234 and sector 17, equal to
+       the servo model of reader 0's wedge word for word
+
+Note that in ``rt_tdmr_adapt`` the model itself leaves three of the six
+sectors ``ITER`` at 30 dB, two of them after the adapted taps have brought
+the energy down, so the run shows that the RTL follows the model and not that
+adaptation from mistuned taps decodes every sector.
 
 Servo model
 -----------
