@@ -1883,10 +1883,10 @@ A sector that "reader 0 alone" fails is read in the same TDMR build from the
 same sample file on a set whose reader 1 taps are all zero and whose reader 0
 taps, target and detector weight come from ``tdmr_eq_fit.py --alone``.
 Timing recovery runs on reader 0 in both cases. The combined case uses the
-joint fit on another set. The test requires that the model decodes the
-sector on the combined set and fails it on the reader 0 set, and that
-``read_chain --readers 1`` gives the same status beat as
-``read_chain --readers 2`` on the reader 0 set.
+joint fit on another set. ``rt_tdmr_combine`` requires that the model
+decodes the sector on the combined set and fails it on the reader 0 set, and
+both gain tests require that ``read_chain --readers 1`` gives the same status
+beat as ``read_chain --readers 2`` on the reader 0 set.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

@@ -75,7 +75,7 @@ module rt_tdmr_env #(
   task automatic write_pair(input string name, input int set_both, input int set_alone,
                             input logic [15:0] scrambler, input logic [63:0] payload_seed,
                             input logic [TAG_W-1:0] tag, output logic [DATA_W-1:0] data[$]);
-    int seed;
+    int  seed;
     real ratio;
     if (!$value$plusargs("tdmr_seed=%d", seed)) h.fail("missing +tdmr_seed=<channel seed>");
     if (!$value$plusargs("tdmr_ratio=%f", ratio)) h.fail("missing +tdmr_ratio=<samples per bit>");
@@ -498,7 +498,8 @@ module rt_tdmr_env #(
       count = -1;
     end
     $fclose(fd);
-    if (count < 0) h.fail($sformatf("no erasure entry for gate %0d of %s in %s", index, name, result_path));
+    if (count < 0)
+      h.fail($sformatf("no erasure entry for gate %0d of %s in %s", index, name, result_path));
   endtask
 
   // Run of back-to-back gates in one file, each a rendered sector: words, gates and payloads
@@ -559,7 +560,8 @@ module rt_tdmr_env #(
     fd = $fopen({rt.outdir, "/run.rows"}, "w");
     if (fd == 0) h.fail($sformatf("cannot write %s/run.rows", rt.outdir));
     for (int row = 0; row < 32; row++) begin
-      if (rt.zone_written[set][row]) $fdisplay(fd, "%0d %0d %032h", set, row, rt.zone_image[set][row]);
+      if (rt.zone_written[set][row])
+        $fdisplay(fd, "%0d %0d %032h", set, row, rt.zone_image[set][row]);
     end
     $fclose(fd);
 
@@ -619,7 +621,7 @@ module rt_tdmr_env #(
     if (beats != 0 && beats != data.size()) begin
       h.fail($sformatf("record %s has %0d data beats", name, beats));
     end
-    word = h.rs_log[end_index].data;
+    word   = h.rs_log[end_index].data;
     differ = 0;
     for (int k = 0; k < beats; k++) differ += (h.rs_log[rt.rs_taken+k].data !== data[k]);
     rt.rs_taken = end_index + 1;

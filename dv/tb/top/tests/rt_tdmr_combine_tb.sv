@@ -32,7 +32,8 @@ module rt_tdmr_combine_tb;
     td.play("combine", SET_BOTH, 16'h6B11);
     td.take_record("combine_both", data, word, differ);
     td.check_model("combine", 0, word, 2, status);
-    if (status != rt.STATUS_OK) h.fail("tdmr: the model no longer decodes the sector with both readers");
+    if (status != rt.STATUS_OK)
+      h.fail("tdmr: the model no longer decodes the sector with both readers");
     if (differ != 0) h.fail($sformatf("tdmr: both readers OK with %0d data beats wrong", differ));
 
     // Reader 0 alone on the same words: the model and the RTL must both fail the sector

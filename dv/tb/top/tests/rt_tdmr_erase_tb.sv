@@ -99,12 +99,13 @@ module rt_tdmr_erase_tb;
       td.take_record(CASE_NAME[c], data, word, differ);
       td.check_model(CASE_NAME[c], 0, word, 2, status);
       if (status == rt.STATUS_OK && differ != 0)
-        h.fail($sformatf("rt_tdmr_erase: %s is OK with %0d data beats wrong", CASE_NAME[c], differ));
+        h.fail($sformatf("rt_tdmr_erase: %s is OK with %0d data beats wrong", CASE_NAME[c], differ
+               ));
 
       // Erasure entry of the gate against the model's count of either reader's flags
       td.model_erase(CASE_NAME[c], 0, 2, count);
-      if (count == 0) h.fail($sformatf("the model flags no bit of %s, so it shows nothing",
-                                       CASE_NAME[c]));
+      if (count == 0)
+        h.fail($sformatf("the model flags no bit of %s, so it shows nothing", CASE_NAME[c]));
       h.read_ok(ERASE_STAT, value);
       if (!value[31] || value[15:0] !== tag || int'(value[30:16]) != count)
         h.fail($sformatf(

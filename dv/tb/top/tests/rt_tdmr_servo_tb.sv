@@ -112,8 +112,9 @@ module rt_tdmr_servo_tb;
     while ($fgets(
         line, fd
     ) != 0 && line[0] == "#") begin
-      void'($sscanf(line, "# cycles %d readers %d gate %d stop %d", values[0], values[1], values[2],
-                    stop));
+      void'($sscanf(
+          line, "# cycles %d readers %d gate %d stop %d", values[0], values[1], values[2], stop
+      ));
       void'($sscanf(line, "# next gate %d stop %d", next_gate, values[3]));
     end
     $fclose(fd);
@@ -149,7 +150,9 @@ module rt_tdmr_servo_tb;
     if (fd == 0) h.fail("cannot open the servo model output");
     if ($fgets(line, fd) == 0 || $sscanf(line, "mark %d", mark) != 1)
       h.fail("unparsed mark line in the servo model output");
-    if ($fgets(line, fd) == 0 || $sscanf(
+    if ($fgets(
+            line, fd
+        ) == 0 || $sscanf(
             line,
             "words %h %h %h %h %h %h",
             words[0],
@@ -256,7 +259,8 @@ module rt_tdmr_servo_tb;
     frame_differs = 0;
     for (int w = 0; w < FRAME_WORDS; w++) begin
       if (ss_log[w] !== model_words[0][w])
-        h.fail($sformatf("servo word %0d is 0x%08x, model 0x%08x", w, ss_log[w], model_words[0][w]));
+        h.fail($sformatf("servo word %0d is 0x%08x, model 0x%08x", w, ss_log[w], model_words[0][w]
+               ));
       frame_differs += (model_words[1][w] !== model_words[0][w]);
     end
     if (frame_differs == 0) h.fail("the two wedges give the same frame, so the test shows nothing");
