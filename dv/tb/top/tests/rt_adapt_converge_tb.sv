@@ -21,34 +21,7 @@ module rt_adapt_converge_tb;
   int row_mismatches = 0;
   int rows_checked = 0;
 
-  // Switch adaptation on after the first gate, then check the working copy after every gate
-  task automatic follow_gates();
-    longint fall_cycle;
-    int landed;
-    foreach (model.sectors[i]) begin
-      while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
-      while (h.rd_gate === 1'b1) @(negedge h.clk);
-      fall_cycle = h.cycle;
-      if (i == 0) begin
-        h.write_ok(ADAPT_CTRL, ADAPT_BOTH);
-        h.note("rt_adapt_converge: ADAPT_CTRL set after the first gate");
-      end
-      while (h.cycle < fall_cycle + SETTLE) @(negedge h.clk);
-
-      // Compare the adapted rows of this gate
-      landed = model.apply_writebacks(i);
-      model.check_working("rt_adapt_converge", SET, row_mismatches);
-      rows_checked += $size(model.ADAPTIVE_ROWS);
-      h.note($sformatf(
-             "rt_adapt_converge: gate %0d wrote back %0d rows in the model, working copy compared",
-             i,
-             landed
-             ));
-      if (i + 1 < model.sectors.size() &&
-          h.cycle >= fall_cycle + longint'(model.sectors[i+1].first - model.sectors[i].last))
-        h.fail("rt_adapt_converge: the working copy was read after the next gate rose");
-    end
-  endtask
+  `include "adapt_follow.svh"
 
   initial begin
     int first_energy;
@@ -58,14 +31,7 @@ module rt_adapt_converge_tb;
     model.load_writebacks();
 
     // The run must show adaptation at work, or it checks nothing
-    first_energy = -1;
-    last_energy  = -1;
-    foreach (model.sectors[i]) begin
-      if (i == 0 || !model.sectors[i].energy_known || model.sectors[i].status > model.STATUS_CRC)
-        continue;
-      if (first_energy < 0) first_energy = model.sectors[i].energy;
-      last_energy = model.sectors[i].energy;
-    end
+    energy_span(first_energy, last_energy);
     if (model.writebacks.size() == 0 || first_energy < 0 || last_energy >= first_energy)
       h.fail($sformatf(
              "rt_adapt_converge: the model shows no convergence (energy %0d to %0d, %0d rows)",
@@ -76,7 +42,8 @@ module rt_adapt_converge_tb;
 
     fork
       model.play_run();
-      follow_gates();
+      follow_gates("rt_adapt_converge", SET, SETTLE, ADAPT_CTRL, ADAPT_BOTH, row_mismatches,
+                   rows_checked);
       model.check_records("rt_adapt_converge", 60000);
     join
     model.read_forced();

@@ -35,34 +35,7 @@ module rt_tdmr_adapt_tb;
   int row_mismatches = 0;
   int rows_checked = 0;
 
-  // Switch adaptation on after the first gate, then check the working copy after every gate
-  task automatic follow_gates();
-    longint fall_cycle;
-    int landed;
-    foreach (model.sectors[i]) begin
-      while (!(h.rd_gate === 1'b1)) @(negedge h.clk);
-      while (h.rd_gate === 1'b1) @(negedge h.clk);
-      fall_cycle = h.cycle;
-      if (i == 0) begin
-        h.write_ok(ADAPT_CTRL, ADAPT_BOTH);
-        h.note("rt_tdmr_adapt: ADAPT_CTRL set after the first gate");
-      end
-      while (h.cycle < fall_cycle + SETTLE) @(negedge h.clk);
-
-      // Compare the adapted rows of this gate, both readers' taps among them
-      landed = model.apply_writebacks(i);
-      model.check_working("rt_tdmr_adapt", SET, row_mismatches);
-      rows_checked += $size(model.ADAPTIVE_ROWS);
-      h.note($sformatf(
-             "rt_tdmr_adapt: gate %0d wrote back %0d rows in the model, working copy compared",
-             i,
-             landed
-             ));
-      if (i + 1 < model.sectors.size() &&
-          h.cycle >= fall_cycle + longint'(model.sectors[i+1].first - model.sectors[i].last))
-        h.fail("rt_tdmr_adapt: the working copy was read after the next gate rose");
-    end
-  endtask
+  `include "adapt_follow.svh"
 
   initial begin
     logic [DATA_W-1:0] data[$];
@@ -102,14 +75,7 @@ module rt_tdmr_adapt_tb;
     model.load_writebacks();
 
     // The run must show adaptation at work on both readers, or it checks nothing
-    first_energy = -1;
-    last_energy  = -1;
-    foreach (model.sectors[i]) begin
-      if (i == 0 || !model.sectors[i].energy_known || model.sectors[i].status > model.STATUS_CRC)
-        continue;
-      if (first_energy < 0) first_energy = model.sectors[i].energy;
-      last_energy = model.sectors[i].energy;
-    end
+    energy_span(first_energy, last_energy);
     reader1_rows = 0;
     foreach (model.writebacks[i]) begin
       if (model.writebacks[i].row == READER1_ROW &&
@@ -134,7 +100,8 @@ module rt_tdmr_adapt_tb;
 
     fork
       td.play_run(lead, SET);
-      follow_gates();
+      follow_gates("rt_tdmr_adapt", SET, SETTLE, ADAPT_CTRL, ADAPT_BOTH, row_mismatches,
+                   rows_checked);
       model.check_records("rt_tdmr_adapt", 60000);
     join
     model.read_forced();
