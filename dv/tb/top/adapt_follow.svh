@@ -42,3 +42,23 @@ function automatic void energy_span(output int first_energy, output int last_ene
     last_energy = model.sectors[i].energy;
   end
 endfunction
+
+// Report the run and fail on a record or row that differs from the model, or on a force-end
+task automatic judge_run(input string name, input int mismatches, input int checked);
+  model.read_forced();
+  h.note($sformatf(
+         "%s: %0d sectors, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, rows compared %0d, row mismatches %0d, force-ends %0d",
+         name,
+         model.sectors.size(),
+         model.model_ok,
+         model.delivered_ok,
+         model.status_mismatches,
+         model.field_mismatches,
+         checked,
+         mismatches,
+         model.forced_count
+         ));
+  if (model.status_mismatches != 0 || model.field_mismatches != 0 || mismatches != 0)
+    h.fail($sformatf("%s: records or working rows differ from the model", name));
+  if (model.forced_count != 0) h.fail($sformatf("%s: force-ends during the run", name));
+endtask

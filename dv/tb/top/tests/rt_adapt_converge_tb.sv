@@ -46,21 +46,7 @@ module rt_adapt_converge_tb;
                    rows_checked);
       model.check_records("rt_adapt_converge", 60000);
     join
-    model.read_forced();
-    h.note($sformatf(
-           "rt_adapt_converge: %0d sectors, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, rows compared %0d, row mismatches %0d, force-ends %0d",
-           model.sectors.size(),
-           model.model_ok,
-           model.delivered_ok,
-           model.status_mismatches,
-           model.field_mismatches,
-           rows_checked,
-           row_mismatches,
-           model.forced_count
-           ));
-    if (model.status_mismatches != 0 || model.field_mismatches != 0 || row_mismatches != 0)
-      h.fail("rt_adapt_converge: records or working rows differ from the model");
-    if (model.forced_count != 0) h.fail("rt_adapt_converge: force-ends during the run");
+    judge_run("rt_adapt_converge", row_mismatches, rows_checked);
     rt.expect_quiet(2000);
     h.note("rt_adapt_converge: PASS");
     $finish;

@@ -104,21 +104,7 @@ module rt_tdmr_adapt_tb;
                    rows_checked);
       model.check_records("rt_tdmr_adapt", 60000);
     join
-    model.read_forced();
-    h.note($sformatf(
-           "rt_tdmr_adapt: %0d sectors, model OK %0d, delivered OK %0d, status mismatches %0d, field mismatches %0d, rows compared %0d, row mismatches %0d, force-ends %0d",
-           model.sectors.size(),
-           model.model_ok,
-           model.delivered_ok,
-           model.status_mismatches,
-           model.field_mismatches,
-           rows_checked,
-           row_mismatches,
-           model.forced_count
-           ));
-    if (model.status_mismatches != 0 || model.field_mismatches != 0 || row_mismatches != 0)
-      h.fail("rt_tdmr_adapt: records or working rows differ from the model");
-    if (model.forced_count != 0) h.fail("rt_tdmr_adapt: force-ends during the run");
+    judge_run("rt_tdmr_adapt", row_mismatches, rows_checked);
     rt.expect_quiet(2000);
     h.note("rt_tdmr_adapt: PASS");
     $finish;
