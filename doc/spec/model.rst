@@ -2041,7 +2041,12 @@ model runs after its reset, so its energy is not compared.
 Note that in ``rt_tdmr_adapt`` the model itself leaves three of the six
 sectors ``ITER`` at 30 dB, two of them after the adapted taps have brought
 the energy down, so the run shows that the RTL follows the model and not that
-adaptation from mistuned taps decodes every sector.
+adaptation from mistuned taps decodes every sector. The SNR of 30 dB was
+taken after model runs of the same six sectors at 22 and 26 dB, which left
+five of them ``ITER`` and the sixth ``NOSYNC``. At 22 dB the same sectors
+fail on the fitted taps with adaptation off too, after the first, while with
+the readers on the track centre (no offsets, no side reading) they decode, so
+the losses come from the channel and not from adaptation.
 
 Servo model
 -----------
