@@ -2044,9 +2044,11 @@ the energy down, so the run shows that the RTL follows the model and not that
 adaptation from mistuned taps decodes every sector. The SNR of 30 dB was
 taken after model runs of the same six sectors at 22 and 26 dB, which left
 five of them ``ITER`` and the sixth ``NOSYNC``. At 22 dB the same sectors
-fail on the fitted taps with adaptation off too, after the first, while with
-the readers on the track centre (no offsets, no side reading) they decode, so
-the losses come from the channel and not from adaptation.
+fail on the fitted taps with adaptation off too, all but the first. In a
+model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
+4504 all decode with both readers on the track centre, while seeds 4500 and
+4502 fail with offsets of ±0.15 pitch and no side reading, so the losses come
+from the channel and not from adaptation.
 
 Servo model
 -----------
