@@ -2042,8 +2042,9 @@ Note that in ``rt_tdmr_adapt`` the model itself leaves three of the six
 sectors ``ITER`` at 30 dB, two of them after the adapted taps have brought
 the energy down, so the run shows that the RTL follows the model and not that
 adaptation from mistuned taps decodes every sector. The SNR of 30 dB was
-taken after model runs of the same six sectors at 22 and 26 dB, which left
-five of them ``ITER`` and the sixth ``NOSYNC``. At 22 dB the same sectors
+taken after model runs of the same six sectors at 22 dB (five ``ITER``, one
+``NOSYNC``) and at 25 and 26 dB (four ``ITER``, one ``OK``, one
+``NOSYNC``). At 22 dB the same sectors
 fail on the fitted taps with adaptation off too, all but the first. In a
 model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
 4504 all decode with both readers on the track centre, while seeds 4500 and
