@@ -1894,7 +1894,11 @@ random data with its own jitter and a random bit phase. Within the samples
 of each gate it is written at that gate's bit period, because the tracks of
 one zone share its rate, so a zone switch changes the adjacent tracks too.
 Asymmetry, drop-outs and asperities then act on each reader as in the
-one-reader generator, and each reader gets its own electronics noise.
+one-reader generator, and each reader gets its own electronics noise. A
+drop-out or an asperity acts on every reader unless its option names the
+readers in a last field (``--dropout 1:12176:150:0.9:1`` fades reader 1 only,
+``0``, ``1`` and ``01`` are accepted). The ``.events`` file of a two-reader
+run names each event's readers in a last column.
 
 Reader 0 draws its jitter and noise from the generator's seeded stream in the
 same order as a one-reader run, and the adjacent tracks and reader 1's noise
@@ -1951,11 +1955,11 @@ Read chain with two readers
 ``read_chain --readers 2`` reads both words of each line. Reader 1 passes
 through a conditioning unit of its own on the same rows, timing recovery
 takes both readers, the equalizer sums both readers' taps, and the engines
-get both readers' kept samples and taps. No specification states how the two
-readers' erasure flags combine ahead of the equalizer, so the model takes the
-OR of both. Every TDMR test runs with the erasure detectors off, so the
-reading does not reach a result. With ``--readers 1`` the tool reads only the
-first word of each line.
+get both readers' kept samples and taps. The erasure flag of a baud sample at
+the equalizer is the OR of both readers' flags, as the slot store
+specification gives it, so a codeword bit counts once in ``ERASE_STAT`` when
+either reader flagged it. With ``--readers 1`` the tool reads only the first
+word of each line.
 
 Reader 0 alone
 ~~~~~~~~~~~~~~
@@ -1964,10 +1968,10 @@ A sector that "reader 0 alone" fails is read in the same TDMR build from the
 same sample file on a set whose reader 1 taps are all zero and whose reader 0
 taps, target and detector weight come from ``tdmr_eq_fit.py --alone``.
 Timing recovery runs on reader 0 in both cases. The combined case uses the
-joint fit on another set. The test requires that the model decodes the
-sector on the combined set and fails it on the reader 0 set, and that
-``read_chain --readers 1`` gives the same status beat as
-``read_chain --readers 2`` on the reader 0 set.
+joint fit on another set. ``rt_tdmr_combine`` requires that the model
+decodes the sector on the combined set and fails it on the reader 0 set, and
+both gain tests require that ``read_chain --readers 1`` gives the same status
+beat as ``read_chain --readers 2`` on the reader 0 set.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -2005,26 +2009,71 @@ must also carry the written payload.
        read again, compared with the model
    * - ``make test-rt_tdmr_gain``
      - The 23 x 152 code at 1.02, 19.5 dB, offsets of ±0.1 pitch, no side
-       reading, channel seed 1. The sector must be ``OK`` on the combined
-       set and fail on the reader 0 set, in the RTL and in the model
+       reading, channel seed 1, read on the combined set and on the reader 0
+       set. Each record must equal the model, and a record that the model
+       decodes must carry the payload
+   * - ``make test-rt_tdmr_combine``
+     - The same sector at channel seed 2. The sector must be ``OK`` on the
+       combined set and fail on the reader 0 set, in the RTL and in the model
+   * - ``make test-rt_tdmr_erase``
+     - One sector at 1.5 with the drop-out and asperity detectors on, read
+       four times with a drop-out and an asperity on reader 0, on reader 1,
+       on both, and the drop-out on reader 0 with the asperity on reader 1.
+       Every record and every ``ERASE_STAT`` entry must equal the model
+   * - ``make test-rt_tdmr_adapt``
+     - Six back-to-back sectors at 1.02 in one file, from reader 0's taps
+       scaled by 0.7 and a target moved by (−16, 16), with equalizer and
+       detector adaptation on from the second gate. Every record and the
+       working copy of every adaptive row after each gate must equal the model
+   * - ``make test-rt_tdmr_servo``
+     - A servo gate between two read gates of one sector, with another wedge
+       (another track and sector) under reader 1. Both records must equal the
+       model and the servo frame must equal the servo model of reader 0's
+       wedge word for word
 
-The gain case's SNR and channel seed were chosen by running the model alone
-on the sector that the test writes (the write path model gives the same
-bits), before the test first ran. At 19.5 dB the model decodes with both
-readers for channel seeds 1, 2 and 3 and fails for 4, 5 and 6. With reader 0
-alone it fails seeds 1 and 4 (``ITER``) and 2, 5 and 6 (``NOSYNC``) and
-decodes seed 3 in 17 iterations. Seed 1 is the case where both readers decode
-in 3 iterations and reader 0 alone fails in the decoder. Timing recovery runs
-on reader 0 in both sets, so the gain shown is that of the equalizer and the
-detector.
+The first gain case (channel seed 1) was chosen with the model's earlier
+three-window acquisition. With the six-window estimator the model fails that
+sector with both readers too (``ITER`` after 20 iterations), so
+``rt_tdmr_gain`` keeps the case as a comparison with the model and requires
+no gain. The combining case of ``rt_tdmr_combine`` was chosen by
+``make tdmr-gain-search``, which runs the model alone on the sector that the
+test writes (the write path model gives the same bits). It reads every point
+of a grid of SNR (19.5, 20 and 20.5 dB) and channel seed (1 to 8) on the
+combined set with two readers and on the reader 0 set with two readers and
+with one. A point qualifies when the combined set gives ``OK`` in at most 5
+iterations and the reader 0 set gives ``ITER`` in both runs. The lowest
+qualifying SNR is taken, then the lowest seed. The rule and the grid are
+written in ``dv/mk/tdmr.mk`` and were fixed before any RTL run of the case.
+
+.. list-table:: Model results of the gain search (status and iterations)
+   :header-rows: 1
+
+   * - SNR
+     - Combined set, seeds 1 to 8
+     - Reader 0 set, seeds 1 to 8
+   * - 19.5 dB
+     - ITER, OK 3, ITER, OK 3, OK 3, ITER, OK 3, OK 3
+     - ITER, ITER, ITER, ITER, OK 13, ITER, ITER, ITER
+   * - 20 dB
+     - ITER, OK 3, ITER, OK 3, OK 2, ITER, OK 2, ITER
+     - ITER, OK 6, ITER, OK 8, OK 6, ITER, OK 5, ITER
+   * - 20.5 dB
+     - OK 2, OK 2, OK 3, OK 2, OK 2, ITER, OK 2, OK 2
+     - OK 5, OK 5, OK 5, OK 5, OK 4, ITER, OK 4, OK 4
+
+Seed 2 at 19.5 dB is taken. The one-reader and two-reader runs of the reader
+0 set agree at every point. Timing recovery runs on reader 0 in both sets, so
+the gain shown is that of the equalizer and the detector. Note that seeds 1,
+3 and 6 fail on the combined set at 19.5 dB while their neighbours decode in
+3 iterations, and seed 6 still fails at 20.5 dB.
 
 The results below were measured with ``make test-NAME JOBS=2 VJOBS=2`` on
 the full build of the ``tdmr`` configuration at simulator seed 1. Each run
-took 17 to 35 s of simulator wall time. A build that holds only the four
-TDMR tests (``TOP_ONLY``) gave the same cycles and results.
-The model compares energy only where it knows the equalizer's history, which
-in these runs is the second gate of ``rt_tdmr_switch``. Every other gate is
-the first that the model runs after its reset, so its energy is not compared.
+took 20 to 68 s of simulator wall time. The model compares energy only where
+it knows the equalizer's history, which in these runs is the second gate of
+``rt_tdmr_switch`` and of ``rt_tdmr_servo`` and every gate of
+``rt_tdmr_adapt`` after the first. Every other gate is the first that the
+model runs after its reset, so its energy is not compared.
 
 .. list-table:: Results of the TDMR tests
    :header-rows: 1
@@ -2045,11 +2094,47 @@ the first that the model runs after its reset, so its energy is not compared.
      - Pass. ``GATE_REFUSED`` alone after the reset, no record, then the
        sector ``OK`` and equal to the model
    * - ``make test-rt_tdmr_gain``
-     - 36,886
-     - Pass. Both readers ``OK`` in 3 iterations with 189 corrected bits.
-       Reader 0 alone ``ITER`` after 20 iterations with 895 corrected bits
-       and 371 of 512 data beats wrong, equal to the model with one and with
-       two readers
+     - 47,029
+     - Pass. Combined set ``ITER`` after 20 iterations with 959 corrected
+       bits, reader 0 set ``ITER`` after 20 with 1,115, both equal to the
+       model (the reader 0 set with one and with two readers)
+   * - ``make test-rt_tdmr_combine``
+     - 36,912
+     - Pass. Combined set ``OK`` in 3 iterations with 284 corrected bits and
+       the payload. Reader 0 set ``ITER`` after 20 iterations with 948
+       corrected bits and 318 of 512 data beats wrong, equal to the model
+       with one and with two readers
+   * - ``make test-rt_tdmr_erase``
+     - 51,856
+     - Pass. Four records ``OK`` in 2 iterations with their payloads. Erased
+       bits 236 (events on reader 0), 236 (reader 1), 243 (both) and 241
+       (drop-out on reader 0, asperity on reader 1), each record and
+       ``ERASE_STAT`` entry equal to the model
+   * - ``make test-rt_tdmr_adapt``
+     - 81,291
+     - Pass. The model's energy falls from 691 to 493 over the run and 70
+       adapted rows are written back. Records ``ITER``, ``OK``, ``OK``,
+       ``ITER``, ``ITER``, ``OK`` (13, 2 and 2 iterations for the ``OK``
+       ones), all equal to the model with their energies, and 84 rows of the
+       working copy equal to the model
+   * - ``make test-rt_tdmr_servo``
+     - 32,092
+     - Pass. Both records ``OK`` (12 and 20 corrected bits) with the payload
+       and equal to the model. One frame, track 1234 and sector 17, equal to
+       the servo model of reader 0's wedge word for word
+
+Note that in ``rt_tdmr_adapt`` the model itself leaves three of the six
+sectors ``ITER`` at 30 dB, two of them after the adapted taps have brought
+the energy down, so the run shows that the RTL follows the model and not that
+adaptation from mistuned taps decodes every sector. The SNR of 30 dB was
+taken after model runs of the same six sectors at 22 dB (five ``ITER``, one
+``NOSYNC``) and at 25 and 26 dB (four ``ITER``, one ``OK``, one
+``NOSYNC``). At 22 dB the same sectors
+fail on the fitted taps with adaptation off too, all but the first. In a
+model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
+4504 all decode with both readers on the track centre, while seeds 4500 and
+4502 fail with offsets of ±0.15 pitch and no side reading, so the losses come
+from the channel and not from adaptation.
 
 Servo model
 -----------
