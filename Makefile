@@ -22,11 +22,31 @@ BUILD_sr_P :=
 BUILD_tdmr_F := $(TDMR_F)
 BUILD_tdmr_P := -GREADERS=2
 
-# Threads of one Verilator build (0 takes every core); make test passes a small number
+# Threads of one Verilator build (0 takes every core); make test passes a small number, and a
+# larger one to the two top-level configurations, which every top-level test waits for
 VJOBS ?= 0
+TOP_VJOBS ?= $(VJOBS)
 
-VTB_FLAGS := --binary --timing --assert -j $(VJOBS) -Wno-fatal -Wno-lint -Wno-style \
+# Every generated file is compiled on its own, so that a one-line RTL change (a mutant) recompiles
+# only the files it touches
+VTB_FLAGS := --binary --timing --assert --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
+
+# Compiler cache for the Verilator builds, kept in the build folder and shared by the mutant
+# copies, which pass its folder in CCACHE_DIR. Paths are taken relative to the tree, so that a copy
+# hits the entries of the original. Without ccache every object is compiled afresh.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
+export OBJCACHE := $(CCACHE)
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE := 4G
+# Verilator writes its headers just before compiling them
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+MODEL_CC ?= $(CCACHE) gcc
+endif
 
 # Simulate the RAM wrappers on the macro models, as synthesis maps them
 RAM_MACROS ?= 0
@@ -36,25 +56,33 @@ endif
 
 # Registries filled by the unit fragments
 TESTS :=
+TOP_LEVEL_TESTS :=
 KNOWN_FAIL :=
 UNIT_LINT :=
 FORMAL :=
 
 # Verilator test: name, top module, file list, extra flags, run arguments. Tests with the same
-# top, file list and flags share one build in $(BUILD)/vbuild, which Verilator skips when its
-# sources are unchanged; the lock keeps two makes from building it at once.
+# top, file list and flags share one build in $(BUILD)/vbuild (target vbuild-KEY), which Verilator
+# skips when its sources are unchanged; the lock keeps two makes from building it at once.
 vkey = $(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8)
 
 define vtest
 TESTS += $(1)
 VKEY_$(1) := $(call vkey,$(1),$(2),$(3),$(4))
+BUILT_BY_$(1) := vbuild-$$(VKEY_$(1))
 .PHONY: build-$(1) run-$(1) test-$(1)
-build-$(1):
-	@mkdir -p $(BUILD)/$(1) $(BUILD)/vbuild/$$(VKEY_$(1))
-	@echo "build: $(2) for $(1) in vbuild/$$(VKEY_$(1))"
-	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(VERILATOR) $(VTB_FLAGS) --top-module $(2) -f $(3) $(4) \
+build-$(1): vbuild-$$(VKEY_$(1))
+	@mkdir -p $(BUILD)/$(1)
+ifndef VBUILD_$$(VKEY_$(1))
+VBUILD_$$(VKEY_$(1)) := 1
+.PHONY: vbuild-$$(VKEY_$(1))
+vbuild-$$(VKEY_$(1)):
+	@mkdir -p $(BUILD)/vbuild/$$(VKEY_$(1))
+	@echo "build: $(2) in vbuild/$$(VKEY_$(1))"
+	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(VJOBS) --top-module $(2) -f $(3) $(4) \
 	  --Mdir $(BUILD)/vbuild/$$(VKEY_$(1))/obj -o ../sim > $(BUILD)/vbuild/$$(VKEY_$(1))/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/vbuild/$$(VKEY_$(1))/build.log; false)
+endif
 run-$(1):
 	cd $(BUILD)/$(1) && $(abspath $(BUILD))/vbuild/$$(VKEY_$(1))/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(5)
 test-$(1): build-$(1)
@@ -87,7 +115,7 @@ build-top-$(1): $(BUILD)/top_$(1)/sim
 $(BUILD)/top_$(1)/sim: $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1)
 	@echo "build: top-level configuration $(1)"
-	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) --timescale 1ns/1ps \
+	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
 	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) \
 	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
@@ -99,7 +127,9 @@ $(foreach c,$(TOP_CONFIGS),$(eval $(call topconfig,$(c))))
 # configuration's shared simulator; add prerequisites of its folder to build-NAME.
 define toptest
 TESTS += $(1)
+TOP_LEVEL_TESTS += $(1)
 TOP_USED += $(2)
+BUILT_BY_$(1) := build-$(1)
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1): build-top-$(2)
 	@mkdir -p $(BUILD)/$(1)
@@ -116,14 +146,28 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci lint test elab formal mutants model clean synth synth-units
+.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units
 
 all: ci
 
-# Elaboration and the proofs run beside the tests, which take longest
-ci: lint
-	@$(MAKE) --no-print-directory -j3 elab formal test
-	@$(MAKE) --no-print-directory mutants
+# The proofs start at once, because ldpc_stop needs one core for longer than anything else, and
+# the two builds elaborate one after the other to keep memory low. Beside them the simulation
+# lints, builds everything, then runs the tests and the mutants side by side, so that the mutant
+# copies find the original's objects in the compiler cache. It runs at a lower priority, so that
+# its many jobs do not starve the single-threaded proofs. The summaries are repeated at the end.
+CI_NICE ?= nice -n 10
+CI_MUTANT_JOBS ?= $(JOBS)
+ci:
+	@rm -f $(BUILD)/mutants.log $(BUILD)/mutants.status
+	@$(MAKE) --no-print-directory -k -j3 formal elab ci-sim ELAB_JOBS=1; status=$$?; \
+	  echo "ci: summary"; \
+	  $(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)" | tail -1; \
+	  grep -h "^mutants: [0-9]* passed" $(BUILD)/mutants.log 2> /dev/null || echo "mutants: no summary"; \
+	  exit $$status
+
+ci-sim: lint
+	@$(CI_NICE) $(MAKE) --no-print-directory test-builds || true
+	@$(CI_NICE) $(MAKE) --no-print-directory -k -j2 test mutants MUTANT_JOBS=$(CI_MUTANT_JOBS)
 
 # Lint each shipped build, each unit not yet in the top and the formatting, side by side
 UNIT_TOPS := $(foreach u,$(UNIT_LINT),$(firstword $(subst :, ,$(u))))
@@ -153,9 +197,10 @@ lint-format:
 	done; exit $$bad
 
 # Elaborate both builds side by side and look for latches, loops and driver faults
+ELAB_JOBS ?= 2
 elab:
 	@mkdir -p $(BUILD)/elab
-	@$(MAKE) --no-print-directory -j2 $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(BUILDS))
 	@echo "elab: clean"
 
 elab-%:
@@ -165,15 +210,29 @@ elab-%:
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" \
 	  || { echo "elab: FAIL $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
-# Run every test, keep going, and summarize. The shared top-level builds come first, so that
-# the tests that use them only run.
+# Run every test, keep going, and summarize. One make holds every build as an order-only
+# prerequisite of the results, so that unit tests build and run while the top-level
+# configurations build.
+# The tests in TEST_FIRST start first because they run longest, then the other top-level tests.
 TEST_VJOBS ?= 2
+TEST_TOP_VJOBS ?= 4
+TEST_FIRST ?= rt_throughput rt_deadline write_errors write_random write_basic top_loader rec_b2b \
+	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules
+TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
+	$(filter-out $(TEST_FIRST) $(TOP_LEVEL_TESTS),$(TESTS))
+$(foreach t,$(TESTS),$(eval result-$(t): | $(BUILT_BY_$(t))))
+
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) $(addprefix build-top-,$(sort $(TOP_USED))) || true
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) $(addprefix result-,$(TESTS)) || true
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) $(addprefix result-,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
+
+# Every build of the tests, without running them
+test-builds:
+	@$(MAKE) --no-print-directory model > /dev/null
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
+	  $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
 result-%:
 	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
@@ -193,9 +252,13 @@ proof-%:
 	@if grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then echo "formal: PASS $*"; \
 	  else echo "formal: FAIL $*"; tail -20 $(BUILD)/formal/$*.log; exit 1; fi
 
-# Apply each active mutant to a copy and run its test
+# Apply each active mutant to a copy and run its test; the log keeps the summary for make ci
+MUTANT_JOBS ?= $(JOBS)
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+	@mkdir -p $(BUILD)
+	@{ $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); echo $$? > $(BUILD)/mutants.status; } \
+	  | tee $(BUILD)/mutants.log
+	@exit $$(cat $(BUILD)/mutants.status)
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow

@@ -2,11 +2,13 @@
 """Apply each active mutant to a copy of the tree and run the tests that must catch it."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
@@ -61,20 +63,23 @@ def run_one(row, build, run_seconds=RUN_SECONDS):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
-    # Build once for every test of the row. Top-level tests of one configuration (sr or tdmr)
-    # share that configuration's build, which holds only the row's own top-level tests to keep it
-    # short, so a row can name tests of both builds.
+    # Run the row's unit tests ahead of its top-level ones, because they build and run in a
+    # fraction of the time, and build each test just before it runs. With the compiler cache a copy
+    # builds every top-level test, as the original tree does, so that only the files the fault
+    # touches are compiled; without it the build holds only the row's own top-level tests.
     log = open(copy / "mutant.log", "w")
-    for test in row["tests"]:
+    tests = sorted(row["tests"], key=lambda test: row["configs"][test] is not None)
+    for test in tests:
         log.write(f"mutant: {test} runs in {row['configs'][test] or 'its unit build'}\n")
-    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}", f"TOP_ONLY={' '.join(row['tests'])}"]
-    built = subprocess.run(make + [f"build-{test}" for test in row["tests"]], cwd=copy,
-                           stdout=log, stderr=subprocess.STDOUT)
-    if built.returncode != 0:
-        return row, "does not build"
-
-    # Run the tests in turn until one fails
-    for test in row["tests"]:
+    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}"]
+    if not os.environ.get("OBJCACHE"):
+        make.append(f"TOP_ONLY={' '.join(row['tests'])}")
+    for test in tests:
+        log.write(f"mutant: building {test}\n")
+        log.flush()
+        built = subprocess.run(make + [f"build-{test}"], cwd=copy, stdout=log, stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return row, "does not build"
         log.write(f"mutant: running {test}\n")
         log.flush()
         try:
@@ -109,11 +114,10 @@ def main():
         if not selected:
             print(f"mutants: no active row among {args.rows}")
             sys.exit(1)
-    configs = {}
+    names = sorted({test for row in selected for test in row["tests"]})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=8) as pool:
+        configs = dict(zip(names, pool.map(configuration, names)))
     for row in selected:
-        for test in row["tests"]:
-            if test not in configs:
-                configs[test] = configuration(test)
         row["configs"] = {test: configs[test] for test in row["tests"]}
     if args.list:
         for row in selected:
@@ -121,16 +125,28 @@ def main():
             print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {tests}")
         sys.exit(0)
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
+    # Start the rows that build a top-level configuration first, because they take longest
+    order = sorted(selected, key=lambda r: all(c is None for c in r["configs"].values()))
     bad = 0
+    started = time.monotonic()
+
+    def timed(row):
+        begin = time.monotonic()
+        row, outcome = run_one(row, build, args.run_seconds)
+        return row, outcome, time.monotonic() - begin
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_one(r, build, args.run_seconds), selected):
+        for done in concurrent.futures.as_completed([pool.submit(timed, r) for r in order]):
+            row, outcome, seconds = done.result()
             accepted = outcome == "survived" and row["id"] in waived
             listed_known = outcome == "survived" and row["id"] in known
             ok = outcome.startswith("killed") or accepted or listed_known
             bad += not ok
             note = " (waived or proved equivalent)" if accepted else ""
             note += " (known issue)" if listed_known else ""
-            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}", flush=True)
+            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}"
+                  f" in {seconds:.0f} s", flush=True)
+    print(f"mutants: every row done in {time.monotonic() - started:.0f} s")
     killed = len(selected) - bad
     print(f"mutants: {killed} passed, {bad} failed")
     sys.exit(1 if bad else 0)
