@@ -224,15 +224,16 @@ $(foreach t,$(TESTS),$(eval result-$(t): | $(BUILT_BY_$(t))))
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	@$(MAKE) --no-print-directory model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) $(addprefix result-,$(TEST_ORDER)) || true
+	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
+	  $(addprefix build-top-,$(sort $(TOP_USED))) $(addprefix result-,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 # Every build of the tests, without running them
 test-builds:
-	@$(MAKE) --no-print-directory model > /dev/null
+	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
-	  $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
+	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
 result-%:
 	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
