@@ -212,8 +212,8 @@ elab-%:
 
 # Run every test, keep going, and summarize. One make holds every build as an order-only
 # prerequisite of the results, so that unit tests build and run while the top-level
-# configurations build.
-# The tests in TEST_FIRST start first because they run longest, then the other top-level tests.
+# configurations build. The tests in TEST_FIRST start first because they run longest, then the
+# other top-level tests.
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= 4
 TEST_FIRST ?= rt_throughput rt_deadline write_errors write_random write_basic top_loader rec_b2b \
