@@ -63,12 +63,12 @@ def run_one(row, build, run_seconds=RUN_SECONDS):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
-    # Run the row's unit tests ahead of its top-level ones, because they build and run in a
-    # fraction of the time, and build each test just before it runs. With the compiler cache a copy
-    # builds every top-level test, as the original tree does, so that only the files the fault
-    # touches are compiled; without it the build holds only the row's own top-level tests.
+    # Run the tests in the row's order, which puts a two-reader round trip first where the row
+    # must exercise the TDMR build, and build each test just before it runs. With the compiler
+    # cache a copy builds every top-level test, as the original tree does, so that only the files
+    # the fault touches are compiled; without it the build holds only the row's own top-level tests.
     log = open(copy / "mutant.log", "w")
-    tests = sorted(row["tests"], key=lambda test: row["configs"][test] is not None)
+    tests = row["tests"]
     for test in tests:
         log.write(f"mutant: {test} runs in {row['configs'][test] or 'its unit build'}\n")
     make = ["make", "--no-print-directory", f"VJOBS={VJOBS}"]
