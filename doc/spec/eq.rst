@@ -129,10 +129,14 @@ captured and written back.
 Loading and write-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
-At the FIR event of beat *s* − 1, where it sees the start marker of beat *s*,
-the unit loads the taps from rows 4 to 6 and the target
-from row 7 of the gate's broadcast, and the step, freeze and limit fields
-from row 8. The registers send each adaptive row either from the working
+In the cycle after input beat *s* is presented with the start marker, the
+unit loads the taps from rows 4 to 6 and the target from row 7 of the gate's
+broadcast, and the step, freeze and limit fields from row 8. The rows must
+therefore have arrived by the cycle in which input beat *s* is presented. For
+*s* ≥ 1 the load cycle is the FIR event of beat *s* − 1. A gate whose start
+marker rides on the first input beat after reset (*s* = 0) loads in the cycle
+after that beat, although no FIR event takes place there, and adapts from
+then on like any other gate. The registers send each adaptive row either from the working
 copy or from the programmed copy (see the interface description, Zone sets),
 and say which. The taps keep their live values instead of loading when all
 three rows 4 to 6 came from the working copy and the unit's live values

@@ -18,8 +18,3 @@ $(eval $(call eq_model_case,eq_model_seed7,1,7,9))
 # The first gate's start marker on the first beat after reset
 $(eval $(call eq_model_case,eq_model_first_beat,1,3,0))
 
-# The equalizer takes no load when the start marker rides on the first beat after reset, so
-# the gate keeps the reset taps and yields no capture. The specification loads at the FIR
-# event of the beat before the start beat, which does not exist here; the model loads at
-# the start beat.
-KNOWN_FAIL += eq_model_first_beat

@@ -68,6 +68,7 @@ module mk_eq
   mark_t new_mark_r;
   logic fir_valid_r;
   logic primed_r;
+  logic first_r;
 
   // Zone rows of the next gate and the values in use
   logic [ROWS-1:0][ZROW_W-1:0] next_rows_r;
@@ -169,10 +170,12 @@ module mk_eq
       new_mark_r <= '0;
       fir_valid_r <= 1'b0;
       primed_r <= 1'b0;
+      first_r <= 1'b0;
     end else begin
       // Skip the first beat after reset, whose window has no middle beat yet
       fir_valid_r <= i_valid && primed_r;
       primed_r <= primed_r || i_valid;
+      first_r <= i_valid && !primed_r;
       if (i_valid) begin
         mid_mark_r <= new_mark_r;
         new_mark_r <= i_mark;
@@ -213,8 +216,10 @@ module mk_eq
     end
   end
 
+  // Load in the cycle after the start beat is presented, an FIR event except after reset
+  assign load = (fir_valid_r || first_r) && new_mark_r.start;
+
   // Keep live values for a gate on the same set sent from the working copy
-  assign load = fir_valid_r && new_mark_r.start;
   assign keep_taps = live_valid_r && (live_set_r == next_set_r) && (&next_work_r[ZROW_FIR_ROWS-1:0]);
   assign keep_target = live_valid_r && (live_set_r == next_set_r) && next_work_r[WB_ROWS-1];
 
@@ -248,6 +253,7 @@ module mk_eq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_event      (fir_valid_r),
+      .i_first      (first_r),
       .i_x_old      (lms_x),
       .i_err_valid  (out_valid_r),
       .i_err        (err),

@@ -10,8 +10,9 @@ module mk_eq_lms
     input logic i_clk,
     input logic i_rst_n,
 
-    // FIR event and the window of the beat six events back
+    // FIR event, the cycle after the first beat, and the window of the beat six events back
     input logic                                         i_event,
+    input logic                                         i_first,
     input logic [READERS-1:0][WINDOW-1:0][SAMPLE_W-1:0] i_x_old,
 
     // Slicer errors and decisions of each output beat, a(k-2) at bit 0
@@ -191,7 +192,9 @@ module mk_eq_lms
   end
 
   // Track the gate, loaded at the event before its start beat
-  assign load = i_event && i_next_start;
+  // A start on the first beat after reset has no event before it, so it loads in the cycle
+  // after that beat, which keeps the beat count of the update instants.
+  assign load = (i_event || i_first) && i_next_start;
   assign o_close = i_event && open_r && (i_next_start || i_next_stop);
   assign update = i_event && open_r && !i_next_start && !i_next_stop && v3_r
       && (count_r >= LOAD_COUNT_W'(LOAD_WAIT)) && enable_r;
