@@ -307,11 +307,11 @@ Write-back waits while a broadcast runs. A fixed row read from the working
 copy region returns its programmed copy.
 
 A sector's parameter area receives the equalizer values captured when its
-gate closes at the equalizer and the detector values captured when its stop
-beat leaves the line detector. The read gate must therefore fall soon enough
-after the pad for its stop marker to pass the equalizer before the sector's
-stop beat leaves the line detector (see the equalizer specification, Capture
-outputs).
+gate closes at the equalizer, or two cycles before the sector's stop beat
+leaves the line detector if the gate is still open then, and the detector
+values captured when its stop beat leaves the line detector (see the
+equalizer specification, Capture outputs). The read gate can therefore fall
+at any time after the pad.
 
 The line detector always starts a sector from its gate's broadcast values.
 The detector rows of a gate are written back after its last codeword beat

@@ -147,9 +147,11 @@ holds no live values, so the first gate always loads.
 The FIR event of output beat *b* is the cycle after the cycle in which input
 beat *b* + 1 is presented, because the unit registers the input beat and its
 marker first. The unit sees the close beat's marker at the FIR event of beat
-*c* − 1. In the next cycle it presents its final values with the gate's record number and set
-(``o_cap_*``, ``o_cap_valid`` one cycle high), and, if ``ADAPT_CTRL.EQ`` was
-set at the load, it has queued rows 4 to 7 for write-back. A queued row holds the
+*c* − 1. In the next cycle it presents its final values with the gate's
+record number and set (``o_cap_*``, ``o_cap_valid`` one cycle high), unless a
+request has already taken the gate's capture (see `Capture outputs`_), and,
+if ``ADAPT_CTRL.EQ`` was set at the load, it has queued rows 4 to 7 for
+write-back. A queued row holds the
 final tap or target fields, and every other bit of the row as the gate
 loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port.
 
@@ -166,33 +168,46 @@ the queue is empty again before the next close beat.
 Capture outputs
 ~~~~~~~~~~~~~~~
 
+A gate presents one capture, unless a reset cuts it. Without a request the
+capture is taken at the close, as described above. A request (``i_cap_req`` with
+``i_cap_req_record``) in cycle *t* takes it earlier when the gate of that
+record loaded in a cycle before *t* and its capture has not been taken yet.
+The unit then presents in cycle *t* + 1 the values that it holds in cycle
+*t*. These are *W*\ (*n*) for the first output beat *n* whose FIR event comes
+in cycle *t* or later, so a request in the cycle of the close event gives the
+same values as the close. Adaptation and the write-back at the close go on
+unchanged, and the close presents no second capture. A request that names
+another record, or that comes after the gate's capture, is ignored.
+
 .. list-table::
    :header-rows: 1
 
    * - Port
      - Width
      - Function
+   * - ``i_cap_req``, ``i_cap_req_record``
+     - 1, 5
+     - Request for the capture of the gate with this record number
    * - ``o_cap_valid``
      - 1
-     - One cycle pulse, the gate has closed
+     - One cycle pulse, the gate's capture is presented
    * - ``o_cap_record``, ``o_cap_set``
      - 5, 4
      - Record number and set of the gate's start marker
    * - ``o_cap_taps``
      - *READERS* x 16 x 12
-     - Taps *h* of *W*\ (*c* − 1)
+     - Taps *h* of the captured set
    * - ``o_cap_g1``, ``o_cap_g2``
      - 8, 8
-     - Target *g1*, *g2* of *W*\ (*c* − 1)
+     - Target *g1*, *g2* of the captured set
 
-The equalizer does not see where the codeword ends, so its capture is taken at
-the close of the gate, and it includes adaptation over the pad and the gate's
-tail. The read path writes the capture into the sector's parameter area when
-the sector's stop beat leaves the line detector, 129 cycles after it entered
-it. The read gate must therefore fall early enough for its stop marker to pass
-the equalizer before then. An assertion in the read path checks that the
-capture belongs to the sector whose area is written. A longer gate is not
-supported yet.
+The capture outputs hold their values until the next capture. The equalizer
+does not see where the codeword ends. The read path requests each sector's
+capture two cycles before the sector's line end (see the slot store
+specification, Adapted captures), so the sector's parameter area receives the
+values of its gate's close, or the values at the request when the gate is
+still open then. Either way the capture includes adaptation over the pad and
+over the part of the gate's tail that has passed by then.
 
 Pipeline
 ~~~~~~~~

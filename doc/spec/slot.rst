@@ -152,21 +152,10 @@ of eight 256-bit words per buffer. Area bit *k* is bit *k* mod 256 of word
 The erasure fields are zero for a sector of the read path. A recovery job
 rewrites the area of the buffer it holds with its own settings.
 
-Each unit's values are captured when the sector's own last bit passes that
-unit, and the area is written from these captures at the line end. By then
-the equalizer may already be working on the next sector's set, so the read
-path keeps the captures in a four-entry queue that is filled when the
-sector's stop beat leaves framing, which is when it enters the line detector,
-and emptied once the area is written after the line end. The equalizer's
-values are therefore taken a few cycles after the sector's last bit left the
-equalizer. Its adapted values, once built, must be the ones it held for that
-bit, which the read path keeps in the register that today holds the gate's
-loaded taps and target. The equalizer capture holds the taps and the
-target, and the detector capture holds the predictors, biases, weights,
-offsets and the head and pad fields. The area receives the values that the
-equalizer and the detector adaptation hold when the sector's last bit passes
-them. Until adaptation is built these are the gate's loaded values, the
-same ones that the line equalizer and line detector used for the sector.
+The area is written at the sector's line end from the captures described in
+`Adapted captures`_. The head and pad fields of the detector parameters are
+taken from a four-entry queue, which the read path fills when the sector's
+stop beat leaves framing and empties once the area is written.
 
 The scheduler's parameter request (``o_param_valid``) in cycle *p* writes
 words 0 to 7 in cycles *p* to *p* + 7, and ``i_param_done`` is high in cycle
@@ -302,15 +291,22 @@ Adapted captures
 ~~~~~~~~~~~~~~~~
 
 The area receives the equalizer capture of the sector's own gate and the
-detector adaptation capture of the sector. The equalizer presents its
-capture two cycles after the cycle in which its input beat that carries the
-gate's close marker is presented (see the equalizer specification, Loading
-and write-back). The read path writes every equalizer capture into a store
-of one entry per record (``mk_ram_1r1w``), because a later gate can close at
-the equalizer before this sector's line end. The capture must be presented
-before cycle *e*. The store is read at the line end, and words 0 to 2 of the
-area (the target taps and the FIR taps) are written from its output in
-cycles *e* + 1 to *e* + 3.
+detector adaptation capture of the sector. When framing presents a stop beat
+in cycle *c*\ :sub:`b`, the read path queues a capture request with the
+sector's record and sends it to the equalizer in cycle *c*\ :sub:`b` + 127,
+which is *e* − 2. The equalizer presents the gate's capture two cycles after
+the cycle in which its input beat that carries the gate's close marker is
+presented, or in cycle *e* − 1 with its values of cycle *e* − 2 if the gate
+is still open then (see the equalizer specification, Capture outputs). So
+the read gate can fall at any time after the pad, and a sector whose gate
+closes late takes the values that the equalizer held two cycles before the
+line end.
+
+The read path writes every equalizer capture into a store of one entry per
+record (``mk_ram_1r1w``), because a later gate can close at the equalizer
+before this sector's line end. The store is read at the line end, and words
+0 to 2 of the area (the target taps and the FIR taps) are written from its
+output in cycles *e* + 1 to *e* + 3.
 
 The detector adaptation presents its capture in cycle *e* + 3 and holds it
 until its next capture. Words 3 to 7 of the area hold the conditions, and the

@@ -40,7 +40,9 @@ module mk_eq
     output logic [ZROW_IDX_W-1:0] o_wb_row,
     output logic [    ZROW_W-1:0] o_wb_data,
 
-    // Final values of each gate
+    // Final values of each gate, or its values at an earlier request
+    input  logic                                     i_cap_req,
+    input  logic [RECORD_W-1:0]                      i_cap_req_record,
     output logic                                     o_cap_valid,
     output logic [RECORD_W-1:0]                      o_cap_record,
     output logic [   SET_W-1:0]                      o_cap_set,
@@ -92,6 +94,8 @@ module mk_eq
   logic [WB_ROWS-1:0][ZROW_W-1:0] live_rows_r;
   logic live_adapt_r;
   logic superseded_r;
+  logic cap_pending_r;
+  logic cap_take;
   logic supersede;
   logic [TARGET_W-1:0] lms_g1;
   logic [TARGET_W-1:0] lms_g2;
@@ -550,17 +554,25 @@ module mk_eq
   assign o_wb_row   = ZROW_IDX_W'(ZROW_FIR) + ZROW_IDX_W'(wb_index);
   assign o_wb_data  = wb_rows_r[wb_index];
 
-  // Capture the final values of every gate
+  // Capture each gate once, at its close or at an earlier request naming its record
+  assign cap_take   = cap_pending_r && (close || (i_cap_req && i_cap_req_record == live_record_r));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_valid_r <= 1'b0;
+      cap_pending_r <= 1'b0;
+      cap_valid_r   <= 1'b0;
     end else begin
-      cap_valid_r <= close;
+      if (load) begin
+        cap_pending_r <= 1'b1;
+      end else if (cap_take) begin
+        cap_pending_r <= 1'b0;
+      end
+      cap_valid_r <= cap_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (close) begin
+    if (cap_take) begin
       cap_record_r <= live_record_r;
       cap_set_r <= live_set_r;
       cap_taps_r <= taps;

@@ -290,8 +290,8 @@ module mk_read_area
   end
 
   // Check that both adapted captures belong to the sector whose parameter area is written. The
-  // equalizer's capture comes at its gate's close, so the gate must close before the line end,
-  // and the detector's capture is complete by the first condition word.
+  // equalizer's capture comes at its gate's close or at the request two cycles before the line
+  // end, and the detector's capture is complete by the first condition word.
   a_eq_capture_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_area_valid && o_area_word <= AREA_ADDR_W'(FIRST_COND_WORD - 1)

@@ -94,6 +94,13 @@ module mk_read_path
   localparam int STOP_DELAY = 1;
   localparam int ID_DEPTH = 4;
 
+  // The equalizer's capture of a sector is requested two cycles before its line end, so that
+  // the capture store holds it when the line end reads the store
+  localparam int LINE_LATENCY = 129;
+  localparam int CAP_REQ_LEAD = 2;
+  localparam int REQ_DEPTH = 4;
+  localparam int REQ_TIME_W = 8;
+
   // Input delay and markers
   logic [READERS-1:0][LANES-1:0][ADC_W-1:0] adc_r[ADC_DELAY];
   mark_t start_mark_r[ADC_DELAY-ADMIT_DELAY];
@@ -158,6 +165,17 @@ module mk_read_path
   logic [REC_W-1:0] llr_record;
   logic [BUF_W-1:0] llr_buffer;
   logic line_end;
+
+  // Equalizer capture requests
+  logic [REQ_TIME_W-1:0] time_r;
+  logic req_push;
+  logic req_room;
+  logic req_valid;
+  logic [REQ_TIME_W+REC_W-1:0] req_head;
+  logic [REQ_TIME_W-1:0] req_due;
+  logic [REC_W-1:0] req_record;
+  logic eq_cap_req;
+  logic [$clog2(REQ_DEPTH+1)-1:0] req_level;
   logic [$clog2(ID_DEPTH+1)-1:0] id_level;
   logic id_room;
 
@@ -257,6 +275,8 @@ module mk_read_path
       .o_energy_valid(energy_valid),
       .o_energy(energy),
       .o_energy_record(energy_record),
+      .i_eq_cap_req(eq_cap_req),
+      .i_eq_cap_req_record(RECORD_W'(req_record)),
       .o_eq_cap_valid(eq_cap_valid),
       .o_eq_cap_record(eq_cap_record),
       .o_eq_cap_taps(eq_cap_taps),
@@ -332,6 +352,35 @@ module mk_read_path
   assign llr_id = (det_valid && det_start) ? id_head : llr_id_r;
   assign {llr_has_buffer, llr_record, llr_buffer} = llr_id;
   assign line_end = det_valid && det_stop;
+
+  // Time each stop beat that leaves framing to its line end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r <= '0;
+    end else begin
+      time_r <= time_r + 1'b1;
+    end
+  end
+
+  assign req_push = cw_valid && cw_last;
+
+  mk_fifo #(
+      .WIDTH(REQ_TIME_W + REC_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_cap_requests (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(req_push),
+      .o_ready(req_room),
+      .i_data ({time_r + REQ_TIME_W'(LINE_LATENCY - CAP_REQ_LEAD), smp_record}),
+      .o_valid(req_valid),
+      .i_ready(eq_cap_req),
+      .o_data (req_head),
+      .o_level(req_level)
+  );
+
+  assign {req_due, req_record} = req_head;
+  assign eq_cap_req = req_valid && (req_due == time_r);
 
   // Parameter area captures and writer
   mk_read_area #(
@@ -481,7 +530,7 @@ module mk_read_path
 
   // Leave the queue status and the samples of the other readers unused
   logic unused_status;
-  assign unused_status = ^{id_valid, id_level, cond_x};
+  assign unused_status = ^{id_valid, id_level, req_level, cond_x};
 
 `ifndef SYNTHESIS
 
@@ -492,6 +541,26 @@ module mk_read_path
   // Check that the buffer queue never overflows
   a_id_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) id_push |-> id_room);
+
+  // Check that the request queue never overflows and that each request comes two cycles
+  // before the line end of its record
+  logic [CAP_REQ_LEAD-1:0] req_sent_r;
+  logic [CAP_REQ_LEAD-1:0][REC_W-1:0] req_sent_record_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_sent_r <= '0;
+    end else begin
+      req_sent_r <= {req_sent_r[CAP_REQ_LEAD-2:0], eq_cap_req};
+    end
+    req_sent_record_r <= {req_sent_record_r[CAP_REQ_LEAD-2:0], req_record};
+  end
+
+  a_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> req_room);
+  a_req_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_sent_r[CAP_REQ_LEAD-1] == line_end
+      && (!line_end || req_sent_record_r[CAP_REQ_LEAD-1] == llr_record));
 `endif
 
 endmodule

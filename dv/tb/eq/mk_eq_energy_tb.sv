@@ -60,6 +60,8 @@ module mk_eq_energy_tb;
       .i_zrow_work    (1'b0),
       .i_adapt        (1'b0),
       .i_wb_ready     (1'b1),
+      .i_cap_req       (1'b0),
+      .i_cap_req_record('0),
       .o_valid        (o_valid),
       .o_y            (o_y),
       .o_bits         (o_bits),

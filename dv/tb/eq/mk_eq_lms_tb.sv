@@ -113,6 +113,8 @@ module mk_eq_lms_tb;
       .o_wb_set       (wb_set),
       .o_wb_row       (wb_row),
       .o_wb_data      (wb_data),
+      .i_cap_req       (1'b0),
+      .i_cap_req_record('0),
       .o_cap_valid    (cap_valid),
       .o_cap_record   (cap_record),
       .o_cap_set      (cap_set),

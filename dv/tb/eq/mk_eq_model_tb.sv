@@ -33,6 +33,8 @@ module mk_eq_model_tb;
   logic [SET_W-1:0] wb_set;
   logic [ZROW_IDX_W-1:0] wb_row;
   logic [ZROW_W-1:0] wb_data;
+  logic cap_req;
+  logic [RECORD_W-1:0] cap_req_record;
   logic cap_valid;
   logic [RECORD_W-1:0] cap_record;
   logic [SET_W-1:0] cap_set;
@@ -67,6 +69,8 @@ module mk_eq_model_tb;
       .o_wb_set       (wb_set),
       .o_wb_row       (wb_row),
       .o_wb_data      (wb_data),
+      .i_cap_req       (cap_req),
+      .i_cap_req_record(cap_req_record),
       .o_cap_valid    (cap_valid),
       .o_cap_record   (cap_record),
       .o_cap_set      (cap_set),
@@ -121,6 +125,10 @@ module mk_eq_model_tb;
   } energy_t;
   energy_t energies[$];
 
+  // Capture requests by cycle, when the case has them
+  bit requests_on;
+  int request_record[int];
+
   int cycle = -8;
   int show_limit = 20;
   int errors;
@@ -141,6 +149,62 @@ module mk_eq_model_tb;
       errors++;
       if (errors <= show_limit) $display("mk_eq_model_tb: FAIL %s", text);
     end
+  endtask
+
+  // Read a capture line: cycle, record, set, g1, g2, known, then the taps
+  function automatic cap_t parse_cap(input string line);
+    cap_t c;
+    int known;
+    string rest;
+    int offset;
+    int n;
+    n = $sscanf(line, "cap %d %d %d %d %d %d", c.cycle, c.record, c.set, c.g1, c.g2, known);
+    if (n != 6 || known != 1) $fatal(1, "mk_eq_model_tb: bad cap line: %s", line);
+
+    // Skip the six leading numbers, then read the taps
+    offset = 0;
+    for (int field = 0; field < 7; field++) begin
+      while (offset < line.len() && line[offset] == " ") offset++;
+      while (offset < line.len() && line[offset] != " ") offset++;
+    end
+    rest = line.substr(offset, line.len() - 1);
+    for (int r = 0; r < READERS; r++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        if ($sscanf(rest, "%d", c.taps[r][j]) != 1) $fatal(1, "mk_eq_model_tb: short cap line");
+        while (rest.len() > 0 && rest[0] == " ") rest = rest.substr(1, rest.len() - 1);
+        while (rest.len() > 0 && rest[0] != " ") rest = rest.substr(1, rest.len() - 1);
+      end
+    end
+    return c;
+  endfunction
+
+  // Read the requests and the captures they leave, in place of the close captures
+  task automatic load_requests(input string dir);
+    int fd;
+    string line;
+    string key;
+    fd = $fopen({dir, "/eq_request.txt"}, "r");
+    if (fd == 0) $fatal(1, "mk_eq_model_tb: cannot open %s/eq_request.txt", dir);
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%s", key) != 1) continue;
+      if (key == "req") begin
+        int at;
+        int record;
+        if ($sscanf(line, "req %d %d", at, record) != 2) $fatal(1, "mk_eq_model_tb: bad req line: %s", line);
+        if (request_record.exists(at)) $fatal(1, "mk_eq_model_tb: two requests in cycle %0d", at);
+        request_record[at] = record;
+      end else if (key == "cap") begin
+        caps.push_back(parse_cap(line));
+      end else if (key != "end") begin
+        $fatal(1, "mk_eq_model_tb: unknown line: %s", line);
+      end
+    end
+    $fclose(fd);
+    if (request_record.num() == 0) $fatal(1, "mk_eq_model_tb: no requests in %s", dir);
+    $display("mk_eq_model_tb: %0d capture requests", request_record.num());
   endtask
 
   // Read the stimulus and the model's expected outputs
@@ -227,28 +291,7 @@ module mk_eq_model_tb;
         if (n != 12) $fatal(1, "mk_eq_model_tb: bad y line: %s", line);
         beats.push_back(b);
       end else if (key == "cap") begin
-        cap_t c;
-        int known;
-        string rest;
-        int offset;
-        n = $sscanf(line, "cap %d %d %d %d %d %d", c.cycle, c.record, c.set, c.g1, c.g2, known);
-        if (n != 6 || known != 1) $fatal(1, "mk_eq_model_tb: bad cap line: %s", line);
-
-        // Skip the six leading numbers, then read the taps
-        offset = 0;
-        for (int field = 0; field < 7; field++) begin
-          while (offset < line.len() && line[offset] == " ") offset++;
-          while (offset < line.len() && line[offset] != " ") offset++;
-        end
-        rest = line.substr(offset, line.len() - 1);
-        for (int r = 0; r < READERS; r++) begin
-          for (int j = 0; j < TAPS; j++) begin
-            if ($sscanf(rest, "%d", c.taps[r][j]) != 1) $fatal(1, "mk_eq_model_tb: short cap line");
-            while (rest.len() > 0 && rest[0] == " ") rest = rest.substr(1, rest.len() - 1);
-            while (rest.len() > 0 && rest[0] != " ") rest = rest.substr(1, rest.len() - 1);
-          end
-        end
-        caps.push_back(c);
+        if (!requests_on) caps.push_back(parse_cap(line));
       end else if (key == "wb") begin
         wb_t w;
         n = $sscanf(line, "wb %d %d %h", w.set, w.row, w.data);
@@ -264,6 +307,7 @@ module mk_eq_model_tb;
       end
     end
     $fclose(fd);
+    if (requests_on) load_requests(dir);
     if (beats.size() == 0 || caps.size() == 0) $fatal(1, "mk_eq_model_tb: empty expected file");
     $display(
         "mk_eq_model_tb: %0d reader(s), %0d cycles, %0d beats, %0d captures, %0d write-back rows",
@@ -280,6 +324,12 @@ module mk_eq_model_tb;
     zrow = '0;
     zrow_work = 1'b0;
     adapt = 1'b0;
+    cap_req = 1'b0;
+    cap_req_record = '0;
+    if (requests_on && request_record.exists(cycle)) begin
+      cap_req = 1'b1;
+      cap_req_record = RECORD_W'(request_record[cycle]);
+    end
     if (cycle >= 0 && cycle < cycles) begin
       valid = stim[cycle].valid;
       x = stim[cycle].x[READERS*LANES*SAMPLE_W-1:0];
@@ -413,6 +463,7 @@ module mk_eq_model_tb;
     string dir;
     if (!$value$plusargs("case=%s", dir)) dir = ".";
     if (!$value$plusargs("show=%d", show_limit)) show_limit = 20;
+    requests_on = $test$plusargs("requests");
     load_case(dir);
     errors = 0;
     checks = 0;

@@ -110,6 +110,8 @@ module mk_front_chain_tb
       .i_zrow_work    (1'b0),
       .i_adapt        (1'b0),
       .i_wb_ready     (1'b1),
+      .i_cap_req       (1'b0),
+      .i_cap_req_record('0),
       .o_valid        (eq_valid),
       .o_y            (eq_y),
       .o_bits         (eq_bits),
