@@ -60,10 +60,12 @@ package mk_slot_pkg;
     logic [15:0] seed;
   } area_t;
 
-  // Equalizer and detector values captured when a sector's last bit passes
+  // Head and pad fields of a sector, queued from its stop beat at framing to its area write
   typedef struct packed {
-    logic [AREA_READERS-1:0][AREA_TAPS-1:0][AREA_TAP_W-1:0] taps;
-    mk_det_pkg::det_param_t det;
+    logic head_known;
+    logic pad_known;
+    logic [mk_det_pkg::STATE_W-1:0] head;
+    logic [mk_pkg::LANES-1:0] pad;
   } capture_t;
 
 endpackage

@@ -24,12 +24,10 @@ module mk_read_area
     output logic  [ZROW_W-1:0] o_back_row,
 
     // Framed beats and the zone values of the gate
-    input logic                                  i_cw_valid,
-    input logic                                  i_cw_first,
-    input logic                                  i_cw_last,
-    input logic       [ZROW_FIR_ROWS*ZROW_W-1:0] i_fir_rows,
-    input logic       [              ZROW_W-1:0] i_target_row,
-    input det_param_t                            i_det_param,
+    input logic       i_cw_valid,
+    input logic       i_cw_first,
+    input logic       i_cw_last,
+    input det_param_t i_det_param,
 
     // Adapted captures
     input logic i_eq_cap_valid,
@@ -74,9 +72,7 @@ module mk_read_area
   logic [TARGET_W-1:0] eq_cap_g1;
   logic [TARGET_W-1:0] eq_cap_g2;
 
-  // Values of the sector in framing, and their captures
-  logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] sector_taps_r;
-  logic [15:0] sector_target_r;
+  // Head and pad fields of the sector in framing, queued to the area write
   det_param_t sector_det_r;
   capture_t capture_in;
   capture_t capture;
@@ -103,29 +99,19 @@ module mk_read_area
   logic [AREA_WORDS-1:0][AREA_WORD_W-1:0] area_words;
 
 
-  // Hold the values the line units use for the sector in framing. Adapted equalizer and detector
-  // values replace these sources, so the capture below always takes what the units hold.
+  // Hold the detector parameters of the sector in framing
   always_ff @(posedge i_clk) begin
     if (i_cw_valid && i_cw_first) begin
-      for (int r = 0; r < READERS; r++) begin
-        for (int j = 0; j < TAPS; j++) begin
-          sector_taps_r[r][j] <= i_fir_rows[TAP_W*(TAPS*r+j)+:TAP_W];
-        end
-      end
-      sector_target_r <= i_target_row[15:0];
       sector_det_r <= i_det_param;
     end
   end
 
-  // Capture equalizer and detector values as the sector's stop beat leaves framing
+  // Queue the head and pad fields as the sector's stop beat leaves framing
   always_comb begin
-    capture_in = '0;
-    for (int r = 0; r < READERS; r++) begin
-      capture_in.taps[r] = sector_taps_r[r];
-    end
-    capture_in.det = sector_det_r;
-    capture_in.det.g1 = sector_target_r[7:0];
-    capture_in.det.g2 = sector_target_r[15:8];
+    capture_in.head_known = sector_det_r.head_known;
+    capture_in.pad_known = sector_det_r.pad_known;
+    capture_in.head = sector_det_r.head;
+    capture_in.pad = sector_det_r.pad;
   end
 
   assign capture_push = i_cw_valid && i_cw_last;
@@ -234,10 +220,10 @@ module mk_read_area
     area_image.global_limit = record_param_r[o_area_record].global_limit;
     area_image.set = record_param_r[o_area_record].set;
     area_image.tag = record_param_r[o_area_record].tag;
-    area_image.head_known = capture.det.head_known;
-    area_image.pad_known = capture.det.pad_known;
-    area_image.head = capture.det.head;
-    area_image.pad = capture.det.pad;
+    area_image.head_known = capture.head_known;
+    area_image.pad_known = capture.pad_known;
+    area_image.head = capture.head;
+    area_image.pad = capture.pad;
 
     // Take the adapted values the equalizer and the detector adaptation captured for the sector
     for (int r = 0; r < READERS; r++) begin
@@ -264,8 +250,8 @@ module mk_read_area
 
   // Leave the fields the area does not take unused
   logic unused_capture;
-  assign unused_capture = ^{capture_level, back_set, back_rows[0], i_target_row[ZROW_W-1:16],
-                            capture.taps, capture.det.g1, capture.det.g2, capture.det.cond};
+  assign unused_capture = ^{capture_level, back_set, back_rows[0], sector_det_r.g1, sector_det_r.g2,
+                            sector_det_r.cond};
 
 `ifndef SYNTHESIS
   logic [RECORDS-1:0] eq_cap_ready_r;

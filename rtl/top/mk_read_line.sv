@@ -62,9 +62,7 @@ module mk_read_line
     output erase_stat_t o_erase,
 
     // Zone values of the gate
-    output det_param_t                            o_det_param,
-    output logic       [              ZROW_W-1:0] o_target_row,
-    output logic       [ZROW_FIR_ROWS*ZROW_W-1:0] o_fir_rows,
+    output det_param_t o_det_param,
 
     // Line detector
     output logic                        o_det_valid,
@@ -117,9 +115,9 @@ module mk_read_line
   logic [1:0][ZROW_W-1:0] frame_rows;
   det_param_t det_param_r;
   logic [SET_W-1:0] det_set;
+  logic [ZROW_W-1:0] target_row;
   logic [SET_W-1:0] target_set;
   logic [SET_W-1:0] format_set;
-  logic [SET_W-1:0] fir_set;
 
 
   // Condition each reader
@@ -285,7 +283,7 @@ module mk_read_line
       .i_rst_n(i_rst_n),
       .i_zrow (i_zrow),
       .i_mark (eq_valid && eq_mark.start),
-      .o_rows (o_target_row),
+      .o_rows (target_row),
       .o_set  (target_set)
   );
 
@@ -309,8 +307,8 @@ module mk_read_line
     sm2_en   = frame_rows[1][7];
     mark_len = sm2_en ? frame_rows[1][5:0] : frame_rows[0][21:16];
     pattern  = sm2_en ? frame_rows[1][63:32] : frame_rows[0][63:32];
-    det_param_r.g1 <= o_target_row[7:0];
-    det_param_r.g2 <= o_target_row[15:8];
+    det_param_r.g1 <= target_row[7:0];
+    det_param_r.g2 <= target_row[15:8];
     det_param_r.head_known <= det_rows[DET_ROWS-1][0] && mark_len >= 6'd4;
     det_param_r.pad_known <= det_rows[DET_ROWS-1][1] && frame_rows[0][71:64] >= 8'd8;
     for (int j = 0; j < 4; j++) begin
@@ -345,7 +343,7 @@ module mk_read_line
       .i_gate_mark (eq_valid && eq_mark.start),
       .i_adapt     (i_adapt_det),
       .i_rows      (det_rows[DET_ROWS-2:0]),
-      .i_target    (o_target_row),
+      .i_target    (target_row),
       .i_line_valid(o_cw_valid),
       .i_line_start(o_cw_first),
       .i_line_y    (cw_y),
@@ -373,19 +371,6 @@ module mk_read_line
   assign eq_wb_ready = i_wb_ready;
   assign da_wb_ready = i_wb_ready && !eq_wb_valid;
 
-  // Take the equalizer's taps of the gate with the detector's rows
-  mk_zone_hold #(
-      .ROW_FIRST(ZROW_FIR),
-      .ROWS     (ZROW_FIR_ROWS)
-  ) u_fir_hold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_zrow (i_zrow),
-      .i_mark (eq_valid && eq_mark.start),
-      .o_rows (o_fir_rows),
-      .o_set  (fir_set)
-  );
-
   assign o_det_param = det_param_r;
   assign o_gate_mark = eq_valid && eq_mark.start;
 
@@ -393,6 +378,6 @@ module mk_read_line
   logic unused_status;
   assign unused_status = ^{itr_start_lane, itr_stop_lane, eq_bits, energy_tag,
                            cond_mark, eq_cap_set, da_cap_valid, det_set, target_set,
-                           format_set, fir_set};
+                           format_set};
 
 endmodule

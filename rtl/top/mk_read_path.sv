@@ -138,8 +138,6 @@ module mk_read_path
   logic frame_trunc;
   logic [RECORD_W-1:0] frame_record;
   mk_det_pkg::det_param_t det_param;
-  logic [ZROW_W-1:0] target_row;
-  logic [ZROW_FIR_ROWS*ZROW_W-1:0] fir_rows;
   logic det_valid;
   logic det_start;
   logic det_stop;
@@ -297,8 +295,6 @@ module mk_read_path
       .o_erase_valid(o_erase_valid),
       .o_erase(o_erase),
       .o_det_param(det_param),
-      .o_target_row(target_row),
-      .o_fir_rows(fir_rows),
       .o_det_valid(det_valid),
       .o_det_start(det_start),
       .o_det_stop(det_stop),
@@ -400,8 +396,6 @@ module mk_read_path
       .i_cw_valid(cw_valid),
       .i_cw_first(cw_first),
       .i_cw_last(cw_last),
-      .i_fir_rows(fir_rows),
-      .i_target_row(target_row),
       .i_det_param(det_param),
       .i_eq_cap_valid(eq_cap_valid),
       .i_eq_cap_record(eq_cap_record),
