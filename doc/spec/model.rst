@@ -283,6 +283,11 @@ do.
      - One valid input beat in. It returns the output beat of the previous
        input beat (samples, tentative bits, input samples, erasure flags and
        marker) and any energy report that closes with it
+   * - ``front_eq_request``
+     - A capture request for a record. The caller applies a request of cycle
+       *t* before the first input beat presented in cycle *t* − 1 or later,
+       whose FIR event is the first in cycle *t* or later, and gets the values
+       in use if the open gate has that record and its capture was not taken
    * - ``front_frame_beat``
      - One equalizer beat in. It returns the codeword beat whose last bit lies
        in this beat, if any, and the events of this beat. At a truncation it
@@ -1744,11 +1749,19 @@ takes every other adaptive row from the working copy with its copy flag, and
 the equalizer model (``front_eq_row_from``) and the detector adaptation model
 (``dadapt_row``, ``dadapt_mark``) decide from the flags whether the gate keeps
 the live values. The line detector runs each sector with the detector rows and
-the target row of its own broadcast. The equalizer's capture at the gate's
-close gives the area's taps and target, and the detector adaptation's capture
-at the stop beat gives the area's predictors, biases, weights and offsets, so
-a global iteration runs on the sector's own values even when the next gate
-selected another set.
+the target row of its own broadcast. The equalizer's capture gives the area's
+taps and target, and the detector adaptation's capture at the stop beat gives
+the area's predictors, biases, weights and offsets, so a global iteration runs
+on the sector's own values even when the next gate selected another set.
+
+Every stop beat that framing presents, the closing stop beat of a truncation
+included, sends a capture request with the sector's record to the equalizer
+model 127 cycles later. The area takes the values of the request when the
+gate is still open then, and those of the gate's close otherwise. The
+write-back rows always hold the values of the close. The tool prints
+``eqcap GATE request`` or ``eqcap GATE close`` for every gate that has a
+capture, after the gate lines, and fails when a request comes after the last
+beat it models.
 
 A write-back row lands in the working copy when it reaches the registers
 before the next broadcast of its rows, and it is dropped when a broadcast of

@@ -147,9 +147,11 @@ typedef struct {
   int32_t t[2];
 } front_lms_grad_t;
 
-// Final values of a gate at its close beat, and the rows queued for write-back
+// Final values of a gate at its close beat, and the rows queued for write-back. valid is set
+// when the close presents the capture, closed whenever the gate closes.
 typedef struct {
   int valid;
+  int closed;
   int known;
   int record;
   int set;
@@ -194,6 +196,7 @@ typedef struct {
   int gate_record;
   int adapt_on;
   int superseded;
+  int cap_taken;
   int values_known;
   front_lms_zone_t lms;
   front_lms_values_t work;
@@ -215,11 +218,18 @@ void front_lms_zone(front_lms_zone_t *zone, const front_row_t *row);
 int64_t front_lms_round_shift(int64_t value, int shift);
 
 // Push one valid input beat. Returns 1 when it completes an output beat (the previous
-// input beat). Energy reports are appended to energy and counted in energy_count. eq->cap.valid
-// is set when the beat's FIR event sees a close beat's marker.
+// input beat). Energy reports are appended to energy and counted in energy_count. eq->cap.closed
+// is set when the beat's FIR event sees a close beat's marker, and eq->cap.valid as well unless a
+// request took the gate's capture first.
 int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int erase,
                   const front_mark_t *mark,
                   front_eq_beat_t *out, front_energy_t *energy, int *energy_count);
+
+// Capture request for a record. A request in cycle t is applied before the first input beat
+// presented in cycle t - 1 or later, whose FIR event is the first in cycle t or later. Returns 1
+// and fills *cap with the values in use when the open gate has that record and its capture was
+// not taken yet.
+int front_eq_request(front_eq_t *eq, int record, front_eq_cap_t *cap);
 
 // Framing fields (rows 2 and 3)
 typedef struct {

@@ -134,6 +134,7 @@ static void load_gate(front_eq_t *eq, const front_mark_t *mark, int start_beat) 
   eq->live_set = mark->set;
   eq->superseded = 0;
   eq->gate_open = 1;
+  eq->cap_taken = 0;
   eq->gate_start = start_beat;
   eq->gate_set = mark->set;
   eq->gate_tag = mark->tag;
@@ -143,11 +144,8 @@ static void load_gate(front_eq_t *eq, const front_mark_t *mark, int start_beat) 
   values_in_use(eq);
 }
 
-// Present the final values and queue rows 4 to 7 for write-back
-static void close_gate(front_eq_t *eq) {
-  front_eq_cap_t *cap = &eq->cap;
-
-  cap->valid = 1;
+// Values in use with the gate's record and set
+static void capture_values(const front_eq_t *eq, front_eq_cap_t *cap) {
   cap->known = eq->values_known;
   cap->record = eq->gate_record;
   cap->set = eq->gate_set;
@@ -159,6 +157,25 @@ static void close_gate(front_eq_t *eq) {
   }
   cap->g1 = eq->current.g1;
   cap->g2 = eq->current.g2;
+}
+
+int front_eq_request(front_eq_t *eq, int record, front_eq_cap_t *cap) {
+  if (!eq->gate_open || eq->gate_record != record || eq->cap_taken) return 0;
+  memset(cap, 0, sizeof(*cap));
+  capture_values(eq, cap);
+  cap->valid = 1;
+  eq->cap_taken = 1;
+  return 1;
+}
+
+// Present the final values unless a request took them, and queue rows 4 to 7 for write-back
+static void close_gate(front_eq_t *eq) {
+  front_eq_cap_t *cap = &eq->cap;
+
+  capture_values(eq, cap);
+  cap->valid = !eq->cap_taken;
+  cap->closed = 1;
+  eq->cap_taken = 1;
   cap->writeback = eq->adapt_on && !eq->superseded;
   memcpy(cap->rows, eq->loaded_rows, sizeof(cap->rows));
   for (int reader = 0; reader < FRONT_READERS; reader++) {
@@ -230,6 +247,12 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
   eq->mark[2] = *mark;
   eq->beats++;
   eq->cap.valid = 0;
+  eq->cap.closed = 0;
+
+  // Load a gate that starts on the first beat after reset in the cycle after that beat
+  if (eq->beats == 1 && mark->start) {
+    load_gate(eq, mark, 0);
+  }
   if (eq->beats < 2) {
     return 0;
   }
@@ -249,9 +272,6 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
   if (out->mark.start) {
     if (eq->window_open) {
       report(eq, energy, energy_count);
-    }
-    if (eq->loaded_beat != beat_number) {
-      load_gate(eq, &out->mark, beat_number);
     }
     eq->window_open = 1;
     eq->window_beats = 0;

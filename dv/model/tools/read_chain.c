@@ -25,10 +25,13 @@
 // word that a step of the chain takes: the word reaches conditioning after 4, timing recovery
 // after 11, and its timing recovery output register after 12. A framing output of the step
 // leaves 11 cycles later, and a line end comes 129 cycles after the stop beat leaves framing.
+// The equalizer capture request of a stop beat goes out two cycles before its line end.
 #define PIN_TO_COND 4
 #define PIN_TO_ITR 11
+#define PIN_TO_EQ 12
 #define PIN_TO_FRAME 23
 #define LINE_LATENCY 129
+#define CAP_REQUEST_LEAD 2
 #define ROW_TO_ITR 9
 #define EQ_CAP_DELAY 14
 #define DET_CAP_DELAY 3
@@ -70,6 +73,7 @@ typedef struct {
   front_row_t bcast[FRONT_ROWS];
   int bcast_work[FRONT_ROWS];
   int eq_cap_valid;
+  int eq_cap_request;
   front_eq_cap_t eq_cap;
   int det_cap_valid;
   dadapt_cap_t det_cap;
@@ -101,6 +105,16 @@ static int writeback_count;
 static int adapt_ctrl;
 static int adapt_from;
 
+// Equalizer capture requests of the stop beats, in the order framing presents them
+typedef struct {
+  long cycle;
+  int record;
+} cap_request_t;
+
+static cap_request_t cap_requests[2 * GATES_MAX];
+static int cap_request_count;
+static int cap_request_next;
+
 static void fail(const char *text) {
   printf("read_chain: FAIL %s\n", text);
   exit(1);
@@ -120,6 +134,25 @@ static void queue_writeback(long cycle, int g, int set, int row, const uint32_t 
   entry->row = row;
   entry->state = 0;
   memcpy(entry->value.word, word, sizeof(entry->value.word));
+}
+
+// Request a capture in the pin-based cycle that is two cycles before the stop beat's line end
+static void queue_cap_request(long frame_cycle, int record) {
+  long cycle = frame_cycle + LINE_LATENCY - CAP_REQUEST_LEAD;
+  if (cap_request_count >= 2 * GATES_MAX) fail("too many capture requests");
+  if (cap_request_count > 0 && cycle < cap_requests[cap_request_count - 1].cycle) {
+    fail("capture requests out of order");
+  }
+  cap_requests[cap_request_count++] = (cap_request_t){cycle, record};
+}
+
+// A sector's area takes the equalizer capture of its own gate, at a request or at the close
+static void take_eq_capture(const front_eq_cap_t *cap, int by_request) {
+  if (cap->record < 0 || cap->record >= gate_count) return;
+  if (adapt_of(cap->record) && !cap->known) fail("an equalizer capture depends on state before the first gate");
+  gates[cap->record].eq_cap_valid = 1;
+  gates[cap->record].eq_cap_request = by_request;
+  gates[cap->record].eq_cap = *cap;
 }
 
 // Settle the write-backs of rows first to last against a broadcast of set whose row first leaves
@@ -743,16 +776,25 @@ int main(int argc, char **argv) {
         front_frame_row(&frame, r, &rows[gate->set][r]);
       }
     }
+
+    // Capture requests whose cycle comes by this beat's FIR event take the values before it
+    while (cap_request_next < cap_request_count && cap_requests[cap_request_next].cycle <= c + PIN_TO_EQ + 1) {
+      front_eq_cap_t taken;
+      if (front_eq_request(&eq, cap_requests[cap_request_next].record, &taken)) take_eq_capture(&taken, 1);
+      cap_request_next++;
+    }
+
     front_eq_beat_t eq_out;
     energy_count = 0;
     int eq_beat = front_eq_beat(&eq, x, beat_erase, &mark, &eq_out, energy, &energy_count);
 
-    // Equalizer capture into the sector's area, and its write-back rows
-    if (eq.cap.valid && eq.cap.record >= 0 && eq.cap.record < gate_count) {
-      gate_t *gate = &gates[eq.cap.record];
-      if (adapt_of(eq.cap.record) && !eq.cap.known) fail("an equalizer capture depends on state before the first gate");
-      gate->eq_cap_valid = 1;
-      gate->eq_cap = eq.cap;
+    // Equalizer capture at the close into the sector's area, and its write-back rows
+    if (eq.cap.closed && eq.cap.record >= 0 && eq.cap.record < gate_count) {
+      if (eq.cap.valid) {
+        take_eq_capture(&eq.cap, 0);
+      } else if (adapt_of(eq.cap.record) && !eq.cap.known) {
+        fail("an equalizer write-back depends on state before the first gate");
+      }
       long cycle = c + EQ_CAP_DELAY;
       for (int k = 0; eq.cap.writeback && k < FRONT_EQ_ROWS; k++) {
         queue_writeback(cycle + 1 + k, eq.cap.record, eq.cap.set, FRONT_ROW_FIR + k, eq.cap.rows[k].word);
@@ -787,6 +829,7 @@ int main(int argc, char **argv) {
       }
     }
     for (int k = 0; k < emitted; k++) {
+      if (open_gate >= 0 && cw[k].last) queue_cap_request(c + cw[k].delay + PIN_TO_FRAME, open_gate);
       if (open_gate >= 0 && cw[k].closing && cw[k].last) gates[open_gate].closing_stop_index = c + cw[k].delay;
       if (open_gate < 0 || cw[k].closing) continue;
       gate_t *gate = &gates[open_gate];
@@ -809,6 +852,9 @@ int main(int argc, char **argv) {
       gate->beats++;
     }
   }
+
+  // A request after the last modeled beat would take values the model does not have
+  if (cap_request_next < cap_request_count) fail("a capture request comes after the last modeled beat");
 
   // Line detector, slot store and first decode of each gate
   int transmitted = mkw_transmitted_bits(&wcode);
@@ -1088,6 +1134,11 @@ int main(int argc, char **argv) {
            be_result.status_count[1], be_result.status_count[2], be_result.pool_min, be_result.pool_max,
            be_result.committed ? be_result.engine_busy / be_result.committed : 0);
     if (be_result.out_of_order) fail("back end committed out of order");
+  }
+
+  // How each gate's equalizer capture was taken
+  for (int g = 0; g < gate_count; g++) {
+    if (gates[g].eq_cap_valid) printf("eqcap %d %s\n", g, gates[g].eq_cap_request ? "request" : "close");
   }
 
   // Adapted rows that reach the working copy, by the gate that wrote them
