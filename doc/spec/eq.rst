@@ -129,17 +129,17 @@ captured and written back.
 Loading and write-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
-In the cycle after input beat *s* is presented with the start marker, the
-unit loads the taps from rows 4 to 6 and the target from row 7 of the gate's
+In the cycle after input beat *s* is presented with the start marker, the unit
+loads the taps from rows 4 to 6 and the target from row 7 of the gate's
 broadcast, and the step, freeze and limit fields from row 8. The rows must
 therefore have arrived by the cycle in which input beat *s* is presented. For
 *s* ≥ 1 the load cycle is the FIR event of beat *s* − 1. A gate whose start
 marker rides on the first input beat after reset (*s* = 0) loads in the cycle
-after that beat, although no FIR event takes place there, and adapts from
-then on like any other gate. The registers send each adaptive row either from the working
-copy or from the programmed copy (see the interface description, Zone sets),
-and say which. The taps keep their live values instead of loading when all
-three rows 4 to 6 came from the working copy and the unit's live values
+after that beat, although no FIR event takes place there, and adapts from then
+on like any other gate. The registers send each adaptive row either from the
+working copy or from the programmed copy (see the interface description, Zone
+sets), and say which. The taps keep their live values instead of loading when
+all three rows 4 to 6 came from the working copy and the unit's live values
 belong to the same set, that is, the last gate the unit loaded selected the
 same set. The target does the same with row 7 alone. After reset the unit
 holds no live values, so the first gate always loads.
@@ -147,34 +147,33 @@ holds no live values, so the first gate always loads.
 The FIR event of output beat *b* is the cycle after the cycle in which input
 beat *b* + 1 is presented, because the unit registers the input beat and its
 marker first. The unit sees the close beat's marker at the FIR event of beat
-*c* − 1. In the next cycle it presents its final values with the gate's
-record number and set (``o_cap_*``, ``o_cap_valid`` one cycle high), unless a
-request has already taken the gate's capture (see `Capture outputs`_), and,
-if ``ADAPT_CTRL.EQ`` was set at the load, it has queued rows 4 to 7 for
-write-back. A queued row holds the
-final tap or target fields, and every other bit of the row as the gate
-loaded it. Rows go out in order 4, 5, 6, 7 on the write-back port.
+*c* − 1. In the next cycle it presents its final values with the gate's record
+number and set (``o_cap_*``, ``o_cap_valid`` one cycle high), unless a request
+has already taken the gate's capture (see `Capture outputs`_), and, if
+``ADAPT_CTRL.EQ`` was set at the load, it has queued rows 4 to 7 for
+write-back. A queued row holds the final tap or target fields, and every other
+bit of the row as the gate loaded it. Rows go out in order 4, 5, 6, 7 on the
+write-back port.
 
 The gate's values are superseded once row 4 of a later broadcast of the same
-set, for a gate of any kind, reaches the unit after the load, because the
-next gate on the set then either keeps the live values or loads the
-programmed copy. The unit drops
-every queued row of a superseded gate, and queues nothing if the gate is
-already superseded at its close. The registers drop a row that software
-wrote after its broadcast (see the register specification), so together a
-software write is never overwritten. Gates are at least 64 cycles apart, so
-the queue is empty again before the next close beat.
+set, for a gate of any kind, reaches the unit after the load, because the next
+gate on the set then either keeps the live values or loads the programmed
+copy. The unit drops every queued row of a superseded gate, and queues nothing
+if the gate is already superseded at its close. The registers drop a row that
+software wrote after its broadcast (see the register specification), so
+together a software write is never overwritten. Gates are at least 64 cycles
+apart, so the queue is empty again before the next close beat.
 
 Capture outputs
 ~~~~~~~~~~~~~~~
 
 A gate presents one capture, unless a reset cuts it. Without a request the
-capture is taken at the close, as described above. A request (``i_cap_req`` with
-``i_cap_req_record``) in cycle *t* takes it earlier when the gate of that
+capture is taken at the close, as described above. A request (``i_cap_req``
+with ``i_cap_req_record``) in cycle *t* takes it earlier when the gate of that
 record loaded in a cycle before *t* and its capture has not been taken yet.
-The unit then presents in cycle *t* + 1 the values that it holds in cycle
-*t*. These are *W*\ (*n*) for the first output beat *n* whose FIR event comes
-in cycle *t* or later, so a request in the cycle of the close event gives the
+The unit then presents in cycle *t* + 1 the values that it holds in cycle *t*.
+These are *W*\ (*n*) for the first output beat *n* whose FIR event comes in
+cycle *t* or later, so a request in the cycle of the close event gives the
 same values as the close. Adaptation and the write-back at the close go on
 unchanged, and the close presents no second capture. A request that names
 another record, or that comes after the gate's capture, is ignored.
@@ -271,3 +270,27 @@ than the gate lasts at the steps used.
 ``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
 equalizer with adaptation disabled against the C model, and
 ``make test-eq_energy`` checks the energy windows.
+
+The ``eq_model`` tests compare every output beat, capture, write-back row and
+energy report of ten gates with the C model, with adaptation on, random input
+gaps and the gate plan of ``eq_adapt_vectors``. The request tests place one
+capture request in most gates (early in the gate, one cycle before the close
+event, in the cycle of the close event, after the close, or naming the next
+gate's record) and take the expected captures from the model's values at the
+request's cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Case
+     - Result
+   * - ``make test-eq_model``, ``test-eq_model_tdmr``, ``test-eq_model_seed7``
+     - One and two readers, two seeds
+     - Pass, 114,304, 114,464 and 114,314 checks
+   * - ``make test-eq_model_first_beat``
+     - The first gate's start marker on the first beat after reset
+     - Pass, 114,288 checks
+   * - ``make test-eq_model_request``, ``test-eq_model_request_tdmr``
+     - Eight requests, six of which take the capture
+     - Pass, 114,304 and 114,464 checks
