@@ -1760,8 +1760,10 @@ model 127 cycles later. The area takes the values of the request when the
 gate is still open then, and those of the gate's close otherwise. The
 write-back rows always hold the values of the close. The tool prints
 ``eqcap GATE request`` or ``eqcap GATE close`` for every gate that has a
-capture, after the gate lines, and fails when a request comes after the last
-beat it models.
+capture, after the gate lines, followed by ``margin M`` when the gate has a
+request, *M* being the cycles from the request to the close event (the FIR
+event that sees the close marker). The request takes the capture when *M* is
+0 or more. The tool fails when a request comes after the last beat it models.
 
 A write-back row lands in the working copy when it reaches the registers
 before the next broadcast of its rows, and it is dropped when a broadcast of

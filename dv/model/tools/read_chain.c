@@ -74,6 +74,8 @@ typedef struct {
   int bcast_work[FRONT_ROWS];
   int eq_cap_valid;
   int eq_cap_request;
+  long cap_request_cycle;
+  long close_event_cycle;
   front_eq_cap_t eq_cap;
   int det_cap_valid;
   dadapt_cap_t det_cap;
@@ -142,6 +144,9 @@ static void queue_cap_request(long frame_cycle, int record) {
   if (cap_request_count >= 2 * GATES_MAX) fail("too many capture requests");
   if (cap_request_count > 0 && cycle < cap_requests[cap_request_count - 1].cycle) {
     fail("capture requests out of order");
+  }
+  if (record >= 0 && record < gate_count && gates[record].cap_request_cycle < 0) {
+    gates[record].cap_request_cycle = cycle;
   }
   cap_requests[cap_request_count++] = (cap_request_t){cycle, record};
 }
@@ -649,6 +654,8 @@ int main(int argc, char **argv) {
     gates[g].nosync_index = -1;
     gates[g].trunc_index = -1;
     gates[g].closing_stop_index = -1;
+    gates[g].cap_request_cycle = -1;
+    gates[g].close_event_cycle = -1;
   }
 
   // Code for the decoder and for the scrambler and CRC helpers
@@ -790,6 +797,7 @@ int main(int argc, char **argv) {
 
     // Equalizer capture at the close into the sector's area, and its write-back rows
     if (eq.cap.closed && eq.cap.record >= 0 && eq.cap.record < gate_count) {
+      gates[eq.cap.record].close_event_cycle = c + PIN_TO_EQ + 1;
       if (eq.cap.valid) {
         take_eq_capture(&eq.cap, 0);
       } else if (adapt_of(eq.cap.record) && !eq.cap.known) {
@@ -1136,9 +1144,15 @@ int main(int argc, char **argv) {
     if (be_result.out_of_order) fail("back end committed out of order");
   }
 
-  // How each gate's equalizer capture was taken
+  // How each gate's equalizer capture was taken, and the close event's cycles after the request
   for (int g = 0; g < gate_count; g++) {
-    if (gates[g].eq_cap_valid) printf("eqcap %d %s\n", g, gates[g].eq_cap_request ? "request" : "close");
+    const gate_t *gate = &gates[g];
+    if (!gate->eq_cap_valid) continue;
+    printf("eqcap %d %s", g, gate->eq_cap_request ? "request" : "close");
+    if (gate->cap_request_cycle >= 0 && gate->close_event_cycle >= 0) {
+      printf(" margin %ld", gate->close_event_cycle - gate->cap_request_cycle);
+    }
+    printf("\n");
   }
 
   // Adapted rows that reach the working copy, by the gate that wrote them
