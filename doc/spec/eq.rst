@@ -20,7 +20,10 @@ sample *n* is
 with the taps of :ref:`zone-eq`, so tap 8 is the centre and the filter looks
 eight samples ahead. Output beat *b* therefore needs input beat *b* + 1. It
 leaves six cycles after the cycle in which input beat *b* + 1 is presented,
-whatever the gaps between input beats.
+whatever the gaps between input beats. Beats are numbered from the first input
+beat after reset, and the samples before it (*n* < 0) are taken as zero, so
+output beat 0 and its gradients never depend on what the unit held before
+reset.
 
 Slicer
 ------
@@ -290,7 +293,7 @@ request's cycle.
      - Pass, 114,304, 114,464 and 114,314 checks
    * - ``make test-eq_model_first_beat``
      - The first gate's start marker on the first beat after reset
-     - Pass, 114,288 checks
+     - Pass, 114,296 checks, output beat 0 included
    * - ``make test-eq_model_request``, ``test-eq_model_request_tdmr``
      - Eight requests, six of which take the capture
      - Pass, 114,304 and 114,464 checks

@@ -63,7 +63,9 @@ module mk_eq
   localparam int BEAT_COUNT_W = $clog2(ENERGY_BEATS) + 1;
 
   // Nine input beats per reader, beat 8 newest, the FIR window in beats 6 to 8
-  logic [READERS-1:0][HISTORY-1:0][LANES-1:0][SAMPLE_W-1:0] win_r;
+  logic [READERS-1:0][HISTORY-1:0][LANES-1:0][SAMPLE_W-1:0] win;
+  logic [READERS-1:0][HISTORY-2:0][LANES-1:0][SAMPLE_W-1:0] old_r;
+  logic [READERS-1:0][LANES-1:0][SAMPLE_W-1:0] newest_r;
   mark_t mid_mark_r;
   logic [LANES-1:0] mid_erase_r;
   logic [LANES-1:0] new_erase_r;
@@ -158,13 +160,25 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int r = 0; r < READERS; r++) begin
-        for (int b = 0; b < HISTORY - 1; b++) begin
-          win_r[r][b] <= win_r[r][b+1];
-        end
-        win_r[r][HISTORY-1] <= i_x[r];
+        old_r[r] <= win[r][HISTORY-1:1];
       end
       mid_erase_r <= new_erase_r;
       new_erase_r <= i_erase;
+    end
+  end
+
+  // Clear the newest beat at reset, because it becomes the sample before the first input beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_r <= '0;
+    end else if (i_valid) begin
+      newest_r <= i_x;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      win[r] = {newest_r[r], old_r[r]};
     end
   end
 
@@ -290,8 +304,8 @@ module mk_eq
     for (int r = 0; r < READERS; r++) begin
       for (int b = 0; b < 3; b++) begin
         for (int l = 0; l < LANES; l++) begin
-          fir_x[r][LANES*b+l] = win_r[r][HISTORY-3+b][l];
-          lms_x[r][LANES*b+l] = win_r[r][b][l];
+          fir_x[r][LANES*b+l] = win[r][HISTORY-3+b][l];
+          lms_x[r][LANES*b+l] = win[r][b][l];
         end
       end
     end
@@ -328,7 +342,7 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     erase_pipe_r[0] <= mid_erase_r;
     for (int r = 0; r < READERS; r++) begin
-      x_pipe_r[0][r] <= win_r[r][HISTORY-2];
+      x_pipe_r[0][r] <= win[r][HISTORY-2];
     end
     for (int k = 1; k < TAIL; k++) begin
       erase_pipe_r[k] <= erase_pipe_r[k-1];
