@@ -296,7 +296,9 @@ do.
 
 The equalizer model keeps a known flag for every output sample and decision.
 The taps of the current copy are undefined after reset, so every sample
-before the first start marker is unknown. A decision is known when every
+before the first start marker is unknown. The samples before the first input
+beat after reset are zero, so a gate whose start marker rides on that beat
+has a known output beat 0. A decision is known when every
 history that the unknown decisions allow gives the same bit, and an energy
 report is known when every error in its window is. A testbench compares only
 known values.

@@ -289,7 +289,7 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
     }
     memcpy(out->x[reader], eq->x[1][reader], sizeof(out->x[reader]));
   }
-  out->y_known = eq->taps_known && eq->beats >= 3;
+  out->y_known = eq->taps_known;
   out->bits = 0;
   out->bits_known = 0;
   for (int lane = 0; lane < FRONT_LANES; lane++) {
