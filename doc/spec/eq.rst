@@ -293,7 +293,7 @@ request's cycle.
      - Pass, 114,304, 114,464 and 114,314 checks
    * - ``make test-eq_model_first_beat``
      - The first gate's start marker on the first beat after reset
-     - Pass, 114,296 checks, output beat 0 included
+     - Pass, 114,297 checks
    * - ``make test-eq_model_request``, ``test-eq_model_request_tdmr``
      - Eight requests, six of which take the capture
      - Pass, 114,304 and 114,464 checks

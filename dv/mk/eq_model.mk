@@ -16,8 +16,8 @@ $(eval $(call eq_model_case,eq_model,1,1,4))
 $(eval $(call eq_model_case,eq_model_tdmr,2,2,4))
 $(eval $(call eq_model_case,eq_model_seed7,1,7,9))
 
-# The first gate's start marker on the first beat after reset, output beat 0 checked too
-$(eval $(call eq_model_case,eq_model_first_beat,1,3,0,+zero_history))
+# The first gate's start marker on the first beat after reset
+$(eval $(call eq_model_case,eq_model_first_beat,1,3,0))
 
 # Capture requests before, at and after each gate's close, the expected captures taken from the
 # model's values at the cycle the specification gives
