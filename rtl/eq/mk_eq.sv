@@ -40,7 +40,9 @@ module mk_eq
     output logic [ZROW_IDX_W-1:0] o_wb_row,
     output logic [    ZROW_W-1:0] o_wb_data,
 
-    // Final values of each gate
+    // Final values of each gate, or its values at an earlier request
+    input  logic                                     i_cap_req,
+    input  logic [RECORD_W-1:0]                      i_cap_req_record,
     output logic                                     o_cap_valid,
     output logic [RECORD_W-1:0]                      o_cap_record,
     output logic [   SET_W-1:0]                      o_cap_set,
@@ -61,13 +63,16 @@ module mk_eq
   localparam int BEAT_COUNT_W = $clog2(ENERGY_BEATS) + 1;
 
   // Nine input beats per reader, beat 8 newest, the FIR window in beats 6 to 8
-  logic [READERS-1:0][HISTORY-1:0][LANES-1:0][SAMPLE_W-1:0] win_r;
+  logic [READERS-1:0][HISTORY-1:0][LANES-1:0][SAMPLE_W-1:0] win;
+  logic [READERS-1:0][HISTORY-2:0][LANES-1:0][SAMPLE_W-1:0] old_r;
+  logic [READERS-1:0][LANES-1:0][SAMPLE_W-1:0] newest_r;
   mark_t mid_mark_r;
   logic [LANES-1:0] mid_erase_r;
   logic [LANES-1:0] new_erase_r;
   mark_t new_mark_r;
   logic fir_valid_r;
   logic primed_r;
+  logic first_r;
 
   // Zone rows of the next gate and the values in use
   logic [ROWS-1:0][ZROW_W-1:0] next_rows_r;
@@ -91,6 +96,8 @@ module mk_eq
   logic [WB_ROWS-1:0][ZROW_W-1:0] live_rows_r;
   logic live_adapt_r;
   logic superseded_r;
+  logic cap_pending_r;
+  logic cap_take;
   logic supersede;
   logic [TARGET_W-1:0] lms_g1;
   logic [TARGET_W-1:0] lms_g2;
@@ -153,13 +160,25 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int r = 0; r < READERS; r++) begin
-        for (int b = 0; b < HISTORY - 1; b++) begin
-          win_r[r][b] <= win_r[r][b+1];
-        end
-        win_r[r][HISTORY-1] <= i_x[r];
+        old_r[r] <= win[r][HISTORY-1:1];
       end
       mid_erase_r <= new_erase_r;
       new_erase_r <= i_erase;
+    end
+  end
+
+  // Clear the newest beat at reset, because it becomes the sample before the first input beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_r <= '0;
+    end else if (i_valid) begin
+      newest_r <= i_x;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      win[r] = {newest_r[r], old_r[r]};
     end
   end
 
@@ -169,10 +188,12 @@ module mk_eq
       new_mark_r <= '0;
       fir_valid_r <= 1'b0;
       primed_r <= 1'b0;
+      first_r <= 1'b0;
     end else begin
       // Skip the first beat after reset, whose window has no middle beat yet
       fir_valid_r <= i_valid && primed_r;
       primed_r <= primed_r || i_valid;
+      first_r <= i_valid && !primed_r;
       if (i_valid) begin
         mid_mark_r <= new_mark_r;
         new_mark_r <= i_mark;
@@ -213,8 +234,10 @@ module mk_eq
     end
   end
 
+  // Load in the cycle after the start beat is presented, an FIR event except after reset
+  assign load = (fir_valid_r || first_r) && new_mark_r.start;
+
   // Keep live values for a gate on the same set sent from the working copy
-  assign load = fir_valid_r && new_mark_r.start;
   assign keep_taps = live_valid_r && (live_set_r == next_set_r) && (&next_work_r[ZROW_FIR_ROWS-1:0]);
   assign keep_target = live_valid_r && (live_set_r == next_set_r) && next_work_r[WB_ROWS-1];
 
@@ -248,6 +271,7 @@ module mk_eq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_event      (fir_valid_r),
+      .i_first      (first_r),
       .i_x_old      (lms_x),
       .i_err_valid  (out_valid_r),
       .i_err        (err),
@@ -280,8 +304,8 @@ module mk_eq
     for (int r = 0; r < READERS; r++) begin
       for (int b = 0; b < 3; b++) begin
         for (int l = 0; l < LANES; l++) begin
-          fir_x[r][LANES*b+l] = win_r[r][HISTORY-3+b][l];
-          lms_x[r][LANES*b+l] = win_r[r][b][l];
+          fir_x[r][LANES*b+l] = win[r][HISTORY-3+b][l];
+          lms_x[r][LANES*b+l] = win[r][b][l];
         end
       end
     end
@@ -318,7 +342,7 @@ module mk_eq
   always_ff @(posedge i_clk) begin
     erase_pipe_r[0] <= mid_erase_r;
     for (int r = 0; r < READERS; r++) begin
-      x_pipe_r[0][r] <= win_r[r][HISTORY-2];
+      x_pipe_r[0][r] <= win[r][HISTORY-2];
     end
     for (int k = 1; k < TAIL; k++) begin
       erase_pipe_r[k] <= erase_pipe_r[k-1];
@@ -544,17 +568,25 @@ module mk_eq
   assign o_wb_row   = ZROW_IDX_W'(ZROW_FIR) + ZROW_IDX_W'(wb_index);
   assign o_wb_data  = wb_rows_r[wb_index];
 
-  // Capture the final values of every gate
+  // Capture each gate once, at its close or at an earlier request naming its record
+  assign cap_take   = cap_pending_r && (close || (i_cap_req && i_cap_req_record == live_record_r));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cap_valid_r <= 1'b0;
+      cap_pending_r <= 1'b0;
+      cap_valid_r   <= 1'b0;
     end else begin
-      cap_valid_r <= close;
+      if (load) begin
+        cap_pending_r <= 1'b1;
+      end else if (cap_take) begin
+        cap_pending_r <= 1'b0;
+      end
+      cap_valid_r <= cap_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (close) begin
+    if (cap_take) begin
       cap_record_r <= live_record_r;
       cap_set_r <= live_set_r;
       cap_taps_r <= taps;
