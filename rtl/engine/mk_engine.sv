@@ -130,6 +130,7 @@ module mk_engine
   logic [PASS_CNT_W-1:0] pass_count_r;
   logic pass_active;
   logic pass_end;
+  logic pass_last_r;
   logic from_samples_r;
   logic pass_busy;
   logic pass_app_re;
@@ -331,7 +332,17 @@ module mk_engine
 
   // Run the detector pass
   assign pass_active = (state_r == ENG_PASS) && !i_abort;
-  assign pass_end = pass_active && pass_count_r == PASS_CNT_W'(beats_r) + PASS_CNT_W'(UPDATE_START - 1);
+  assign pass_end = pass_active && pass_last_r;
+
+  // Flag the pass's last cycle from the count a cycle early
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_last_r <= 1'b0;
+    end else begin
+      pass_last_r <= (state_r == ENG_PASS)
+          && (pass_count_r == PASS_CNT_W'(beats_r) + PASS_CNT_W'(UPDATE_START - 2));
+    end
+  end
 
   mk_engine_pass #(
       .READERS(READERS),

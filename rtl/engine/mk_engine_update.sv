@@ -47,6 +47,8 @@ module mk_engine_update
   logic [PASS_CNT_W-1:0] out_beat;
   logic [PASS_CNT_W-1:0] read_beat;
   logic [PASS_CNT_W-1:0] write_beat;
+  logic ext_re_r;
+  logic [EXT_ADDR_W-1:0] ext_addr_r;
   logic collect;
   logic [4:0] slot;
   logic [Z-1:0][LLR_W-1:0] column_r;
@@ -73,10 +75,25 @@ module mk_engine_update
     end
   end
 
-  // Read the column's extrinsic one cycle ahead of its update
-  assign read_beat = i_count - PASS_CNT_W'(UPDATE_START - 1);
-  assign o_ext_re = i_active && !i_from_samples && is_last_beat(read_beat, i_beats);
-  assign o_ext_addr = EXT_ADDR_W'(column_ordinal(read_beat));
+  // Read the column's extrinsic one cycle ahead of its update. The read enable
+  // and address are decoded from the count a cycle early and driven from flops,
+  // because they fan out to every tile of the extrinsic memory.
+  assign read_beat = i_count - PASS_CNT_W'(UPDATE_START - 2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ext_re_r <= 1'b0;
+    end else begin
+      ext_re_r <= i_active && !i_from_samples && is_last_beat(read_beat, i_beats);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ext_addr_r <= EXT_ADDR_W'(column_ordinal(read_beat));
+  end
+
+  assign o_ext_re = ext_re_r;
+  assign o_ext_addr = ext_addr_r;
 
   // Update the column once its last beat is in
   assign write_beat = i_count - PASS_CNT_W'(UPDATE_START);
