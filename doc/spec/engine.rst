@@ -376,6 +376,9 @@ The a priori of a column is taken from one APP read and one channel read in
 the cycles before its first beat reaches the detector, and the difference
 *P* − *L* of every lane is kept in an 8-word extrinsic memory until the
 column's update, so the update needs no second read of either memory.
+The read enable and address of that memory and the flag of the pass's last
+cycle are decoded from the pass counter a cycle early and come straight from
+flops, because the read enable drives every tile of the memory.
 
 Verification
 ------------
