@@ -64,6 +64,13 @@ export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
+
+# Register arrays that Yosys infers as memories stay in flops up to 8,192 bits
+# (the parameter capture FIFO, 4 x 1,502, and the detector adaptation's stage-6
+# sums, 2 x 2,304). The RAM wrappers still map every array over 4,096 bits to
+# macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export ADDER_MAP_FILE :=
 
 # Slow corner, with the fast corner kept for layout
