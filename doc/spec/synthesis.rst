@@ -86,6 +86,16 @@ tiles take the least footprint, counting a 2 um halo on every side. Single
 port arrays go to the platform's fakeram (no write mask) and 1R1W arrays to
 its fakeregfile (write mask tied high).
 
+Yosys also infers memories from register arrays outside the wrappers, and the
+flow refuses any inferred memory over ``SYNTH_MEMORY_MAX_BITS``. The config
+sets it to 8,192 bits so that two register arrays of the channel stay in
+flops: the read path's parameter capture FIFO (``mk_read_area``, four entries
+of 1,502 bits after optimization) and the detector adaptation's stage-6 sums
+(``mk_det_adapt_grad``, 2 x 2,304 bits), which are pipeline registers written
+in every cycle. A four-entry FIFO in flops takes less area than the 33 tiles
+it would need as a register file. Every array over 4,096 bits inside a RAM
+wrapper still goes to macros.
+
 .. list-table:: Macro shapes
    :header-rows: 1
 
@@ -224,13 +234,13 @@ includes the macros.
      - 394.5
      - Code store output to the APP memory's read row register
    * - ``make synth-engine`` (with the decoder and the detector)
-     - 2,155,157
-     - 386,273
+     - 2,153,386
+     - 386,138
      - 841
      - -1,015.6
-     - -68.7
-     - Pass counter to the read register of the extrinsic store wrapper
-       (fails)
+     - 394.5
+     - The decoder's own worst path (code store output to the APP memory's
+       read row register)
    * - ``make synth-det_lane`` (one of eight)
      - 102,578
      - 12,763
@@ -359,8 +369,7 @@ includes the macros.
 Failing paths
 -------------
 
-Every unit except the engine meets 2,778 ps after fanout repair in its own
-run. Before
+Every unit meets 2,778 ps after fanout repair in its own run. Before
 repair, the LDPC decoder fails by up to 1,015.6 ps on nets that drive many
 macro pins (the check-message read enable drives 95 tiles), and buffering
 alone closes them. Note that the figures carry no wire delay, so the
@@ -386,16 +395,21 @@ store's 58 tiles, with at least 2,090.6 ps of slack.
 
 The sub-detectors' own copies of the slot counter are still merged into the
 schedule's counter and pass with at least 1,347.2 ps of slack, so they are
-left as they are. The channel figures below are from ``make synth`` before
-the store ports were registered and have not been measured again since. The
-engine run links in the netlists of its decoder and its detector. It first
-failed by 226.4 ps at one endpoint, the read register of the engine's
-extrinsic store wrapper, reached from the ``i_code_mb`` input port through
-the engine's own logic. The engine now registers the word, column and beat
-counts it derives from the code, and the same endpoint fails by 68.7 ps,
-now from the pass counter through the beat compare to the extrinsic read
-address. That path is not fixed. The detector inside the engine keeps its
-411.7 ps.
+left as they are.
+
+The engine run links in the netlists of its decoder and its detector, and it
+now meets 2,778 ps with 394.5 ps of slack, which is the decoder's own worst
+path. Two earlier cuts failed at one endpoint, the read register of the
+extrinsic store wrapper. The first failed by 226.4 ps from the ``i_code_mb``
+input port, and registering the word, column and beat counts derived from the
+code left a failure of 68.7 ps from the pass counter. That path decoded the
+column's last beat from the counter and drove the read enable of all 51 tiles
+(255 fF) from one AND5 gate, which ``repair_design`` could not buffer before
+placement. The read enable, the read address and the pass's end flag are now
+decoded a cycle early and come from flops, and the enable's tiles have
+2,214.8 ps of slack. The engine's own logic has at least 963.1 ps (the FIR's
+products from the sample port), the extrinsic store at least 1,203.4 ps, and
+the detector inside the engine keeps its 411.7 ps.
 
 Channel
 -------
