@@ -414,11 +414,14 @@ the detector inside the engine keeps its 411.7 ps.
 Channel
 -------
 
-The assembled SR build has 2,754,570 cells, 892,477 um2 including macros and
+The figures in this section come from an earlier run of ``make synth``, made
+before the detector's store ports and the engine's extrinsic store controls
+were registered, and the channel has not been timed again since. At that run
+the assembled SR build had 2,754,570 cells, 892,477 um2 including macros and
 1,138 macros (60 of 2048 x 39, 70 of 256 x 256, 214 of 128 x 64, 82 of
 64 x 64 and 712 of 32 x 46), all measured by ``make synth``. Its worst slack
-is -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
-endpoints are the detector's, as in its own run. Inside the channel, where
+was -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
+endpoints were the detector's, as in its own run. Inside the channel, where
 the unit ports are driven by registers of the neighbouring units and not by
 the 20% input delay, the smallest margins of the other units are these.
 The instance names are those of that run. The read path has since been
