@@ -284,9 +284,55 @@ is written with the unit.
      - ``test-rt_tdmr_reset``
      - requirements
    * - Combined readers decode a sector that reader 0 alone fails on, in RTL
-       and in the model
+       and in the model, the case chosen on the model by a written search
+     - ``test-rt_tdmr_combine``, ``make tdmr-gain-search``
+     - TDMR
+   * - The first combining case, kept as a comparison with the model after
+       the model stopped decoding it with both readers
      - ``test-rt_tdmr_gain``
      - TDMR
-   * - TDMR with the erasure detectors on
-     -
+   * - TDMR with the erasure detectors on, events on one reader, the other
+       and both, erased-bit counts and ``ERASE_STAT`` against the model
+     - ``test-rt_tdmr_erase``
      - TDMR
+   * - TDMR with equalizer LMS on both inputs and detector adaptation,
+       back-to-back sectors against the model
+     - ``test-rt_tdmr_adapt``
+     - TDMR
+   * - A servo gate between two TDMR read gates, the frame from reader 0
+     - ``test-rt_tdmr_servo``
+     - TDMR, servo
+   * - TDMR back-end run on two engines with global iterations, sector by
+       sector against the model, a sector rescued by a global iteration
+     - ``test-rt_tdmr_back_global``
+     - TDMR, global iterations
+   * - TDMR recovery re-decodes from both readers' kept samples and from
+       each reader alone
+     - ``test-rt_tdmr_rec_redecode``
+     - TDMR, recovery
+   * - Detector weight and offset adaptation at the top level, working rows
+       and records against the model
+     - ``test-rt_weight_adapt``
+     - detector adaptation
+   * - Corrected bits of every recovery result against the model, zero for a
+       result without data
+     - ``test-rec_redecode``, ``test-rec_b2b``, ``test-rec_reset``
+     - recovery
+   * - Read gate that falls after its sector's line end, with the capture
+       request before, at and after the close
+     - ``test-rt_eq_late_close``, ``test-rt_eq_late_close_edge``
+     - equalizer
+   * - Equalizer capture request before, at and after a gate's close, or
+       naming another record
+     - ``test-eq_model_request``, ``test-eq_model_request_tdmr``
+     - equalizer
+   * - Equalizer gate whose start marker is on the first beat after reset
+     - ``test-eq_model_first_beat``
+     - equalizer
+   * - An APB access phase that begins in the cycle reset rises takes two
+       wait states
+     - ``test-top_regs``
+     - interface
+   * - Loader check 8 with two encoder blocks of one column trading shifts
+     - ``test-top_loader``, ``test-model_w``
+     - R8

@@ -143,11 +143,21 @@ file is compiled into every configuration, so a test must compile for each of
 them, even where it runs in one only. ``rt_env`` assumes one reader.
 
 A mutant row can name several tests, separated by commas. The mutant runner
-builds each mutated copy once, with ``TOP_ONLY`` set to the row's tests so
-that the configuration holds only those, and runs the tests in turn until one
-fails.
+runs them in the row's order until one fails, and builds each test just
+before it runs. With ccache, a mutated copy builds every top-level test, as
+the original tree does, and compiles only the files the fault changes,
+because the copies share the compiler cache in ``$(BUILD)/ccache``. Without
+ccache, ``TOP_ONLY`` limits the copy's configuration to the row's tests.
 A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
-configuration that the row's tests use is built once in the copy.
+configuration that the row's tests use is built once in the copy. Rows that
+must exercise the two-reader build name ``rt_tdmr_write_read`` first.
+
+The top-level tests include two shared pieces from ``dv/tb/top``:
+``rt_record.svh`` finds a record's beats on the read stream for ``rt_env``
+and ``rt_tdmr_env``, and ``model_result.svh`` reads the model's gate lines
+and hex-word files. ``adapt_follow.svh`` holds the per-gate working-copy
+check of the adaptation runs. ``mk_tb_top.f`` adds ``+incdir+dv/tb/top``,
+because Verilator does not search the including file's folder.
 ``dv/mutants/run.py --list`` prints every active row with the configuration
 of each of its tests and runs nothing, and ``--table FILE`` runs the rows of
 a scratch copy of the table instead of ``mutants.tsv``.
@@ -563,9 +573,10 @@ those of two simulations side by side on a machine shared with other builds.
      - 138 s
      - Pass. Two force-ends as in the model, no field difference
 
-The Verilator build of the ``sr`` configuration takes about 9 minutes on an
-unloaded machine (21 minutes with two threads on a loaded one) and is shared
-with every other top-level test.
+The Verilator build of the ``sr`` configuration compiles each generated file
+on its own and takes 682 processor seconds, 13 minutes with two threads on a
+loaded machine, at 0.75 GB peak (``make build-top-sr``). It is shared with
+every other top-level test.
 
 Adaptation runs checked against the model
 -----------------------------------------
@@ -629,6 +640,96 @@ LDPC iterations (against 2 and 9), so the record comparison of
 ``rt_adapt_global`` fails on a global pass with another set's taps. The
 probe is not part of the tests.
 
+Late gate close runs
+--------------------
+
+These read runs hold the read gate past the sector's pad, so that the
+equalizer's capture is taken by the request two cycles before the line end
+rather than by the close. Both use the design SNR of 19 dB, alternate a fitted
+and a mistuned set at the fastest zone, and run the model with ``--adapt 1 1``.
+Before it plays the run, each test checks from the model's ``eqcap`` lines
+that its stimulus reaches the case it is named for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_eq_late_close``
+     - 12 sectors, gates held 200 to 400 words past the pad, seed 5500
+     - 95,941
+     - Pass. 12 records and 28 working rows equal the model, 8 of the 11
+       adapted sectors take global iterations on taps captured at the request
+   * - ``make test-rt_eq_late_close_edge``
+     - 24 sectors, gates held 126 to 137 words past the pad, close events
+       from 8 cycles before to 4 cycles after the request, seed 5600
+     - 163,020
+     - Pass. 24 records equal the model
+
+The area is checked through the records of sectors that take global
+iterations. A copy of the test fed with the expected values of the old close
+rule failed on two records, which shows that the comparison reaches the
+captured taps. Moving the request by one cycle changes no record, so the
+request's exact cycle is checked by ``test-eq_model_request`` only.
+
+Two-reader runs
+---------------
+
+The two-reader tests run on the ``tdmr`` configuration and compare every
+record with ``read_chain --readers 2``. The channel generator places an
+erasure event on reader 0, reader 1 or both when ``--dropout`` or
+``--asperity`` names the readers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cycles simulated
+     - Result
+   * - ``make test-rt_tdmr_write_read``, ``_switch``, ``_reset``
+     - 61,157, 29,070, 37,400
+     - Pass
+   * - ``make test-rt_tdmr_combine``
+     - 36,912
+     - Pass. Both readers ``OK`` in 3 iterations with the payload, reader 0
+       alone ``ITER`` after 20, as in the model
+   * - ``make test-rt_tdmr_gain``
+     - 47,029
+     - Pass. Both sets ``ITER``, equal to the model
+   * - ``make test-rt_tdmr_erase``
+     - 51,856
+     - Pass. 4 records ``OK``, erased bits 236 (reader 0), 236 (reader 1),
+       243 (both) and 241 (drop-out on reader 0, asperity on reader 1), each
+       ``ERASE_STAT`` entry equal to the model
+   * - ``make test-rt_tdmr_adapt``
+     - 81,291
+     - Pass. 6 back-to-back sectors at 30 dB, 84 working rows and every
+       field equal to the model (3 of the 6 sectors ``ITER`` in the model too)
+   * - ``make test-rt_tdmr_servo``
+     - 32,092
+     - Pass. Both records ``OK``, the frame equal to the servo model of
+       reader 0's wedge
+   * - ``make test-rt_tdmr_back_global``
+     - 179,701
+     - Pass. 12 back-to-back sectors on two engines at 22 dB (6 ``OK``, 12
+       global iterations) and at 18 dB with small offsets (2 ``OK``, one of
+       them after a global iteration), no force-end
+   * - ``make test-rt_tdmr_rec_redecode``
+     - 62,251
+     - Pass. Line ``ITER``, re-decodes ``OK`` from both readers and from each
+       reader alone
+
+The combining case of ``rt_tdmr_combine`` is chosen by ``make
+tdmr-gain-search`` on the model only: SNR 19.5, 20 and 20.5 dB by channel
+seeds 1 to 8, both readers ``OK`` in at most 5 iterations and reader 0 alone
+``ITER``, lowest SNR first, then lowest seed. It picks 19.5 dB, seed 2.
+Seeds 1 and 2 at 19.5 dB were run on the model by hand before the rule was
+written; the rule picks seed 2 either way. ``rt_tdmr_gain`` keeps the first
+combining case (seed 1), which the model decoded with both readers before the
+six-window acquisition and no longer does, as a comparison with the model.
+
 Model comparison benches
 ------------------------
 
@@ -679,8 +780,11 @@ set or all clear.
        ``make test-eq_model_seed7``
      - Pass, 114,304, 114,464 and 114,314 checks
    * - ``make test-eq_model_first_beat``
-     - Known failure: a start marker on the first beat after reset is not
-       loaded, so the first gate keeps other taps and has no capture
+     - Pass, 114,297 checks. A start marker on the first beat after reset
+       loads the gate in the cycle after that beat
+   * - ``make test-eq_model_request``, ``make test-eq_model_request_tdmr``
+     - Pass, 114,304 and 114,464 checks, 8 capture requests of which 6 take
+       the capture
    * - ``make test-det_adapt_model``, ``make test-det_adapt_model_seed7``
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
