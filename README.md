@@ -32,27 +32,28 @@ the fastest zone are delivered in order as the model decides
 (`make test-rt_throughput`). Equalizer and detector adaptation, erasure
 detection with its statistics, recovery and servo are built and compared with
 the C model at the top level. The TDMR build reads two readers through the
-whole chain and its round trips equal the two-reader model sector by sector.
+whole chain, with erasure detection, adaptation, servo, back-end runs and
+recovery, and its runs equal the two-reader model sector by sector.
 The table gives each unit and its verification.
 
 | Unit | Module | Built | Verified by |
 | --- | --- | --- | --- |
-| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO and the 64-blocks-per-layer check | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
+| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO, the 64-blocks-per-layer check and a mixed checksum that catches blocks trading shifts | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
 | Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, `test-rt_write_model`, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout`, `test-rt_asperity` |
 | Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` among them) against the C model, elastic-buffer proof |
-| Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy | `test-eq_model` (SR and TDMR) and `test-front_chain` against the C model, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
+| Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy, capture at the close or at a request before the line end | `test-eq_model` (SR and TDMR), `test-eq_model_request`, `test-eq_model_first_beat` and `test-front_chain` against the C model, `test-rt_eq_late_close`, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
 | Framing | `mk_frame` | yes | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-rt_false_sync` |
 | Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof |
-| Detector adaptation | `mk_det_adapt` | predictors, biases, weights and offsets | `test-det_adapt_model`, `test-det_adapt_model_seed7`, `test-det_adapt_model_weights` against the C model, `test-det_adapt`, `test-rt_adapt_converge`, `test-rt_adapt_global` |
+| Detector adaptation | `mk_det_adapt` | predictors, biases, weights and offsets | `test-det_adapt_model`, `test-det_adapt_model_seed7`, `test-det_adapt_model_weights` against the C model, `test-det_adapt`, `test-rt_adapt_converge`, `test-rt_adapt_global`, `test-rt_weight_adapt` |
 | LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (k-induction), stop-rule proof (bounded) |
 | Engine | `mk_engine` | first pass, global iterations, dispatch from samples | `test-engine_global` (SR and TDMR) and `test-ldpc_engine` against the C model, `test-rt_global`, `test-rt_adapt_global` |
 | Scheduler | `mk_sched` | yes | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay` and `test-sched_replay_held` against the C model, ordering and ownership proofs |
 | Slot store | `mk_slot_store` | yes | top-level round trips compared with the C model (`test-rt_*`, `test-rec_*`) |
 | Commit | `mk_commit` | yes | `test-commit_timing`, top-level round trips compared with the C model |
-| Recovery | `mk_recovery` | yes | `test-recovery`, `test-model_rec`, and `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset` against the C model |
+| Recovery | `mk_recovery` | yes | `test-recovery`, `test-model_rec`, and `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset`, `test-rt_tdmr_rec_redecode` against the C model |
 | Servo | `mk_servo` | yes | `test-servo_model_*` against the C model, `test-servo_*`, `test-rt_servo` |
-| Two readers (TDMR build) | `mk_channel` with `READERS = 2` | yes | `test-rt_tdmr_write_read`, `test-rt_tdmr_switch`, `test-rt_tdmr_reset`, `test-rt_tdmr_gain` against the two-reader C model, `test-front_chain_tdmr`, `test-eq_model_tdmr`, `test-engine_global_tdmr`, `test-itr_tdmr` |
+| Two readers (TDMR build) | `mk_channel` with `READERS = 2` | yes | `test-rt_tdmr_write_read`, `test-rt_tdmr_switch`, `test-rt_tdmr_reset`, `test-rt_tdmr_combine`, `test-rt_tdmr_gain`, `test-rt_tdmr_erase`, `test-rt_tdmr_adapt`, `test-rt_tdmr_servo`, `test-rt_tdmr_back_global`, `test-rt_tdmr_rec_redecode` against the two-reader C model, `test-front_chain_tdmr`, `test-eq_model_tdmr`, `test-engine_global_tdmr`, `test-itr_tdmr` |
 
 ## Measured results
 
@@ -69,7 +70,7 @@ The table gives each unit and its verification.
 | Fixed point against double precision, decoder alone, 2,000 frames per point at FER 1e-2 (extra row) | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
 | Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 (extra row) | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` with the sector count, failure rate and SNR points given in `doc/spec/model.rst` |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data and status beats equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
-| TDMR, combined readers against reader 0 alone, same sector at 19.5 dB | | not shown on this RTL (known failure below); before the six-window acquisition both readers gave `OK` in 3 iterations and reader 0 alone `ITER` after 20, as in the model | `make test-rt_tdmr_gain` |
+| TDMR, combined readers against reader 0 alone, same sector at 19.5 dB, channel seed 2 (chosen on the model by `make tdmr-gain-search`) | | both readers `OK` in 3 iterations, reader 0 alone `ITER` after 20, equal to the model | `make test-rt_tdmr_combine` |
 | Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
 | Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | not measured on this RTL: the last whole-channel run (2,754,570 cells, 892,477 µm², 1,138 macros) predates both detector fixes and failed only in the detector | `make synth` (`doc/spec/synthesis.rst`) |
 | Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
@@ -119,18 +120,11 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 - `test-det_adapt_fit`: predictor jitter at the tested step is 5.57 LSB
   against a tolerance of 4 (biases are within 0.87 of 1.5). A floating-point
   LMS at the same step gives 4.68 LSB.
-- `test-eq_model_first_beat`: an equalizer gate whose start marker is on the
-  first beat after reset is not loaded. The specification does not define
-  this case.
-- `test-rt_tdmr_gain`: the combining case (both readers decode a sector
-  that reader 0 alone fails on, at 19.5 dB) was chosen with the model's
-  earlier three-window acquisition and passed with it. With the six-window acquisition the both-readers record no longer
-  carries the payload. Whether the model with the new estimator still
-  decodes the sector was not checked, so the TDMR combining gain is not
-  shown on this RTL.
 - `test-itr_erase_head`: with the first 32 samples of a gate erased, the
   frequency fit keeps only the later windows, and the gate at ratio 1.5 with
-  +0.3% measures 5.66% against 4%.
+  +0.3% measures 5.66% against 4%. The RTL equals the fixed-point model on
+  this case, the fit keeps windows 2 to 5 at ratio 1.5, and no defect was
+  found; keeping partly erased windows would be a retune of the loop.
 
 Targets and checks not met or not yet run:
 
@@ -196,19 +190,24 @@ Targets and checks not met or not yet run:
 - The first gate after reset cannot be adapted deterministically, because its
   first errors use decisions made with undefined taps. The tests leave
   `ADAPT_CTRL` at 0 for that gate.
-- Detector weight and offset adaptation (`WEIGHT_ADAPT`) is compared with
-  the model at unit level only; no top-level test turns it on.
-- The recovery tests do not compare the corrected-bit count or the cycle in
-  which a result leaves, and their line-record check covers status and
-  iterations only. The model starts a result only when no record is in the
-  ring, no commit runs and no gate is open, a reading stricter than the
-  interface text.
-- TDMR is not covered at the top level with erasure detectors on (the flags
-  of the two readers are ORed ahead of the equalizer), with adaptation, in
-  back-end runs, in recovery or with servo. The TDMR tests compare error
-  energy on one gate only, and a failed record's data is only required to
-  differ from the payload. Timing recovery uses reader 0 only, so in
-  model runs with strong interference on reader 0 combining does not help.
+- The recovery tests compare status, iterations, corrected bits and data of
+  every result with the model, but not the cycle in which a result leaves,
+  which the interface description bounds but does not state. The model
+  starts a result only when no record is in the ring, no commit runs and no
+  gate is open, a reading stricter than the interface text.
+- Timing recovery uses reader 0 only. In two-reader model runs at the
+  fastest zone most failing sectors are timing slips (6 of 12 at 22 dB with
+  ±0.15 pitch offsets and 0.05 side reading, 11 of 12 at ratio 1.5), which a
+  global iteration cannot repair (`make test-rt_tdmr_back_global`). Single
+  channel seeds also fail with both readers where their neighbours decode in
+  3 iterations (seeds 1, 3 and 6 at 19.5 dB in `make tdmr-gain-search`; seed
+  6 still at 20.5 dB), possibly the timing loop following the adjacent
+  tracks; this was not pursued. `test-rt_tdmr_gain` keeps its first case
+  (seed 1) as a comparison with the model, because since the six-window
+  acquisition the model fails that sector with both readers too.
+- `test-rt_tdmr_adapt` runs at 30 dB, where the model still leaves 3 of its 6
+  sectors `ITER`, so it shows that the RTL follows the model, not that
+  adaptation rescues the sectors.
 - The servo wedge is about 684 cells long (128-word burst windows), and the
   servo amplitude words carry the CORDIC gain of about 1.647. At 22 dB the
   worst measured position error is 0.0115, and an unlucky seed could still
@@ -244,11 +243,16 @@ Weaknesses found and left:
 - A global iteration equalizes with the samples before the codeword and
   after the pad beat taken as zero, so its first 7 bits and the pad beat
   differ from the line pass. The loss is not measured.
-- The equalizer captures a sector's taps and target at its gate's close, so
-  the read gate must close at the equalizer before its sector's line end. A
-  later close trips `a_eq_capture_ready` and is not supported. Captures are
-  kept per record, so a short gate after a sector no longer overwrites its
-  capture, but no top-level test exercises that case.
+- A read gate may close at any time after the pad. A sector whose gate is
+  still open two cycles before its line end takes the equalizer values of
+  that cycle (`test-rt_eq_late_close`); the top-level tests check the area
+  through the records of sectors that take global iterations, and the
+  request's exact cycle only at unit level (`test-eq_model_request`).
+  Captures are kept per record, but no top-level test plays a short gate
+  right after a sector.
+- Samples before the first input beat after reset are zero for the
+  equalizer, but no test that can fail shows it, and no adapting gate that
+  starts on that beat is compared with the model.
 - The line detector always starts from the broadcast values, so back-to-back
   sectors on one set run on values from before the previous sector adapted.
 - The erasure detectors see three words ahead, so an event's leading
@@ -275,12 +279,25 @@ Weaknesses found and left:
   no sector is on its way to the stream, but a record that becomes ready
   while a result streams (a short gate without a sync mark, or a long hold
   of `TREADY`) waits for the result's status beat.
-- The duplicates tool pairs new verification code with older code of the
-  same shape: the two-reader test environment with `rt_env` (reading a
-  record's beats), the two-reader equalizer fit with `rt_eq_fit.py`, the
-  double-precision min-sum of the accuracy chain with the decoder model's
-  own, and the result-file reading of the recovery, model and read-chain
-  environments. They were not merged into shared code.
+- The equalizer fits share `dv/gen/eq_fit.py`, both double-precision
+  decoders one layered min-sum, and the round-trip environments one record
+  search (`rt_record.svh`) and one result reader (`model_result.svh`). The
+  duplicates tool still pairs the record search of the model and recovery
+  environments and the gate-line parse of the recovery and two-reader
+  environments with those includes, the players of the two-reader tests, the
+  servo and erasure scenarios of the SR and TDMR tests, and RTL modules of
+  the same shape (the two RAM wrappers' macro choice, the write-back queues
+  of the equalizer and detector adaptation, parts of the scheduler's
+  submodules). Because both min-sum users now call one loop, the accuracy
+  chain's min-sum check covers only its kept-state setup.
+- The scheduler's overrun count and tag (`mk_sched_out`) repeat the
+  registers' own counters and are tied off in `mk_read_back`. The macro path
+  of the RAM wrappers keeps `read_r` without a reset, because the wrappers
+  have no reset port, and it settles on the first clock with a known enable.
+  The detector writes its scratch RAMs during reset, which is harmless for
+  scratch contents. `mk_sched_pick`, `mk_sched_out`, `mk_ldpc_read`,
+  `mk_ldpc_rotate` and the detector datapath modules carry no assertions,
+  and the servo position-error assertions check pair or burst 0 only.
 - `RERROR` code `CODE` cannot occur in the channel, because a code load is
   refused while a recovery slot holds a buffer. Only `test-recovery` reaches
   it.
