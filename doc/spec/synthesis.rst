@@ -373,13 +373,13 @@ Every unit meets 2,778 ps after fanout repair in its own run. Before
 repair, the LDPC decoder fails by up to 1,015.6 ps on nets that drive many
 macro pins (the check-message read enable drives 95 tiles), and buffering
 alone closes them. Note that the figures carry no wire delay, so the
-equalizer's 172.9 ps in the channel is the margin most at risk after
-placement.
+detector's 411.7 ps and the equalizer's 536.0 ps in the channel are the
+margins most at risk after placement.
 
 The detector meets timing with 411.7 ps of slack before and after repair, on
-the path from the input stage's level register into a branch metric lane. Two earlier cuts failed on the
-store port registers, which the schedule keeps as one copy per store. In the
-first, Yosys merged the eight write address copies, which decode to the same
+the path from the input stage's level register into a branch metric lane.
+Two earlier cuts failed on the store port registers, which the schedule keeps
+as one copy per store. In the first, Yosys merged the eight write address copies, which decode to the same
 value, despite a keep attribute on the signals, so one flop drove 471 macro
 pins (2.3 pF) and the detector failed by 1,105.2 ps at 1,857 endpoints. In
 the second, each write address copy loaded only with its own store's write,
@@ -414,50 +414,74 @@ the detector inside the engine keeps its 411.7 ps.
 Channel
 -------
 
-The figures in this section come from an earlier run of ``make synth``, made
-before the detector's store ports and the engine's extrinsic store controls
-were registered, and the channel has not been timed again since. At that run
-the assembled SR build had 2,754,570 cells, 892,477 um2 including macros and
-1,138 macros (60 of 2048 x 39, 70 of 256 x 256, 214 of 128 x 64, 82 of
-64 x 64 and 712 of 32 x 46), all measured by ``make synth``. Its worst slack
-was -7,217.8 ps after fanout repair (-17,223.7 ps raw), and all 2,605 failing
-endpoints were the detector's, as in its own run. Inside the channel, where
-the unit ports are driven by registers of the neighbouring units and not by
-the 20% input delay, the smallest margins of the other units are these.
-The instance names are those of that run. The read path has since been
-split into ``u_line``, ``u_area`` and ``u_back``, so a new run reports the
-same units one level deeper.
+The channel's own netlist (the Yosys step of ``make synth-channel``, with the
+engines, the detector and the slot store as black boxes) has 797,134 cells,
+110,280 um2 and 38 macros. With its parts counted as often as they are
+instantiated (two engines, each with its decoder, three detectors and the slot
+store), the SR build has 7,088,940 cells, 1,583,612 um2 including macros and
+2,362 macros (60 of 2048 x 39, 70 of 256 x 256, 312 of 128 x 64, 82 of
+64 x 64 and 1,838 of 32 x 46).
 
-.. list-table:: Channel, ``make synth``, worst slack per unit
+The timing step of ``make synth-channel``, which links every part's netlist,
+was killed by the kernel at 20.8 GB resident while it linked the design, on a
+24 GB machine, so the channel has not been timed whole. It was timed instead
+with each engine replaced by an empty module with the engine's ports and the
+detector and slot store netlists linked in. Paths into and out of the engine
+ports are therefore not timed at the channel level, and the engine's own run
+above times its side of them against the 20% port budget. With that
+substitution the channel meets 2,778 ps at every one of 360,585 endpoints,
+before and after fanout repair. Inside the channel, where the unit ports are
+driven by registers of the neighbouring units and not by the 20% input delay,
+the smallest margins are these.
+
+.. list-table:: Channel with the engines as empty modules, worst slack per unit
    :header-rows: 1
 
    * - Instance
      - Worst slack (ps)
      - Worst path
-   * - ``u_read.u_det``
-     - -7,217.8
-     - Schedule edge counter to the store addresses
-   * - ``u_read.u_eq``
-     - 172.9
+   * - ``u_read.u_line.u_det``
+     - 411.7
+     - Input stage's level register into a branch metric lane
+   * - ``u_read.u_line.u_eq``
+     - 536.0
      - Target tap g2 to the error energy sum
-   * - ``u_read.u_frame``
-     - 360.6
+   * - ``u_read.u_line.u_itr``
+     - 542.6
+     - Interpolator window to the NCO's fractional interval
+   * - ``u_read.u_line.u_frame``
+     - 550.6
      - Second sync-mark position
-   * - ``u_read.u_itr``
-     - 369.9
-     - Interpolator window to the NCO phase register
-   * - ``u_read.g_engine[0]``, ``[1]``
-     - 524.0
-     - Unsatisfied-check flag over 256 lanes
-   * - ``u_read.g_reader[0]`` (conditioning)
-     - 614.5
-     - AGC output sample to the AGC gain update
-   * - ``u_read.u_commit``
-     - 884.4
+   * - ``u_read.u_line.g_reader[0]`` (conditioning)
+     - 577.9
+     - AGC output sample to the AGC gain
+   * - ``u_read.u_servo``
+     - 629.4
+     - Held zone rows to the window end
+   * - ``u_read.u_back.u_sched``
+     - 676.9
+     - Engine state to the credit pool
+   * - ``u_wpath.u_media_rate``
+     - 707.1
+     - Rate multiple to the media position
+   * - ``u_read.u_line.u_det_adapt``
+     - 726.5
+     - Adaptation control to the condition power sums
+   * - ``u_read.u_back.u_commit``
+     - 877.1
      - Corrected-bit count
-   * - ``u_read.u_sched``
-     - 1,009.6
-     - Record head to the busy flag
-   * - ``u_read.u_slots``
-     - 1,720.9
-     - Line write valid to the sample macro enables
+   * - ``u_regs.u_loader``
+     - 926.4
+     - Loader checksum
+   * - ``u_read.u_back.u_recovery``
+     - 1,160.2
+     - APB address to the recovery taps
+   * - ``u_read.u_area``
+     - 1,889.1
+     - Equalizer capture store output
+   * - ``u_read.u_back.u_slots``
+     - 1,654.7
+     - Parameter write valid to a buffer's parameter area
+
+You run this substitution by hand, because the Makefile links every part. The
+stub holds only the port declarations of the engine's netlist.
