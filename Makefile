@@ -69,7 +69,7 @@ vkey = $(2)_$(shell printf '%s' '$(3) $(4)' | md5sum | cut -c1-8)
 define vtest
 TESTS += $(1)
 VKEY_$(1) := $(call vkey,$(1),$(2),$(3),$(4))
-BUILT_BY_$(1) := vbuild-$$(VKEY_$(1))
+BUILT_BY_$(1) := build-$(1)
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1): vbuild-$$(VKEY_$(1))
 	@mkdir -p $(BUILD)/$(1)
