@@ -144,10 +144,10 @@ them, even where it runs in one only. ``rt_env`` assumes one reader.
 
 A mutant row can name several tests, separated by commas. The mutant runner
 runs them in the row's order until one fails, and builds each test just
-before it runs. With ccache, a mutated copy builds every top-level test, as
-the original tree does, and compiles only the files the fault changes,
-because the copies share the compiler cache in ``$(BUILD)/ccache``. Without
-ccache, ``TOP_ONLY`` limits the copy's configuration to the row's tests.
+before it runs. ``TOP_ONLY`` limits the copy's configuration to the row's
+own top-level tests. The copies share the compiler cache in
+``$(BUILD)/ccache`` when ccache is installed, and without it every object is
+compiled afresh.
 A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
 configuration that the row's tests use is built once in the copy. Rows that
 must exercise the two-reader build name ``rt_tdmr_write_read`` first.

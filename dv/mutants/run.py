@@ -2,7 +2,6 @@
 """Apply each active mutant to a copy of the tree and run the tests that must catch it."""
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import shutil
@@ -64,16 +63,14 @@ def run_one(row, build, run_seconds=RUN_SECONDS):
     target.write_text("\n".join(text))
 
     # Run the tests in the row's order, which puts a two-reader round trip first where the row
-    # must exercise the TDMR build, and build each test just before it runs. With the compiler
-    # cache a copy builds every top-level test, as the original tree does, so that only the files
-    # the fault touches are compiled; without it the build holds only the row's own top-level tests.
+    # must exercise the TDMR build, and build each test just before it runs. A copy's top-level
+    # configuration holds only the row's own top-level tests, because a copy of the whole test set
+    # took several times longer to build in CI, even with the compiler cache.
     log = open(copy / "mutant.log", "w")
     tests = row["tests"]
     for test in tests:
         log.write(f"mutant: {test} runs in {row['configs'][test] or 'its unit build'}\n")
-    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}"]
-    if not os.environ.get("OBJCACHE"):
-        make.append(f"TOP_ONLY={' '.join(row['tests'])}")
+    make = ["make", "--no-print-directory", f"VJOBS={VJOBS}", f"TOP_ONLY={' '.join(row['tests'])}"]
     for test in tests:
         log.write(f"mutant: building {test}\n")
         log.flush()
