@@ -268,8 +268,12 @@ NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
 SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs
 
-# Synthesize the largest units on their own, then the rest of the channel around them
-SYN_PARTS_channel := engine ldpc det det_lane slot
+# Synthesize the largest units on their own, then the rest of the channel around them. The
+# channel takes the engine as one cell of the boundary model that the engine's run writes,
+# because the channel linked with every netlist does not fit in 24 GB.
+SYN_PARTS_channel := det det_lane slot
+SYN_MODELS_channel := engine
+SYN_WRITE_MODEL_engine := 1
 SYN_PARTS_engine := ldpc det det_lane
 SYN_PARTS_det := det_lane
 SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 slot:1
@@ -296,7 +300,8 @@ synth-%:
 	  > $(BUILD)/syn/$*/flow.log 2>&1 \
 	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
 	@echo "synth: openroad $*"
-	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" MODELS="$(SYN_MODELS_$*)" \
+	  WRITE_MODEL="$(SYN_WRITE_MODEL_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
 

@@ -42,6 +42,13 @@ foreach part [split [string trim [expr {[info exists ::env(PARTS)] ? $::env(PART
     read_verilog [netlist $run_dir $part]
   }
 }
+# Read the boundary models of the units timed in their own runs
+foreach part [split [string trim [expr {[info exists ::env(MODELS)] ? $::env(MODELS) : ""}]]] {
+  if {$part ne ""} {
+    puts "timing: reading the model of $part"
+    read_liberty $run_dir/../$part/model_$part.lib
+  }
+}
 set handle [open $top_netlist]
 regexp -line {^module\s+([A-Za-z0-9_$]+)} [read $handle] -> top
 close $handle
@@ -60,6 +67,12 @@ close $out
 puts "timing: repairing fanout"
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 repair_design
+
+# Write the unit's boundary model for the runs that take it as one cell
+if {[info exists ::env(WRITE_MODEL)] && $::env(WRITE_MODEL) ne ""} {
+  puts "timing: writing the model of $unit"
+  write_timing_model -library_name model_$unit $run_dir/model_$unit.lib
+}
 
 # Write the slack of every endpoint with its startpoint
 puts "timing: searching endpoints"
