@@ -74,7 +74,7 @@ The table gives each unit and its verification.
 | Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
 | Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | not measured on this RTL: the last whole-channel run (2,754,570 cells, 892,477 µm², 1,138 macros) predates both detector fixes and failed only in the detector | `make synth` (`doc/spec/synthesis.rst`) |
 | Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
-| Engine with its decoder and detector netlists, same conditions | no negative slack | not met: −68.7 ps at one endpoint, the pass counter to the extrinsic store's read register (−226.4 ps from the code loader's `MB` field before the engine registered its code sizes) | `make synth-engine` |
+| Engine with its decoder and detector netlists, same conditions | no negative slack | met after two attempts: +394.5 ps, 0 of 291,349 endpoints failing, 2,153,386 cells, 386,138 µm², 841 macros (−68.7 ps after the first attempt, −226.4 ps before it) | `make synth-engine` |
 | LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells) | `make synth-ldpc`, `make synth-det_lane` |
 
 ## Test command
@@ -83,18 +83,20 @@ The table gives each unit and its verification.
 make ci
 ```
 
-`make ci` runs `lint` (Verilator `-Wall`, slang and Verible formatting on both
-builds and on every unit), then `elab` (Yosys on both builds, no latch, loop
-or driver fault), `formal` (SymbiYosys) and `test` (every registered test,
-closing with a `N passed, N failed` line) side by side, and then `mutants`.
-Top-level tests share one Verilator build per configuration and pick their
-test with `+test=NAME` (`doc/spec/testbench.rst`).
+`make ci` starts `formal` (SymbiYosys) and `elab` (Yosys on both builds, no
+latch, loop or driver fault) at once. Beside them it runs `lint` (Verilator
+`-Wall`, slang and Verible formatting on both builds and on every unit),
+builds every test, and then runs `test` (every registered test, closing with
+a `N passed, N failed` line) and `mutants` side by side. The summaries are
+repeated at the end. Top-level tests share one Verilator build per
+configuration and pick their test with `+test=NAME`, and the Verilator
+builds go through ccache where it is installed (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
-A whole `.ci/run` on a clean clone with an empty `HOME` took 25 min 16 s on
-an 8-core machine with a synthesis run beside it: lint, elaboration, 11
-proofs, 110 tests (104 passed and the 6 known failures listed below) and the
-30 mutant rows, three of them on the TDMR build.
+A whole `.ci/run` on a clean clone with an empty `HOME` took 23 min 52 s on
+an 8-core machine with a whole-channel synthesis run beside it: lint,
+elaboration, 11 proofs, 121 tests (117 passed and the 4 known failures listed
+below) and the 30 mutant rows, three of them on the TDMR build.
 
 ## Known issues
 
@@ -164,9 +166,11 @@ Targets and checks not met or not yet run:
   Before placement `repair_design` resizes drivers but inserts no buffers.
   The RAM wrappers hold each macro's last read word, about 61,000 flops in
   the SR build.
-- The whole `.ci/run` takes about 25 minutes on 8 cores, over the 20 minutes
-  aimed for. The new TDMR mutant builds, the bounded stop-rule proof (about
-  13 processor minutes) and thirteen new tests added to it.
+- The whole `.ci/run` took 23 min 52 s on 8 cores with a synthesis run
+  beside it, over the 20 minutes aimed for. It was not timed on an unloaded
+  machine. A schedule in which each mutant copy built every top-level test
+  through ccache took 43 min 32 s in a run under the same kind of load, so
+  each copy builds only its row's tests.
 - The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
   are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
   processor time). The hazard proof itself is complete (k-induction of
