@@ -19,8 +19,9 @@ Running
    * - ``make synth``
      - LDPC decoder, branch metric lane and slot store on their own (two at
        a time), then the detector around its lanes, then the engine around
-       its decoder and detector, then the rest of the channel around all of
-       them, then timing of the assembled netlist
+       its decoder and detector, which also writes the engine's boundary
+       model, then the rest of the channel around the detector, the slot
+       store and that model
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
@@ -484,5 +485,14 @@ the smallest margins are these.
      - 1,654.7
      - Parameter write valid to a buffer's parameter area
 
-You run this substitution by hand, because the Makefile links every part. The
-stub holds only the port declarations of the engine's netlist.
+That substitution was run by hand, and the stub, which holds only the port
+declarations of the engine's netlist, is not in the repository.
+
+``make synth-channel`` now links the detector, branch metric lane and slot
+store netlists and takes each engine as one cell of a boundary model. The
+engine's own run writes the model (``build/syn/engine/model_engine.lib``,
+OpenSTA's ``write_timing_model`` after fanout repair), which gives every
+input port's setup and hold against the clock and every output port's delay
+from the clock. Paths inside the engine are timed in the engine's run, and
+the channel run times the paths between the engine ports and the rest of the
+channel. No channel run with the model has finished on this RTL yet.
