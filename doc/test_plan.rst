@@ -171,9 +171,6 @@ is written with the unit.
        limits, adaptation off, SR and TDMR
      - ``test-eq_model``, ``test-eq_model_tdmr``
      - equalizer
-   * - Equalizer gate whose start marker rides on the first beat after reset
-     - ``test-eq_model_first_beat`` (known failure)
-     - equalizer
    * - Detector adaptation compared with the bit-exact model: every capture
        and write-back row, keep-live, restore, freeze, erasures, adaptation
        off
