@@ -47,6 +47,8 @@ foreach part [split [string trim [expr {[info exists ::env(MODELS)] ? $::env(MOD
   if {$part ne ""} {
     puts "timing: reading the model of $part"
     read_liberty $run_dir/../$part/model_$part.lib
+    exec python3 $repo/syn/model_lef.py $run_dir/../$part/model_$part.lib $run_dir/model_$part.lef
+    read_lef $run_dir/model_$part.lef
   }
 }
 set handle [open $top_netlist]
