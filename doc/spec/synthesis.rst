@@ -495,4 +495,19 @@ OpenSTA's ``write_timing_model`` after fanout repair), which gives every
 input port's setup and hold against the clock and every output port's delay
 from the clock. Paths inside the engine are timed in the engine's run, and
 the channel run times the paths between the engine ports and the rest of the
-channel. No channel run with the model has finished on this RTL yet.
+channel. OpenROAD links a cell only with a LEF view, so ``syn/model_lef.py``
+writes an abstract view of the model's pins, which timing before placement
+does not read.
+
+Timed this way on this RTL, the channel meets 2,778 ps with 411.7 ps of
+slack, 0 of 364,709 endpoints failing, before and after fanout repair. The
+worst path is the line detector's own (input stage's level register into a
+branch metric lane). Of the 3,938 endpoints at or behind the engine ports,
+the closest is the scheduler's abort into an engine with 1,014.5 ps, then the
+slot store's sample word into an engine with 1,419.5 ps, and the first path
+from an engine output (the sample read valid to the slot store's macro
+enables) has 1,838.4 ps. The SR build then counts 7,094,517 cells,
+1,584,335 um2 and 2,362 macros with its parts counted per instance. These
+figures come from ``make synth-channel``'s steps run one at a time on the
+engine, detector, branch metric lane and slot store netlists of the same RTL
+(the engine's run was repeated to write its model).

@@ -72,7 +72,7 @@ The table gives each unit and its verification.
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data and status beats equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, same sector at 19.5 dB, channel seed 2 (chosen on the model by `make tdmr-gain-search`) | | both readers `OK` in 3 iterations, reader 0 alone `ITER` after 20, equal to the model | `make test-rt_tdmr_combine` |
 | Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
-| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | not measured whole: the timing step with every part's netlist linked ran out of memory (20.8 GB resident on a 24 GB machine). With each engine replaced by an empty module of its ports, made by hand, the channel netlist of the RTL before the late-close and checksum changes meets, +411.7 ps, 0 of 360,585 endpoints failing; 7,088,940 cells, 1,583,612 µm², 2,362 macros with the parts counted per instance | `make synth` Yosys steps, timing by hand (`doc/spec/synthesis.rst`, Channel) |
+| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | met, with each engine timed in its own run and taken by the channel as one cell of its boundary model: +411.7 ps, 0 of 364,709 endpoints failing, paths across the engine ports at least +1,014.5 ps; 7,094,517 cells, 1,584,335 µm², 2,362 macros with the parts counted per instance | `make synth-engine`, then `make synth-channel` (`doc/spec/synthesis.rst`, Channel) |
 | Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
 | Engine with its decoder and detector netlists, same conditions | no negative slack | met after two attempts: +394.5 ps, 0 of 291,349 endpoints failing, 2,153,386 cells, 386,138 µm², 841 macros (−68.7 ps after the first attempt, −226.4 ps before it) | `make synth-engine` |
 | LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells) | `make synth-ldpc`, `make synth-det_lane` |
@@ -155,16 +155,15 @@ Targets and checks not met or not yet run:
   grid was extended down to 20 dB after that result. The earlier
   measurement with the three-window acquisition missed both codes (0.483
   and 0.449 dB).
-- The engine and every unit meet 360 MHz in their own runs before placement
-  (`make synth-engine`, `make synth-det` and the other `synth-` targets).
-  The whole channel has not been timed with both engines linked, because
-  that timing step ran out of memory on a 24 GB machine. The channel figure
-  above replaces each engine by an empty module of its ports, made by hand
-  and not in the repository, so paths across the engine ports are timed only
-  against the 20% port budget in the engine's own run, and it was taken on
-  the channel RTL before the late-close and checksum changes. `make synth`
-  now times the channel with the engine as one cell of the boundary model
-  that the engine's run writes; that flow has not finished a channel run.
+- The whole channel has not been timed flat with both engines' netlists
+  linked, because that timing step ran out of memory on a 24 GB machine
+  (20.8 GB resident). `make synth` times each engine in its own run and the
+  channel with the engine as one cell of the boundary model that run writes
+  (OpenSTA `write_timing_model`), so a path inside an engine is never timed
+  together with the channel logic around it. The channel figure above comes
+  from the steps of `make synth-engine` and `make synth-channel` run one at a
+  time on the part netlists of this RTL; `make synth` itself has not been run
+  from start to end in one go.
   The channel is synthesized as separately mapped decoder, branch-metric
   lane, slot store, engine and detector netlists, not flat, because a flat
   run exceeds 12 GB.
