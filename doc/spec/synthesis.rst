@@ -426,7 +426,8 @@ store), the SR build has 7,088,940 cells, 1,583,612 um2 including macros and
 The timing step of ``make synth-channel``, which links every part's netlist,
 was killed by the kernel when the 24 GB machine ran out of memory, at 20.8 GB
 resident while it read and linked the design, so the channel has not been
-timed whole. It was timed instead
+timed whole. Before the boundary model below, it was timed instead, on the
+channel RTL before the late-close and checksum changes,
 with each engine replaced by an empty module with the engine's ports and the
 detector and slot store netlists linked in. Paths into and out of the engine
 ports are therefore not timed at the channel level, and the engine's own run
