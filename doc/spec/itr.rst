@@ -8,7 +8,10 @@ and a 16-entry elastic buffer packs them into eight-sample beats. The loop
 starts each gate with one combined phase and frequency correction from a
 preamble estimator that reads the samples 34 cycles before the interpolator
 does, then a Mueller-Muller detector on a short path drives a second-order
-loop for the rest of the gate.
+loop for the rest of the gate. The loop's phase correction reaches the
+interpolator's position stage as an offset on instants that are already laid,
+so it acts on the samples that leave the interpolator two cycles after the
+detector has formed it.
 
 Ports
 -----
@@ -91,16 +94,21 @@ Cycle *c* below is the cycle in which the NCO lays the instants of window
      - *c* + 4
    * - Short equalizer output registered
      - *c* + 5
-   * - Mueller-Muller error registered
+   * - Phase correction *φ* and error *E* registered
      - *c* + 6
-   * - Loop outputs registered, phase correction added into ``mu`` for *c* + 8
+   * - *φ* offsets the positions of windows *c* + 5 and *c* + 6, and enters
+       ``mu`` for window *c* + 7
+     - *c* + 6
+   * - Frequency register *F* updated, period multiples formed from it
      - *c* + 7
-   * - Frequency correction reaches the period multiples, first used
+   * - Frequency correction first used
      - *c* + 8
    * - Earliest beat holding a sample of window *c*
      - *c* + 6
 
-The tracking path thus has 3 cycles from interpolator output to NCO.
+A row gives the first cycle in which a registered value is seen. The phase
+correction formed from window *c* thus moves every instant from window
+*c* + 5 on, and the frequency correction every window from *c* + 8 on.
 
 NCO
 ---
@@ -137,9 +145,9 @@ Gate start
 
 The gate's first word is marked *g*. In cycle *g* − 1 the multiples are
 formed from the gate's ``RATIO`` with *F* = 0. At the end of that cycle the
-NCO side loads the gate's zone row and the loop clears *F* and *φ*, so both
-are zero in cycle *g*. The loop update formed in cycle *g* − 1 is discarded,
-because the clear wins. In cycle *g* the NCO uses ``mu`` = 0 and *b* = 0, so the
+NCO side loads the gate's zone row and the loop clears *F*, *φ* and the
+error register *E*, so all three are zero in cycle *g*. The loop updates
+formed in cycle *g* − 1 are discarded, because the clear wins. In cycle *g* the NCO uses ``mu`` = 0 and *b* = 0, so the
 first instant sits on lane 0 of the gate's first word (zero-phase start) and
 the NCO runs at the nominal ``RATIO`` until the combined correction.
 
@@ -161,18 +169,20 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* + 4
    * - ``THRESHOLD`` (slicer)
      - *c* + 5
-   * - ``KP``, ``KI`` (loop update, registered at *c* + 7)
+   * - ``KP``, ``KP_FRAC`` (phase correction, registered at *c* + 6)
+     - *c* + 5
+   * - ``KI``, ``KI_FRAC`` (frequency update, registered at *c* + 7)
      - *c* + 6
 
 Windows of the previous gate that are still in the pipeline at *g* therefore
-use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD``, ``KP`` and ``KI``. Their
-tracked terms are not dropped either. With *s* the cycle of the previous
-gate's stop window (see "Combined correction"), its last tracked window is
-*s* − 1 and its last loop update is registered at cycle *s* + 6. The clear
-wins only over the update registered at *g*, so the updates registered from
-*g* + 1 to *s* + 6 change *φ* and *F* of the new gate. The combined
-correction replaces *F* later, but the phase moves of these updates are not
-undone.
+use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD`` and gains. Their tracked
+terms are not dropped either. With *s* the cycle of the previous gate's stop
+window (see "Combined correction"), its last tracked window is *s* − 1, its
+last *φ* and *E* are registered at cycle *s* + 5 and its last *F* update at
+*s* + 6. The clear wins only over the values registered at *g*, so the
+updates registered from *g* + 1 to *s* + 6 change *φ* and *F* of the new
+gate. The combined correction replaces *F* later, but the phase moves of
+these updates are not undone.
 
 Row 0 of the gate's set must arrive on the row bus after the previous gate's
 start marker and at least one cycle before this gate's marker. After a reset
@@ -184,13 +194,24 @@ the top. A row in the same cycle as the marker is kept for the next gate, and
 Interpolator
 ------------
 
-Each instant is rounded to 1/32 sample after adding the reader's delay (0 for
-reader 0, ``READER_DELAY`` for reader 1):
-*q* = *p* + ``READER_DELAY`` · 2\ :sup:`17` + 2\ :sup:`16` in units of
-2\ :sup:`−22`, base *m* = ⌊\ *q* / 2\ :sup:`22`\ ⌋ and phase
-*r* = ⌊\ *q* / 2\ :sup:`17`\ ⌋ mod 32. The taps are the samples *m* − 2 to
-*m* + 3, where samples −8 to −1 belong to the previous window and 8 to 15 to
-the next. The output is
+Each instant of window *c* is rounded to 1/32 sample in cycle *c* + 1 after
+adding the loop's phase offset and the reader's delay (0 for reader 0,
+``READER_DELAY`` for reader 1):
+
+  *q* = *p* + *φ*\ :sub:`c` + *φ*\ :sub:`c+1` + ``READER_DELAY`` ·
+  2\ :sup:`17` + 2\ :sup:`16`
+
+in signed units of 2\ :sup:`−22`, where *φ*\ :sub:`t` is the value of the
+loop's phase register *φ* in cycle *t* (see "Tracking"). *φ*\ :sub:`c` is
+the correction that the ``mu`` of window *c* has not yet taken, and
+*φ*\ :sub:`c+1` the one that only the next ``mu`` takes, so consecutive
+windows stay contiguous. The offset never changes the window's count *n*, its
+bit count or its markers. The base is *m* = ⌊\ *q* / 2\ :sup:`22`\ ⌋,
+clamped to −6 to 12, and the phase is *r* = ⌊\ *q* / 2\ :sup:`17`\ ⌋ mod 32
+(taken before the clamp). The taps are the samples *m* − 2 to *m* + 3 with
+the clamped *m*, where samples −8 to −1 belong to the previous window and 8
+to 15 to the next. The clamp only acts on lanes at or past the count, or
+under a phase gain far above the recommended one. The output is
 
   *y* = sat8((Σ\ :sub:`t` *x*\ :sub:`m−2+t` · *h*\ :sub:`r,t` + 128) >> 8)
 
@@ -202,7 +223,7 @@ with the 10-bit coefficients
 
 which ``rtl/itr/mk_itr_coef.py`` writes into ``mk_itr_coef_pkg.sv``. The
 erasure flag of a baud sample is the OR of the flags of samples *m* and
-*m* + 1.
+*m* + 1 (clamped *m*).
 
 Acquisition estimator
 ---------------------
@@ -315,25 +336,36 @@ compacted stream *x* the short path computes, one sample late,
 *z*\ :sub:`i` < −``THRESHOLD``, else 0, and the Mueller-Muller term
 *z*\ :sub:`i` · *d*\ :sub:`i−1` − *z*\ :sub:`i−1` · *d*\ :sub:`i`, which
 counts only when *x*\ :sub:`i−2` to *x*\ :sub:`i+1` are all tracked. The
-cycle's terms are summed into the 16-bit error *E*, which cannot overflow with
-8-bit samples and at most 8 terms. Then
+terms completed by the samples of window *c* are summed into the 16-bit error
+*E*, which cannot overflow with 8-bit samples and at most 8 terms. Each gain
+is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
-* *φ* = sat\ :sub:`27`\ ((*E* · 2\ :sup:`22` + 2\ :sup:`KP−1`) >> ``KP``)
-* *F* ← sat\ :sub:`24`\ (*F* + ((*E* · 2\ :sup:`22` + 2\ :sup:`KI−1`) >> ``KI``))
+  *G*\ (*E*, *K*, *M*) = ((*E* · (4 + *M*)) · 2\ :sup:`22` +
+  2\ :sup:`K+1`) >> (*K* + 2)
 
-both registered together at cycle *c* + 7 for the window *c* whose sample
-completed the terms. The shifts are arithmetic on the exact product, and
-sat\ :sub:`w` saturates to *w*-bit two's complement, so *F* stays within
-−2\ :sup:`23` to 2\ :sup:`23` − 1. A shift of 0 adds no rounding term. A
-frequency load from the estimator wins over the integrator update in its
-cycle, and the clear at a gate start wins over both.
+The loop then registers
+
+* *φ* = sat\ :sub:`27`\ (*G*\ (*E*, ``KP``, ``KP_FRAC``)) and *E* itself at
+  cycle *c* + 6,
+* *F* ← sat\ :sub:`24`\ (*F* + *G*\ (*E*, ``KI``, ``KI_FRAC``)) at cycle
+  *c* + 7, from the registered *E*.
+
+The shift is arithmetic on the exact product, and sat\ :sub:`w` saturates to
+*w*-bit two's complement, so *F* stays within −2\ :sup:`23` to
+2\ :sup:`23` − 1. *φ* and *E* are registered in every cycle, and a cycle with
+no counted term registers zero. *φ* therefore holds a correction for one
+cycle, in which it enters the ``mu`` recursion and the position stages of two
+windows (see "Interpolator"). A frequency load from the estimator wins over
+the integrator update in its cycle, and the clear at a gate start wins over
+both.
 
 With 8-bit samples the magnitude of *E* stays below 10,240, so *φ* cannot
-reach its limit at ``KP`` of 10 or more, which includes every recommended
+reach its limit at ``KP`` of 11 or more, which includes every recommended
 gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
 terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
 so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
-unlimited one.
+unlimited one. With both ``FRAC`` fields at 0 the gains are
+2\ :sup:`−KP` and 2\ :sup:`−KI`, as in earlier rows.
 
 Elastic buffer
 --------------
@@ -359,9 +391,9 @@ becomes current at the gate's first word. The estimator uses it from that
 word and the NCO side as described in "Gate start". Gates must be more than
 34 cycles apart, which the 64-cycle gate rule guarantees.
 
-A reset of one cycle is enough. Reset clears the loop, the counters, the
-buffer, the NCO side's copy of the row, the period multiples and the valid
-flags of the interpolator, short path and estimator pipelines. The next copy
+A reset of one cycle is enough. Reset clears the loop (*φ*, *E* and *F*),
+the counters, the buffer, the NCO side's copy of the row, the period
+multiples and the valid flags of the interpolator, short path and estimator pipelines. The next copy
 of the row keeps its value. Until the first gate the NCO runs at a period of
 1.0 and lays 8 instants per cycle. The first window after reset is laid in
 the cycle after reset is released, at ``mu`` = 0 and *b* = 0, and the timing
@@ -396,91 +428,77 @@ shown for reference only and decides nothing.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 5.55%
-     - 6.01%
-     - 2 and 4
-     - 2.86%
-     - 2.87%
+     - 3.93%
+     - 4.55%
+     - 0 and 3
+     - 2.58%
+     - 2.73%
    * - 1.20
-     - 4.46%
-     - 4.06%
-     - 1 and 1
-     - 2.30%
-     - 2.23%
+     - 2.83%
+     - 2.77%
+     - 0 and 0
+     - 2.09%
+     - 2.09%
    * - 1.35
-     - 3.49%
-     - 3.12%
-     - 0 and 0
-     - 2.56%
-     - 2.36%
-   * - 1.50
-     - 3.18%
-     - 3.53%
-     - 0 and 0
-     - 2.21%
-     - 2.20%
-   * - 1.80
-     - 3.44%
-     - 2.69%
-     - 0 and 0
-     - 1.75%
-     - 1.87%
-   * - 2.10
-     - 3.36%
-     - 2.11%
-     - 0 and 0
-     - 1.72%
-     - 1.53%
-   * - 2.40
-     - 2.19%
      - 2.66%
+     - 2.80%
      - 0 and 0
-     - 1.48%
-     - 1.76%
+     - 1.98%
+     - 1.87%
+   * - 1.50
+     - 2.83%
+     - 2.90%
+     - 0 and 0
+     - 1.78%
+     - 1.79%
+   * - 1.80
+     - 3.15%
+     - 2.39%
+     - 0 and 0
+     - 1.55%
+     - 1.67%
+   * - 2.10
+     - 3.02%
+     - 1.93%
+     - 0 and 0
+     - 1.58%
+     - 1.39%
+   * - 2.40
+     - 2.03%
+     - 2.55%
+     - 0 and 0
+     - 1.40%
+     - 1.65%
 
-Four of the 14 points miss the target, all at ratios of 1.2 and below, and 8
-of the 448 gates are at or above 4%. The worst gate is 6.01% (1.02 with
-−0.3%). The gains in the zone field table were chosen with this six-window
-estimator on a separate set of seeds (``itr_acq --seed-base 70000``). The
-seeds of this sweep (``200000 + 1000 * round(100 * ratio) + 100 * offset
-index + gate`` for the generator, ``100000 + ...`` in the model) were not
-part of that choice. The model is not bit-exact, but it uses the RTL's
-latencies, the 32-phase interpolator and the same estimator and loop. A
-second set of seeds (``itr_acq --seed-base 50000``) also misses 4 points,
-with 5 gates at or above 4% and a worst gate of 5.98% (1.02 with +0.3%).
+One of the 14 points misses the target (1.02 with −0.3%), with 3 of the 448
+gates at or above 4%, and the worst gate is 4.55%. The model places the phase
+correction as the hardware does, on the positions of the two windows already
+laid and then in ``mu``, with the frequency correction at its cycle. The
+structure was chosen and the gains in the zone field table were tuned on a
+separate set of seeds (``itr_acq --seed-base 70000``), where every gate is
+under 4% (worst gate 3.87%, 1.02 with +0.3%). The seeds of this sweep
+(``200000 + 1000 * round(100 * ratio) + 100 * offset index + gate`` for the
+generator, ``100000 + ...`` in the model) were not part of that choice, and
+neither was a second set (``itr_acq --seed-base 50000``), which misses one
+point with one gate at 4.05% (1.5 with −0.3%). The model is not bit-exact,
+but it uses the RTL's latencies, the 32-phase interpolator and the same
+estimator and loop.
 
-With ``KP`` = 12 and ``KI`` = 20 at every ratio, every gate of the tuning
-seeds that failed started tracking with a frequency error of 0.05% to 0.12%,
-two to four times the spread of the fit over all gates (0.023% to 0.041% rms
-per point), and its phase error grew to about 10% of a bit over the first
-300 bits before the integrator removed it. The fit already uses the whole
-96-bit preamble. Eleven half-overlapping windows lowered that spread by about
-10% in the model and were not adopted. The tracking path takes 8 cycles from
-the NCO to its correction, about 63 bits at a ratio of 1.02, but a model with
-3 cycles fewer still left 1.02 with +0.3% above 4% on the tuning seeds.
-Widening the earlier recommended ``KP`` by one step and ``KI`` by two until
-bit 200 (gain shifting) raised the worst gate at 1.02 and took it above 28% at
-1.35 and 1.5 on the tuning seeds, so the loop keeps one pair of gains.
-
-Three further changes were tried in a study copy of the model, tuned on the
-tuning seeds with 96 gates per point, and none was adopted. Without them, 20
-of the 1,344 gates are at or above 4%, 15 of them at 1.02 and 4 at 1.2. A
-zone-selected schedule that runs ``KP`` = 11 and ``KI`` = 19 for the first 96
-to 160 bits after the step at ratios below 1.35 cleared 1.2 but left 15 to 17
-gates over at 1.02, and longer schedules left more. A single frequency update
-from the mean phase correction over 16 to 128 cycles after the step left 17 to
-54 gates over, because the sum also holds the phase error that the step
-leaves. Subtracting the corrections still in flight from the detector output
-(a Smith predictor with the detector gain measured in the model) did not help
-at 1.02 either, because a frequency offset keeps corrections in flight in the
-steady state. The same study shows that the phase path's latency limits the
-loop. With the phase correction 3 cycles sooner and the frequency correction
-at its present cycle, ``KP`` = 11 and ``KI`` = 19 left no tuning gate at any
-ratio over 4% (worst 3.98%). Shortening both paths by 3 cycles with the same
-gains left 5 gates over at 1.02. The phase correction then has to reach ``mu``
-in the cycle the baud samples leave the interpolator, so the short equalizer,
-the detector and the loop output would need another arrangement at 360 MHz,
-and that was not attempted.
+The gates that failed in the earlier loop started tracking with a frequency
+error of 0.05% to 0.12% that the fit of the preamble leaves. The loop has to
+remove that error quickly, and its phase path sets how quickly. With the
+phase correction reaching ``mu`` 7 cycles after the window, as in the earlier
+loop, and plain gains of 2\ :sup:`−11` and 2\ :sup:`−19`, the tuning seeds
+give a worst gate of 9.88%. Placing the correction on the positions of the
+laid windows takes the same gains to 4.64%, and the mantissa brings the worst
+gate to 3.87%. The worst tuning gate changed by up to 1% between gains a
+quarter step apart, which is why the gains have a mantissa. On the tuning
+seeds, a loop with the short equalizer, detector and gains in one cycle
+instead of two (one window sooner) reached 3.74%, and higher gains for the
+first 64 to 256 bits after the step reached 3.76% at best. Neither margin
+justified the logic, so the loop has two cycles on the short path and one
+pair of gains per zone. With the frequency correction one cycle sooner the
+worst tuning gate was 3.89%, no better.
 
 .. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
    :header-rows: 1

@@ -16,10 +16,12 @@ Timing recovery (row 0)
      - ``PRE_FREQ``, preamble frequency 1 / (4 · ``RATIO``) in turns per sample
      - Unsigned Q0.24
    * - 52:48
-     - ``KP``, phase gain 2\ :sup:`−KP` samples per error unit
+     - ``KP``, phase gain exponent, gain (4 + ``KP_FRAC``) · 2\ :sup:`−KP−2`
+       samples per error unit
      - Unsigned
    * - 57:53
-     - ``KI``, frequency gain 2\ :sup:`−KI` samples per bit per error unit
+     - ``KI``, frequency gain exponent, gain (4 + ``KI_FRAC``) ·
+       2\ :sup:`−KI−2` samples per bit per error unit
      - Unsigned
    * - 64:58
      - ``HANDOVER``, bit count from the gate at which tracking may start
@@ -33,11 +35,42 @@ Timing recovery (row 0)
    * - 88:81
      - ``READER_DELAY``, reader 1 sampling delay behind reader 0, in samples
      - Q3.5 two's complement
+   * - 90:89
+     - ``KP_FRAC``, phase gain mantissa
+     - Unsigned
+   * - 92:91
+     - ``KI_FRAC``, frequency gain mantissa
+     - Unsigned
 
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
-rounded to nearest, because the channel has no divider. The recommended gains
-are ``KP`` = 12 and ``KI`` = 20 below a ratio of 1.35, and 11 and 19 from 1.35
-up, with ``HANDOVER`` = 48, ``TAP`` = −25 and
-``THRESHOLD`` = 18 for a conditioned signal whose isolated transition peaks
-at 96.
+rounded to nearest, because the channel has no divider. Bits 127:93 are
+reserved and must be written as 0. Both ``FRAC`` fields at 0 give the plain
+gains 2\ :sup:`−KP` and 2\ :sup:`−KI` of earlier rows. The recommended values are below, with ``HANDOVER`` = 48,
+``TAP`` = −25 and ``THRESHOLD`` = 18 for a conditioned signal whose isolated
+transition peaks at 96.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ratio
+     - ``KP``
+     - ``KP_FRAC``
+     - ``KI``
+     - ``KI_FRAC``
+     - Phase gain
+     - Frequency gain
+   * - Below 1.35
+     - 12
+     - 3
+     - 20
+     - 3
+     - 2\ :sup:`−11.19`
+     - 2\ :sup:`−19.19`
+   * - 1.35 and up
+     - 11
+     - 0
+     - 19
+     - 1
+     - 2\ :sup:`−11`
+     - 2\ :sup:`−18.68`

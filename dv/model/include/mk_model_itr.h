@@ -36,11 +36,16 @@ typedef struct {
   int interp_latency; // NCO cycle to interpolator output
   int review_latency; // interpolator output to NCO step (interpolator source)
   int phase_latency;  // NCO cycle of the instants to the NCO cycle that
-                      // takes their phase correction
+                      // takes their phase correction into mu
+  int phase_windows;  // windows before that cycle's next one whose laid
+                      // instants also take it, without changing their count
   int freq_latency;   // same for the frequency correction
   int handover;       // bit count that starts tracking
-  int kp_shift;       // phase gain 2^-kp in samples per error unit
-  int ki_shift;       // frequency gain 2^-ki in samples per bit per error unit
+  double kp_gain;     // phase gain in samples per error unit
+  double ki_gain;     // frequency gain in samples per bit per error unit
+  int boost_bits;     // bits after the step that run with the boosted gains
+  double kp_boost;    // phase gain multiplier during those bits
+  double ki_boost;    // frequency gain multiplier during those bits
   int tap;            // outer taps of the short equalizer, Q1.6
   int threshold;      // slicer threshold on the short equalizer output
   int phases;         // interpolator phases, 0 for the exact fraction
@@ -57,6 +62,9 @@ typedef struct {
 } itr_result_t;
 
 void itr_loop_default(itr_loop_t *loop);
+
+// Gain (4 + fraction) / 4 * 2^-shift, as the zone fields give it
+double itr_gain(int shift, int fraction);
 void itr_chan_default(itr_chan_t *chan);
 
 // Interpolator coefficient for tap 0 to 5 at fraction frac (0 to 1)

@@ -58,16 +58,19 @@ void itr_loop_default(itr_loop_t *loop) {
   loop->step_latency = 5;
   loop->interp_latency = 4;
   loop->review_latency = 3;
-  loop->phase_latency = 7;
+  loop->phase_latency = 6;
+  loop->phase_windows = 2;
   loop->freq_latency = 7;
   loop->handover = 48;
   loop->windows = 6;
-  loop->kp_shift = 11;
-  loop->ki_shift = 18;
+  loop->kp_gain = itr_gain(11, 0);
+  loop->ki_gain = itr_gain(19, 0);
   loop->threshold = 18;
   loop->tap = -25;
   loop->phases = 32;
 }
+
+double itr_gain(int shift, int fraction) { return ldexp((4.0 + fraction) / 4.0, -shift); }
 
 // Raised-cosine windowed sinc over six taps, normalized to unit DC gain
 double itr_interp_coef(double frac, int tap) {
@@ -197,6 +200,7 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
   int cycles = (count - ITR_LEAD - 16) / ITR_LANES;
   double *phase_add = calloc((size_t)cycles + 64, sizeof(double));
   double *freq_add = calloc((size_t)cycles + 64, sizeof(double));
+  double *pos_add = calloc((size_t)cycles + 64, sizeof(double));
   double mu = 0.0;
   double period = ratio;
   double freq = 0.0;
@@ -290,7 +294,7 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
     if (n == ITR_LANES && p[ITR_LANES] < ITR_LANES) result->overflow++;
 
     for (int k = 0; k < n; k++) {
-      double t = ITR_LANES * c + p[k];
+      double t = ITR_LANES * c + p[k] + pos_add[c];
       long index = first_index + k;
       long bit = lround((t - centre[0]) / true_period);
       double y = itr_interp(samples, count, t, loop->phases);
@@ -338,8 +342,11 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
 
     // Feed the loop filter after the loop latency
     if (tracking) {
-      phase_add[c + loop->phase_latency] += ldexp(error_sum, -loop->kp_shift);
-      freq_add[c + loop->freq_latency] += ldexp(error_sum, -loop->ki_shift);
+      int boosted = result->step_bit >= 0 && first_index < result->step_bit + loop->boost_bits;
+      double phase = error_sum * loop->kp_gain * (boosted ? loop->kp_boost : 1.0);
+      phase_add[c + loop->phase_latency] += phase;
+      for (int w = 0; w < loop->phase_windows; w++) pos_add[c + loop->phase_latency - w] += phase;
+      freq_add[c + loop->freq_latency] += error_sum * loop->ki_gain * (boosted ? loop->ki_boost : 1.0);
     }
 
     // Load the frequency for the combined correction
@@ -379,4 +386,5 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
   free(centre);
   free(phase_add);
   free(freq_add);
+  free(pos_add);
 }

@@ -16,6 +16,8 @@ static const double acq_offsets[] = {0.003, -0.003};
 static void usage(void) {
   fprintf(stderr,
           "usage: itr_acq [--est adc|interp] [--windows 2|3|6] [--delay N] [--kp N] [--ki N]\n"
+          "               [--kp-frac N] [--ki-frac N] [--kp-exp X] [--ki-exp X]\n"
+          "               [--phase-latency N] [--phase-windows N] [--freq-latency N]\n"
           "               [--handover N] [--span N] [--snr DB] [--pw50 BITS] [--jitter BITS]\n"
           "               [--seed-base N] [--gates N] [--report-only]\n");
   exit(2);
@@ -27,6 +29,8 @@ int main(int argc, char **argv) {
   int span = 1024;
   int report_only = 0;
   int auto_gain = 1;
+  int kp = 11, kp_frac = 0, ki = 19, ki_frac = 0;
+  double kp_exp = 0.0, ki_exp = 0.0;
   long seed_base = 0;
   int gates = ACQ_GATES;
   int failures = 0;
@@ -51,12 +55,30 @@ int main(int argc, char **argv) {
       else if (!strcmp(value, "interp")) loop.est = ITR_EST_INTERP;
       else usage();
     } else if (!strcmp(arg, "--kp")) {
-      loop.kp_shift = atoi(value);
+      kp = atoi(value);
       auto_gain = 0;
     } else if (!strcmp(arg, "--ki")) {
-      loop.ki_shift = atoi(value);
+      ki = atoi(value);
+      auto_gain = 0;
+    } else if (!strcmp(arg, "--kp-frac")) {
+      kp_frac = atoi(value);
+      auto_gain = 0;
+    } else if (!strcmp(arg, "--ki-frac")) {
+      ki_frac = atoi(value);
+      auto_gain = 0;
+    } else if (!strcmp(arg, "--kp-exp")) {
+      kp_exp = atof(value);
+      auto_gain = 0;
+    } else if (!strcmp(arg, "--ki-exp")) {
+      ki_exp = atof(value);
       auto_gain = 0;
     }
+    else if (!strcmp(arg, "--boost-bits")) loop.boost_bits = atoi(value);
+    else if (!strcmp(arg, "--kp-boost")) loop.kp_boost = atof(value);
+    else if (!strcmp(arg, "--ki-boost")) loop.ki_boost = atof(value);
+    else if (!strcmp(arg, "--phase-latency")) loop.phase_latency = atoi(value);
+    else if (!strcmp(arg, "--phase-windows")) loop.phase_windows = atoi(value);
+    else if (!strcmp(arg, "--freq-latency")) loop.freq_latency = atoi(value);
     else if (!strcmp(arg, "--handover")) loop.handover = atoi(value);
     else if (!strcmp(arg, "--span")) span = atoi(value);
     else if (!strcmp(arg, "--delay")) loop.delay = atoi(value);
@@ -73,11 +95,18 @@ int main(int argc, char **argv) {
     else usage();
   }
   base.bits = 96 + span + 64;
+  loop.kp_gain = kp_exp > 0.0 ? pow(2.0, -kp_exp) : itr_gain(kp, kp_frac);
+  loop.ki_gain = ki_exp > 0.0 ? pow(2.0, -ki_exp) : itr_gain(ki, ki_frac);
   if (gates < 1) usage();
 
   printf("itr_acq: estimator %s, %d windows, delay %d, gains %s, handover %d, bits 96 to %d\n",
          loop.est == ITR_EST_ADC ? "adc" : "interp", loop.windows, loop.delay,
          auto_gain ? "by ratio" : "fixed", loop.handover, 96 + span - 1);
+  printf("itr_acq: phase into mu %d cycles after the window, %d windows before it offset, "
+         "frequency %d cycles\n", loop.phase_latency, loop.phase_windows, loop.freq_latency);
+  if (!auto_gain)
+    printf("itr_acq: phase gain 2^%.3f, frequency gain 2^%.3f\n", log2(loop.kp_gain),
+           log2(loop.ki_gain));
   printf("itr_acq: PW50 %.2f bits, SNR %.1f dB, jitter %.3f bits, asymmetry %.2f, %d gates per point, "
          "seed base %ld\n",
          base.pw50, base.snr_db, base.jitter, base.asym, gates, seed_base);
@@ -104,8 +133,9 @@ int main(int argc, char **argv) {
         chan.pattern = s % 4;
         chan.seed = (uint64_t)(seed_base + 100000 + 1000 * lround(100.0 * acq_ratios[r]) + 100 * o + s);
         if (auto_gain) {
-          loop.kp_shift = acq_ratios[r] < 1.35 ? 12 : 11;
-          loop.ki_shift = acq_ratios[r] < 1.35 ? 20 : 19;
+          int low = acq_ratios[r] < 1.35;
+          loop.kp_gain = low ? itr_gain(12, 3) : itr_gain(11, 0);
+          loop.ki_gain = low ? itr_gain(20, 3) : itr_gain(19, 1);
         }
         itr_double_run(&chan, &loop, 96, span, &res);
         square += res.rms * res.rms * res.count;
