@@ -36,8 +36,10 @@ def parse():
     p.add_argument("--lead", type=int, default=40, help="cycles before the gate")
     p.add_argument("--tail", type=int, default=80, help="cycles after the gate")
     p.add_argument("--seed", type=int, default=1)
-    p.add_argument("--kp", type=int, help="phase gain shift, by ratio if omitted")
-    p.add_argument("--ki", type=int, help="frequency gain shift, by ratio if omitted")
+    p.add_argument("--kp", type=int, help="phase gain exponent, by ratio if omitted")
+    p.add_argument("--ki", type=int, help="frequency gain exponent, by ratio if omitted")
+    p.add_argument("--kp-frac", type=int, help="phase gain mantissa, by ratio if omitted")
+    p.add_argument("--ki-frac", type=int, help="frequency gain mantissa, by ratio if omitted")
     p.add_argument("--handover", type=int, default=48)
     p.add_argument("--next-ratio", type=float, help="ratio of a second gate")
     p.add_argument("--next-offset", type=float, default=0.0)
@@ -139,13 +141,16 @@ def gate_bits_of(args, rng, pattern, count):
 
 def zone_row(args, ratio, reader_delay):
     """Pack the timing recovery zone row with the gains for the ratio."""
-    kp = args.kp if args.kp is not None else (12 if ratio < 1.35 else 11 if ratio < 2.0 else 10)
-    ki = args.ki if args.ki is not None else (20 if ratio < 1.35 else 18)
+    low = ratio < 1.35
+    kp = args.kp if args.kp is not None else (12 if low else 11)
+    ki = args.ki if args.ki is not None else (20 if low else 19)
+    kp_frac = args.kp_frac if args.kp_frac is not None else (3 if args.kp is None and low else 0)
+    ki_frac = args.ki_frac if args.ki_frac is not None else (0 if args.ki is not None else 3 if low else 1)
     ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
     delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
-            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81)
+            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91)
 
 
 def parse_event(text, fields, readers):

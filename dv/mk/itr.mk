@@ -30,7 +30,8 @@ ITR_ACQ_CASES := \
 	r240p:2.40:0.003:0.1250:2:21 r240n:2.40:-0.003:0.6250:3:22
 
 # Recommended gains by ratio, as the zone field table gives them
-ITR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 12 --ki 20"; else print "--kp 11 --ki 19" }')
+ITR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 12 --kp-frac 3 --ki 20 --ki-frac 3"; \
+  else print "--kp 11 --kp-frac 0 --ki 19 --ki-frac 1" }')
 
 $(BUILD)/itr_acq/cases.list: $(ITR_GEN)
 	@mkdir -p $(dir $@)

@@ -59,6 +59,8 @@ module mk_itr
   logic [BIT_W-1:0] bit_index;
   logic signed [FREQ_W-1:0] loop_freq;
   logic signed [LOOP_PHASE_W-1:0] loop_phase;
+  logic signed [LOOP_PHASE_W-1:0] loop_phase_last_r;
+  logic signed [OFFSET_W-1:0] phase_offset;
   logic est_freq_valid;
   logic signed [FREQ_W-1:0] est_freq;
   logic est_step_valid;
@@ -293,10 +295,12 @@ module mk_itr
   always_ff @(posedge i_clk) begin
     pos_r <= pos;
     if (!i_rst_n) begin
+      loop_phase_last_r <= '0;
       for (int s = 0; s < 4; s++) begin
         side_track_r[s] <= '0;
       end
     end else begin
+      loop_phase_last_r <= loop_phase;
       for (int s = 1; s < 4; s++) begin
         side_track_r[s] <= side_track_r[s-1];
       end
@@ -306,6 +310,9 @@ module mk_itr
       end
     end
   end
+
+  // Offset the laid instants by the corrections that their mu missed
+  assign phase_offset = OFFSET_W'(loop_phase) + OFFSET_W'(loop_phase_last_r);
 
   // Interpolate each reader
   always_comb begin
@@ -320,6 +327,7 @@ module mk_itr
       mk_itr_interp u_interp (
           .i_clk   (i_clk),
           .i_pos   (pos_r),
+          .i_offset(phase_offset),
           .i_delay (r == 0 ? '0 : zone_nco_r.reader_delay),
           .i_window(window_data[r]),
           .i_erase (window_erase[r]),
@@ -342,7 +350,9 @@ module mk_itr
       .i_tap       (zone_nco_r.tap),
       .i_threshold (zone_nco_r.threshold),
       .i_kp        (zone_nco_r.kp),
+      .i_kp_frac   (zone_nco_r.kp_frac),
       .i_ki        (zone_nco_r.ki),
+      .i_ki_frac   (zone_nco_r.ki_frac),
       .i_clear     (head.start),
       .i_load      (freq_take),
       .i_load_value(est_freq),

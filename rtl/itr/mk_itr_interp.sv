@@ -9,6 +9,7 @@ module mk_itr_interp
 
     // Instants and the samples around the window
     input logic        [         LANES-1:0][   POS_W-1:0] i_pos,
+    input logic signed [      OFFSET_W-1:0]               i_offset,
     input logic signed [READER_DELAY_W-1:0]               i_delay,
     input logic        [        WINDOW-1:0][SAMPLE_W-1:0] i_window,
     input logic        [        WINDOW-1:0]               i_erase,
@@ -18,7 +19,8 @@ module mk_itr_interp
     output logic [LANES-1:0]               o_erase
 );
 
-  localparam int BASE_W = POS_W - FRAC_W + 2;
+  localparam int WHERE_W = POS_W + 2;
+  localparam int BASE_W = WHERE_W - FRAC_W;
   localparam int PRODUCT_W = SAMPLE_W + COEF_W;
   localparam int SUM_W = PRODUCT_W + 3;
   localparam int ROUND = 1 << (FRAC_W - PHASE_W - 1);
@@ -31,19 +33,19 @@ module mk_itr_interp
   logic [LANES-1:0][SAMPLE_W-1:0] data_r;
   logic [LANES-1:0] erase_c_r;
 
-  // Round each instant to a phase and pick its taps
+  // Round each instant to a phase after the loop's offset and pick its taps
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANES; j++) begin
       // Bits below the phase are dropped after rounding
       /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [POS_W+1:0] where;
+      logic signed [WHERE_W-1:0] where;
       /* verilator lint_on UNUSEDSIGNAL */
       logic signed [BASE_W-1:0] base;
       logic [PHASE_W-1:0] phase;
       int first;
-      where = $signed({2'b00, i_pos[j]}) +
-          ((POS_W + 2)'(i_delay) <<< (FRAC_W - READER_DELAY_FRAC_W)) + (POS_W + 2)'(ROUND);
-      base = where[POS_W+1:FRAC_W];
+      where = ($signed({2'b00, i_pos[j]}) + WHERE_W'(i_offset)) +
+          ((WHERE_W'(i_delay) <<< (FRAC_W - READER_DELAY_FRAC_W)) + WHERE_W'(ROUND));
+      base = where[WHERE_W-1:FRAC_W];
       phase = where[FRAC_W-1-:PHASE_W];
 
       // Clamp lanes past the count, whose instants lie beyond the window

@@ -10,6 +10,7 @@ package mk_itr_pkg;
   localparam int FREQ_W = 24;
   localparam int MU_W = 26;
   localparam int LOOP_PHASE_W = MU_W + 1;
+  localparam int OFFSET_W = LOOP_PHASE_W + 1;
   localparam int POS_W = 28;
   localparam int BIT_W = 16;
   localparam int OUT_COUNT_W = 4;
@@ -26,13 +27,16 @@ package mk_itr_pkg;
   localparam int ACC_W = 24;
   localparam int ERROR_W = 16;
   localparam int GAIN_W = 5;
+  localparam int GAIN_FRAC_W = 2;
 
   // Depth of the delay line between the estimator and the NCO
   localparam int LINE_DEPTH = 32;
 
   // Zone row 0 fields
   typedef struct packed {
-    logic [38:0]                      reserved;
+    logic [34:0]                      reserved;
+    logic [GAIN_FRAC_W-1:0]           ki_frac;
+    logic [GAIN_FRAC_W-1:0]           kp_frac;
     logic signed [READER_DELAY_W-1:0] reader_delay;
     logic [7:0]                       threshold;
     logic signed [7:0]                tap;

@@ -15,8 +15,10 @@ module mk_itr_track
     // Zone gains and short equalizer
     input logic signed [       7:0] i_tap,
     input logic        [       7:0] i_threshold,
-    input logic        [GAIN_W-1:0] i_kp,
-    input logic        [GAIN_W-1:0] i_ki,
+    input logic        [     GAIN_W-1:0] i_kp,
+    input logic        [GAIN_FRAC_W-1:0] i_kp_frac,
+    input logic        [     GAIN_W-1:0] i_ki,
+    input logic        [GAIN_FRAC_W-1:0] i_ki_frac,
 
     // Integrator load and clear
     input logic                     i_clear,
@@ -30,7 +32,8 @@ module mk_itr_track
 
   localparam int Z_W = SAMPLE_W + 3;
   localparam int TERM_W = Z_W + 1;
-  localparam int WIDE_W = ERROR_W + FRAC_W + 2;
+  localparam int SCALED_W = ERROR_W + GAIN_FRAC_W + 1;
+  localparam int WIDE_W = SCALED_W + FRAC_W + 2;
   localparam logic signed [WIDE_W-1:0] FREQ_HIGH = WIDE_W'((64'sd1 <<< (FREQ_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] FREQ_LOW = -WIDE_W'(64'sd1 <<< (FREQ_W - 1));
   localparam logic signed [WIDE_W-1:0] PHASE_HIGH = WIDE_W'((64'sd1 <<< (LOOP_PHASE_W - 1)) - 1);
@@ -46,12 +49,26 @@ module mk_itr_track
   logic last_track_r;
   logic signed [1:0] decision[LANES];
   logic signed [TERM_W-1:0] term[LANES];
+  logic signed [ERROR_W-1:0] error_sum;
   logic signed [ERROR_W-1:0] error_r;
   logic signed [FREQ_W-1:0] freq_r;
   logic signed [LOOP_PHASE_W-1:0] phase_r;
   logic signed [WIDE_W-1:0] phase_step;
   logic signed [WIDE_W-1:0] freq_step;
   logic signed [WIDE_W-1:0] freq_sum;
+
+  // Apply a mantissa of 1 to 1.75 and a rounded power of two
+  function automatic logic signed [WIDE_W-1:0] gain_step(input logic signed [ERROR_W-1:0] error,
+                                                         input logic [GAIN_W-1:0] shift,
+                                                         input logic [GAIN_FRAC_W-1:0] fraction);
+    logic signed [SCALED_W-1:0] scaled;
+    logic signed [WIDE_W-1:0] round;
+    logic [GAIN_W:0] round_at;
+    scaled = SCALED_W'(error) * SCALED_W'($signed({2'b01, fraction}));
+    round_at = {1'b0, shift} + 1'b1;
+    round = $signed(WIDE_W'(1) << round_at);
+    return ((WIDE_W'(scaled) <<< FRAC_W) + round) >>> (round_at + 1'b1);
+  endfunction
 
   // Filter with the symmetric short equalizer
   always_ff @(posedge i_clk) begin
@@ -134,17 +151,20 @@ module mk_itr_track
     end
   end
 
-  // Sum the terms and keep the last lane for the next window
+  // Sum the terms
+  always_comb begin
+    logic signed [ERROR_W-1:0] pair[LANES/2];
+    for (int i = 0; i < LANES / 2; i++) begin
+      pair[i] = ERROR_W'(term[2*i]) + ERROR_W'(term[2*i+1]);
+    end
+    error_sum = (pair[0] + pair[1]) + (pair[2] + pair[3]);
+  end
+
+  // Keep the last lane for the next window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      error_r <= '0;
       last_track_r <= 1'b0;
     end else begin
-      logic signed [ERROR_W-1:0] pair[LANES/2];
-      for (int i = 0; i < LANES / 2; i++) begin
-        pair[i] = ERROR_W'(term[2*i]) + ERROR_W'(term[2*i+1]);
-      end
-      error_r <= (pair[0] + pair[1]) + (pair[2] + pair[3]);
       for (int j = 1; j <= LANES; j++) begin
         if (z_count_r == OUT_COUNT_W'(j)) begin
           last_z_r <= z_r[j-1];
@@ -155,18 +175,11 @@ module mk_itr_track
     end
   end
 
-  // Scale by the zone gains
-  always_comb begin
-    logic signed [WIDE_W-1:0] wide;
-    logic signed [WIDE_W-1:0] phase_round;
-    logic signed [WIDE_W-1:0] freq_round;
-    wide = WIDE_W'(error_r) <<< FRAC_W;
-    phase_round = (i_kp == '0) ? '0 : $signed(WIDE_W'(1) << (i_kp - 1'b1));
-    freq_round = (i_ki == '0) ? '0 : $signed(WIDE_W'(1) << (i_ki - 1'b1));
-    phase_step = (wide + phase_round) >>> i_kp;
-    freq_step = (wide + freq_round) >>> i_ki;
-    freq_sum = WIDE_W'(freq_r) + freq_step;
-  end
+  // Scale the fresh error by the phase gain and the registered one by the
+  // frequency gain
+  assign phase_step = gain_step(error_sum, i_kp, i_kp_frac);
+  assign freq_step  = gain_step(error_r, i_ki, i_ki_frac);
+  assign freq_sum   = WIDE_W'(freq_r) + freq_step;
 
   // Saturate the phase and integrate the frequency
   // Low gains are legal and can push both past their widths. The phase is
@@ -174,9 +187,11 @@ module mk_itr_track
   // match an unlimited phase.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      error_r <= '0;
       freq_r  <= '0;
       phase_r <= '0;
     end else begin
+      error_r <= error_sum;
       if (phase_step > PHASE_HIGH) begin
         phase_r <= LOOP_PHASE_W'(PHASE_HIGH);
       end else if (phase_step < PHASE_LOW) begin

@@ -107,6 +107,17 @@ module mk_itr_tb;
   int erase_errors;
   int erased_count;
   bit comparing;
+
+  // Window laid in the previous cycle, placed once the loop's offset is known
+  bit laid_valid;
+  int laid_count;
+  longint laid_pos[LANES];
+  int laid_word;
+  int laid_gate;
+  int laid_window;
+  bit laid_comparing;
+  bit laid_measuring;
+  longint laid_phase;
   int compared;
   int mismatches;
   int largest;
@@ -347,12 +358,59 @@ module mk_itr_tb;
     result_rms.push_back(rms);
   endtask
 
-  // Score each instant against the nearest true bit centre
+  // Place the previous window's instants, which take the loop's phase register
+  // of the cycle they were laid in and of the cycle after
+  task automatic place_laid();
+    longint offset;
+    if (!laid_valid) return;
+    offset = laid_phase + longint'(dut.loop_phase);
+
+    // Queue the expected baud samples from the first gate on
+    if (laid_comparing) begin
+      for (int j = 0; j < laid_count; j++) begin
+        longint position;
+        position = laid_pos[j] + offset;
+        expected0.push_back(baud_at(0, laid_word, position, zone_row[laid_gate]));
+        erased0.push_back(erase_at(0, laid_word, position, zone_row[laid_gate]));
+        erased1.push_back((READERS > 1) ? erase_at(1, laid_word, position, zone_row[laid_gate]
+                          ) : 1'b0);
+        expected1.push_back((READERS > 1) ? baud_at(1, laid_word, position, zone_row[laid_gate]
+                            ) : 0);
+      end
+    end
+
+    // Score each instant against the nearest true bit centre
+    if (laid_measuring) begin
+      for (int j = 0; j < laid_count; j++) begin
+        real t;
+        real err;
+        int  k;
+        t = 8.0 * laid_window + real'(laid_pos[j] + offset) / real'(1 << FRAC_W);
+        k = $rtoi((t - centre[laid_gate][0]) / period[laid_gate] + 0.5 + 1000.0) - 1000;
+        if (k >= 0 && k < bits[laid_gate]) begin
+          err = (t - centre[laid_gate][k]) / period[laid_gate];
+          if (k >= first_bit) begin
+            square_all += err * err;
+            measured_all++;
+          end
+          if (k >= first_bit && k < first_bit + span) begin
+            square += err * err;
+            measured++;
+            if (err > peak) peak = err;
+            if (-err > peak) peak = -err;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Follow the gates at the NCO and keep the window laid in this cycle
   task automatic score_instants();
     int count;
     int word;
     count = int'(dut.count);
     word  = cycle - LINE_DEPTH - 3;
+    place_laid();
 
     // Check the delay line against the case
     if (word >= 0 && dut.window_r[0].data0 != samples[word][0])
@@ -374,39 +432,17 @@ module mk_itr_tb;
     end
     if (dut.est_step_valid && step_bit < 0) step_bit = int'(dut.bit_index);
 
-    // Queue the expected baud samples from the first gate on
-    if (comparing) begin
-      for (int j = 0; j < count; j++) begin
-        expected0.push_back(baud_at(0, word, longint'(dut.pos[j]), zone_row[gate]));
-        erased0.push_back(erase_at(0, word, longint'(dut.pos[j]), zone_row[gate]));
-        erased1.push_back((READERS > 1) ? erase_at(1, word, longint'(dut.pos[j]), zone_row[gate]
-                          ) : 1'b0);
-        expected1.push_back((READERS > 1) ? baud_at(1, word, longint'(dut.pos[j]), zone_row[gate]
-                            ) : 0);
-      end
-    end
+    laid_valid = 1'b1;
+    laid_count = count;
+    for (int j = 0; j < LANES; j++) laid_pos[j] = longint'(dut.pos[j]);
+    laid_word = word;
+    laid_gate = gate;
+    laid_window = window;
+    laid_comparing = comparing;
+    laid_measuring = measuring;
+    laid_phase = longint'(dut.loop_phase);
 
     if (measuring) begin
-      for (int j = 0; j < count; j++) begin
-        real t;
-        real err;
-        int  k;
-        t = 8.0 * window + real'(dut.pos[j]) / real'(1 << FRAC_W);
-        k = $rtoi((t - centre[gate][0]) / period[gate] + 0.5 + 1000.0) - 1000;
-        if (k >= 0 && k < bits[gate]) begin
-          err = (t - centre[gate][k]) / period[gate];
-          if (k >= first_bit) begin
-            square_all += err * err;
-            measured_all++;
-          end
-          if (k >= first_bit && k < first_bit + span) begin
-            square += err * err;
-            measured++;
-            if (err > peak) peak = err;
-            if (-err > peak) peak = -err;
-          end
-        end
-      end
       if ($test$plusargs("trace") && window % 4 == 0)
         $display(
             "mk_itr_tb: window %0d bit %0d freq %0d phase %0d error %0d count %0d",
@@ -526,6 +562,7 @@ module mk_itr_tb;
     gate = -1;
     measuring = 1'b0;
     comparing = 1'b0;
+    laid_valid = 1'b0;
     instants_total = 0;
     instants_before_gate = 0;
     instants_before_stop = 0;

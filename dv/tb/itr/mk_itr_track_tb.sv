@@ -18,6 +18,8 @@ module mk_itr_track_tb;
   logic        [            7:0]               i_threshold = '0;
   logic        [     GAIN_W-1:0]               i_kp = 5'd12;
   logic        [     GAIN_W-1:0]               i_ki = 5'd24;
+  logic        [GAIN_FRAC_W-1:0]               i_kp_frac = '0;
+  logic        [GAIN_FRAC_W-1:0]               i_ki_frac = '0;
   logic                                        i_clear = 1'b0;
   logic                                        i_load = 1'b0;
   logic signed [     FREQ_W-1:0]               i_load_value = '0;
@@ -33,7 +35,9 @@ module mk_itr_track_tb;
       .i_tap       (i_tap),
       .i_threshold (i_threshold),
       .i_kp        (i_kp),
+      .i_kp_frac   (i_kp_frac),
       .i_ki        (i_ki),
+      .i_ki_frac   (i_ki_frac),
       .i_clear     (i_clear),
       .i_load      (i_load),
       .i_load_value(i_load_value),
@@ -90,12 +94,12 @@ module mk_itr_track_tb;
     return value;
   endfunction
 
-  function automatic longint gain_step(longint error, int shift);
+  function automatic longint gain_step(longint error, int shift, int fraction);
     longint wide;
     longint round;
-    wide  = error <<< FRAC_W;
-    round = (shift == 0) ? 0 : (64'sd1 <<< (shift - 1));
-    return (wide + round) >>> shift;
+    wide  = (error * (4 + fraction)) <<< FRAC_W;
+    round = 64'sd1 <<< (shift + 1);
+    return (wide + round) >>> (shift + 2);
   endfunction
 
   function automatic int slice(longint z, int threshold);
@@ -109,22 +113,11 @@ module mk_itr_track_tb;
     centre_t fresh[$];
     longint  sum;
 
-    // Scale and integrate
-    if (!i_rst_n || i_clear) begin
-      freq_m  = 0;
-      phase_m = 0;
-    end else begin
-      phase_m = saturate(gain_step(error_m, int'(i_kp)), $bits(o_phase));
-      if (i_load) freq_m = i_load_value;
-      else freq_m = saturate(freq_m + gain_step(error_m, int'(i_ki)), FREQ_W);
-    end
-
-    // Slice and form the Mueller-Muller terms
+    // Slice, form the Mueller-Muller terms and scale the phase at once
+    sum = 0;
     if (!i_rst_n) begin
-      error_m = 0;
       last.tracked = 1'b0;
     end else begin
-      sum = 0;
       for (int k = 0; k < pending.size(); k++) begin
         centre_t previous;
         pending[k].d = slice(pending[k].z, int'(i_threshold));
@@ -136,7 +129,19 @@ module mk_itr_track_tb;
         end
       end
       if (pending.size() != 0) last = pending[pending.size()-1];
-      error_m = wrap(sum, ERROR_W);
+      sum = wrap(sum, ERROR_W);
+    end
+
+    // Integrate the registered error a cycle later
+    if (!i_rst_n || i_clear) begin
+      freq_m  = 0;
+      phase_m = 0;
+      error_m = 0;
+    end else begin
+      phase_m = saturate(gain_step(sum, int'(i_kp), int'(i_kp_frac)), $bits(o_phase));
+      if (i_load) freq_m = i_load_value;
+      else freq_m = saturate(freq_m + gain_step(error_m, int'(i_ki), int'(i_ki_frac)), FREQ_W);
+      error_m = sum;
     end
 
     // Filter each new sample's predecessor
@@ -182,7 +187,9 @@ module mk_itr_track_tb;
     if (cycle % 157 == 0) i_threshold <= 8'(next_random() % 120);
     if (cycle % 293 == 0) begin
       i_kp <= GAIN_W'(11 + next_random() % 4);
-      i_ki <= GAIN_W'(22 + next_random() % 5);
+      i_ki <= GAIN_W'(18 + next_random() % 9);
+      i_kp_frac <= GAIN_FRAC_W'(next_random());
+      i_ki_frac <= GAIN_FRAC_W'(next_random());
     end
 
     // Clear or load the integrator, and clear it before it nears the range limit
