@@ -13,8 +13,8 @@ module mk_itr_track
     input logic [      LANES-1:0]               i_track,
 
     // Zone gains and short equalizer
-    input logic signed [       7:0] i_tap,
-    input logic        [       7:0] i_threshold,
+    input logic signed [            7:0] i_tap,
+    input logic        [            7:0] i_threshold,
     input logic        [     GAIN_W-1:0] i_kp,
     input logic        [GAIN_FRAC_W-1:0] i_kp_frac,
     input logic        [     GAIN_W-1:0] i_ki,
