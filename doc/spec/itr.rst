@@ -167,7 +167,7 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* + 1
    * - ``TAP`` (short equalizer)
      - *c* + 4
-   * - ``THRESHOLD`` (slicer)
+   * - ``THRESHOLD`` (slicer), ``BOTH_READERS`` (sum of the terms)
      - *c* + 5
    * - ``KP``, ``KP_FRAC`` (phase correction, registered at *c* + 6)
      - *c* + 5
@@ -229,7 +229,8 @@ Acquisition estimator
 ---------------------
 
 The estimator reads reader 0's words and erasure flags as they are
-registered, 34 cycles ahead of the NCO. It correlates the preamble's
+registered, 34 cycles ahead of the NCO, and reader 1's as well when both
+readers are used (see the end of this section). It correlates the preamble's
 fundamental (period 4 bits) in six contiguous windows of 16 nominal bits,
 which together cover bits 0 to 95 of the gate. Counting the gate's first
 sample as *i* = 0, window *k* (0 to 5) holds the samples
@@ -261,6 +262,21 @@ samples is left out of the fit below. Real erasure flags cover whole words,
 so an asperity at the start of the gate removes the windows that it touches,
 and the fit uses the windows after it. A window with 1 to 4 erased samples
 is kept without them. The windows and the timing below do not change.
+
+In a two-reader build with ``BOTH_READERS`` = 1, reader 1's words enter the
+estimator in the same cycle as reader 0's, and every reader-1 sample adds to
+the sums of the same window as the reader-0 sample of the same index *i*.
+Its reference phase is *θ*\ :sub:`1` = (*θ* − *δ*) mod 2\ :sup:`24` with
+
+  *δ* = ⌊\ ``READER_DELAY`` · *f* / 32⌋
+
+(``READER_DELAY`` as its signed integer, arithmetic shift), which is reader
+1's delay in the same units, and its *s* and *h* are formed from
+*θ*\ :sub:`1`. Its erasure flag removes it the same way. The window's count
+of erased samples then covers both readers, and the window is left out of the
+fit when more than 8 of them are erased. With ``BOTH_READERS`` = 0, or with
+one reader, reader 1 contributes nothing and the limit stays at 4. The sums
+stay within 24 bits with both readers.
 
 Window *k*'s angle *a*\ :sub:`k` (18 bits, turns) is the arctangent of
 (*C*\ :sub:`k`, *S*\ :sub:`k`) from 16 CORDIC iterations: when
@@ -324,7 +340,8 @@ loop or the next gate.
 Tracking
 --------
 
-Tracking uses reader 0. A baud sample is tracked when it lies inside the gate,
+Tracking uses reader 0, and in a two-reader build with ``BOTH_READERS`` = 1
+reader 1 as well. A baud sample is tracked when it lies inside the gate,
 after the cycle that took the step, and its bit count is at least
 ``HANDOVER``. Samples before that point never reach the loop. Over the
 compacted stream *x* the short path computes, one sample late,
@@ -337,7 +354,10 @@ compacted stream *x* the short path computes, one sample late,
 *z*\ :sub:`i` · *d*\ :sub:`i−1` − *z*\ :sub:`i−1` · *d*\ :sub:`i`, which
 counts only when *x*\ :sub:`i−2` to *x*\ :sub:`i+1` are all tracked. The
 terms completed by the samples of window *c* are summed into the 16-bit error
-*E*, which cannot overflow with 8-bit samples and at most 8 terms. Each gain
+*E*. With ``BOTH_READERS`` = 1 each reader's baud samples form their own *z*,
+*d* and terms in the same way, with reader 0's tracked flags, and *E* is the
+sum of both readers' terms. *E* cannot overflow with 8-bit samples and at most
+16 terms. Each gain
 is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
   *G*\ (*E*, *K*, *M*) = ((*E* · (4 + *M*)) · 2\ :sup:`22` +
@@ -359,9 +379,9 @@ windows (see "Interpolator"). A frequency load from the estimator wins over
 the integrator update in its cycle, and the clear at a gate start wins over
 both.
 
-With 8-bit samples the magnitude of *E* stays below 10,240, so *φ* cannot
-reach its limit at ``KP`` of 11 or more, which includes every recommended
-gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
+With 8-bit samples the magnitude of *E* stays below 10,240 with one reader
+and 20,480 with two, so *φ* cannot reach its limit at ``KP`` of 11 or more
+(12 with two readers), which includes every recommended gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
 terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
 so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
 unlimited one. With both ``FRAC`` fields at 0 the gains are

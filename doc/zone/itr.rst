@@ -41,10 +41,14 @@ Timing recovery (row 0)
    * - 92:91
      - ``KI_FRAC``, frequency gain mantissa
      - Unsigned
+   * - 93
+     - ``BOTH_READERS``, estimator and tracking loop use both readers
+       (two-reader build only)
+     - Flag
 
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
-rounded to nearest, because the channel has no divider. Bits 127:93 are
+rounded to nearest, because the channel has no divider. Bits 127:94 are
 reserved and must be written as 0. Both ``FRAC`` fields at 0 give the plain
 gains 2\ :sup:`−KP` and 2\ :sup:`−KI` of earlier rows. The recommended values are below, with ``HANDOVER`` = 48,
 ``TAP`` = −25 and ``THRESHOLD`` = 18 for a conditioned signal whose isolated
@@ -74,3 +78,8 @@ transition peaks at 96.
      - 1
      - 2\ :sup:`−11`
      - 2\ :sup:`−18.68`
+
+With ``BOTH_READERS`` = 1 the detector sums the terms of both readers, which
+doubles the loop gain, so ``KP`` and ``KI`` are set one higher than in the
+table to keep the same loop. The two-reader figures in the timing
+specification use that setting.
