@@ -41,6 +41,8 @@ def parse():
     p.add_argument("--kp-frac", type=int, help="phase gain mantissa, by ratio if omitted")
     p.add_argument("--ki-frac", type=int, help="frequency gain mantissa, by ratio if omitted")
     p.add_argument("--handover", type=int, default=48)
+    p.add_argument("--both-readers", action="store_true",
+                   help="set BOTH_READERS, so that the estimator and the tracking loop use both readers")
     p.add_argument("--next-ratio", type=float, help="ratio of a second gate")
     p.add_argument("--next-offset", type=float, default=0.0)
     p.add_argument("--next-phase", type=float, default=0.25)
@@ -150,7 +152,8 @@ def zone_row(args, ratio, reader_delay):
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
     delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
-            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91)
+            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91
+            | int(args.both_readers) << 93)
 
 
 def parse_event(text, fields, readers):

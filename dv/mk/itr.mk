@@ -75,8 +75,28 @@ build-itr_erase_head: $(BUILD)/itr_erase_head/cases.list
 # The gate at 1.5 keeps only four windows for its fit and misses 4%; README lists it
 KNOWN_FAIL += itr_erase_head
 
-# Two readers from the committed case
-$(eval $(call vtest,itr_tdmr,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+case=$(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel))
+# Two readers: the committed case on reader 0 alone, then gates that use both readers with the
+# gains one step lower, as the zone field table recommends
+ITR_TDMR_CASE := $(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel
+ITR_TDMR_CASES := \
+	b102p:1.02:0.003:0.15:1:71:-1.25 b150n:1.50:-0.003:0.55:2:72:1.5 \
+	b240p:2.40:0.003:0.85:3:73:2.75
+ITR_TDMR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 13 --kp-frac 3 --ki 21 --ki-frac 3"; \
+  else print "--kp 12 --kp-frac 0 --ki 20 --ki-frac 1" }')
+
+$(BUILD)/itr_tdmr/cases.list: $(ITR_GEN) $(ITR_TDMR_CASE).samples
+	@mkdir -p $(dir $@)
+	@echo "$(ITR_TDMR_CASE)" > $@
+	@for c in $(ITR_TDMR_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  $(PYTHON) $(ITR_GEN) --ratio $$2 --offset $$3 --phase $$4 --pattern $$5 --seed $$6 \
+	    --readers 2 --reader-delay $$7 --both-readers $(call ITR_TDMR_GAINS,$$2) --bits 1200 \
+	    --out $(BUILD)/itr_tdmr/$$1 > /dev/null || exit 1; \
+	  echo $$1 >> $@; \
+	done
+
+$(eval $(call vtest,itr_tdmr,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+list=cases.list))
+build-itr_tdmr: $(BUILD)/itr_tdmr/cases.list
 
 # Back-to-back gates with a zone switch from ratio 1.5 to 1.02
 $(BUILD)/itr_b2b/b2b.samples: $(ITR_GEN)

@@ -6,6 +6,7 @@ rtl/common/mk_zone_hold.sv
 rtl/itr/mk_itr_est.sv
 rtl/itr/mk_itr_nco.sv
 rtl/itr/mk_itr_interp.sv
+rtl/itr/mk_itr_detect.sv
 rtl/itr/mk_itr_track.sv
 rtl/itr/mk_elastic.sv
 rtl/itr/mk_itr.sv

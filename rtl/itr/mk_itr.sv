@@ -126,14 +126,18 @@ module mk_itr
   assign zone_in = itr_zone_t'(zone_rows[0]);
 
   // Estimate phase and frequency ahead of the delay line
-  mk_itr_est u_est (
+  mk_itr_est #(
+      .READERS(READERS)
+  ) u_est (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (in_r.start),
-      .i_data      (in_r.data0),
-      .i_erase     (in_r.erase0),
+      .i_data      ({in_r.data1, in_r.data0}),
+      .i_erase     ({in_r.erase1, in_r.erase0}),
       .i_ratio     (zone_in.ratio),
       .i_pre_freq  (zone_in.pre_freq),
+      .i_delay     (zone_in.reader_delay),
+      .i_both      (zone_in.both_readers),
       .i_nco_ready (restarted_r | window_r[0].start),
       .i_bit       (bit_index),
       .o_freq_valid(est_freq_valid),
@@ -340,13 +344,16 @@ module mk_itr
     end
   end
 
-  // Close the tracking loop on reader 0
-  mk_itr_track u_track (
+  // Close the tracking loop on reader 0, or on both readers
+  mk_itr_track #(
+      .READERS(READERS)
+  ) u_track (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_data      (baud_data[0]),
+      .i_data      (baud_data),
       .i_count     (side_count_r[3]),
       .i_track     (side_track_r[3]),
+      .i_both      (zone_nco_r.both_readers),
       .i_tap       (zone_nco_r.tap),
       .i_threshold (zone_nco_r.threshold),
       .i_kp        (zone_nco_r.kp),

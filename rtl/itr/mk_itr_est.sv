@@ -4,16 +4,20 @@ module mk_itr_est
   import mk_pkg::*;
   import mk_itr_pkg::*;
   import mk_itr_coef_pkg::*;
-(
+#(
+    parameter int READERS = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Raw reader-0 words from the gate's first sample
-    input logic                                i_start,
-    input logic [     LANES-1:0][SAMPLE_W-1:0] i_data,
-    input logic [     LANES-1:0]               i_erase,
-    input logic [   RATIO_W-1:0]               i_ratio,
-    input logic [PRE_FREQ_W-1:0]               i_pre_freq,
+    // Raw words of both readers from the gate's first sample
+    input logic                                                      i_start,
+    input logic        [               1:0][LANES-1:0][SAMPLE_W-1:0] i_data,
+    input logic        [               1:0][LANES-1:0]               i_erase,
+    input logic        [       RATIO_W-1:0]                          i_ratio,
+    input logic        [    PRE_FREQ_W-1:0]                          i_pre_freq,
+    input logic signed [READER_DELAY_W-1:0]                          i_delay,
+    input logic                                                      i_both,
 
     // NCO gate state and bit count for the step
     input logic             i_nco_ready,
@@ -29,12 +33,14 @@ module mk_itr_est
   localparam int N_W = 8;
   localparam int XW_W = SAMPLE_W + 1;
   localparam int PROD_W = XW_W + 8;
-  localparam int LANE_SUM_W = PROD_W + 3;
+  localparam int LANE_SUM_W = PROD_W + 4;
   localparam int CORDIC_W = ACC_W + 2;
   localparam int CORDIC_STAGES = 8;
   localparam int WINDOWS = 6;
   localparam int WINDOW_ID_W = 3;
   localparam int ERASE_LIMIT = 4;
+  localparam int ERASE_LIMIT_BOTH = 8;
+  localparam int DELAY_PRODUCT_W = FRAC_W + READER_DELAY_W + 1;
   localparam int ERASED_W = 6;
   localparam int SLOPE_W = ANGLE_W + 5;
   localparam int MEAN_W = ANGLE_W + 3;
@@ -64,6 +70,8 @@ module mk_itr_est
   logic [RATIO_HI_W-1:0] ratio_r;
   logic [FRAC_W+1:0] freq_r;
   logic [N_W-1:0] limit_r[WINDOWS+1];
+  logic [FRAC_W+1:0] delta_r;
+  logic both_r;
   logic active_r;
 
   // Word stage
@@ -71,38 +79,38 @@ module mk_itr_est
   logic [N_W-1:0] base_r;
   logic [FRAC_W+1:0] theta_use;
   logic [N_W-1:0] base_use;
-  logic [LANES-1:0][SAMPLE_W-1:0] e0_data_r;
-  logic [LANES-1:0] e0_erase_r;
+  logic [1:0][LANES-1:0][SAMPLE_W-1:0] e0_data_r;
+  logic [1:0][LANES-1:0] e0_erase_r;
   logic [FRAC_W+1:0] e0_theta_r;
   logic [N_W-1:0] e0_base_r;
   logic e0_valid_r;
 
   // Lane stages, each word split between its first window and the next
-  logic signed [SAMPLE_W-1:0] e1_x_r[LANES];
-  logic signed [7:0] e1_cos_r[LANES];
-  logic signed [7:0] e1_sin_r[LANES];
-  logic [7:0] e1_hann_r[LANES];
-  logic [LANES-1:0] e1_in_r;
-  logic [LANES-1:0] e1_erased_r;
+  logic signed [SAMPLE_W-1:0] e1_x_r[2][LANES];
+  logic signed [7:0] e1_cos_r[2][LANES];
+  logic signed [7:0] e1_sin_r[2][LANES];
+  logic [7:0] e1_hann_r[2][LANES];
+  logic [1:0][LANES-1:0] e1_in_r;
+  logic [1:0][LANES-1:0] e1_erased_r;
   logic [LANES-1:0] e1_next_r;
   logic [WINDOW_ID_W-1:0] e1_window_r;
   logic e1_end_r;
-  logic signed [XW_W-1:0] e2_xw_r[LANES];
-  logic signed [7:0] e2_cos_r[LANES];
-  logic signed [7:0] e2_sin_r[LANES];
-  logic [LANES-1:0] e2_erased_r;
+  logic signed [XW_W-1:0] e2_xw_r[2][LANES];
+  logic signed [7:0] e2_cos_r[2][LANES];
+  logic signed [7:0] e2_sin_r[2][LANES];
+  logic [1:0][LANES-1:0] e2_erased_r;
   logic [LANES-1:0] e2_next_r;
   logic [WINDOW_ID_W-1:0] e2_window_r;
   logic e2_end_r;
-  logic signed [PROD_W-1:0] e3_cos_r[LANES];
-  logic signed [PROD_W-1:0] e3_sin_r[LANES];
-  logic [LANES-1:0] e3_erased_r;
+  logic signed [PROD_W-1:0] e3_cos_r[2][LANES];
+  logic signed [PROD_W-1:0] e3_sin_r[2][LANES];
+  logic [1:0][LANES-1:0] e3_erased_r;
   logic [LANES-1:0] e3_next_r;
   logic [WINDOW_ID_W-1:0] e3_window_r;
   logic e3_end_r;
   logic signed [LANE_SUM_W-1:0] e4_cos_r[2];
   logic signed [LANE_SUM_W-1:0] e4_sin_r[2];
-  logic [3:0] e4_erased_r[2];
+  logic [4:0] e4_erased_r[2];
   logic [WINDOW_ID_W-1:0] e4_window_r;
   logic e4_end_r;
   logic [4:1] live_r;
@@ -176,6 +184,20 @@ module mk_itr_est
     end
   end
 
+  // Take reader 1's delay in reference phase units for the gate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      both_r <= 1'b0;
+    end else if (i_start) begin
+      both_r <= i_both && (READERS > 1);
+    end
+    if (i_start) begin
+      logic signed [DELAY_PRODUCT_W-1:0] product;
+      product = DELAY_PRODUCT_W'(i_delay) * $signed({1'b0, FRAC_W'(i_pre_freq >> 2)});
+      delta_r <= (FRAC_W + 2)'(product >>> READER_DELAY_FRAC_W);
+    end
+  end
+
   // Advance the reference phase by eight samples a word
   assign theta_use = i_start ? '0 : theta_r;
   assign base_use  = i_start ? '0 : base_r;
@@ -201,6 +223,10 @@ module mk_itr_est
   always_ff @(posedge i_clk) begin
     e0_data_r  <= i_data;
     e0_erase_r <= i_erase;
+    if (READERS == 1) begin
+      e0_data_r[1]  <= '0;
+      e0_erase_r[1] <= '0;
+    end
     e0_theta_r <= theta_use;
     e0_base_r  <= base_use;
   end
@@ -220,25 +246,32 @@ module mk_itr_est
       if (past >= (N_W + 1)'(limit_r[k])) past_window = WINDOW_ID_W'(k);
     end
     for (int l = 0; l < LANES; l++) begin
-      logic [FRAC_W+1:0] theta;
+      logic [FRAC_W+1:0] theta[2];
       logic [N_W:0] n;
       logic [WINDOW_ID_W-1:0] lane_window;
-      logic [5:0] sine_index;
-      logic [5:0] hann_index;
-      theta = e0_theta_r + (FRAC_W + 2)'(freq_r * l);
+      logic in_window;
+      theta[0] = e0_theta_r + (FRAC_W + 2)'(freq_r * l);
+      theta[1] = theta[0] - delta_r;
       n = (N_W + 1)'(e0_base_r) + (N_W + 1)'(l);
       lane_window = '0;
       for (int k = 1; k <= WINDOWS; k++) begin
         if (n >= (N_W + 1)'(limit_r[k])) lane_window = WINDOW_ID_W'(k);
       end
-      sine_index = 6'((theta + (FRAC_W + 2)'(1 << (FRAC_W - 7))) >> (FRAC_W - 6));
-      hann_index = 6'((theta + (FRAC_W + 2)'(1 << (FRAC_W - 5))) >> (FRAC_W - 4));
-      e1_x_r[l] <= $signed(e0_data_r[l]);
-      e1_sin_r[l] <= SINE_TABLE[sine_index];
-      e1_cos_r[l] <= SINE_TABLE[6'(sine_index+6'd16)];
-      e1_hann_r[l] <= HANN_TABLE[hann_index];
-      e1_in_r[l] <= e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS) && !e0_erase_r[l];
-      e1_erased_r[l] <= e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS) && e0_erase_r[l];
+      in_window = e0_valid_r && lane_window < WINDOW_ID_W'(WINDOWS);
+      for (int r = 0; r < 2; r++) begin
+        logic [5:0] sine_index;
+        logic [5:0] hann_index;
+        logic used;
+        sine_index = 6'((theta[r] + (FRAC_W + 2)'(1 << (FRAC_W - 7))) >> (FRAC_W - 6));
+        hann_index = 6'((theta[r] + (FRAC_W + 2)'(1 << (FRAC_W - 5))) >> (FRAC_W - 4));
+        used = in_window && (r == 0 || both_r);
+        e1_x_r[r][l] <= $signed(e0_data_r[r][l]);
+        e1_sin_r[r][l] <= SINE_TABLE[sine_index];
+        e1_cos_r[r][l] <= SINE_TABLE[6'(sine_index+6'd16)];
+        e1_hann_r[r][l] <= HANN_TABLE[hann_index];
+        e1_in_r[r][l] <= used && !e0_erase_r[r][l];
+        e1_erased_r[r][l] <= used && e0_erase_r[r][l];
+      end
       e1_next_r[l] <= lane_window != first_window;
     end
 
@@ -249,12 +282,14 @@ module mk_itr_est
 
   // Apply the Hann window
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      logic signed [SAMPLE_W+9:0] weighted;
-      weighted = (SAMPLE_W + 10)'(e1_x_r[l]) * $signed({2'b00, e1_hann_r[l]});
-      e2_xw_r[l]  <= e1_in_r[l] ? XW_W'((weighted + (SAMPLE_W + 10)'(128)) >>> 8) : '0;
-      e2_cos_r[l] <= e1_cos_r[l];
-      e2_sin_r[l] <= e1_sin_r[l];
+    for (int r = 0; r < 2; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        logic signed [SAMPLE_W+9:0] weighted;
+        weighted = (SAMPLE_W + 10)'(e1_x_r[r][l]) * $signed({2'b00, e1_hann_r[r][l]});
+        e2_xw_r[r][l]  <= e1_in_r[r][l] ? XW_W'((weighted + (SAMPLE_W + 10)'(128)) >>> 8) : '0;
+        e2_cos_r[r][l] <= e1_cos_r[r][l];
+        e2_sin_r[r][l] <= e1_sin_r[r][l];
+      end
     end
     e2_erased_r <= e1_erased_r;
     e2_next_r <= e1_next_r;
@@ -264,9 +299,11 @@ module mk_itr_est
 
   // Multiply by the reference
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      e3_cos_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_cos_r[l]);
-      e3_sin_r[l] <= PROD_W'(e2_xw_r[l]) * PROD_W'(e2_sin_r[l]);
+    for (int r = 0; r < 2; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        e3_cos_r[r][l] <= PROD_W'(e2_xw_r[r][l]) * PROD_W'(e2_cos_r[r][l]);
+        e3_sin_r[r][l] <= PROD_W'(e2_xw_r[r][l]) * PROD_W'(e2_sin_r[r][l]);
+      end
     end
     e3_erased_r <= e2_erased_r;
     e3_next_r <= e2_next_r;
@@ -274,24 +311,34 @@ module mk_itr_est
     e3_end_r <= e2_end_r;
   end
 
-  // Sum the lanes of each window
+  // Sum the lanes of both readers for each window
   always_ff @(posedge i_clk) begin
     for (int part = 0; part < 2; part++) begin
-      logic signed [LANE_SUM_W-1:0] pair_cos[LANES/2];
-      logic signed [LANE_SUM_W-1:0] pair_sin[LANES/2];
-      logic signed [PROD_W-1:0] cos_part[LANES];
-      logic signed [PROD_W-1:0] sin_part[LANES];
-      for (int l = 0; l < LANES; l++) begin
-        cos_part[l] = (e3_next_r[l] == part[0]) ? e3_cos_r[l] : '0;
-        sin_part[l] = (e3_next_r[l] == part[0]) ? e3_sin_r[l] : '0;
+      logic signed [LANE_SUM_W-1:0] pair_cos[LANES];
+      logic signed [LANE_SUM_W-1:0] pair_sin[LANES];
+      logic signed [PROD_W-1:0] cos_part[2*LANES];
+      logic signed [PROD_W-1:0] sin_part[2*LANES];
+      logic [LANES-1:0] mask;
+      mask = part[0] ? e3_next_r : ~e3_next_r;
+      for (int r = 0; r < 2; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          cos_part[r*LANES+l] = mask[l] ? e3_cos_r[r][l] : '0;
+          sin_part[r*LANES+l] = mask[l] ? e3_sin_r[r][l] : '0;
+        end
       end
-      for (int l = 0; l < LANES / 2; l++) begin
+      for (int l = 0; l < LANES; l++) begin
         pair_cos[l] = LANE_SUM_W'(cos_part[2*l]) + LANE_SUM_W'(cos_part[2*l+1]);
         pair_sin[l] = LANE_SUM_W'(sin_part[2*l]) + LANE_SUM_W'(sin_part[2*l+1]);
       end
-      e4_cos_r[part] <= (pair_cos[0] + pair_cos[1]) + (pair_cos[2] + pair_cos[3]);
-      e4_sin_r[part] <= (pair_sin[0] + pair_sin[1]) + (pair_sin[2] + pair_sin[3]);
-      e4_erased_r[part] <= 4'($countones(e3_erased_r & (part[0] ? e3_next_r : ~e3_next_r)));
+      e4_cos_r[part] <= ((pair_cos[0] + pair_cos[1]) + (pair_cos[2] + pair_cos[3])) +
+          ((pair_cos[4] + pair_cos[5]) + (pair_cos[6] + pair_cos[7]));
+      e4_sin_r[part] <= ((pair_sin[0] + pair_sin[1]) + (pair_sin[2] + pair_sin[3])) +
+          ((pair_sin[4] + pair_sin[5]) + (pair_sin[6] + pair_sin[7]));
+      e4_erased_r[part] <= 5'($countones(
+          e3_erased_r[0] & mask
+      )) + 5'($countones(
+          e3_erased_r[1] & mask
+      ));
     end
     e4_window_r <= e3_window_r;
     e4_end_r <= e3_end_r;
@@ -428,7 +475,7 @@ module mk_itr_est
             logic [ANGLE_W-1:0] reference;
             logic signed [ANGLE_W-1:0] relative;
             logic signed [4:0] time_index;
-            used = erased_r[expect_r] <= ERASED_W'(ERASE_LIMIT);
+            used = erased_r[expect_r] <= ERASED_W'(both_r ? ERASE_LIMIT_BOTH : ERASE_LIMIT);
             reference = (count_r == '0) ? cz_r[CORDIC_STAGES] : reference_r;
             relative = $signed(cz_r[CORDIC_STAGES] - reference);
             time_index = 5'(2 * expect_r) - 5'sd5;

@@ -34,7 +34,8 @@ package mk_itr_pkg;
 
   // Zone row 0 fields
   typedef struct packed {
-    logic [34:0]                      reserved;
+    logic [33:0]                      reserved;
+    logic                             both_readers;
     logic [GAIN_FRAC_W-1:0]           ki_frac;
     logic [GAIN_FRAC_W-1:0]           kp_frac;
     logic signed [READER_DELAY_W-1:0] reader_delay;

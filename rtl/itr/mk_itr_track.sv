@@ -1,16 +1,22 @@
-// Mueller-Muller tracking path and loop filter
+// Tracking loop filter
 
 module mk_itr_track
   import mk_pkg::*;
   import mk_itr_pkg::*;
-(
+#(
+    parameter int READERS = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Reader-0 baud samples
-    input logic [      LANES-1:0][SAMPLE_W-1:0] i_data,
-    input logic [OUT_COUNT_W-1:0]               i_count,
-    input logic [      LANES-1:0]               i_track,
+    // Baud samples of both readers, tracked flags of reader 0
+    // Reader 1's samples and the flag are left unread in a one-reader build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [            1:0][LANES-1:0][SAMPLE_W-1:0] i_data,
+    input logic [OUT_COUNT_W-1:0]                          i_count,
+    input logic [      LANES-1:0]                          i_track,
+    input logic                                            i_both,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Zone gains and short equalizer
     input logic signed [            7:0] i_tap,
@@ -30,8 +36,6 @@ module mk_itr_track
     output logic signed [LOOP_PHASE_W-1:0] o_phase
 );
 
-  localparam int Z_W = SAMPLE_W + 3;
-  localparam int TERM_W = Z_W + 1;
   localparam int SCALED_W = ERROR_W + GAIN_FRAC_W + 1;
   localparam int WIDE_W = SCALED_W + FRAC_W + 2;
   localparam logic signed [WIDE_W-1:0] FREQ_HIGH = WIDE_W'((64'sd1 <<< (FREQ_W - 1)) - 1);
@@ -39,16 +43,7 @@ module mk_itr_track
   localparam logic signed [WIDE_W-1:0] PHASE_HIGH = WIDE_W'((64'sd1 <<< (LOOP_PHASE_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] PHASE_LOW = -WIDE_W'(64'sd1 <<< (LOOP_PHASE_W - 1));
 
-  logic signed [SAMPLE_W-1:0] hist_r[2];
-  logic [1:0] hist_track_r;
-  logic signed [Z_W-1:0] z_r[LANES];
-  logic [LANES-1:0] z_track_r;
-  logic [OUT_COUNT_W-1:0] z_count_r;
-  logic signed [Z_W-1:0] last_z_r;
-  logic signed [1:0] last_d_r;
-  logic last_track_r;
-  logic signed [1:0] decision[LANES];
-  logic signed [TERM_W-1:0] term[LANES];
+  logic signed [ERROR_W-1:0] reader_sum[2];
   logic signed [ERROR_W-1:0] error_sum;
   logic signed [ERROR_W-1:0] error_r;
   logic signed [FREQ_W-1:0] freq_r;
@@ -70,110 +65,26 @@ module mk_itr_track
     return ((WIDE_W'(scaled) <<< FRAC_W) + round) >>> (round_at + 1'b1);
   endfunction
 
-  // Filter with the symmetric short equalizer
-  always_ff @(posedge i_clk) begin
-    logic signed [SAMPLE_W-1:0] ext[LANES+2];
-    logic [LANES+1:0] ext_track;
-    ext[0] = hist_r[0];
-    ext[1] = hist_r[1];
-    ext_track[1:0] = hist_track_r;
-    for (int j = 0; j < LANES; j++) begin
-      ext[j+2] = $signed(i_data[j]);
-      ext_track[j+2] = i_track[j] && (OUT_COUNT_W'(j) < i_count);
-    end
-    for (int i = 0; i < LANES; i++) begin
-      logic signed [  SAMPLE_W:0] outer;
-      logic signed [SAMPLE_W+8:0] product;
-      outer   = (SAMPLE_W + 1)'(ext[i]) + (SAMPLE_W + 1)'(ext[i+2]);
-      product = (SAMPLE_W + 9)'(outer) * (SAMPLE_W + 9)'(i_tap);
-      z_r[i] <= Z_W'(ext[i+1]) + Z_W'((product + (SAMPLE_W + 9)'(32)) >>> 6);
-    end
-
-    // Clear the flags in reset, because the inputs of a one-cycle reset
-    // still hold the state from before it
-    if (!i_rst_n) begin
-      z_track_r <= '0;
-      z_count_r <= '0;
-    end else begin
-      for (int i = 0; i < LANES; i++) begin
-        z_track_r[i] <= ext_track[i] & ext_track[i+1] & ext_track[i+2];
-      end
-      z_count_r <= i_count;
+  // Form each reader's terms
+  for (genvar r = 0; r < 2; r++) begin : g_reader
+    if (r < READERS) begin : g_on
+      mk_itr_detect u_detect (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_data     (i_data[r]),
+          .i_count    (i_count),
+          .i_track    (i_track),
+          .i_tap      (i_tap),
+          .i_threshold(i_threshold),
+          .o_sum      (reader_sum[r])
+      );
+    end else begin : g_off
+      assign reader_sum[r] = '0;
     end
   end
 
-  // Keep the last two samples for the next window
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hist_track_r <= '0;
-    end else begin
-      if (i_count == OUT_COUNT_W'(1)) begin
-        hist_r[0] <= hist_r[1];
-        hist_r[1] <= $signed(i_data[0]);
-        hist_track_r <= {i_track[0], hist_track_r[1]};
-      end
-      for (int j = 2; j <= LANES; j++) begin
-        if (i_count == OUT_COUNT_W'(j)) begin
-          hist_r[0] <= $signed(i_data[j-2]);
-          hist_r[1] <= $signed(i_data[j-1]);
-          hist_track_r <= {i_track[j-1], i_track[j-2]};
-        end
-      end
-    end
-  end
-
-  // Slice each lane
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      if (z_r[i] > $signed({3'b000, i_threshold})) begin
-        decision[i] = 2'sd1;
-      end else if (z_r[i] < -$signed({3'b000, i_threshold})) begin
-        decision[i] = -2'sd1;
-      end else begin
-        decision[i] = 2'sd0;
-      end
-    end
-  end
-
-  // Form each lane's Mueller-Muller term against the lane before it
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      logic signed [Z_W-1:0] z_prev;
-      logic signed [1:0] d_prev;
-      logic track_prev;
-      z_prev = (i == 0) ? last_z_r : z_r[(i+LANES-1)%LANES];
-      d_prev = (i == 0) ? last_d_r : decision[(i+LANES-1)%LANES];
-      track_prev = (i == 0) ? last_track_r : z_track_r[(i+LANES-1)%LANES];
-      term[i] = TERM_W'(z_r[i]) * TERM_W'(d_prev) - TERM_W'(z_prev) * TERM_W'(decision[i]);
-      if (OUT_COUNT_W'(i) >= z_count_r || !z_track_r[i] || !track_prev) begin
-        term[i] = '0;
-      end
-    end
-  end
-
-  // Sum the terms
-  always_comb begin
-    logic signed [ERROR_W-1:0] pair[LANES/2];
-    for (int i = 0; i < LANES / 2; i++) begin
-      pair[i] = ERROR_W'(term[2*i]) + ERROR_W'(term[2*i+1]);
-    end
-    error_sum = (pair[0] + pair[1]) + (pair[2] + pair[3]);
-  end
-
-  // Keep the last lane for the next window
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_track_r <= 1'b0;
-    end else begin
-      for (int j = 1; j <= LANES; j++) begin
-        if (z_count_r == OUT_COUNT_W'(j)) begin
-          last_z_r <= z_r[j-1];
-          last_d_r <= decision[j-1];
-          last_track_r <= z_track_r[j-1];
-        end
-      end
-    end
-  end
+  // Add reader 1's terms when the zone uses both readers
+  assign error_sum  = reader_sum[0] + (i_both ? reader_sum[1] : '0);
 
   // Scale the fresh error by the phase gain and the registered one by the
   // frequency gain

@@ -11,7 +11,8 @@ module mk_itr_track_tb;
 
   logic                                        i_clk = 1'b0;
   logic                                        i_rst_n = 1'b0;
-  logic        [      LANES-1:0][SAMPLE_W-1:0] i_data = '0;
+  logic        [            1:0][LANES-1:0][SAMPLE_W-1:0] i_data = '0;
+  logic                                        i_both = 1'b0;
   logic        [OUT_COUNT_W-1:0]               i_count = '0;
   logic        [      LANES-1:0]               i_track = '0;
   logic signed [            7:0]               i_tap = '0;
@@ -26,12 +27,15 @@ module mk_itr_track_tb;
   logic signed [     FREQ_W-1:0]               o_freq;
   logic signed [       MU_W-1:0]               o_phase;
 
-  mk_itr_track dut (
+  mk_itr_track #(
+      .READERS(2)
+  ) dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_data      (i_data),
       .i_count     (i_count),
       .i_track     (i_track),
+      .i_both      (i_both),
       .i_tap       (i_tap),
       .i_threshold (i_threshold),
       .i_kp        (i_kp),
@@ -54,10 +58,11 @@ module mk_itr_track_tb;
     bit tracked;
   } centre_t;
 
-  longint hist_x[2];
+  longint hist_x[2][2];
   bit hist_t[2];
-  centre_t pending[$];
-  centre_t last;
+  centre_t pending[2][$];
+  centre_t last[2];
+  int both_cycles = 0;
   longint error_m;
   longint freq_m;
   longint phase_m;
@@ -110,25 +115,29 @@ module mk_itr_track_tb;
 
   // Step the model on one clock edge, last stage first
   task automatic model_edge();
-    centre_t fresh[$];
+    centre_t fresh[2][$];
     longint  sum;
 
     // Slice, form the Mueller-Muller terms and scale the phase at once
     sum = 0;
     if (!i_rst_n) begin
-      last.tracked = 1'b0;
+      last[0].tracked = 1'b0;
+      last[1].tracked = 1'b0;
     end else begin
-      for (int k = 0; k < pending.size(); k++) begin
-        centre_t previous;
-        pending[k].d = slice(pending[k].z, int'(i_threshold));
-        previous = (k == 0) ? last : pending[k-1];
-        if (pending[k].tracked && previous.tracked) begin
-          sum += pending[k].z * previous.d - previous.z * pending[k].d;
-          counted_terms++;
-          if (k == 0) lane0_terms++;
+      for (int r = 0; r < 2; r++) begin
+        for (int k = 0; k < pending[r].size(); k++) begin
+          centre_t previous;
+          pending[r][k].d = slice(pending[r][k].z, int'(i_threshold));
+          previous = (k == 0) ? last[r] : pending[r][k-1];
+          if (pending[r][k].tracked && previous.tracked && (r == 0 || i_both)) begin
+            sum += pending[r][k].z * previous.d - previous.z * pending[r][k].d;
+            counted_terms++;
+            if (k == 0) lane0_terms++;
+          end
         end
+        if (pending[r].size() != 0) last[r] = pending[r][pending[r].size()-1];
       end
-      if (pending.size() != 0) last = pending[pending.size()-1];
+      if (i_both) both_cycles++;
       sum = wrap(sum, ERROR_W);
     end
 
@@ -145,24 +154,28 @@ module mk_itr_track_tb;
     end
 
     // Filter each new sample's predecessor
+    for (int r = 0; r < 2; r++) fresh[r].delete();
     if (!i_rst_n) begin
       hist_t = '{1'b0, 1'b0};
     end else begin
       for (int j = 0; j < int'(i_count); j++) begin
-        centre_t c;
-        longint  x;
-        x = longint'($signed(i_data[j]));
-        c.z = hist_x[1] + ((longint'(i_tap) * (hist_x[0] + x) + 32) >>> 6);
-        c.d = 0;
-        c.tracked = hist_t[0] && hist_t[1] && i_track[j];
-        fresh.push_back(c);
-        hist_x[0] = hist_x[1];
+        for (int r = 0; r < 2; r++) begin
+          centre_t c;
+          longint  x;
+          x = longint'($signed(i_data[r][j]));
+          c.z = hist_x[r][1] + ((longint'(i_tap) * (hist_x[r][0] + x) + 32) >>> 6);
+          c.d = 0;
+          c.tracked = hist_t[0] && hist_t[1] && i_track[j];
+          fresh[r].push_back(c);
+          hist_x[r][0] = hist_x[r][1];
+          hist_x[r][1] = x;
+        end
         hist_t[0] = hist_t[1];
-        hist_x[1] = x;
         hist_t[1] = i_track[j];
       end
     end
-    pending = fresh;
+    pending[0] = fresh[0];
+    pending[1] = fresh[1];
   endtask
 
   // Draw the next cycle's inputs
@@ -178,13 +191,16 @@ module mk_itr_track_tb;
     else if (r < 6) i_count <= OUT_COUNT_W'(1);
     else if (r < 50) i_count <= OUT_COUNT_W'(LANES);
     else i_count <= OUT_COUNT_W'(2 + next_random() % (LANES - 2));
-    for (int j = 0; j < LANES; j++) i_data[j] <= SAMPLE_W'(next_random());
+    for (int r = 0; r < 2; r++) begin
+      for (int j = 0; j < LANES; j++) i_data[r][j] <= SAMPLE_W'(next_random());
+    end
     if (next_random() % 100 < 80) i_track <= '1;
     else i_track <= LANES'(next_random());
 
     // Zone fields, each changed on its own schedule
     if (cycle % 211 == 0) i_tap <= 8'(next_random());
     if (cycle % 157 == 0) i_threshold <= 8'(next_random() % 120);
+    if (cycle % 331 == 0) i_both <= next_random() % 2 == 0;
     if (cycle % 293 == 0) begin
       i_kp <= GAIN_W'(11 + next_random() % 4);
       i_ki <= GAIN_W'(18 + next_random() % 9);
@@ -200,9 +216,10 @@ module mk_itr_track_tb;
   endtask
 
   initial begin
-    hist_x = '{0, 0};
+    hist_x = '{'{0, 0}, '{0, 0}};
     hist_t = '{1'b0, 1'b0};
-    last = '{z: 0, d: 0, tracked: 1'b0};
+    last[0] = '{z: 0, d: 0, tracked: 1'b0};
+    last[1] = '{z: 0, d: 0, tracked: 1'b0};
     error_m = 0;
     freq_m = 0;
     phase_m = 0;
@@ -249,7 +266,9 @@ module mk_itr_track_tb;
         "mk_itr_track_tb: %0d cycles compared, %0d with an error, %0d terms (%0d across windows), %0d clears, %0d loads",
         checked, busy_cycles, counted_terms, lane0_terms, clears, loads);
     if (errors != 0) $fatal(1, "mk_itr_track_tb: FAIL %0d cycles differ from the model", errors);
-    if (checked < CYCLES - 10 || busy_cycles < CYCLES / 2 || lane0_terms < CYCLES / 4 || loads == 0)
+    $display("mk_itr_track_tb: %0d cycles summed both readers", both_cycles);
+    if (checked < CYCLES - 10 || busy_cycles < CYCLES / 2 || lane0_terms < CYCLES / 4 || loads == 0 ||
+        both_cycles < CYCLES / 4 || both_cycles > 3 * CYCLES / 4)
       $fatal(1, "mk_itr_track_tb: FAIL stimulus too weak to judge the loop");
     $display("mk_itr_track_tb: PASS");
     $finish;
