@@ -171,6 +171,11 @@ typedef struct {
   long long freq_saturated;
   long long phase_saturated;
   long long full_levels;
+
+  // Instants of the gate at the NCO as gate sample times in Q.22, when a trace buffer is given
+  long long *trace;
+  long trace_max;
+  long trace_count;
 } itrx_t;
 
 // Tables from the defining formulas

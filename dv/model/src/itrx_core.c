@@ -324,6 +324,9 @@ static void nco_cycle(itrx_t *model) {
     tracked = gate != NULL && c >= gate->nco_start && c < gate->nco_stop && gate->issue >= 0 &&
               c >= gate->issue + 7 && bits + count >= gate->row.handover;
     if (tracked && !baud->data_known[0]) model->unknown_tracked++;
+    if (model->trace != NULL && gate != NULL && c >= gate->nco_start && c < gate->nco_stop &&
+        model->trace_count < model->trace_max)
+      model->trace[model->trace_count++] = 8 * (c - gate->nco_start) * ONE + position;
     {
       long long term = track_sample(model, baud->value[0], tracked);
       if (term != 0 && gate != NULL) gate->terms++;
