@@ -12,7 +12,7 @@
 #define ITRX_TAPS 6
 #define ITRX_LINE_LATENCY 35
 #define ITRX_INTERP_LATENCY 4
-#define ITRX_ERROR_LATENCY 6
+#define ITRX_ERROR_LATENCY 5
 #define ITRX_ISSUE_DELAY 21
 #define ITRX_WINDOWS 6
 #define ITRX_WINDOW_BITS 16
@@ -21,6 +21,8 @@
 #define ITRX_POSITION_STAGE 1
 #define ITRX_TAP_STAGE 4
 #define ITRX_THRESHOLD_STAGE 5
+#define ITRX_BASE_MIN (-6)
+#define ITRX_BASE_MAX 12
 #define ITRX_HISTORY 64
 #define ITRX_GATES 16
 #define ITRX_DEPTH 16
@@ -35,6 +37,8 @@ typedef struct {
   int tap;
   int threshold;
   int reader_delay;
+  int kp_frac;
+  int ki_frac;
 } itrx_row_t;
 
 // Inputs of one cycle
@@ -144,6 +148,7 @@ typedef struct {
   long long period;
   long long freq;
   long long phase;
+  long long error;
 
   // Interpolator pipeline, one window per cycle
   itrx_baud_t pipe[ITRX_INTERP_LATENCY + 1][ITRX_LANES];

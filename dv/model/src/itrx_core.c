@@ -22,6 +22,11 @@ static long long wrap_signed(long long value, int width) {
   return (value & (1LL << (width - 1))) ? value - (1LL << width) : value;
 }
 
+// Loop gain of (4 + mantissa) / 4 times 2^-shift on the error, in Q.22
+static long long gain(long long error, int shift, int mantissa) {
+  return itrx_floor_shift(error * (4 + mantissa) * ONE + (1LL << (shift + 1)), shift + 2);
+}
+
 // Samples per bit times a bit count, rounded up
 static long long ratio_ceil(uint32_t ratio, long long bits) {
   return (bits * (long long)ratio + ONE - 1) >> ITRX_FRAC;
@@ -51,6 +56,7 @@ static void reset_state(itrx_t *model) {
   model->period = ONE;
   model->freq = 0;
   model->phase = 0;
+  model->error = 0;
   memset(model->pipe_count, 0, sizeof model->pipe_count);
   model->stream_fill = 0;
   model->stream_z_prev = 0;
@@ -176,8 +182,8 @@ static void interpolate(itrx_t *model, long long position, int reader, itrx_baud
   long long delay =
       (reader == 1) ? row_in_use(model, model->cycle + ITRX_POSITION_STAGE)->reader_delay : 0;
   long long q = position + delay * (1LL << 17) + (1LL << 16);
-  long long base = itrx_floor_shift(q, ITRX_FRAC);
   int phase = (int)(itrx_floor_shift(q, 17) & 31);
+  long long base = clamp(itrx_floor_shift(q, ITRX_FRAC), ITRX_BASE_MIN, ITRX_BASE_MAX);
   long long window = model->cycle - ITRX_LINE_LATENCY;
   long long sum = 0;
   int known = 1;
@@ -276,6 +282,7 @@ static void nco_cycle(itrx_t *model) {
   long long mu;
   long long bits;
   long long phase = model->phase;
+  long long phase_next;
   long long freq = model->freq;
   long long error;
   long long terms = 0;
@@ -297,6 +304,16 @@ static void nco_cycle(itrx_t *model) {
   }
   gate = gate_at(model, model->nco_gate);
 
+  // Form the next phase correction and error from the window five cycles back
+  error = model->error_due[c % 8];
+  model->error_due[c % 8] = 0;
+  {
+    const itrx_row_t *row = row_in_use(model, c);
+    long long value = gain(error, row->kp, row->kp_frac);
+    if (value < -PHASE_MAX - 1 || value > PHASE_MAX) model->phase_saturated++;
+    phase_next = switching ? 0 : clamp(value, -PHASE_MAX - 1, PHASE_MAX);
+  }
+
   // Start the gate at zero phase
   mu = model->mu;
   bits = model->bit_count;
@@ -311,7 +328,7 @@ static void nco_cycle(itrx_t *model) {
     itrx_baud_t *baud = &window[count];
     int tracked;
     memset(baud, 0, sizeof *baud);
-    for (int r = 0; r < ITRX_READERS; r++) interpolate(model, position, r, baud);
+    for (int r = 0; r < ITRX_READERS; r++) interpolate(model, position + phase + phase_next, r, baud);
     baud->gate = (int)(gate != NULL ? model->nco_gate : 0);
     baud->window = c;
     baud->start = (gate != NULL && c == gate->nco_start && count == 0);
@@ -326,7 +343,7 @@ static void nco_cycle(itrx_t *model) {
     if (tracked && !baud->data_known[0]) model->unknown_tracked++;
     if (model->trace != NULL && gate != NULL && c >= gate->nco_start && c < gate->nco_stop &&
         model->trace_count < model->trace_max)
-      model->trace[model->trace_count++] = 8 * (c - gate->nco_start) * ONE + position;
+      model->trace[model->trace_count++] = 8 * (c - gate->nco_start) * ONE + position + phase + phase_next;
     {
       long long term = track_sample(model, baud->value[0], tracked);
       if (term != 0 && gate != NULL) gate->terms++;
@@ -368,19 +385,15 @@ static void nco_cycle(itrx_t *model) {
     model->period = clamp(period, ONE, PERIOD_MAX);
   }
 
-  // Update the loop from this cycle's error
-  error = model->error_due[c % 8];
-  model->error_due[c % 8] = 0;
+  // Integrate the registered error, then register the next phase correction and error
   {
-    long long phase_next = itrx_round_shift(error * ONE, row_in_use(model, c)->kp);
-    if (phase_next < -PHASE_MAX - 1 || phase_next > PHASE_MAX) model->phase_saturated++;
-    model->phase = clamp(phase_next, -PHASE_MAX - 1, PHASE_MAX);
-  }
-  {
-    long long sum = freq + itrx_round_shift(error * ONE, row_in_use(model, c)->ki);
+    const itrx_row_t *row = row_in_use(model, c);
+    long long sum = freq + gain(model->error, row->ki, row->ki_frac);
     if (sum < -FREQ_MAX - 1 || sum > FREQ_MAX) model->freq_saturated++;
     model->freq = clamp(sum, -FREQ_MAX - 1, FREQ_MAX);
   }
+  model->phase = phase_next;
+  model->error = error;
 
   // Load the estimate only while the gate is open at the NCO
   if (gate != NULL && c == gate->issue) {
@@ -391,6 +404,7 @@ static void nco_cycle(itrx_t *model) {
   // Let the clear win over this cycle's update
   if (switching) {
     model->phase = 0;
+    model->error = 0;
     model->freq = 0;
   }
 

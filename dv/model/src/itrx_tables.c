@@ -72,6 +72,8 @@ itrx_row_t itrx_row_decode(const uint32_t word[4]) {
   row.tap = signed_field(word, 65, 8);
   row.threshold = (int)field(word, 73, 8);
   row.reader_delay = signed_field(word, 81, 8);
+  row.kp_frac = (int)field(word, 89, 2);
+  row.ki_frac = (int)field(word, 91, 2);
   return row;
 }
 

@@ -182,6 +182,9 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int mi
            ((uint64_t)(draw_range(&state, -64, 63) & 0xff) << 1) |
            ((uint64_t)draw_range(&state, 0, 60) << 9) |
            ((uint64_t)(draw_range(&state, -128, 127) & 0xff) << 17);
+
+    // Gain mantissas
+    high |= ((uint64_t)draw_range(&state, 0, 3) << 25) | ((uint64_t)draw_range(&state, 0, 3) << 27);
     word[0] = (uint32_t)low;
     word[1] = (uint32_t)(low >> 32);
     word[2] = (uint32_t)high;
