@@ -520,72 +520,6 @@ justified the logic, so the loop has two cycles on the short path and one
 pair of gains per zone. With the frequency correction one cycle sooner the
 worst tuning gate was 3.89%, no better.
 
-.. list-table:: RTL (``make itr-acq-rtl``, 32 gates per point)
-   :header-rows: 1
-
-   * - Ratio
-     - Worst gate +0.3%
-     - Worst gate −0.3%
-     - Gates over 4%
-     - Pooled +0.3%
-     - Pooled −0.3%
-   * - 1.02
-     - 6.53%
-     - 10.46%
-     - 5 and 9
-     - 3.15%
-     - 3.78%
-   * - 1.20
-     - 5.96%
-     - 5.20%
-     - 4 and 2
-     - 2.71%
-     - 2.36%
-   * - 1.35
-     - 5.21%
-     - 3.45%
-     - 1 and 0
-     - 2.73%
-     - 2.45%
-   * - 1.50
-     - 3.55%
-     - 3.71%
-     - 0 and 0
-     - 2.29%
-     - 2.34%
-   * - 1.80
-     - 3.35%
-     - 3.93%
-     - 0 and 0
-     - 1.95%
-     - 1.87%
-   * - 2.10
-     - 2.51%
-     - 3.01%
-     - 0 and 0
-     - 1.62%
-     - 1.89%
-   * - 2.40
-     - 3.49%
-     - 5.42%
-     - 0 and 1
-     - 1.80%
-     - 2.01%
-
-The RTL sweep uses channels from ``dv/gen/channel.py`` and the testbench's
-erasure flags (about one sample in 32, see "Tests"). Six of its 14 points
-miss the target, and 22 of its 448 gates are at or above 4%. The worst gate
-is 10.46% (1.02 with −0.3%). Every point from 1.5 to 2.1 meets the target.
-``make test-itr_acq`` runs one gate per point at six ratios in CI, and each
-of its twelve gates is under 4%.
-
-The flags weigh on these figures, because the estimator leaves an erased
-sample out of its window, and an isolated missing sample upsets the balance
-of a window of only 17 samples at a ratio of 1.02. The channel of the target
-has no erasures, and ``make itr-acq-rtl ITR_RTL_FLAGS=+clean`` runs the same
-gates with every flag clear. It is an extra figure, and the table above
-stays the RTL result.
-
 .. list-table:: RTL with erasure flags clear (``make itr-acq-rtl ITR_RTL_FLAGS=+clean``, 32 gates per point)
    :header-rows: 1
 
@@ -596,62 +530,131 @@ stays the RTL result.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.72%
-     - 8.28%
-     - 0 and 3
-     - 2.48%
-     - 3.18%
+     - 3.39%
+     - 4.54%
+     - 0 and 1
+     - 2.59%
+     - 2.74%
    * - 1.20
-     - 5.91%
-     - 4.15%
-     - 1 and 1
-     - 2.12%
-     - 2.01%
+     - 3.70%
+     - 3.11%
+     - 0 and 0
+     - 1.98%
+     - 1.95%
    * - 1.35
-     - 3.77%
-     - 3.41%
+     - 2.48%
+     - 2.35%
      - 0 and 0
-     - 2.57%
-     - 2.42%
+     - 1.97%
+     - 1.81%
    * - 1.50
-     - 3.08%
-     - 3.46%
+     - 2.61%
+     - 2.81%
      - 0 and 0
-     - 2.22%
-     - 2.27%
+     - 1.80%
+     - 1.85%
    * - 1.80
-     - 2.92%
-     - 3.12%
+     - 2.68%
+     - 2.82%
      - 0 and 0
-     - 1.87%
-     - 1.75%
+     - 1.65%
+     - 1.55%
    * - 2.10
-     - 2.79%
-     - 2.95%
+     - 2.52%
+     - 2.77%
      - 0 and 0
-     - 1.62%
-     - 1.69%
+     - 1.47%
+     - 1.54%
    * - 2.40
-     - 5.38%
-     - 3.37%
+     - 5.09%
+     - 3.21%
      - 1 and 0
-     - 1.76%
-     - 1.68%
+     - 1.66%
+     - 1.54%
 
-With the flags clear, four of the 14 points miss the target (1.02 with
-−0.3%, both points at 1.2, and 2.4 with +0.3%), and 6 of the 448 gates are
-at or above 4%. The worst gate is 8.28% (1.02 with −0.3%).
+
+The RTL sweep uses channels from ``dv/gen/channel.py`` with the recommended
+gains, and the target is judged on this run, whose channel has no erasure
+flags as the target states. Two of its 14 points miss the target (1.02 with
+−0.3% at 4.54% and 2.4 with +0.3% at 5.09%), with one gate over 4% each, so
+2 of the 448 gates are at or above 4%. The gate at 2.4 started tracking with
+a frequency error of about 0.09% from the fit, and the integrator took about
+500 bits to remove it.
+
+The same gates with the testbench's erasure flags (about one sample in 32,
+see "Tests") are an extra figure. The estimator leaves an erased sample out of
+its window, and an isolated missing sample upsets the balance of a window of
+only 17 samples at a ratio of 1.02.
+
+.. list-table:: RTL with the testbench's erasure flags (``make itr-acq-rtl``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.66%
+     - 4.98%
+     - 0 and 2
+     - 2.76%
+     - 2.85%
+   * - 1.20
+     - 3.65%
+     - 3.01%
+     - 0 and 0
+     - 2.16%
+     - 2.04%
+   * - 1.35
+     - 3.64%
+     - 2.47%
+     - 0 and 0
+     - 2.11%
+     - 1.86%
+   * - 1.50
+     - 3.30%
+     - 2.90%
+     - 0 and 0
+     - 1.84%
+     - 1.88%
+   * - 1.80
+     - 3.07%
+     - 3.33%
+     - 0 and 0
+     - 1.71%
+     - 1.68%
+   * - 2.10
+     - 2.31%
+     - 2.78%
+     - 0 and 0
+     - 1.47%
+     - 1.74%
+   * - 2.40
+     - 3.31%
+     - 4.65%
+     - 0 and 1
+     - 1.68%
+     - 1.83%
+
+
+With the flags, two of the 14 points miss the target (1.02 with −0.3% at
+4.98% and 2.4 with −0.3% at 4.65%), and 3 of the 448 gates are at or above
+4%. ``make test-itr_acq`` runs one gate per point at six ratios in CI, and
+each of its twelve gates is under 4%.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
-39,100 bits in a gate of 4,971 cycles) measures 2.76% over bits 96 to 1,119
-and 2.23% over the whole gate, with the elastic buffer level between 7 and 15
-throughout. Back-to-back gates (``make test-itr_b2b``) measure 2.28% at a
-ratio of 1.5 and 2.06% at 1.02 after the switch, and two readers at 2.4 with
-−0.3% (``make test-itr_tdmr``) measure 1.49%. These three runs keep the gains
-that their case files carry (the earlier recommendation, which differs from
-the current one only at 1.5 and 2.4). The testbench measures the NCO's
-instants against the true bit centres that ``dv/gen/channel.py`` writes,
-never against the RTL.
+39,100 bits in a gate of 4,971 cycles) measures 2.57% over bits 96 to 1,119
+and 2.54% from bit 96 to the end of the gate, with the elastic buffer level
+between 7 and 15 throughout. Back-to-back gates (``make test-itr_b2b``)
+measure 1.33% at a ratio of 1.5 and 2.19% at 1.02 after the switch. Two
+readers (``make test-itr_tdmr``) measure 1.23% on the committed case at 2.4
+with −0.3% (reader 0 alone and the gains that its case file carries), and
+2.09%, 0.90% and 1.15% on the gates that use both readers at 1.02, 1.5 and
+2.4. The sector and back-to-back runs use the recommended gains. The
+testbench measures the instants, with the loop's offset, against the true bit
+centres that ``dv/gen/channel.py`` writes, never against the RTL.
 
 Tests
 -----
@@ -679,8 +682,10 @@ gate above 4% fails the test.
      - Back-to-back gates one cycle apart, switching from a ratio of 1.5 to
        1.02
    * - ``make test-itr_tdmr``
-     - Two readers with a reader delay of 1.5 samples, from the committed
-       case ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel``
+     - Two readers: the committed case
+       ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel`` (reader delay of 1.5
+       samples, reader 0 alone), then three gates at 1.02, 1.5 and 2.4 with
+       ``BOTH_READERS`` = 1 and reader delays of −1.25, 1.5 and 2.75 samples
    * - ``make test-itr_erase_head``
      - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
        and erased (``+erase_head=32``), so the fit leaves out the first windows
@@ -695,7 +700,8 @@ gate above 4% fails the test.
    * - ``make test-itr_model_short``
      - Gates that stop before their combined correction
    * - ``make test-itr_track``
-     - The tracking path alone against a loop model
+     - The tracking path of a two-reader build alone against a loop model,
+       with random gains, mantissas and ``BOTH_READERS``
    * - ``make formal``
      - Elastic buffer overflow, underflow, level and pointer invariants, and
        beat order (about 30 seconds)
@@ -737,22 +743,31 @@ Known limitations
 -----------------
 
 * The acquisition target is not met. Judged per gate over 32 gates per
-  point, 4 of 14 points miss 4% in the model (worst gate 6.01%, ratios 1.02
-  and 1.2), and 6 of 14 in the RTL with the testbench's erasure flags (worst
-  gate 10.46%). With the flags clear the RTL misses 4 points (worst gate
-  8.28%).
+  point, the RTL with the erasure flags clear misses 2 of 14 points (worst
+  gate 5.09% at 2.4 with +0.3%, and 4.54% at 1.02 with −0.3%), with 2 of 448
+  gates at or above 4%. With the testbench's erasure flags it misses 2 points
+  (worst gate 4.98%) with 3 gates over. The model misses 1 point on the sweep
+  seeds (worst gate 4.55%) and 1 on the second set (4.05%). The gates that
+  miss start tracking with a frequency error of up to about 0.1% from the
+  preamble fit.
 * The estimator leaves isolated erased samples out of their windows, which
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
   it, and the frequency error grows with it. ``make test-itr_erase_head``
   erases and saturates the first 32 samples of three gates, and its gate at
-  1.5 with +0.3% measures 5.66%, so the test is a known failure.
+  1.5 with +0.3% measures 5.05%, so the test is a known failure.
 * Erased samples still reach the tracking detector. Leaving them out with the
   testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
   from 3.45% to 4.49%, so the tracking path was left unchanged.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
-* Only reader 0 drives the loop. Reader 1 follows at ``READER_DELAY``.
+* With ``BOTH_READERS`` = 1 the two readers are weighted equally, both in
+  the estimator and in the detector. A reader with a much worse
+  signal-to-noise ratio would be better left out, which the zone can do only
+  by clearing the flag.
+* The double-precision acquisition model has one reader, so the two-reader
+  loop has no sweep of its own. Its recommended gains follow from the loop
+  gain doubling, and only the gates of ``make test-itr_tdmr`` measure it.
 * A gate that opens by cycle *s* + 5 of the previous gate's stop window takes
   that gate's last loop updates (see "Gate start").
 * The acquisition model behind the figures above is double precision. The
