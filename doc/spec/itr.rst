@@ -147,9 +147,10 @@ The gate's first word is marked *g*. In cycle *g* − 1 the multiples are
 formed from the gate's ``RATIO`` with *F* = 0. At the end of that cycle the
 NCO side loads the gate's zone row and the loop clears *F*, *φ* and the
 error register *E*, so all three are zero in cycle *g*. The loop updates
-formed in cycle *g* − 1 are discarded, because the clear wins. In cycle *g* the NCO uses ``mu`` = 0 and *b* = 0, so the
-first instant sits on lane 0 of the gate's first word (zero-phase start) and
-the NCO runs at the nominal ``RATIO`` until the combined correction.
+formed in cycle *g* − 1 are discarded, because the clear wins. In cycle *g*
+the NCO uses ``mu`` = 0 and *b* = 0, so the first instant sits on lane 0 of
+the gate's first word (zero-phase start) and the NCO runs at the nominal
+``RATIO`` until the combined correction.
 
 From cycle *g* every stage reads the new row in the cycle in which it
 computes, whichever window it is working on. For window *c* these cycles are:
