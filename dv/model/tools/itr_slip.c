@@ -44,6 +44,7 @@
 #define SLIP_END_MARGIN 16
 #define SLIP_CLEAR 0.25
 
+static int fresh_noise;
 static front_row_t rows[32];
 static int row_seen[32];
 static mkw_run_t wrun;
@@ -145,6 +146,10 @@ static int render(const written_t *written, double snr, uint64_t seed, uint64_t 
   int samples = 8 * cycles;
   if (cycles > WORDS_MAX) fail("sector does not fit");
   chan_rng_seed(&rng, seed * 0x9E3779B97F4A7C15ull + 0x5EC7);
+
+  // Start each sector at a hashed point of the generator. The accuracy run's seeding starts sector
+  // s + 1 one draw after sector s, so its sectors share one noise sequence, shifted.
+  if (fresh_noise) chan_rng_seed(&rng, chan_rng_next(&rng));
   memset(wave, 0, sizeof(double) * (size_t)samples);
 
   // Sum jittered Lorentzian transitions
@@ -240,9 +245,11 @@ static long double_slip(const itr_chain_cfg_t *cfg, const double *samples, long 
 static void usage(void) {
   fprintf(stderr,
           "usage: itr_slip --code DIR NAME --rows FILE --snr SNR --first N --count N --seed SEED\n"
+          "                [--fresh-noise]\n"
           "  Runs sectors FIRST to FIRST + COUNT - 1 of the accuracy run through the bit-exact\n"
           "  conditioning and timing loop, the double-precision conditioning and loop, and the\n"
-          "  double-precision loop on the bit-exact conditioning, and counts each loop's slips.\n");
+          "  double-precision loop on the bit-exact conditioning, and counts each loop's slips.\n"
+          "  --fresh-noise draws each sector's jitter and noise from its own point of the generator.\n");
   exit(2);
 }
 
@@ -275,6 +282,8 @@ int main(int argc, char **argv) {
       sectors = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = strtoull(argv[++i], NULL, 0);
+    } else if (!strcmp(argv[i], "--fresh-noise")) {
+      fresh_noise = 1;
     } else {
       usage();
     }
@@ -292,8 +301,8 @@ int main(int argc, char **argv) {
   cfg.handover = (int)front_row_field(&rows[0], 58, 7);
   cfg.tap = front_row_signed(&rows[0], 65, 8);
   cfg.threshold = (int)front_row_field(&rows[0], 73, 8);
-  printf("itr_slip: code %s, SNR %.3f dB, sectors %ld to %ld, KP %d, KI %d\n", code_name, snr, first_sector,
-         first_sector + sectors - 1, cfg.kp, cfg.ki);
+  printf("itr_slip: code %s, SNR %.3f dB, sectors %ld to %ld, KP %d, KI %d, %s noise\n", code_name, snr,
+         first_sector, first_sector + sectors - 1, cfg.kp, cfg.ki, fresh_noise ? "fresh" : "accuracy run");
 
   for (long s = first_sector; s < first_sector + sectors; s++) {
     long first, last;
