@@ -18,6 +18,7 @@
 #define ITRX_WINDOW_BITS 16
 #define ITRX_PHASE_BIT 48
 #define ITRX_WINDOW_ERASED_MAX 4
+#define ITRX_WINDOW_ERASED_MAX_BOTH 8
 #define ITRX_POSITION_STAGE 1
 #define ITRX_TAP_STAGE 4
 #define ITRX_THRESHOLD_STAGE 5
@@ -39,6 +40,7 @@ typedef struct {
   int reader_delay;
   int kp_frac;
   int ki_frac;
+  int both_readers;
 } itrx_row_t;
 
 // Inputs of one cycle
@@ -155,11 +157,11 @@ typedef struct {
   int pipe_count[ITRX_INTERP_LATENCY + 1];
 
   // Short path over the compacted reader 0 stream
-  int stream_x[3];
+  int stream_x[ITRX_READERS][3];
   int stream_tracked[3];
   int stream_fill;
-  long long stream_z_prev;
-  int stream_d_prev;
+  long long stream_z_prev[ITRX_READERS];
+  int stream_d_prev[ITRX_READERS];
   long long error_due[8];
 
   // Elastic buffer and output register

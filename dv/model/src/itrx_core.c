@@ -59,8 +59,8 @@ static void reset_state(itrx_t *model) {
   model->error = 0;
   memset(model->pipe_count, 0, sizeof model->pipe_count);
   model->stream_fill = 0;
-  model->stream_z_prev = 0;
-  model->stream_d_prev = 0;
+  memset(model->stream_z_prev, 0, sizeof model->stream_z_prev);
+  memset(model->stream_d_prev, 0, sizeof model->stream_d_prev);
   memset(model->error_due, 0, sizeof model->error_due);
   model->level = 0;
   model->out.valid = 0;
@@ -95,7 +95,8 @@ static int sample(const itrx_t *model, long long word, int lane, int reader, int
 }
 
 // Correction from a line fitted through the angles of the windows with few erased samples
-static void estimate(itrx_gate_t *gate) {
+static void estimate(itrx_gate_t *gate, int both) {
+  int erased_max = both ? ITRX_WINDOW_ERASED_MAX_BOTH : ITRX_WINDOW_ERASED_MAX;
   long long ratio = gate->row.ratio >> 8;
   long long count = 0, sum_t = 0, sum_tt = 0, sum_r = 0, sum_tr = 0;
   long long weight = 0;
@@ -103,7 +104,7 @@ static void estimate(itrx_gate_t *gate) {
 
   gate->window_mask = 0;
   for (int w = 0; w < ITRX_WINDOWS; w++) {
-    if (gate->window_erased[w] > ITRX_WINDOW_ERASED_MAX) continue;
+    if (gate->window_erased[w] > erased_max) continue;
     gate->window_mask |= 1 << w;
     if (reference < 0) reference = w;
     long long t = 2 * w - 5;
@@ -138,29 +139,36 @@ static void estimator_word(itrx_t *model, const itrx_in_t *in) {
   long long low[ITRX_WINDOWS];
   long long high[ITRX_WINDOWS];
   long long f;
+  long long delta;
+  int both;
 
   if (gate == NULL) return;
   word = model->cycle - gate->first_word;
   f = gate->row.pre_freq >> 2;
+  both = model->readers == 2 && gate->row.both_readers;
+  delta = itrx_floor_shift((long long)gate->row.reader_delay * f, 5);
   for (int w = 0; w < ITRX_WINDOWS; w++) {
     low[w] = ratio_ceil(gate->row.ratio, ITRX_WINDOW_BITS * w);
     high[w] = ratio_ceil(gate->row.ratio, ITRX_WINDOW_BITS * (w + 1));
   }
 
-  // Accumulate every unerased lane into its window
+  // Accumulate every unerased lane into its window, reader 1 at its own reference phase
   for (int lane = 0; lane < ITRX_LANES; lane++) {
     long long index = 8 * word + lane;
-    long long theta = ((((8 * word) & 0xffffff) * f) + lane * f) & 0xffffff;
-    int s = (int)(((theta + (1LL << 15)) >> 16) & 63);
-    int h = (int)(((theta + (1LL << 17)) >> 18) & 63);
-    int x = (int)(int8_t)(in->data[0] >> (8 * lane));
-    int erased = (in->erase[0] >> lane) & 1;
-    long long v = erased ? 0 : itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
-    for (int w = 0; w < ITRX_WINDOWS; w++) {
-      if (index < low[w] || index >= high[w]) continue;
-      gate->window_erased[w] += erased;
-      gate->accum_c[w] = wrap_signed(gate->accum_c[w] + v * itrx_sine[(s + 16) & 63], 24);
-      gate->accum_s[w] = wrap_signed(gate->accum_s[w] + v * itrx_sine[s], 24);
+    long long theta0 = ((((8 * word) & 0xffffff) * f) + lane * f) & 0xffffff;
+    for (int r = 0; r < (both ? 2 : 1); r++) {
+      long long theta = (theta0 - (r == 1 ? delta : 0)) & 0xffffff;
+      int s = (int)(((theta + (1LL << 15)) >> 16) & 63);
+      int h = (int)(((theta + (1LL << 17)) >> 18) & 63);
+      int x = (int)(int8_t)(in->data[r] >> (8 * lane));
+      int erased = (in->erase[r] >> lane) & 1;
+      long long v = erased ? 0 : itrx_floor_shift((long long)x * itrx_hann[h] + 128, 8);
+      for (int w = 0; w < ITRX_WINDOWS; w++) {
+        if (index < low[w] || index >= high[w]) continue;
+        gate->window_erased[w] += erased;
+        gate->accum_c[w] = wrap_signed(gate->accum_c[w] + v * itrx_sine[(s + 16) & 63], 24);
+        gate->accum_s[w] = wrap_signed(gate->accum_s[w] + v * itrx_sine[s], 24);
+      }
     }
   }
 
@@ -171,7 +179,7 @@ static void estimator_word(itrx_t *model, const itrx_in_t *in) {
     gate->window_done[w] = 1;
     if (w == ITRX_WINDOWS - 1) {
       long long issue = model->cycle + 1 + ITRX_ISSUE_DELAY;
-      estimate(gate);
+      estimate(gate, both);
       gate->issue = issue > gate->nco_start + 1 ? issue : gate->nco_start + 1;
     }
   }
@@ -211,27 +219,32 @@ static void interpolate(itrx_t *model, long long position, int reader, itrx_baud
 }
 
 // Short path and Mueller-Muller terms of one reader 0 sample
-static long long track_sample(itrx_t *model, int x, int tracked) {
-  long long term = 0;
-  if (model->stream_fill >= 2) {
-    long long tap = row_in_use(model, model->cycle + ITRX_TAP_STAGE)->tap;
-    long long threshold = row_in_use(model, model->cycle + ITRX_THRESHOLD_STAGE)->threshold;
-    long long z = model->stream_x[2] + itrx_floor_shift(tap * (model->stream_x[1] + x) + 32, 6);
-    int d = (z > threshold) ? 1 : ((z < -threshold) ? -1 : 0);
-    if (model->stream_fill >= 3 && model->stream_tracked[0] && model->stream_tracked[1] &&
-        model->stream_tracked[2] && tracked)
-      term = z * model->stream_d_prev - model->stream_z_prev * d;
-    model->stream_z_prev = z;
-    model->stream_d_prev = d;
+static long long track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked, long long term[ITRX_READERS]) {
+  long long tap = row_in_use(model, model->cycle + ITRX_TAP_STAGE)->tap;
+  long long threshold = row_in_use(model, model->cycle + ITRX_THRESHOLD_STAGE)->threshold;
+  int counted = model->stream_fill >= 3 && model->stream_tracked[0] && model->stream_tracked[1] &&
+                model->stream_tracked[2] && tracked;
+
+  // Short path and terms of each reader, both under reader 0's tracked flags
+  for (int r = 0; r < ITRX_READERS; r++) {
+    int *history = model->stream_x[r];
+    term[r] = 0;
+    if (model->stream_fill >= 2) {
+      long long z = history[2] + itrx_floor_shift(tap * (history[1] + x[r]) + 32, 6);
+      int d = (z > threshold) ? 1 : ((z < -threshold) ? -1 : 0);
+      if (counted) term[r] = z * model->stream_d_prev[r] - model->stream_z_prev[r] * d;
+      model->stream_z_prev[r] = z;
+      model->stream_d_prev[r] = d;
+    }
+    history[0] = history[1];
+    history[1] = history[2];
+    history[2] = x[r];
   }
-  model->stream_x[0] = model->stream_x[1];
-  model->stream_x[1] = model->stream_x[2];
-  model->stream_x[2] = x;
   model->stream_tracked[0] = model->stream_tracked[1];
   model->stream_tracked[1] = model->stream_tracked[2];
   model->stream_tracked[2] = tracked;
   if (model->stream_fill < 3) model->stream_fill++;
-  return term;
+  return counted;
 }
 
 // Fill the output register from the oldest eight entries
@@ -345,9 +358,12 @@ static void nco_cycle(itrx_t *model) {
         model->trace_count < model->trace_max)
       model->trace[model->trace_count++] = 8 * (c - gate->nco_start) * ONE + position + phase + phase_next;
     {
-      long long term = track_sample(model, baud->value[0], tracked);
-      if (term != 0 && gate != NULL) gate->terms++;
-      terms += term;
+      long long term[ITRX_READERS];
+      int x[ITRX_READERS] = {baud->value[0], baud->value[1]};
+      int both = model->readers == 2 && row_in_use(model, c + ITRX_THRESHOLD_STAGE)->both_readers;
+      track_sample(model, x, tracked, term);
+      if (term[0] != 0 && gate != NULL) gate->terms++;
+      terms += term[0] + (both ? term[1] : 0);
     }
     count++;
     position = mu + count * model->period;

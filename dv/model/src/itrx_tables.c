@@ -74,6 +74,7 @@ itrx_row_t itrx_row_decode(const uint32_t word[4]) {
   row.reader_delay = signed_field(word, 81, 8);
   row.kp_frac = (int)field(word, 89, 2);
   row.ki_frac = (int)field(word, 91, 2);
+  row.both_readers = (int)field(word, 93, 1);
   return row;
 }
 

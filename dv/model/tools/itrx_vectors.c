@@ -185,6 +185,9 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int mi
 
     // Gain mantissas
     high |= ((uint64_t)draw_range(&state, 0, 3) << 25) | ((uint64_t)draw_range(&state, 0, 3) << 27);
+
+    // Both readers in the estimator and the loop on about half of the gates
+    high |= (uint64_t)draw_range(&state, 0, 1) << 29;
     word[0] = (uint32_t)low;
     word[1] = (uint32_t)(low >> 32);
     word[2] = (uint32_t)high;
