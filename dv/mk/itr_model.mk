@@ -18,6 +18,7 @@ ITRM_SEED_SHORTER := 5109
 ITRM_SEED_LATE := 5110
 ITRM_SEED_LOW_GAINS := 6130
 ITRM_SEED_FIRST := 5111
+ITRM_SEED_BOTH := 5112
 ITRM_SEED_NOISE := 6101
 ITRM_SEED_NOISE_PAIR := 6102
 ITRM_SEED_NOISE_CLAMP := 6129
@@ -33,7 +34,8 @@ ITRM_CASES := \
   late:--ratio=1.2:--offset=-0.003:--phase=0.85:--pattern=2:--seed=$(ITRM_SEED_LATE):--bits=1200:--handover=100:--kp=10:--ki=17 \
   sector:--ratio=1.02:--offset=0.003:--phase=0.1:--pattern=0:--seed=$(ITRM_SEED_SECTOR):--bits=39100 \
   tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1 \
-  pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25
+  pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25 \
+  both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1
 
 # Generate every channel case
 $(BUILD)/itr_model/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
@@ -54,7 +56,7 @@ $(BUILD)/itr_model/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
 
 $(BUILD)/itr_model_tdmr/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL) $(ITRM_TDMR_CASE).samples
 	$(ITRM_TOOL) --readers 2 --out $@ $(ITRM_TDMR_CASE) $(BUILD)/itr_model/pair@120 \
-	  $(BUILD)/itr_model/pair noise:$(ITRM_SEED_NOISE_PAIR):12
+	  $(BUILD)/itr_model/pair $(BUILD)/itr_model/both noise:$(ITRM_SEED_NOISE_PAIR):12
 
 $(BUILD)/itr_model_wide/vectors.txt: $(ITRM_TOOL)
 	@mkdir -p $(dir $@)
@@ -75,7 +77,8 @@ build-itr_model: $(BUILD)/itr_model/vectors.txt
 $(eval $(call vtest,itr_model_wide,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_wide: $(BUILD)/itr_model_wide/vectors.txt
 
-# Two readers, with a reset inside a gate, and random samples
+# Two readers, with a reset inside a gate, a gate that uses both readers in the loop, and random
+# samples
 $(eval $(call vtest,itr_model_tdmr,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
 build-itr_model_tdmr: $(BUILD)/itr_model_tdmr/vectors.txt
 

@@ -1,0 +1,172 @@
+// Acquisition of the bit-exact timing model on generated channel cases
+
+#include <inttypes.h>
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mk_model_itrx.h"
+
+#define CYCLES_MAX 20000
+#define TRACE_MAX (8 * CYCLES_MAX)
+#define ROW_LEAD 3
+#define FIRST_BIT 96
+#define LAST_BIT 1119
+#define TARGET 0.04
+
+static uint64_t data[CYCLES_MAX][ITRX_READERS];
+static long long trace[TRACE_MAX];
+static double centre[LAST_BIT + 2];
+
+static void fail(const char *text, const char *name) {
+  printf("itrx_acq: FAIL %s %s\n", text, name);
+  exit(1);
+}
+
+static void parse_row(const char *text, uint32_t row[4]) {
+  char digits[33];
+  size_t length = strlen(text);
+  memset(digits, '0', 32);
+  digits[32] = 0;
+  if (length > 32) length = 32;
+  memcpy(digits + 32 - length, text, length);
+  for (int w = 0; w < 4; w++) {
+    char chunk[9];
+    memcpy(chunk, digits + 8 * (3 - w), 8);
+    chunk[8] = 0;
+    row[w] = (uint32_t)strtoul(chunk, NULL, 16);
+  }
+}
+
+// Rms distance of the first gate's instants to their nearest true centres, bits 96 to 1119
+static double run_case(const char *prefix, int readers, int both, int *measured) {
+  char name[1024];
+  char line[256];
+  FILE *file;
+  int cycles = 0, gate = -1, stop = -1, bits = 0;
+  double period = 0.0;
+  uint32_t row[4] = {0, 0, 0, 0};
+  static itrx_t model;
+
+  // Samples of the case
+  snprintf(name, sizeof name, "%s.samples", prefix);
+  if (!(file = fopen(name, "r"))) fail("cannot open", name);
+  while (fgets(line, sizeof line, file)) {
+    int n;
+    if (line[0] == '#') {
+      sscanf(line, "# cycles %d readers %d gate %d stop %d", &n, &n, &gate, &stop);
+      continue;
+    }
+    if (cycles >= CYCLES_MAX) fail("too long", name);
+    n = sscanf(line, "%" SCNx64 " %" SCNx64, &data[cycles][0], &data[cycles][1]);
+    if (n < readers) fail("too few readers in", name);
+    if (n < 2) data[cycles][1] = 0;
+    cycles++;
+  }
+  fclose(file);
+  if (gate < ROW_LEAD) fail("no gate line or no room for the row in", name);
+
+  // Row 0 of the first gate, with the requested BOTH_READERS
+  snprintf(name, sizeof name, "%s.zone", prefix);
+  if (!(file = fopen(name, "r"))) fail("cannot open", name);
+  while (fgets(line, sizeof line, file)) {
+    char text[64];
+    if (line[0] == '#' || sscanf(line, "%63s", text) != 1) continue;
+    parse_row(text, row);
+    break;
+  }
+  fclose(file);
+  // Raise KP and KI by one with both readers, because the summed terms double the loop gain
+  if (both >= 0) row[2] = (row[2] & ~(1u << 29)) | ((uint32_t)both << 29);
+  if (both == 1) {
+    uint32_t kp = (row[1] >> 16) & 31, ki = (row[1] >> 21) & 31;
+    row[1] = (row[1] & ~(1023u << 16)) | ((kp + 1) << 16) | ((ki + 1) << 21);
+  }
+
+  // True bit centres of the first gate
+  snprintf(name, sizeof name, "%s.truth", prefix);
+  if (!(file = fopen(name, "r"))) fail("cannot open", name);
+  while (fgets(line, sizeof line, file)) {
+    if (line[0] == '#') {
+      sscanf(line, "# bits %*d period %lf", &period);
+      continue;
+    }
+    if (bits <= LAST_BIT + 1) centre[bits++] = atof(line);
+  }
+  fclose(file);
+  if (bits <= LAST_BIT + 1 || period <= 0.0) fail("too few bit centres in", name);
+
+  // Run the model with its instant trace
+  itrx_init(&model, readers);
+  model.trace = trace;
+  model.trace_max = TRACE_MAX;
+  for (int c = -1; c < cycles; c++) {
+    itrx_in_t in;
+    memset(&in, 0, sizeof in);
+    in.rst_n = c >= 0;
+    if (c >= 0) {
+      in.data[0] = data[c][0];
+      in.data[1] = readers == 2 ? data[c][1] : 0;
+      in.start = c == gate;
+      in.stop = c == stop;
+      if (c == gate - ROW_LEAD) {
+        in.zrow_valid = 1;
+        memcpy(in.zrow_word, row, sizeof row);
+      }
+    }
+    itrx_step(&model, &in);
+  }
+
+  // Measure every instant whose nearest centre is in the span
+  {
+    double square = 0.0;
+    int n = 0;
+    for (long i = 0; i < model.trace_count; i++) {
+      double t = ldexp((double)model.trace[i], -ITRX_FRAC);
+      long k = lround((t - centre[0]) / period);
+      if (k < FIRST_BIT || k > LAST_BIT) continue;
+      square += ((t - centre[k]) / period) * ((t - centre[k]) / period);
+      n++;
+    }
+    *measured = n;
+    return n ? sqrt(square / n) : 1.0;
+  }
+}
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: itrx_acq --readers N [--both 0|1] PREFIX...\n"
+          "  PREFIX names the .samples, .zone and .truth files of dv/gen/channel.py. --both\n"
+          "  overrides BOTH_READERS in row 0, and --both 1 also raises KP and KI by one.\n"
+          "  Each gate is judged on its own rms over bits 96 to 1119.\n");
+  exit(2);
+}
+
+int main(int argc, char **argv) {
+  int readers = 1, both = -1, over = 0, cases = 0;
+  double worst = 0.0;
+  itrx_tables_init();
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
+      readers = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--both") && i + 1 < argc) {
+      both = atoi(argv[++i]);
+    } else if (argv[i][0] == '-') {
+      usage();
+    } else {
+      int measured;
+      double rms = run_case(argv[i], readers, both, &measured);
+      if (measured < 900) fail("too few instants measured in", argv[i]);
+      printf("itrx_acq: %s rms %.2f%% of a bit over %d instants%s\n", argv[i], 100.0 * rms, measured,
+             rms >= TARGET ? " OVER" : "");
+      fflush(stdout);
+      over += rms >= TARGET;
+      if (rms > worst) worst = rms;
+      cases++;
+    }
+  }
+  if (readers < 1 || readers > 2 || cases == 0) usage();
+  printf("itrx_acq: %d gates, worst %.2f%%, %d at or above %.0f%%\n", cases, 100.0 * worst, over, 100.0 * TARGET);
+  return 0;
+}
