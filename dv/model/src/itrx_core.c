@@ -218,8 +218,9 @@ static void interpolate(itrx_t *model, long long position, int reader, itrx_baud
   baud->erase_known[reader] = erase_known;
 }
 
-// Short path and Mueller-Muller terms of one reader 0 sample
-static long long track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked, long long term[ITRX_READERS]) {
+// Short path and Mueller-Muller terms of one baud sample of each reader
+static void track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked,
+                         long long term[ITRX_READERS]) {
   long long tap = row_in_use(model, model->cycle + ITRX_TAP_STAGE)->tap;
   long long threshold = row_in_use(model, model->cycle + ITRX_THRESHOLD_STAGE)->threshold;
   int counted = model->stream_fill >= 3 && model->stream_tracked[0] && model->stream_tracked[1] &&
@@ -244,7 +245,6 @@ static long long track_sample(itrx_t *model, const int x[ITRX_READERS], int trac
   model->stream_tracked[1] = model->stream_tracked[2];
   model->stream_tracked[2] = tracked;
   if (model->stream_fill < 3) model->stream_fill++;
-  return counted;
 }
 
 // Fill the output register from the oldest eight entries
@@ -356,7 +356,8 @@ static void nco_cycle(itrx_t *model) {
     if (tracked && !baud->data_known[0]) model->unknown_tracked++;
     if (model->trace != NULL && gate != NULL && c >= gate->nco_start && c < gate->nco_stop &&
         model->trace_count < model->trace_max)
-      model->trace[model->trace_count++] = 8 * (c - gate->nco_start) * ONE + position + phase + phase_next;
+      model->trace[model->trace_count++] =
+          8 * (c - gate->nco_start) * ONE + position + phase + phase_next;
     {
       long long term[ITRX_READERS];
       int x[ITRX_READERS] = {baud->value[0], baud->value[1]};
