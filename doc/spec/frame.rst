@@ -19,12 +19,29 @@ in mind. Positions saturate at 65,535.
 Preamble qualification
 ----------------------
 
-A bit belongs to the 2T preamble when it differs from the bit two positions
-before it. The run of such bits is counted from the gate's first beat and
-restarts at every bit that breaks it. The preamble is qualified from the beat
-after the one in which the run first reaches 32 bits, and stays qualified for
-the rest of the gate. Framing accepts no match before the preamble is
-qualified.
+Framing searches for a sync mark only once the gate's tentative bits look
+like the 2T preamble. A bit at position *p* breaks the preamble when it equals
+the bit at *p* − 2. For positions 0 and 1 that bit is one of the last two bits
+of the input beat before the gate's start beat, whichever gate it belonged to.
+Before the first input beat after reset these two bits read as 0.
+
+Qualification looks at windows of *W* = 32 + ``QUAL_EXT`` consecutive bits
+that lie wholly inside the gate. The window that ends at position *p* exists
+for *p* ≥ *W* − 1, holds positions *p* − *W* + 1 to *p*, and passes when it
+contains at most ``QUAL_BREAKS`` breaks. The preamble is qualified from the
+input beat after the first beat that holds the last position of a passing
+window, and it stays qualified for the rest of the gate. No match is accepted
+in a beat before the preamble is qualified.
+
+With ``QUAL_BREAKS`` and ``QUAL_EXT`` both 0 a passing window is a run of 32
+bits with no break, so the preamble is qualified from the beat after the one
+in which such a run first ends.
+
+The fields are taken with the rest of rows 2 and 3 at the gate's start beat,
+so back-to-back gates each use the tolerance of their own zone set. A gate
+start clears the qualification, and no break or window of an earlier gate
+counts in the new one. Only the two bits compared at positions 0 and 1 come
+from before the gate.
 
 Sync mark search
 ----------------

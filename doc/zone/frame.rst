@@ -73,9 +73,28 @@ Lengths are in bits.
      - 111:108
      - ``SM2_TOL``, Hamming tolerance of an SM2 match
      - Unsigned, 0 to 15
+   * - 3
+     - 115:112
+     - ``QUAL_BREAKS``, breaks accepted in a preamble qualification window
+     - Unsigned, 0 to 15
+   * - 3
+     - 124:120
+     - ``QUAL_EXT``, bits by which the qualification window exceeds 32
+     - Unsigned, 0 to 31
 
 The write path ignores ``SYNC_START``, ``SYNC_LEN``, ``SYNC_MARGIN``,
-``SM1_TOL`` and ``SM2_TOL``, which only framing uses. A mark length above 32
+``SM1_TOL``, ``SM2_TOL``, ``QUAL_BREAKS`` and ``QUAL_EXT``, which only framing
+uses. A mark length above 32
 repeats the pattern, so mark bit *i* is pattern bit *i* mod 32. A preamble
 shorter than 96 bits is written as programmed, but the read path needs at
 least 96 bits to acquire.
+
+``QUAL_BREAKS`` and ``QUAL_EXT`` set how many tentative-bit breaks of the 2T
+pattern framing accepts before it qualifies the preamble. Like every zone
+field they have no reset value, because the zone sets are RAM. Writing 0 to
+both gives a 32-bit window with no break. For reads near the design SNR you
+should use ``QUAL_BREAKS`` = 4 and ``QUAL_EXT`` = 16. A 48-bit window with at
+most four breaks then passes with two tentative decision errors in it (an
+isolated error breaks two bits), while a window of random data passes with a
+probability of 7.6e-10, about three times that of a clean 32-bit run. The
+window must fit between the end of acquisition and ``SYNC_START``.
