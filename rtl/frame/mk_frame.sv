@@ -76,6 +76,9 @@ module mk_frame
   logic [POS_W-1:0] tent1_r;
   logic [POS_W-1:0] tent2_r;
   logic [BEATS_W-1:0] nbeats_r;
+  logic [BREAK_HIST-1:0] common_mask_r;
+  logic [BREAKS_W-1:0] leave_skip_r;
+  logic [BREAKS_W-1:0] window_last_r;
 
   // Stage 0, input beat and bit history
   logic s0_valid_r;
@@ -86,15 +89,16 @@ module mk_frame
   mark_t s0_mark_r;
   lane_t s0_lane_r[LANES];
 
-  // Stage 1, mismatches and preamble run
+  // Stage 1, mismatches and preamble breaks per window
   logic s1_valid_r;
   logic [MARK_W-1:0] s1_miss1_r[LANES];
   logic [MARK_W-1:0] s1_miss2_r[LANES];
   logic [POS_W-1:0] s1_base_r;
   mark_t s1_mark_r;
   lane_t s1_lane_r[LANES];
-  logic s1_qual_r;
-  logic [RUN_W-1:0] run_r;
+  logic [BREAK_HIST-1:0] break_hist_r;
+  logic [BREAKS_W-1:0] s1_breaks_r[LANES];
+  logic [LANES-1:0] s1_whole_r;
   logic qual_r;
 
   // Stage 2, distances
@@ -172,9 +176,14 @@ module mk_frame
       tent1_r <= '0;
       tent2_r <= '0;
       nbeats_r <= '0;
+      common_mask_r <= '0;
+      leave_skip_r <= '0;
+      window_last_r <= '0;
     end else if (i_valid && i_mark.start) begin
       logic [POS_W-1:0] sm2_span;
+      int window;
       sm2_span = next.sm2_en ? POS_W'(next.sm2_len) : '0;
+      window   = QUAL_BITS + int'(next.qual_ext);
       cur_r <= next;
       for (int m = 0; m < MARK_W; m++) begin
         rev1_r[m] <= (m < int'(next.sm1_len)) ? next.sm1_pattern[(int'(next.sm1_len)-1-m)%MARK_W] : 1'b0;
@@ -190,6 +199,13 @@ module mk_frame
       tent1_r <= POS_W'(next.sync_margin) + POS_W'(next.sm1_len);
       tent2_r <= POS_W'(next.sync_margin) + POS_W'(next.sm2_len);
       nbeats_r <= BEATS_W'(PAYLOAD_BITS / LANES) + (BEATS_W'(i_code_mb) << 5);
+
+      // Split each lane's window into history common to all lanes and a per-lane rest
+      for (int j = 0; j < BREAK_HIST; j++) begin
+        common_mask_r[j] <= j >= BREAK_HIST + LANES - window;
+      end
+      leave_skip_r  <= BREAKS_W'(BREAK_HIST + 1 - window);
+      window_last_r <= BREAKS_W'(window - 1);
     end
   end
 
@@ -199,10 +215,12 @@ module mk_frame
       s0_valid_r <= 1'b0;
       s0_mark_r <= '0;
       base_r <= '0;
+      hist_r <= '0;
     end else begin
       s0_valid_r <= i_valid;
       s0_mark_r  <= i_valid ? i_mark : '0;
       if (i_valid) begin
+        hist_r <= {i_bits, hist_r[MARK_W-1:LANES]};
         if (i_mark.start) begin
           base_r <= POS_W'(LANES);
         end else if (base_r <= {POS_W{1'b1}} - POS_W'(LANES)) begin
@@ -215,7 +233,6 @@ module mk_frame
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       s0_wide_r <= {i_bits, hist_r};
-      hist_r <= {i_bits, hist_r[MARK_W-1:LANES]};
       s0_base_r <= i_mark.start ? '0 : base_r;
       for (int l = 0; l < LANES; l++) begin
         s0_lane_r[l].y <= i_y[l];
@@ -239,31 +256,44 @@ module mk_frame
     s1_base_r <= s0_base_r;
   end
 
-  // Count the run of preamble bits, each differing from the bit two before
+  // Count the breaks of the 2T preamble in the window ending at each lane
+  logic [LANES-1:0] breaks_new;
+  logic [LANES-2:0] breaks_leaving;
+  logic [BREAKS_W-1:0] breaks_common;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      breaks_new[l] = s0_wide_r[MARK_W+l] == s0_wide_r[MARK_W+l-2];
+    end
+    breaks_leaving = (LANES - 1)'(break_hist_r >> leave_skip_r);
+    breaks_common  = BREAKS_W'($countones(break_hist_r & common_mask_r));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s0_valid_r) begin
+      break_hist_r <= {breaks_new, break_hist_r[BREAK_HIST-1:LANES]};
+    end
+    for (int l = 0; l < LANES; l++) begin
+      logic [LANES-1:0] new_mask;
+      logic [LANES-2:0] leaving_mask;
+      new_mask = LANES'((2 << l) - 1);
+      leaving_mask = ~(LANES - 1)'((1 << l) - 1);
+      s1_breaks_r[l] <= breaks_common + BREAKS_W'($countones(
+          breaks_new & new_mask
+      )) + BREAKS_W'($countones(
+          breaks_leaving & leaving_mask
+      ));
+      s1_whole_r[l] <= {1'b0, s0_base_r} + (POS_W + 1)'(l) >= (POS_W + 1)'(window_last_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-      s1_mark_r <= '0;
-      s1_qual_r <= 1'b0;
-      run_r <= '0;
-      qual_r <= 1'b0;
+      s1_mark_r  <= '0;
     end else begin
       s1_valid_r <= s0_valid_r;
       s1_mark_r  <= s0_mark_r;
-      if (s0_valid_r) begin
-        logic [RUN_W-1:0] run;
-        run = s0_mark_r.start ? '0 : run_r;
-        for (int l = 0; l < LANES; l++) begin
-          if (s0_wide_r[MARK_W+l] != s0_wide_r[MARK_W+l-2]) begin
-            run = (run == RUN_W'(QUALIFY_BITS)) ? run : run + 1'b1;
-          end else begin
-            run = '0;
-          end
-        end
-        run_r <= run;
-        s1_qual_r <= s0_mark_r.start ? 1'b0 : qual_r;
-        qual_r <= (s0_mark_r.start ? 1'b0 : qual_r) || (run == RUN_W'(QUALIFY_BITS));
-      end
     end
   end
 
@@ -277,15 +307,31 @@ module mk_frame
     s2_base_r <= s1_base_r;
   end
 
+  // Qualify the preamble from the beat after the first passing window
+  logic window_pass;
+
+  always_comb begin
+    window_pass = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (s1_whole_r[l] && s1_breaks_r[l] <= BREAKS_W'(cur_r.qual_breaks)) begin
+        window_pass = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
       s2_mark_r  <= '0;
       s2_qual_r  <= 1'b0;
+      qual_r     <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
       s2_mark_r  <= s1_mark_r;
-      s2_qual_r  <= s1_qual_r;
+      if (s1_valid_r) begin
+        s2_qual_r <= s1_mark_r.start ? 1'b0 : qual_r;
+        qual_r    <= (s1_mark_r.start ? 1'b0 : qual_r) || window_pass;
+      end
     end
   end
 
