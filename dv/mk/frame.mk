@@ -1,2 +1,5 @@
 # Framing: lint only until the read front end runs at the top level
 UNIT_LINT += mk_frame:rtl/frame/mk_frame.f
+
+# Framing: preamble qualification with break tolerances over directed and random gates
+$(eval $(call vtest,frame_qual,mk_frame_qual_tb,dv/tb/frame/mk_frame_qual_tb.f,,))
