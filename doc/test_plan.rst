@@ -64,6 +64,11 @@ is written with the unit.
    * - False sync mark before and inside the window
      - ``test-front_chain``, ``test-rt_false_sync``
      - R4
+   * - Preamble qualification with breaks below, at and above the tolerance,
+       on the window edges, across a zone switch between back-to-back gates,
+       and the zero fields against a run of 32 bits
+     - ``test-frame_qual``
+     - framing
    * - Detector against the model at full rate and with valid gaps
      - ``test-det_model``
      - detector
