@@ -1474,6 +1474,16 @@ show them. Only 4 of the 56,000 outcomes (28,000 sectors in each chain) were
 deliveries after a global iteration, all at 22.0 and 22.5 dB, so the global
 path hardly enters the crossing.
 
+``make accuracy-kinds`` gives the same breakdown for both chains. It runs
+2,000 sectors (``ACC_SECTORS``) at the two points around each code's crossing
+(``ACC_KIND_SNR_23``, 21.0 and 21.5 dB, and ``ACC_KIND_SNR_17``, 20.5 and
+21.0 dB) with ``--verbose``, with the seeds and rows of ``make accuracy``, and
+``accuracy kinds`` counts every failed sector once. A sector with no sync mark
+is a missed sync, a sector whose line detector gets more than 5,000 bits wrong
+is a slip, and any other failure is listed by its status. A point with fewer
+sectors than ``ACC_SECTORS`` fails the target. The points and the rule were
+fixed before the target was first run.
+
 The double-precision loop switches to the six-window estimator when the
 model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
 took both chains over all eleven points (the first seven in 40 minutes and

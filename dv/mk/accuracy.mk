@@ -23,7 +23,12 @@ ACC_PARTS ?= $(ACC_DIR)/parts
 ACC_MERGE_DIRS ?= $(ACC_PARTS)
 acc_only_flag = $(if $(filter double,$(ACC_ONLY)),--double-only)
 
-.PHONY: accuracy accuracy-check accuracy-run accuracy-merge
+# Points around each crossing for the failures by kind
+ACC_KIND_SNR_23 ?= 21.0 21.5
+ACC_KIND_SNR_17 ?= 20.5 21.0
+ACC_KIND_DIR ?= $(ACC_DIR)/kinds
+
+.PHONY: accuracy accuracy-check accuracy-run accuracy-merge accuracy-kinds
 
 # Zone rows of every point: round-trip rows with the equalizer and detector fitted at its SNR
 define acc_rows
@@ -33,7 +38,7 @@ $(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py
 	$(PYTHON) dv/gen/rt_rows.py --set 0 --ratio 1.02 --seed 0x1D2C --iter-limit 4 --global-limit 1 \
 	  --eq $(ACC_DIR)/eq_$(1).txt --out $$@
 endef
-$(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17) 30.0),$(eval $(call acc_rows,$(snr))))
+$(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17) $(ACC_KIND_SNR_23) $(ACC_KIND_SNR_17) 30.0),$(eval $(call acc_rows,$(snr))))
 
 ACC_ROWS := $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(ACC_DIR)/rows_$(snr).txt)
 
@@ -80,3 +85,29 @@ accuracy:
 	@$(MAKE) --no-print-directory accuracy-check
 	@$(MAKE) --no-print-directory accuracy-run
 	@$(MAKE) --no-print-directory accuracy-merge
+
+# Failures by kind at the points around each crossing, both chains, from verbose runs
+ACC_KIND_ROWS := $(foreach snr,$(sort $(ACC_KIND_SNR_23) $(ACC_KIND_SNR_17)),$(ACC_DIR)/rows_$(snr).txt)
+
+accuracy-kinds: $(ACC_BIN) $(ACC_KIND_ROWS)
+	@mkdir -p $(ACC_KIND_DIR)
+	@rm -f $(ACC_KIND_DIR)/*.txt
+	@for code in 23 17; do \
+	  snrs="$(ACC_KIND_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_KIND_SNR_17)"; \
+	  for snr in $$snrs; do \
+	    first=0; while [ $$first -lt $(ACC_SECTORS) ]; do \
+	      echo $$code $$snr $$first; first=$$((first + $(ACC_CHUNK))); \
+	    done; \
+	  done; \
+	done | xargs -P $(ACC_JOBS) -n 3 sh -c '\
+	  out=$(ACC_KIND_DIR)/code$$0_snr$$1_from$$2.txt; \
+	  count=$$(( $(ACC_SECTORS) - $$2 )); [ $$count -gt $(ACC_CHUNK) ] && count=$(ACC_CHUNK); \
+	  $(ACC_BIN) --code $(ACC_CODES) code_$${0}x152 --rows $(ACC_DIR)/rows_$$1.txt --snr $$1 \
+	    --first $$2 --count $$count --seed $(ACC_SEED) --verbose > $$out.tmp || { echo "accuracy: FAIL code $$0 SNR $$1"; exit 255; }; \
+	  mv $$out.tmp $$out; \
+	  echo "accuracy: code $${0}x152 SNR $$1 sectors $$2 to $$(( $$2 + count - 1 )) done"'
+	@set -e; for code in 23 17; do \
+	  echo "accuracy: failures by kind, code $${code}x152"; \
+	  $(ACC_BIN) kinds $(ACC_SECTORS) $(ACC_KIND_DIR)/code$${code}_*.txt | tee $(ACC_KIND_DIR)/kinds_$$code.log; \
+	done
+	@grep -q "^PASS: 0" $(ACC_KIND_DIR)/kinds_23.log && grep -q "^PASS: 0" $(ACC_KIND_DIR)/kinds_17.log

@@ -803,6 +803,105 @@ static int merge(int argc, char **argv) {
   return errors ? 1 : 0;
 }
 
+// Failures by kind from verbose result files: missed sync mark, slip of the timing loop, or other
+#define SLIP_ERRORS 5000
+#define KIND_POINTS 8
+
+typedef struct {
+  double snr;
+  long sectors;
+  long failed[2];
+  long missed[2];
+  long slipped[2];
+  long other[2][8];
+} kind_point_t;
+
+static int kinds(int argc, char **argv) {
+  long expected = atol(argv[2]);
+  kind_point_t points[KIND_POINTS];
+  int count = 0;
+  int errors = 0;
+  static const char *names[8] = {"OK", "not converged", "", "CRC", "wrong data", "no sync", "wrong length", ""};
+  memset(points, 0, sizeof(points));
+  for (int f = 3; f < argc; f++) {
+    FILE *file = fopen(argv[f], "r");
+    char line[LINE_CHARS];
+    long detector[2] = {-1, -1};
+    if (!file) fail("cannot read a result file");
+    while (fgets(line, sizeof line, file)) {
+      double snr, magnitude;
+      long sector, errors_seen;
+      int status[2], runs[2], iterations[2];
+
+      // Keep the line detector errors of each chain until the sector line
+      if (sscanf(line, "  fixed line detector: %ld bit errors, mean |LLR| %lf", &errors_seen, &magnitude) == 2) {
+        detector[0] = errors_seen;
+        continue;
+      }
+      if (sscanf(line, "  double line detector: %ld bit errors, mean |LLR| %lf", &errors_seen, &magnitude) == 2) {
+        detector[1] = errors_seen;
+        continue;
+      }
+      if (!strncmp(line, "  fixed framing: ", 17) || !strncmp(line, "  double framing: ", 18)) continue;
+      if (sscanf(line, "sector %ld snr %lf fixed %d %d %d double %d %d %d", &sector, &snr, &status[0], &runs[0],
+                 &iterations[0], &status[1], &runs[1], &iterations[1]) != 8) {
+        fail("unparsed line in a verbose result file");
+      }
+
+      // Count the sector at its point
+      int p = 0;
+      while (p < count && fabs(points[p].snr - snr) > 1e-9) p++;
+      if (p == count) {
+        if (count == KIND_POINTS) fail("too many SNR points");
+        points[count++].snr = snr;
+      }
+      points[p].sectors++;
+      for (int path = 0; path < 2; path++) {
+        if (status[path] < OK || status[path] > SHORT) fail("sector without both outcomes in a verbose file");
+        if (status[path] == OK) continue;
+        points[p].failed[path]++;
+        if (status[path] == NO_SYNC) points[p].missed[path]++;
+        else if (detector[path] > SLIP_ERRORS) points[p].slipped[path]++;
+        else points[p].other[path][status[path]]++;
+      }
+      detector[0] = detector[1] = -1;
+    }
+    fclose(file);
+  }
+  if (!count) fail("no sector in the verbose result files");
+
+  // Print each point with both chains
+  for (int i = 1; i < count; i++) {
+    for (int j = i; j > 0 && points[j].snr < points[j - 1].snr; j--) {
+      kind_point_t swap = points[j];
+      points[j] = points[j - 1];
+      points[j - 1] = swap;
+    }
+  }
+  for (int p = 0; p < count; p++) {
+    if (points[p].sectors != expected) {
+      printf("accuracy: FAIL partial run, %ld of %ld sectors at %.3f dB\n", points[p].sectors, expected,
+             points[p].snr);
+      errors++;
+    }
+    for (int path = 0; path < 2; path++) {
+      long failed = points[p].failed[path];
+      long others = failed - points[p].missed[path] - points[p].slipped[path];
+      printf("accuracy: kinds %.3f dB %s, %ld of %ld failed: missed sync %ld (%.1f %%), slip %ld (%.1f %%), "
+             "other %ld (%.1f %%)",
+             points[p].snr, path ? "double" : "bit-exact", failed, points[p].sectors, points[p].missed[path],
+             failed ? 100.0 * points[p].missed[path] / failed : 0.0, points[p].slipped[path],
+             failed ? 100.0 * points[p].slipped[path] / failed : 0.0, others,
+             failed ? 100.0 * others / failed : 0.0);
+      for (int s = 0; s < 8; s++) {
+        if (points[p].other[path][s]) printf(", %s %ld", names[s], points[p].other[path][s]);
+      }
+      printf("\n");
+    }
+  }
+  printf("PASS: %d\n", errors);
+  return errors ? 1 : 0;
+}
 
 // Checks of the double-precision stages against the model's own references
 static int check(void) {
@@ -902,6 +1001,7 @@ static void usage(void) {
           "usage: accuracy --code DIR NAME --rows FILE --snr SNR --first N --count N --seed SEED [--require-ok]\n"
           "       accuracy --code DIR NAME --check\n"
           "       accuracy merge TARGET LIMIT SECTORS FILES...\n"
+          "       accuracy kinds SECTORS VERBOSE_FILES...\n"
           "  --double-only runs the double-precision chain alone. The merge takes each chain's outcome\n"
           "  of a sector from the last file that gives it.\n"
           "  The first form runs sectors FIRST to FIRST + COUNT - 1 through both chains and prints\n"
@@ -920,6 +1020,7 @@ int main(int argc, char **argv) {
   static written_t written;
 
   if (argc >= 6 && !strcmp(argv[1], "merge")) return merge(argc, argv);
+  if (argc >= 4 && !strcmp(argv[1], "kinds")) return kinds(argc, argv);
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--code") && i + 2 < argc) {
       code_dir = argv[++i];
