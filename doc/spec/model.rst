@@ -1480,7 +1480,8 @@ path hardly enters the crossing.
 21.0 dB) with ``--verbose``, with the seeds and rows of ``make accuracy``, and
 ``accuracy kinds`` counts every failed sector once. A sector with no sync mark
 is a missed sync, a sector whose line detector gets more than 5,000 bits wrong
-is a slip, and any other failure is listed by its status. A point with fewer
+is a slip, and any other failure is listed by its status. Missed sync marks
+are also counted when the chain never qualified the preamble. A point with fewer
 sectors than ``ACC_SECTORS`` fails the target. The points and the rule were
 fixed before the target was first run.
 

@@ -812,6 +812,7 @@ typedef struct {
   long sectors;
   long failed[2];
   long missed[2];
+  long unqualified[2];
   long slipped[2];
   long other[2][8];
 } kind_point_t;
@@ -827,6 +828,7 @@ static int kinds(int argc, char **argv) {
     FILE *file = fopen(argv[f], "r");
     char line[LINE_CHARS];
     long detector[2] = {-1, -1};
+    int qualified[2] = {-1, -1};
     if (!file) fail("cannot read a result file");
     while (fgets(line, sizeof line, file)) {
       double snr, magnitude;
@@ -842,7 +844,16 @@ static int kinds(int argc, char **argv) {
         detector[1] = errors_seen;
         continue;
       }
-      if (!strncmp(line, "  fixed framing: ", 17) || !strncmp(line, "  double framing: ", 18)) continue;
+      // Keep whether each chain qualified the preamble
+      int beat;
+      if (sscanf(line, "  fixed framing: qualified beat %d", &beat) == 1) {
+        qualified[0] = beat >= 0;
+        continue;
+      }
+      if (sscanf(line, "  double framing: qualified beat %d", &beat) == 1) {
+        qualified[1] = beat >= 0;
+        continue;
+      }
       if (sscanf(line, "sector %ld snr %lf fixed %d %d %d double %d %d %d", &sector, &snr, &status[0], &runs[0],
                  &iterations[0], &status[1], &runs[1], &iterations[1]) != 8) {
         fail("unparsed line in a verbose result file");
@@ -860,11 +871,16 @@ static int kinds(int argc, char **argv) {
         if (status[path] < OK || status[path] > SHORT) fail("sector without both outcomes in a verbose file");
         if (status[path] == OK) continue;
         points[p].failed[path]++;
-        if (status[path] == NO_SYNC) points[p].missed[path]++;
+        if (status[path] == NO_SYNC) {
+          if (qualified[path] < 0) fail("sector without its framing line in a verbose file");
+          points[p].missed[path]++;
+          points[p].unqualified[path] += !qualified[path];
+        }
         else if (detector[path] > SLIP_ERRORS) points[p].slipped[path]++;
         else points[p].other[path][status[path]]++;
       }
       detector[0] = detector[1] = -1;
+      qualified[0] = qualified[1] = -1;
     }
     fclose(file);
   }
@@ -887,10 +903,11 @@ static int kinds(int argc, char **argv) {
     for (int path = 0; path < 2; path++) {
       long failed = points[p].failed[path];
       long others = failed - points[p].missed[path] - points[p].slipped[path];
-      printf("accuracy: kinds %.3f dB %s, %ld of %ld failed: missed sync %ld (%.1f %%), slip %ld (%.1f %%), "
-             "other %ld (%.1f %%)",
+      printf("accuracy: kinds %.3f dB %s, %ld of %ld failed: missed sync %ld (%.1f %%, %ld with the preamble "
+             "not qualified), slip %ld (%.1f %%), other %ld (%.1f %%)",
              points[p].snr, path ? "double" : "bit-exact", failed, points[p].sectors, points[p].missed[path],
-             failed ? 100.0 * points[p].missed[path] / failed : 0.0, points[p].slipped[path],
+             failed ? 100.0 * points[p].missed[path] / failed : 0.0, points[p].unqualified[path],
+             points[p].slipped[path],
              failed ? 100.0 * points[p].slipped[path] / failed : 0.0, others,
              failed ? 100.0 * others / failed : 0.0);
       for (int s = 0; s < 8; s++) {
