@@ -419,8 +419,12 @@ recovery sits between the two and is not modelled.
        of a false mark's tentative span and one position beyond it, an SM1
        match preferred to a better SM2 match in the same beat, two SM1
        matches with no error in one beat (the lower lane wins), a reset in the
-       middle of a codeword followed by a clean sector, and overdriven samples
-       that saturate the equalizer output and the energy report
+       middle of a codeword followed by a clean sector, a preamble with one
+       bit flipped in every 16 on a set with no qualification tolerance (no
+       sync) and on sets whose 48-bit window accepts 6 breaks (sync found) and
+       5 breaks (no sync), a set with the widest window and tolerance, and
+       overdriven samples that saturate the equalizer output and the energy
+       report
    * - ``make test-front_chain_tdmr``
      - The same gates with two readers, each with its own noise and taps
    * - ``make test-front_cond_erase``
@@ -1152,7 +1156,7 @@ fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
        ``AGC_SHIFT`` 10, ``TA_EN`` and ``DROP_EN`` 0, ``ASYM`` and
        ``AGC_GAIN0`` as programmed (−9 and 64)
    * - 3
-     - ``SM1_TOL`` 6
+     - ``SM1_TOL`` 6, ``QUAL_BREAKS`` 4, ``QUAL_EXT`` 16
    * - 8
      - ``MU_FIR`` 8, ``MU_TARGET`` 8, no freeze, ``G1_LIMIT`` and
        ``G2_LIMIT`` 127
@@ -1166,7 +1170,11 @@ rather than zero. For the gain loop that leaves the mean magnitude
 2\ :sup:`AGC_SHIFT − 12` below the target, 8 at ``AGC_SHIFT`` 15. With
 ``BLR_SHIFT`` 12 and ``AGC_SHIFT`` 15, the bit-exact chain made about 1.5
 times as many line-detector errors as the double-precision chain on three
-sectors at 20 dB. ``SM1_TOL`` is 6 rather than the 2 of the round-trip rows,
+sectors at 20 dB. ``QUAL_BREAKS`` and ``QUAL_EXT`` take the values that the zone description
+recommends near the design SNR. They were added to the definition after every
+result below was measured with a qualification window of 32 bits and no
+break, and only ``make accuracy-kinds`` has been run with them.
+``SM1_TOL`` is 6 rather than the 2 of the round-trip rows,
 because at 20 to 22 dB the tentative decisions missed SM1 by three or more
 errors in a tenth to a quarter of 30 sectors. Every window that overlaps the
 preamble differs from SM1 in at least 8 bits. These settings were chosen from

@@ -252,6 +252,8 @@ typedef struct {
   int sync_margin;
   int sm1_tol;
   int sm2_tol;
+  int qual_breaks;
+  int qual_ext;
 } front_frame_zone_t;
 
 enum { FRONT_EVENT_SYNC = 1, FRONT_EVENT_NOSYNC = 2, FRONT_EVENT_TRUNC = 3, FRONT_EVENT_DONE = 4 };
@@ -294,13 +296,12 @@ typedef struct {
   front_row_t rows[2];
   front_frame_zone_t next;
   front_frame_zone_t current;
-  int start_bits_break;
   int active;
   int tag;
   int record;
   int position;
   int beat;
-  int run;
+  int breaks;
   int qualified;
   int searching;
   int candidate;
@@ -315,6 +316,7 @@ typedef struct {
   int done;
   int stream;
   uint8_t bit[FRONT_HISTORY];
+  uint8_t broken[FRONT_HISTORY];
   int y[FRONT_HISTORY];
   int x[FRONT_HISTORY][FRONT_READERS];
   int erase[FRONT_HISTORY];

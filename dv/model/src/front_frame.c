@@ -21,6 +21,8 @@ void front_frame_zone(front_frame_zone_t *zone, const front_row_t *row2, const f
   zone->sync_margin = (int)front_row_field(row3, 96, 8);
   zone->sm1_tol = (int)front_row_field(row3, 104, 4);
   zone->sm2_tol = (int)front_row_field(row3, 108, 4);
+  zone->qual_breaks = (int)front_row_field(row3, 112, 4);
+  zone->qual_ext = (int)front_row_field(row3, 120, 5);
 }
 
 void front_frame_reset(front_frame_t *frame) {
@@ -37,6 +39,13 @@ void front_frame_row(front_frame_t *frame, int index, const front_row_t *row) {
 
 static int stream_bit(const front_frame_t *frame, int index) {
   return index < 0 ? -1 : frame->bit[index % FRONT_HISTORY];
+}
+
+// Bits before the first beat after reset read as 0 in the preamble test
+static int breaks_preamble(const front_frame_t *frame, int index) {
+  int before = index < 2 ? 0 : frame->bit[(index - 2) % FRONT_HISTORY];
+
+  return before == frame->bit[index % FRONT_HISTORY];
 }
 
 // Mismatches of a mark against the bits ending at stream index end
@@ -131,7 +140,7 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
     frame->record = in->mark.record;
     frame->position = 0;
     frame->beat = 0;
-    frame->run = 0;
+    frame->breaks = 0;
     frame->qualified = 0;
     frame->searching = 1;
     frame->candidate = 0;
@@ -179,15 +188,15 @@ int front_frame_beat(front_frame_t *frame, const front_eq_beat_t *in, int code_m
     int index = base + lane;
     int unsaturated = frame->position + lane;
     int position = unsaturated > POSITION_MAX ? POSITION_MAX : unsaturated;
-    int before = stream_bit(frame, index - 2);
+    int window = 32 + zone->qual_ext;
 
-    if ((frame->start_bits_break && unsaturated < 2) || before < 0 ||
-        before == stream_bit(frame, index)) {
-      frame->run = 0;
-    } else {
-      frame->run++;
+    // Count the breaks of the window that ends here, inside the gate only
+    frame->broken[index % FRONT_HISTORY] = (uint8_t)breaks_preamble(frame, index);
+    frame->breaks += frame->broken[index % FRONT_HISTORY];
+    if (unsaturated >= window) {
+      frame->breaks -= frame->broken[(index - window) % FRONT_HISTORY];
     }
-    if (frame->run >= 32 && !frame->qualified) {
+    if (unsaturated >= window - 1 && frame->breaks <= zone->qual_breaks && !frame->qualified) {
       qualify = 1;
     }
     if (!frame->qualified || !frame->searching) {

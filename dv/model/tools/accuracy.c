@@ -50,6 +50,8 @@
 #define MU_PRED 10
 #define MU_BIAS 10
 #define SM1_TOL 6
+#define QUAL_BREAKS 4
+#define QUAL_EXT 16
 
 enum { NOT_RUN = -1, OK = 0, NOT_CONVERGED = 1, CRC_BAD = 3, WRONG_DATA = 4, NO_SYNC = 5, SHORT = 6 };
 
@@ -103,6 +105,8 @@ static void set_zone(void) {
   put_field(&rows[1], 36, 1, 1);
   put_field(&rows[1], 56, 2, 0);
   put_field(&rows[3], 104, 4, SM1_TOL);
+  put_field(&rows[3], 112, 4, QUAL_BREAKS);
+  put_field(&rows[3], 120, 5, QUAL_EXT);
   rows[8].word[0] = rows[8].word[1] = rows[8].word[2] = rows[8].word[3] = 0;
   put_field(&rows[8], 0, 4, MU_FIR);
   put_field(&rows[8], 4, 4, MU_TARGET);

@@ -42,6 +42,7 @@ typedef struct {
   int mb;
   int false_end;
   int sm1_flips;
+  int pre_flip_every;
   int no_marks;
   int beats;
   int trunc_beat;
@@ -161,6 +162,8 @@ static void make_zone(zone_t *zone, const int taps[FRONT_TAPS], const int second
   set_field(&zone->rows[FRONT_ROW_MARKS], 96, 8, (uint32_t)margin);
   set_field(&zone->rows[FRONT_ROW_MARKS], 104, 4, (uint32_t)sm1_tol);
   set_field(&zone->rows[FRONT_ROW_MARKS], 108, 4, (uint32_t)sm2_tol);
+  set_field(&zone->rows[FRONT_ROW_MARKS], 112, 4, 0);
+  set_field(&zone->rows[FRONT_ROW_MARKS], 120, 5, 0);
   front_eq_zone(&zone->eq, &zone->rows[FRONT_ROW_FIR]);
   front_frame_zone(&zone->frame, &zone->rows[FRONT_ROW_FRAME], &zone->rows[FRONT_ROW_MARKS]);
 }
@@ -171,13 +174,18 @@ static int write_sector(const zone_t *zone, gate_t *gate, const mkw_code_t *code
   int count = 0;
   int codeword;
 
-  // Lead bits break any 2T run under either reading of the gate's first two bits
+  // Lead bits that break any 2T run
   out[count++] = 0;
   out[count++] = 1;
   out[count++] = 0;
   out[count++] = 1;
   for (int i = 0; i < format->pre_len; i++) {
     out[count++] = (uint8_t)((i % 4) < 2);
+  }
+
+  // Flip isolated preamble bits, each of which breaks the 2T pattern at two positions
+  for (int i = 0; gate->pre_flip_every > 0 && i < format->pre_len; i += gate->pre_flip_every) {
+    out[count - format->pre_len + i] ^= 1;
   }
   for (int i = 0; i < format->sm1_len; i++) {
     out[count++] = gate->no_marks ? (uint8_t)(((format->pre_len + i) % 4) < 2)
@@ -223,20 +231,20 @@ static int write_sector(const zone_t *zone, gate_t *gate, const mkw_code_t *code
 
 static int chain(const char *dir, const char *codes) {
   static mkw_code_t code17, code23;
-  static zone_t zones[6];
+  static zone_t zones[9];
   static gate_t gates[GATES_MAX];
   static front_eq_t eq;
-  static front_frame_t frame[2];
+  static front_frame_t frame;
   static front_eq_beat_t eq_beats[CYCLES_MAX];
   static int eq_cycles[CYCLES_MAX];
   static front_energy_t energy[GATES_MAX * 4];
   static int energy_cycles[GATES_MAX * 4];
   static front_sync_info_t info[GATES_MAX];
-  static front_cw_beat_t frame_beats[2][CYCLES_MAX / 2];
-  static int frame_cycles[2][CYCLES_MAX / 2];
-  static front_event_t event_list[2][GATES_MAX * 4];
-  static int event_cycles[2][GATES_MAX * 4];
-  int frame_count[2], event_count[2];
+  static front_cw_beat_t frame_beats[CYCLES_MAX / 2];
+  static int frame_cycles[CYCLES_MAX / 2];
+  static front_event_t event_list[GATES_MAX * 4];
+  static int event_cycles[GATES_MAX * 4];
+  int frame_count, event_count;
   const int delta[FRONT_TAPS] = {0, 0, 0, 0, 0, 0, 0, 0, 256, 0, 0, 0, 0, 0, 0, 0};
   const int shaped[FRONT_TAPS] = {2, 0, 0, 0, 0, 0, 0, 5, 128, -7, 0, 0, 0, 0, 0, -3};
   const int edge[FRONT_TAPS] = {-4, 0, 0, 0, 0, 0, -2, 0, 256, 3, 0, 0, 0, 0, 0, 4};
@@ -303,6 +311,24 @@ static int chain(const char *dir, const char *codes) {
   front_frame_zone(&zones[5].frame, &zones[5].rows[FRONT_ROW_FRAME],
                    &zones[5].rows[FRONT_ROW_MARKS]);
 
+  // Zones G, H and I are zone A with a qualification window of 48 bits that accepts 6 and 5
+  // breaks, and with the widest window and tolerance
+  for (int z = 6; z < 9; z++) {
+    static const int sets[3] = {1, 2, 4};
+    static const int breaks[3] = {6, 5, 15};
+    static const int extension[3] = {16, 16, 31};
+
+    zones[z].set = sets[z - 6];
+    zones[z].lead = 4;
+    zones[z].amplitude = 16;
+    zones[z].sigma = 1.2;
+    make_zone(&zones[z], delta, delta_second, 38, 10, 20, 16, 1, 20, 200, 48, 0, 112, 2, 2);
+    set_field(&zones[z].rows[FRONT_ROW_MARKS], 112, 4, (uint32_t)breaks[z - 6]);
+    set_field(&zones[z].rows[FRONT_ROW_MARKS], 120, 5, (uint32_t)extension[z - 6]);
+    front_frame_zone(&zones[z].frame, &zones[z].rows[FRONT_ROW_FRAME],
+                     &zones[z].rows[FRONT_ROW_MARKS]);
+  }
+
   // Gates in order of the run
   {
     const gate_t list[] = {
@@ -347,6 +373,16 @@ static int chain(const char *dir, const char *codes) {
          .expect_mark = 1},
         {.name = "clean sector after the reset", .zone = 2, .tag = 0x2e2e, .mb = 23,
          .gap_after = 30, .expect = EXPECT_DONE, .expect_mark = 1, .after_reset = 1},
+        {.name = "preamble flipped every 16 bits, no clean run of 32", .zone = 0, .tag = 0x4f4f,
+         .mb = 17, .pre_flip_every = 16, .gap_after = 30, .expect = EXPECT_NOSYNC, .beats = 400},
+        {.name = "every 48-bit window with 6 breaks passes a tolerance of 6", .zone = 6,
+         .tag = 0x5f5f, .mb = 17, .pre_flip_every = 16, .gaps = 2, .gap_after = 30,
+         .expect = EXPECT_DONE, .expect_mark = 1},
+        {.name = "every 48-bit window with 6 breaks fails a tolerance of 5", .zone = 7,
+         .tag = 0x6f6f, .mb = 17, .pre_flip_every = 16, .gap_after = 30, .expect = EXPECT_NOSYNC,
+         .beats = 400},
+        {.name = "switch to the widest window and tolerance", .zone = 8, .tag = 0x7f7f, .mb = 23,
+         .pre_flip_every = 20, .gap_after = 30, .expect = EXPECT_DONE, .expect_mark = 1},
         {.name = "overdriven samples saturate the energy", .zone = 0, .tag = 0xa00a, .mb = 17,
          .no_marks = 1, .overdrive = 8, .beats = 4000, .gap_after = 30,
          .expect = EXPECT_NOSYNC},
@@ -486,21 +522,17 @@ static int chain(const char *dir, const char *codes) {
   }
   cycle += 40;
 
-  // Run both models over the stimulus, each frame copy under its own reading of the first
-  // two bits of a gate
+  // Run the models over the stimulus
   front_eq_reset(&eq, readers);
-  for (int copy = 0; copy < 2; copy++) {
-    front_frame_reset(&frame[copy]);
-    frame[copy].start_bits_break = copy;
-    frame_count[copy] = 0;
-    event_count[copy] = 0;
-  }
+  front_frame_reset(&frame);
+  frame_count = 0;
+  event_count = 0;
   for (int c = 0, next = 0; c < cycle; c++) {
     // Reset both models, and drop every output still in the pipeline
     if (cycles[c].reset) {
       for (int g = 0; g < gate_count; g++) {
-        if (gates[g].reset && frame[0].active && frame[0].tag == gates[g].tag) {
-          info[g] = frame[0].info;
+        if (gates[g].reset && frame.active && frame.tag == gates[g].tag) {
+          info[g] = frame.info;
         }
       }
       for (int e = 0; e < energy_count; e++) {
@@ -510,50 +542,41 @@ static int chain(const char *dir, const char *codes) {
       }
       front_eq_reset(&eq, readers);
       eq_count = next;
-      for (int copy = 0; copy < 2; copy++) {
-        front_frame_reset(&frame[copy]);
-        frame[copy].start_bits_break = copy;
-        while (frame_count[copy] > 0 && frame_cycles[copy][frame_count[copy] - 1] >= c) {
-          frame_count[copy]--;
-        }
-        while (event_count[copy] > 0 && event_cycles[copy][event_count[copy] - 1] >= c) {
-          event_count[copy]--;
-        }
+      front_frame_reset(&frame);
+      while (frame_count > 0 && frame_cycles[frame_count - 1] >= c) {
+        frame_count--;
+      }
+      while (event_count > 0 && event_cycles[event_count - 1] >= c) {
+        event_count--;
       }
       continue;
     }
     if (cycles[c].row_valid) {
       front_eq_row(&eq, cycles[c].row_index, &cycles[c].row);
-      for (int copy = 0; copy < 2; copy++) {
-        front_frame_row(&frame[copy], cycles[c].row_index, &cycles[c].row);
-      }
+      front_frame_row(&frame, cycles[c].row_index, &cycles[c].row);
     }
     while (next < eq_count && eq_cycles[next] == c) {
-      for (int copy = 0; copy < 2; copy++) {
-        front_event_t events[2];
-        int emitted;
-        int count;
+      front_event_t events[2];
+      int emitted;
+      int count;
 
-        if (frame_count[copy] + 2 > CYCLES_MAX / 2) {
-          fail("too many codeword beats");
-        }
-        count = front_frame_beat(&frame[copy], &eq_beats[next], cycles[c].mb,
-                                 &frame_beats[copy][frame_count[copy]], &emitted, events);
-
-        for (int b = 0; b < emitted; b++) {
-          frame_cycles[copy][frame_count[copy]] =
-              c + FRONT_FRAME_LATENCY + frame_beats[copy][frame_count[copy]].delay;
-          frame_count[copy]++;
-        }
-        for (int e = 0; e < count; e++) {
-          event_list[copy][event_count[copy]] = events[e];
-          event_cycles[copy][event_count[copy]++] = c + FRONT_FRAME_LATENCY;
-        }
-        if (copy == 0 && eq_beats[next].mark.stop) {
-          for (int g = 0; g < gate_count; g++) {
-            if (gates[g].tag == eq_beats[next].mark.tag) {
-              info[g] = frame[0].info;
-            }
+      if (frame_count + 2 > CYCLES_MAX / 2) {
+        fail("too many codeword beats");
+      }
+      count = front_frame_beat(&frame, &eq_beats[next], cycles[c].mb, &frame_beats[frame_count],
+                               &emitted, events);
+      for (int b = 0; b < emitted; b++) {
+        frame_cycles[frame_count] = c + FRONT_FRAME_LATENCY + frame_beats[frame_count].delay;
+        frame_count++;
+      }
+      for (int e = 0; e < count; e++) {
+        event_list[event_count] = events[e];
+        event_cycles[event_count++] = c + FRONT_FRAME_LATENCY;
+      }
+      if (eq_beats[next].mark.stop) {
+        for (int g = 0; g < gate_count; g++) {
+          if (gates[g].tag == eq_beats[next].mark.tag) {
+            info[g] = frame.info;
           }
         }
       }
@@ -572,22 +595,15 @@ static int chain(const char *dir, const char *codes) {
     }
   }
 
-  // Check that both readings agree, so the test does not depend on the open question
-  if (frame_count[0] != frame_count[1] || event_count[0] != event_count[1] ||
-      memcmp(frame_beats[0], frame_beats[1], sizeof(front_cw_beat_t) * (size_t)frame_count[0]) ||
-      memcmp(event_list[0], event_list[1], sizeof(front_event_t) * (size_t)event_count[0])) {
-    fail("framing result depends on the reading of a gate's first two bits");
-  }
-
   // Check that every gate shows the case it was built for
   for (int g = 0; g < gate_count; g++) {
     const gate_t *gate = &gates[g];
     const front_sync_info_t *result = &info[g];
     int kinds[4], kind_count = 0, ok;
 
-    for (int e = 0; e < event_count[0]; e++) {
-      if (event_list[0][e].tag == gate->tag && kind_count < 4) {
-        kinds[kind_count++] = event_list[0][e].kind;
+    for (int e = 0; e < event_count; e++) {
+      if (event_list[e].tag == gate->tag && kind_count < 4) {
+        kinds[kind_count++] = event_list[e].kind;
       }
     }
     if (gate->expect == EXPECT_DONE) {
@@ -683,10 +699,10 @@ static int chain(const char *dir, const char *codes) {
   frame_file = open_file(dir, "chain_frame.txt");
   fprintf(frame_file, "// Generated by front_vectors: expected codeword beats, lanes compared "
                       "where the fourth column is 1\n");
-  for (int b = 0; b < frame_count[0]; b++) {
-    const front_cw_beat_t *beat = &frame_beats[0][b];
+  for (int b = 0; b < frame_count; b++) {
+    const front_cw_beat_t *beat = &frame_beats[b];
 
-    fprintf(frame_file, "%d %d %d %d %016llx %02x %016llx%016llx\n", frame_cycles[0][b],
+    fprintf(frame_file, "%d %d %d %d %016llx %02x %016llx%016llx\n", frame_cycles[b],
             beat->first, beat->last, !beat->closing, (unsigned long long)pack_lanes(beat->y),
             beat->erase, (unsigned long long)pack_lanes(beat->x[1]),
             (unsigned long long)pack_lanes(beat->x[0]));
@@ -694,15 +710,15 @@ static int chain(const char *dir, const char *codes) {
   fclose(frame_file);
   event_file = open_file(dir, "chain_events.txt");
   fprintf(event_file, "// Generated by front_vectors: expected events\n");
-  for (int e = 0; e < event_count[0]; e++) {
-    fprintf(event_file, "%d %d %04x %d\n", event_cycles[0][e], event_list[0][e].kind,
-            event_list[0][e].tag, event_list[0][e].record);
+  for (int e = 0; e < event_count; e++) {
+    fprintf(event_file, "%d %d %04x %d\n", event_cycles[e], event_list[e].kind,
+            event_list[e].tag, event_list[e].record);
   }
   fclose(event_file);
 
   printf("front_vectors: %d cycles, %d equalizer beats, %d codeword beats, %d events, %d energy "
          "reports\n",
-         cycle, eq_count, frame_count[0], event_count[0], energy_count);
+         cycle, eq_count, frame_count, event_count, energy_count);
   return mismatch ? 1 : 0;
 }
 
