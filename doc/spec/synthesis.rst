@@ -292,12 +292,12 @@ includes the macros.
      - 837.3
      - NCO phase register around its own loop
    * - ``make synth-frame``
-     - 13,323
-     - 1,948
+     - 14,952
+     - 2,173
      - 0
-     - 1,179.3
-     - 1,179.3
-     - Second sync-mark position
+     - 1,165.6
+     - 1,165.6
+     - Sync-mark position to the candidate's distance
    * - ``make synth-eq``
      - 97,305
      - 12,455
