@@ -132,3 +132,30 @@ event, leaves five cycles after the input beat that completes it is
 presented. The windows have passed with the first beat whose lane 0 lies
 beyond both of them, so a no-sync event for closed windows leaves five
 cycles after that beat.
+
+Verification
+------------
+
+``make test-frame_qual`` drives ``mk_frame`` alone. Each gate's tentative
+bits are built from a list of break positions, and the 4-bit SM1 (1, 1, 0, 0)
+is searched from position 0, so the first match falls in the first qualified
+beat and its event cycle and codeword alignment show that beat. The testbench
+computes the expected qualified beat from the rule above and checks that the
+zero fields give the same beat as a run of 32 bits. The 15 directed gates
+cover the first gate after reset, breaks below, at and above the tolerance,
+breaks on both edges of a window, breaks leaving the window, the recommended
+48-bit window, the widest window, valid gaps, a preamble that never
+qualifies, and two back-to-back gates that differ only in their tolerance.
+Each directed gate that qualifies also has a match in the beat before its
+qualified beat, so a qualification one beat early or late is seen. 60 more
+gates draw the fields, the break density and the gaps from a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-frame_qual``
+     - Pass, 75 gates, every event cycle and first codeword beat as expected
+   * - ``make test-front_chain``, ``make test-front_chain_tdmr``
+     - Pass against the C model, including its four qualification gates
