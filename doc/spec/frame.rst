@@ -19,12 +19,29 @@ in mind. Positions saturate at 65,535.
 Preamble qualification
 ----------------------
 
-A bit belongs to the 2T preamble when it differs from the bit two positions
-before it. The run of such bits is counted from the gate's first beat and
-restarts at every bit that breaks it. The preamble is qualified from the beat
-after the one in which the run first reaches 32 bits, and stays qualified for
-the rest of the gate. Framing accepts no match before the preamble is
-qualified.
+Framing searches for a sync mark only once the gate's tentative bits look
+like the 2T preamble. A bit at position *p* breaks the preamble when it equals
+the bit at *p* − 2. For positions 0 and 1 that bit is one of the last two bits
+of the input beat before the gate's start beat, whichever gate it belonged to.
+Before the first input beat after reset these two bits read as 0.
+
+Qualification looks at windows of *W* = 32 + ``QUAL_EXT`` consecutive bits
+that lie wholly inside the gate. The window that ends at position *p* exists
+for *p* ≥ *W* − 1, holds positions *p* − *W* + 1 to *p*, and passes when it
+contains at most ``QUAL_BREAKS`` breaks. The preamble is qualified from the
+input beat after the first beat that holds the last position of a passing
+window, and it stays qualified for the rest of the gate. No match is accepted
+in a beat before the preamble is qualified.
+
+With ``QUAL_BREAKS`` and ``QUAL_EXT`` both 0 a passing window is a run of 32
+bits with no break, so the preamble is qualified from the beat after the one
+in which such a run first ends.
+
+The fields are taken with the rest of rows 2 and 3 at the gate's start beat,
+so back-to-back gates each use the tolerance of their own zone set. A gate
+start clears the qualification, and no break or window of an earlier gate
+counts in the new one. Only the two bits compared at positions 0 and 1 come
+from before the gate.
 
 Sync mark search
 ----------------
@@ -115,3 +132,30 @@ event, leaves five cycles after the input beat that completes it is
 presented. The windows have passed with the first beat whose lane 0 lies
 beyond both of them, so a no-sync event for closed windows leaves five
 cycles after that beat.
+
+Verification
+------------
+
+``make test-frame_qual`` drives ``mk_frame`` alone. Each gate's tentative
+bits are built from a list of break positions, and the 4-bit SM1 (1, 1, 0, 0)
+is searched from position 0, so the first match falls in the first qualified
+beat and its event cycle and codeword alignment show that beat. The testbench
+computes the expected qualified beat from the rule above and checks that the
+zero fields give the same beat as a run of 32 bits. The 15 directed gates
+cover the first gate after reset, breaks below, at and above the tolerance,
+breaks on both edges of a window, breaks leaving the window, the recommended
+48-bit window, the widest window, valid gaps, a preamble that never
+qualifies, and two back-to-back gates that differ only in their tolerance.
+Each directed gate that qualifies also has a match in the beat before its
+qualified beat, so a qualification one beat early or late is seen. 60 more
+gates draw the fields, the break density and the gaps from a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-frame_qual``
+     - Pass, 75 gates, every event cycle and first codeword beat as expected
+   * - ``make test-front_chain``, ``make test-front_chain_tdmr``
+     - Pass against the C model, including its four qualification gates
