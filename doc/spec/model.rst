@@ -422,8 +422,10 @@ recovery sits between the two and is not modelled.
        middle of a codeword followed by a clean sector, a preamble with one
        bit flipped in every 16 on a set with no qualification tolerance (no
        sync) and on sets whose 48-bit window accepts 6 breaks (sync found) and
-       5 breaks (no sync), a set with the widest window and tolerance, and
-       overdriven samples that saturate the equalizer output and the energy
+       5 breaks (no sync), a set with the widest window and tolerance, three
+       sets with 48, 49 and 50-bit windows whose 4-bit SM1 repeats in the
+       preamble, so the mark is found in the beat in which the preamble
+       qualifies, and overdriven samples that saturate the equalizer output and the energy
        report
    * - ``make test-front_chain_tdmr``
      - The same gates with two readers, each with its own noise and taps
@@ -436,6 +438,10 @@ recovery sits between the two and is not modelled.
        the asymmetry sum saturated in each direction, the baseline clamped with
        the gain held, the gain clamped high with the baseline held, and a reset
        in the middle of a gate followed by a tracking gate
+
+With the window made one bit longer or shorter in a copy of the model, the
+mark of one of the last three sets moves by a beat and both chain tests fail
+against the RTL.
 
 No gate of ``make test-front_chain`` ends between a match and the first
 codeword beat, so the start beat that leads a closing stop beat is not

@@ -56,6 +56,7 @@ typedef struct {
   int expect_rival;
   int expect_shift;
   int expect_tie;
+  int expect_at_qualification;
   int reset;
   int after_reset;
   int start_beat;
@@ -231,7 +232,7 @@ static int write_sector(const zone_t *zone, gate_t *gate, const mkw_code_t *code
 
 static int chain(const char *dir, const char *codes) {
   static mkw_code_t code17, code23;
-  static zone_t zones[9];
+  static zone_t zones[12];
   static gate_t gates[GATES_MAX];
   static front_eq_t eq;
   static front_frame_t frame;
@@ -329,6 +330,25 @@ static int chain(const char *dir, const char *codes) {
                      &zones[z].rows[FRONT_ROW_MARKS]);
   }
 
+  // Zones J, K and L hold a 4-bit SM1 that the 2T preamble repeats, searched from position 0
+  // with no tolerance, so the sync mark lands in the beat in which the preamble qualifies. Their
+  // windows of 48, 49 and 50 bits put the first passing window's end in different lanes.
+  for (int z = 9; z < 12; z++) {
+    static const int sets[3] = {6, 8, 10};
+
+    zones[z].set = sets[z - 9];
+    zones[z].lead = 4;
+    zones[z].amplitude = 16;
+    zones[z].sigma = 1.2;
+    make_zone(&zones[z], delta, delta_second, 38, 10, 4, 0, 0, 8, 200, 48, 0, 400, 0, 0);
+    set_field(&zones[z].rows[FRONT_ROW_FRAME], 32, 32, 0x3);
+    set_field(&zones[z].rows[FRONT_ROW_MARKS], 64, 16, 0);
+    set_field(&zones[z].rows[FRONT_ROW_MARKS], 112, 4, 4);
+    set_field(&zones[z].rows[FRONT_ROW_MARKS], 120, 5, (uint32_t)(16 + z - 9));
+    front_frame_zone(&zones[z].frame, &zones[z].rows[FRONT_ROW_FRAME],
+                     &zones[z].rows[FRONT_ROW_MARKS]);
+  }
+
   // Gates in order of the run
   {
     const gate_t list[] = {
@@ -383,6 +403,15 @@ static int chain(const char *dir, const char *codes) {
          .beats = 400},
         {.name = "switch to the widest window and tolerance", .zone = 8, .tag = 0x7f7f, .mb = 23,
          .pre_flip_every = 20, .gap_after = 30, .expect = EXPECT_DONE, .expect_mark = 1},
+        {.name = "sync mark in the qualifying beat, 48-bit window", .zone = 9, .tag = 0x8f8f,
+         .mb = 17, .pre_flip_every = 24, .gap_after = 30, .expect = EXPECT_DONE,
+         .expect_mark = 1, .expect_tie = 1, .expect_at_qualification = 1},
+        {.name = "sync mark in the qualifying beat, 49-bit window", .zone = 10, .tag = 0x9f9f,
+         .mb = 17, .pre_flip_every = 24, .gaps = 2, .gap_after = 30, .expect = EXPECT_DONE,
+         .expect_mark = 1, .expect_tie = 1, .expect_at_qualification = 1},
+        {.name = "sync mark in the qualifying beat, 50-bit window", .zone = 11, .tag = 0xafaf,
+         .mb = 17, .pre_flip_every = 24, .gap_after = 30, .expect = EXPECT_DONE,
+         .expect_mark = 1, .expect_tie = 1, .expect_at_qualification = 1},
         {.name = "overdriven samples saturate the energy", .zone = 0, .tag = 0xa00a, .mb = 17,
          .no_marks = 1, .overdrive = 8, .beats = 4000, .gap_after = 30,
          .expect = EXPECT_NOSYNC},
@@ -606,7 +635,11 @@ static int chain(const char *dir, const char *codes) {
         kinds[kind_count++] = event_list[e].kind;
       }
     }
-    if (gate->expect == EXPECT_DONE) {
+    if (gate->expect == EXPECT_DONE && gate->expect_at_qualification) {
+      ok = kind_count == 2 && kinds[0] == FRONT_EVENT_SYNC && kinds[1] == FRONT_EVENT_DONE &&
+           result->mark == 1 && result->qualified_beat >= 0 &&
+           result->position / FRONT_LANES == result->qualified_beat;
+    } else if (gate->expect == EXPECT_DONE) {
       ok = kind_count == 2 && kinds[0] == FRONT_EVENT_SYNC && kinds[1] == FRONT_EVENT_DONE &&
            result->mark == gate->expect_mark && result->replaced == gate->expect_replaced &&
            result->position ==
