@@ -1499,6 +1499,50 @@ are also counted when the chain never qualified the preamble. A point with fewer
 sectors than ``ACC_SECTORS`` fails the target. The points and the rule were
 fixed before the target was first run.
 
+With the six-window estimator every failure at these points is a slip, apart
+from one decoder failure of the double-precision chain, and no sync mark is
+missed. ``make accuracy-kinds`` was run twice with the same sectors, first
+with a qualification window of 32 bits and no break, then with ``QUAL_BREAKS``
+4 and ``QUAL_EXT`` 16. Every one of the 8,000 sectors had the same outcome in
+both chains in both runs, and the wider window only qualified the preamble
+about one beat later on average (beat 13.2 against 12.3).
+
+.. list-table:: Failures by kind, six-window estimator, 2,000 sectors per point
+   :header-rows: 1
+
+   * - Code and chain
+     - SNR (dB)
+     - Failed
+     - Slip
+     - Missed sync
+     - Other
+   * - 23 x 152 bit-exact
+     - 21.0, 21.5
+     - 34, 18
+     - 34, 18
+     - 0, 0
+     - 0, 0
+   * - 23 x 152 double
+     - 21.0, 21.5
+     - 24, 12
+     - 23, 12
+     - 0, 0
+     - 1 (decoder), 0
+   * - 17 x 152 bit-exact
+     - 20.5, 21.0
+     - 32, 14
+     - 32, 14
+     - 0, 0
+     - 0, 0
+   * - 17 x 152 double
+     - 20.5, 21.0
+     - 23, 10
+     - 23, 10
+     - 0, 0
+     - 0, 0
+
+Each run took about 16 minutes as two processes on a shared machine.
+
 The double-precision loop switches to the six-window estimator when the
 model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
 took both chains over all eleven points (the first seven in 40 minutes and
