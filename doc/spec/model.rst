@@ -1541,7 +1541,7 @@ about one beat later on average (beat 13.2 against 12.3).
      - 0, 0
      - 0, 0
 
-Each run took about 16 minutes as two processes on a shared machine.
+The runs took 22 and 40 minutes as two processes on a shared machine.
 
 The double-precision loop switches to the six-window estimator when the
 model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
