@@ -1543,6 +1543,13 @@ about one beat later on average (beat 13.2 against 12.3).
 
 The runs took 22 and 40 minutes as two processes on a shared machine.
 
+The tolerance does act where the preamble is hard to qualify. In a probe of
+the first 400 sectors of the 23 x 152 code at 18 dB, outside the target, the
+bit-exact chain missed 3 sync marks with a window of 32 bits and no break,
+all three with the preamble never qualified, and 1 with ``QUAL_BREAKS`` 4 and
+``QUAL_EXT`` 16. The two sectors that it then synced still failed in the
+decoder, and the double-precision chain missed no sync mark in either run.
+
 The double-precision loop switches to the six-window estimator when the
 model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
 took both chains over all eleven points (the first seven in 40 minutes and
