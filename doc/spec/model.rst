@@ -2229,6 +2229,22 @@ model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
 4502 fail with offsets of ±0.15 pitch and no side reading, so the losses come
 from the channel and not from adaptation.
 
+The losses at 30 dB come from timing recovery, which runs on reader 0 alone.
+With offsets of +0.15 and −0.15 pitch and a side reading of 0.05, reader 0
+reads track +1 at 0.20 against 0.85 of its own track. The model was run on
+the test's six sectors, rebuilt from the write path model and the channel
+generator with the test's settings, from the fitted rows with adaptation off.
+Sectors 3 and 4 then fail and sector 5 finds no sync mark, so adaptation does
+not cause the losses. With no side reading, or with both readers on the track
+centre, every sector decodes with at most one corrected bit. With the side
+reading moved onto reader 1 alone (offsets 0 and −0.15) every sector decodes,
+and adaptation from the test's mistuned taps decodes every sector from the
+second on. With it on reader 0 alone (offsets +0.15 and 0) sectors 3 and 4
+fail although the equalizer has a clean reader 1. The failed sectors show
+about 700 corrected bits and energies of 570 to 640 against about 20 and 460
+for the decoded ones. Gate 0 is read with the mistuned taps before adaptation
+is enabled, so it fails in every one of these runs.
+
 Servo model
 -----------
 
