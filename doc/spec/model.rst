@@ -2240,9 +2240,10 @@ centre, every sector decodes with at most one corrected bit. With the side
 reading moved onto reader 1 alone (offsets 0 and −0.15) every sector decodes,
 and adaptation from the test's mistuned taps decodes every sector from the
 second on. With it on reader 0 alone (offsets +0.15 and 0) sectors 3 and 4
-fail although the equalizer has a clean reader 1. The failed sectors show
-about 700 corrected bits and energies of 570 to 640 against about 20 and 460
-for the decoded ones. Gate 0 is read with the mistuned taps before adaptation
+fail although the equalizer has a clean reader 1. On the test's channel with
+the fitted rows, the two failed sectors end with 710 and 801 corrected bits
+and energies of 568 and 636, against 14 to 22 bits and about 460 for the
+decoded ones. Gate 0 is read with the mistuned taps before adaptation
 is enabled, so it fails in every one of these runs.
 
 Servo model
