@@ -2229,7 +2229,8 @@ model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
 4502 fail with offsets of ±0.15 pitch and no side reading, so the losses come
 from the channel and not from adaptation.
 
-The losses at 30 dB come from timing recovery, which runs on reader 0 alone.
+The losses at 30 dB point to timing recovery, which runs on reader 0 alone,
+although no slip was observed directly because the model gives no phase trace.
 With offsets of +0.15 and −0.15 pitch and a side reading of 0.05, reader 0
 reads track +1 at 0.20 against 0.85 of its own track. The model was run on
 the test's six sectors, rebuilt from the write path model and the channel
