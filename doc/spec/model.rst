@@ -422,8 +422,10 @@ recovery sits between the two and is not modelled.
        middle of a codeword followed by a clean sector, a preamble with one
        bit flipped in every 16 on a set with no qualification tolerance (no
        sync) and on sets whose 48-bit window accepts 6 breaks (sync found) and
-       5 breaks (no sync), a set with the widest window and tolerance, and
-       overdriven samples that saturate the equalizer output and the energy
+       5 breaks (no sync), a set with the widest window and tolerance, three
+       sets with 48, 49 and 50-bit windows whose 4-bit SM1 repeats in the
+       preamble, so the mark is found in the beat in which the preamble
+       qualifies, and overdriven samples that saturate the equalizer output and the energy
        report
    * - ``make test-front_chain_tdmr``
      - The same gates with two readers, each with its own noise and taps
@@ -436,6 +438,10 @@ recovery sits between the two and is not modelled.
        the asymmetry sum saturated in each direction, the baseline clamped with
        the gain held, the gain clamped high with the baseline held, and a reset
        in the middle of a gate followed by a tracking gate
+
+With the window made one bit longer or shorter in a copy of the model, the
+mark of one of the last three sets moves by a beat and both chain tests fail
+against the RTL.
 
 No gate of ``make test-front_chain`` ends between a match and the first
 codeword beat, so the start beat that leads a closing stop beat is not
@@ -1493,6 +1499,57 @@ are also counted when the chain never qualified the preamble. A point with fewer
 sectors than ``ACC_SECTORS`` fails the target. The points and the rule were
 fixed before the target was first run.
 
+With the six-window estimator every failure at these points is a slip, apart
+from one decoder failure of the double-precision chain, and no sync mark is
+missed. ``make accuracy-kinds`` was run twice with the same sectors, first
+with a qualification window of 32 bits and no break, then with ``QUAL_BREAKS``
+4 and ``QUAL_EXT`` 16. Every one of the 8,000 sectors had the same outcome in
+both chains in both runs, and the wider window only qualified the preamble
+about one beat later on average (beat 13.2 against 12.3).
+
+.. list-table:: Failures by kind, six-window estimator, 2,000 sectors per point
+   :header-rows: 1
+
+   * - Code and chain
+     - SNR (dB)
+     - Failed
+     - Slip
+     - Missed sync
+     - Other
+   * - 23 x 152 bit-exact
+     - 21.0, 21.5
+     - 34, 18
+     - 34, 18
+     - 0, 0
+     - 0, 0
+   * - 23 x 152 double
+     - 21.0, 21.5
+     - 24, 12
+     - 23, 12
+     - 0, 0
+     - 1 (decoder), 0
+   * - 17 x 152 bit-exact
+     - 20.5, 21.0
+     - 32, 14
+     - 32, 14
+     - 0, 0
+     - 0, 0
+   * - 17 x 152 double
+     - 20.5, 21.0
+     - 23, 10
+     - 23, 10
+     - 0, 0
+     - 0, 0
+
+The runs took 22 and 40 minutes as two processes on a shared machine.
+
+The tolerance does act where the preamble is hard to qualify. In a probe of
+the first 400 sectors of the 23 x 152 code at 18 dB, outside the target, the
+bit-exact chain missed 3 sync marks with a window of 32 bits and no break,
+all three with the preamble never qualified, and 1 with ``QUAL_BREAKS`` 4 and
+``QUAL_EXT`` 16. The two sectors that it then synced still failed in the
+decoder, and the double-precision chain missed no sync mark in either run.
+
 The double-precision loop switches to the six-window estimator when the
 model header defines ``ITRX_WINDOWS``, as it does now. The six-window runs
 took both chains over all eleven points (the first seven in 40 minutes and
@@ -2171,6 +2228,24 @@ model probe of the second sector at 22 dB, channel seeds 4500, 4502, 4503 and
 4504 all decode with both readers on the track centre, while seeds 4500 and
 4502 fail with offsets of ±0.15 pitch and no side reading, so the losses come
 from the channel and not from adaptation.
+
+The losses at 30 dB point to timing recovery, which runs on reader 0 alone,
+although no slip was observed directly because the model gives no phase trace.
+With offsets of +0.15 and −0.15 pitch and a side reading of 0.05, reader 0
+reads track +1 at 0.20 against 0.85 of its own track. The model was run on
+the test's six sectors, rebuilt from the write path model and the channel
+generator with the test's settings, from the fitted rows with adaptation off.
+Sectors 3 and 4 then fail and sector 5 finds no sync mark, so adaptation does
+not cause the losses. With no side reading, or with both readers on the track
+centre, every sector decodes with at most one corrected bit. With the side
+reading moved onto reader 1 alone (offsets 0 and −0.15) every sector decodes,
+and adaptation from the test's mistuned taps decodes every sector from the
+second on. With it on reader 0 alone (offsets +0.15 and 0) sectors 3 and 4
+fail although the equalizer has a clean reader 1. On the test's channel with
+the fitted rows, the two failed sectors end with 710 and 801 corrected bits
+and energies of 568 and 636, against 14 to 22 bits and about 460 for the
+decoded ones. Gate 0 is read with the mistuned taps before adaptation
+is enabled, so it fails in every one of these runs.
 
 Servo model
 -----------
