@@ -285,12 +285,13 @@ includes the macros.
      - 1,164.7
      - AGC output sample to the AGC gain update
    * - ``make synth-itr``
-     - 93,070
-     - 11,697
+     - 107,804
+     - 13,548
      - 4
-     - 837.3
-     - 837.3
-     - NCO phase register around its own loop
+     - 214.8
+     - 214.8
+     - Slicer threshold through the Mueller-Muller sum and the phase gain to
+       the phase correction
    * - ``make synth-frame``
      - 13,323
      - 1,948
@@ -339,12 +340,21 @@ includes the macros.
    * - Scheduler, every path including the two pickers over 16 records
      - ``make synth-sched``
      - 957.0
-   * - Timing loop, NCO phase register around its loop
+   * - Timing loop, NCO phase register around its loop (worst path from
+       the gate restart flag)
      - ``make synth-itr``
-     - 837.3
-   * - Timing loop, loop filter to the frequency word
+     - 438.9
+   * - Timing loop, error register through the frequency gain to the
+       frequency word
      - ``make synth-itr``
-     - 876.8
+     - 396.6
+   * - Timing loop, short equalizer output through the detector and the
+       phase gain to the phase correction
+     - ``make synth-itr``
+     - 214.8
+   * - Timing loop, phase correction into the interpolator's position stage
+     - ``make synth-itr``
+     - 528.6
    * - Slot store, owner map to the drop flag
      - ``make synth-slot``
      - 1,153.7
@@ -451,7 +461,9 @@ the smallest margins are these.
      - Target tap g2 to the error energy sum
    * - ``u_read.u_line.u_itr``
      - 542.6
-     - Interpolator window to the NCO's fractional interval
+     - Interpolator window to the NCO's fractional interval (timing loop
+       before its phase correction moved onto the laid positions, see
+       ``make synth-itr`` for the present unit)
    * - ``u_read.u_line.u_frame``
      - 550.6
      - Second sync-mark position
