@@ -38,6 +38,9 @@ def parse():
     p.add_argument("--weight-adapt", type=int, metavar="MU_WEIGHT",
                    help="row 23, adapt the detector weights and offsets with this step")
     p.add_argument("--reader-delay", type=float, default=0.0, help="row 0, reader 1 lag in samples")
+    p.add_argument("--timing-gains", type=int, nargs=4, metavar=("KP", "KP_FRAC", "KI", "KI_FRAC"),
+                   help="row 0 loop gains instead of the round-trip defaults")
+    p.add_argument("--both-readers", action="store_true", help="row 0, timing recovery on both readers")
     p.add_argument("--out", required=True)
     return p.parse_args()
 
@@ -71,14 +74,18 @@ def main():
     args = parse()
     rows = {}
 
-    # Timing recovery with the recommended gains
+    # Timing recovery with the round-trip gains, or the given ones
     kp = 12 if args.ratio < 1.35 else 11 if args.ratio < 2.0 else 10
     ki = 20 if args.ratio < 1.35 else 18
+    kp_frac = ki_frac = 0
+    if args.timing_gains:
+        kp, kp_frac, ki, ki_frac = args.timing_gains
     ratio_q = int(math.floor(args.ratio * 4194304.0 + 0.5))
     freq_q = int(math.floor(16777216.0 / (4.0 * args.ratio) + 0.5))
     rows[0] = (field(ratio_q, 0, 24) | field(freq_q, 24, 24) | field(kp, 48, 5) | field(ki, 53, 5)
                | field(48, 58, 7) | field(-25, 65, 8) | field(18, 73, 8)
-               | field(int(math.floor(args.reader_delay * 32 + 0.5)), 81, 8))
+               | field(int(math.floor(args.reader_delay * 32 + 0.5)), 81, 8)
+               | field(kp_frac, 89, 2) | field(ki_frac, 91, 2) | field(int(args.both_readers), 93, 1))
     rows[1] = field(ASYM, 8, 8) | field(AGC_GAIN0, 16, 8)
     rows[2] = (field(PRE_LEN, 0, 12) | field(SM1_LEN, 16, 6) | field(SM1_PATTERN, 32, 32)
                | field(PAD_LEN, 64, 8) | field(PAD_PATTERN, 80, 16))

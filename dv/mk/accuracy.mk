@@ -7,6 +7,9 @@ ACC_CODES := dv/tests/cases/codes
 # Named seed: sector i uses ACC_SEED + i at every point and in both paths
 ACC_SEED := 1000
 
+# Timing loop gains of the zone description at ratio 1.02 (KP, KP_FRAC, KI, KI_FRAC)
+ACC_TIMING_GAINS := 12 3 20 3
+
 # Size, grid and parallel processes
 ACC_SECTORS ?= 2000
 ACC_CHUNK ?= 500
@@ -36,6 +39,7 @@ $(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py
 	@mkdir -p $(ACC_DIR)
 	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(1) --out $(ACC_DIR)/eq_$(1).txt
 	$(PYTHON) dv/gen/rt_rows.py --set 0 --ratio 1.02 --seed 0x1D2C --iter-limit 4 --global-limit 1 \
+	  --timing-gains $(ACC_TIMING_GAINS) \
 	  --eq $(ACC_DIR)/eq_$(1).txt --out $$@
 endef
 $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17) $(ACC_KIND_SNR_23) $(ACC_KIND_SNR_17) 30.0),$(eval $(call acc_rows,$(snr))))

@@ -30,7 +30,9 @@ void cond_double_word(cond_double_t *cond, const front_cond_zone_t *start_zone, 
 typedef struct {
   double ratio;
   int kp;
+  int kp_frac;
   int ki;
+  int ki_frac;
   int handover;
   int tap;
   int threshold;

@@ -54,6 +54,9 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
   int count = LANES * words;
   double *phase_add = calloc((size_t)words + 64, sizeof(double));
   double *freq_add = calloc((size_t)words + 64, sizeof(double));
+  double *position_add = calloc((size_t)words + 64, sizeof(double));
+  double kp_gain = ldexp((4.0 + cfg->kp_frac) / 4.0, -cfg->kp);
+  double ki_gain = ldexp((4.0 + cfg->ki_frac) / 4.0, -cfg->ki);
   double mu = 0.0;
   double freq = 0.0;
   double step_samples = 0.0;
@@ -116,7 +119,7 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
     while (n < LANES && p[n] < LANES) n++;
 
     for (int k = 0; k < n; k++) {
-      double y = interpolate(samples, count, LANES * c + p[k]);
+      double y = interpolate(samples, count, LANES * c + p[k] + position_add[c]);
       int index = instants + k;
       baud[index] = y;
 
@@ -137,10 +140,13 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
     }
     instants += n;
 
-    // Feed the loop after its latency
+    // Offset the two windows already laid, then take the phase into mu and the frequency a cycle later
     if (tracking) {
-      phase_add[c + 7] += ldexp(error_sum, -cfg->kp);
-      freq_add[c + 7] += ldexp(error_sum, -cfg->ki);
+      double phase = error_sum * kp_gain;
+      position_add[c + 5] += phase;
+      position_add[c + 6] += phase;
+      phase_add[c + 6] += phase;
+      freq_add[c + 7] += error_sum * ki_gain;
     }
 
     // Load the frequency so that it first shapes window issue + 2, as the bit-exact loop does,
@@ -160,6 +166,7 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
   }
   free(phase_add);
   free(freq_add);
+  free(position_add);
   return instants;
 }
 

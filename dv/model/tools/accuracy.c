@@ -180,6 +180,10 @@ static int render(const written_t *written, double snr, uint64_t seed, uint64_t 
   int samples = 8 * cycles;
   if (cycles > WORDS_MAX) fail("sector does not fit");
   chan_rng_seed(&rng, seed * 0x9E3779B97F4A7C15ull + 0x5EC7);
+  // Start each sector at its own point of the generator, because consecutive seeds of the
+  // splitmix sequence otherwise draw the same noise shifted by one draw
+  chan_rng_seed(&rng, chan_rng_next(&rng));
+
   memset(wave, 0, sizeof(double) * (size_t)samples);
 
   // Sum jittered Lorentzian transitions
@@ -486,6 +490,8 @@ static void double_chain(const uint64_t *words, int word_count, long first, long
   itr.ratio = front_row_field(&rows[0], 0, 24) / 4194304.0;
   itr.kp = (int)front_row_field(&rows[0], 48, 5);
   itr.ki = (int)front_row_field(&rows[0], 53, 5);
+  itr.kp_frac = (int)front_row_field(&rows[0], 89, 2);
+  itr.ki_frac = (int)front_row_field(&rows[0], 91, 2);
   itr.handover = (int)front_row_field(&rows[0], 58, 7);
   itr.tap = front_row_signed(&rows[0], 65, 8);
   itr.threshold = (int)front_row_field(&rows[0], 73, 8);

@@ -298,6 +298,8 @@ int main(int argc, char **argv) {
   cfg.ratio = front_row_field(&rows[0], 0, 24) / 4194304.0;
   cfg.kp = (int)front_row_field(&rows[0], 48, 5);
   cfg.ki = (int)front_row_field(&rows[0], 53, 5);
+  cfg.kp_frac = (int)front_row_field(&rows[0], 89, 2);
+  cfg.ki_frac = (int)front_row_field(&rows[0], 91, 2);
   cfg.handover = (int)front_row_field(&rows[0], 58, 7);
   cfg.tap = front_row_signed(&rows[0], 65, 8);
   cfg.threshold = (int)front_row_field(&rows[0], 73, 8);
