@@ -23,9 +23,10 @@ TDMR_SEED_rt_tdmr_combine ?= 2
 TDMR_RATIO_rt_tdmr_combine ?= 1.02
 
 # Adaptation run: six sectors at 1.02 from reader 0's taps scaled by 0.7 and a moved target, with
-# the step sizes of the one-reader adaptation runs, at the default SNR and channel
+# the step sizes of the one-reader adaptation runs, at the default SNR and channel, and timing
+# recovery on both readers with the zone description's gains one step higher
 TDMR_ADAPT_ROWS := --set 0 --ratio 1.02 --seed 0x1D2C --lms 9 9 127 127 --det-adapt 10 10 \
-	--tap-scale 0.7 --target-offset -16 16
+	--tap-scale 0.7 --target-offset -16 16 --timing-gains 13 3 21 3 --both-readers
 
 tdmr_snr = $(or $(TDMR_SNR_$(1)),$(TDMR_SNR))
 tdmr_channel = $(or $(TDMR_CHANNEL_$(1)),$(TDMR_CHANNEL))

@@ -91,6 +91,16 @@ module rt_tdmr_adapt_tb;
              model.writebacks.size(),
              reader1_rows
              ));
+    // Require every adapted gate to decode; the first runs before ADAPT_CTRL is set
+    for (int i = 1; i < model.sectors.size(); i++) begin
+      if (model.sectors[i].status != model.STATUS_OK)
+        h.fail($sformatf(
+               "rt_tdmr_adapt: the model leaves adapted gate %0d with status %0d",
+               i,
+               model.sectors[i].status
+               ));
+    end
+
     h.note($sformatf(
            "rt_tdmr_adapt: model energy %0d to %0d, %0d rows written back",
            first_energy,
