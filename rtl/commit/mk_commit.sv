@@ -270,8 +270,11 @@ module mk_commit
 
   assign o_rs_tvalid = out_valid;
   assign o_rs_tdata = out_q[DATA_W-1:0];
-  assign o_rs_tuser = out_q[DATA_W];
-  assign o_rs_tlast = out_q[DATA_W+1];
+
+  // Hold the sideband low between beats, because the queue's storage is not
+  // reset and would otherwise leave it unknown out of reset
+  assign o_rs_tuser = out_valid && out_q[DATA_W];
+  assign o_rs_tlast = out_valid && out_q[DATA_W+1];
 
   // Report the outcome with the status beat
   assign o_done = state_r == ST_STATUS && out_ready;
