@@ -146,7 +146,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units
+.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units pnr
 
 all: ci
 
@@ -266,7 +266,7 @@ FLOW_HOME ?= /opt/orfs/flow
 OPENROAD ?= openroad
 NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
-SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs
+SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs servo
 
 # Synthesize the largest units on their own, then the rest of the channel around them. The
 # channel takes the engine as one cell of the boundary model that the engine's run writes,
@@ -304,6 +304,23 @@ synth-%:
 	  WRITE_MODEL="$(SYN_WRITE_MODEL_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
+
+# ASAP7 layout outside CI: the units in order (pnr) or one unit (pnr UNIT=<unit>)
+PNR_UNITS := sched commit servo wpath ldpc_small
+PNR_CORES ?= 4
+PNR_RUN := $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
+
+pnr:
+	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+
+pnr-%:
+	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr: flow $* on $(PNR_CORES) cores"
+	@MK_LAYOUT=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$* WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* \
+	  NUM_CORES=$(PNR_CORES) > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	  || { echo "pnr: FAIL $*"; tail -20 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/pnr_report.py $(BUILD)/pnr/$*
 
 clean:
 	rm -rf $(BUILD)

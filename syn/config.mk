@@ -35,6 +35,16 @@ TOP_wpath := mk_wpath
 FILES_wpath := rtl/wpath/mk_wpath.f
 TOP_regs := mk_regs
 FILES_regs := rtl/regs/mk_regs.f
+TOP_servo := mk_servo
+FILES_servo := rtl/servo/mk_servo.f
+
+# Servo demodulator at the parameters of its unit testbench, for the
+# gate-level check
+TOP_servo_tb := mk_servo
+FILES_servo_tb := rtl/servo/mk_servo.f
+ifeq ($(UNIT),servo_tb)
+export VERILOG_TOP_PARAMS = GATE_LAG 0 STAMP_LAG 0 FRAMES 2
+endif
 
 export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)

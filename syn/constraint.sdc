@@ -12,6 +12,8 @@ set_input_delay -clock clk -min 0 $inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
-# Time no path from the reset pin before placement, because the reset net is
-# not buffered until then
-set_false_path -from [get_ports i_rst_n]
+# Time no path from the reset pin in synthesis, because the reset net is not
+# buffered until placement. Layout runs set MK_LAYOUT and time it in full.
+if {![info exists ::env(MK_LAYOUT)]} {
+  set_false_path -from [get_ports i_rst_n]
+}
