@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize one synthesis run: cells, area, macros and the worst paths per unit."""
+"""Summarize one synthesis run: cells, area, macros, and cells, area and worst path per unit."""
 import re
 import sys
 from pathlib import Path
@@ -33,14 +33,113 @@ def read_stat(run):
     return int(cells.group(1)), float(area.group(1)), macros
 
 
+OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
+GENERATED = re.compile(r"^_\d+_$")
+
+
+def top_module(run):
+    """Name of the module a run synthesized."""
+    netlist = next(run.glob("results/asap7/*/base/1_2_yosys.v"), None)
+    if netlist is None:
+        sys.exit(f"summary: no netlist under {run}")
+    with netlist.open() as handle:
+        for line in handle:
+            found = re.match(r"^module\s+(\S+?)\s*\(", line)
+            if found:
+                return netlist, found.group(1)
+    sys.exit(f"summary: no module in {netlist}")
+
+
+def cell_areas(run):
+    """Area of one cell of each type from the run's statistics."""
+    stat = next(run.glob("reports/asap7/*/base/synth_stat.txt"))
+    areas = {}
+    for m in re.finditer(r"^\s*(\d+)\s+(\d[\d.E+-]*)\s+(\w+)\s*$", stat.read_text(), re.M):
+        areas[m.group(3)] = float(m.group(2)) / int(m.group(1))
+    return areas
+
+
+def unit_cells(run, parts):
+    """Cells and area per unit instance. A gate that synthesis left unnamed is counted in the
+    unit of the nearest named cell that it feeds, and a unit taken from its own run counts
+    that run's cells."""
+    netlist, _top = top_module(run)
+    areas = cell_areas(run)
+    cells = {}
+    inputs = {}
+    driver = {}
+    name = None
+    for line in netlist.read_text().splitlines():
+        head = re.match(r"^\s+([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s+\($", line)
+        if head and head.group(1) not in ("input", "output", "wire", "module"):
+            name = head.group(2).lstrip("\\")
+            cells[name] = head.group(1)
+            inputs[name] = []
+            continue
+        pin = re.match(r"^\s+\.(\w+)\((.*)\),?$", line)
+        if pin and name is not None:
+            net = pin.group(2).strip()
+            if pin.group(1) in OUTPUT_PINS and cells[name] in areas:
+                driver[net] = name
+            else:
+                inputs[name].append(net)
+        elif line.strip() == ");":
+            name = None
+    if not cells:
+        sys.exit(f"summary: no cells read from {netlist}")
+
+    # Walk back from the named cells, one level at a time
+    unit = {}
+    frontier = []
+    for cell in cells:
+        if not GENERATED.match(cell):
+            unit[cell] = unit_of(cell + "/pin")
+            frontier.append(cell)
+    while frontier:
+        following = []
+        for cell in frontier:
+            for net in inputs[cell]:
+                source = driver.get(net)
+                if source is not None and source not in unit:
+                    unit[source] = unit[cell]
+                    following.append(source)
+        frontier = following
+
+    totals = {}
+    for cell, kind in cells.items():
+        owner = unit.get(cell, "(top)")
+        count, area = totals.get(owner, (0, 0.0))
+        if kind in parts:
+            count, area = count + parts[kind][0], area + parts[kind][1]
+        elif kind in areas:
+            count, area = count + 1, area + areas[kind]
+        else:
+            sys.exit(f"summary: no area for cell {kind} in {netlist}")
+        totals[owner] = (count, area)
+    return totals
+
+
+def part_total(run):
+    """Cells and area of a run with its own parts, from its summary."""
+    summary = run / "summary.txt"
+    if not summary.exists():
+        sys.exit(f"summary: no summary.txt in {run}")
+    fields = dict(line.split()[:2] for line in summary.read_text().splitlines() if line.strip())
+    if "cells" not in fields or "area_um2" not in fields:
+        sys.exit(f"summary: no cells or area in {summary}")
+    return int(fields["cells"]), float(fields["area_um2"])
+
+
 def main():
     run = Path(sys.argv[1])
     cells, area, macros = read_stat(run)
 
     # Add the netlists linked in, each as often as it is instantiated
+    parts = {}
     for part in sys.argv[2:]:
         name, copies = part.split(":")
         part_cells, part_area, part_macros = read_stat(run.parent / name)
+        parts[top_module(run.parent / name)[1]] = part_total(run.parent / name)
         cells += int(copies) * part_cells
         area += int(copies) * part_area
         for macro, count in part_macros.items():
@@ -76,9 +175,15 @@ def main():
              f"endpoints {count}", f"period_ps {PERIOD_PS}",
              f"raw_wns {raw_fields['raw_wns']} raw_tns {raw_fields['raw_tns']}",
              f"wns {min(w[0] for w in worst.values()):.1f} failing {sum(failing.values())}"]
-    for unit in sorted(worst, key=lambda u: worst[u][0]):
-        slack, start, end = worst[unit]
-        lines.append(f"unit {unit} wns {slack:.1f} failing {failing.get(unit, 0)} from {start} to {end}")
+    totals = unit_cells(run, parts)
+    for unit in sorted(set(worst) | set(totals), key=lambda u: worst.get(u, (PERIOD_PS,))[0]):
+        count, unit_area = totals.get(unit, (0, 0.0))
+        if unit in worst:
+            slack, start, end = worst[unit]
+            timing = f"wns {slack:.1f} failing {failing.get(unit, 0)} from {start} to {end}"
+        else:
+            timing = "wns none, no endpoint"
+        lines.append(f"unit {unit} cells {count} area_um2 {unit_area:.0f} {timing}")
     (run / "summary.txt").write_text("\n".join(lines) + "\n")
     for line in lines[:25]:
         print(f"synth: {line}")
