@@ -19,6 +19,7 @@ GATE_CHECK_servo_tb := GATE_LAG != 0 || STAMP_LAG != 0 || FRAMES != 2
 GATE_PARAMS_wpath := parameter int Z = 256
 GATE_CHECK_wpath := Z != 256
 GATE_TOP_servo_tb := mk_servo
+GATE_TOP_servo := mk_servo
 GATE_TOP_wpath := mk_wpath
 GATE_TOP_commit := mk_commit
 
@@ -37,11 +38,13 @@ $(BUILD)/gate/$(1)/netlist.v: $(call gate_netlist,$(1))
 endef
 $(foreach u,servo_tb wpath commit,$(eval $(call gate_generic,$(u))))
 
-# Servo unit tests on the netlist at the testbench's parameters
-GATE_SERVO_TESTS := $(SERVO_TESTS)
+# Servo unit tests on the netlist at the testbench's parameters (this file is read
+# before servo.mk, so the list is repeated here)
+GATE_SERVO_TESTS := servo_tracks servo_offsets servo_viterbi servo_missed servo_full servo_drift \
+	servo_reset servo_reset_edge servo_mark
 GATE_VFLAGS := $(filter-out --assert,$(VTB_FLAGS)) -Wno-PINMISSING -Wno-IMPLICIT
 
-$(BUILD)/gate/servo_sim/sim: $(BUILD)/gate/servo_tb/netlist.v $(SERVO_TB_F) dv/tb/servo/mk_servo_tb.sv
+$(BUILD)/gate/servo_sim/sim: $(BUILD)/gate/servo_tb/netlist.v dv/tb/servo/mk_servo_tb.sv
 	@mkdir -p $(dir $@)
 	@echo "gate: build the servo testbench on the netlist"
 	@$(VERILATOR) $(GATE_VFLAGS) -j $(VJOBS) --top-module mk_servo_tb \
@@ -55,7 +58,7 @@ gate-$(1): $(BUILD)/gate/servo_sim/sim $(BUILD)/$(1)/wedge.samples
 	@mkdir -p $(BUILD)/gate/$(1)
 	@cp $(BUILD)/$(1)/wedge.* $(BUILD)/gate/$(1)/
 	cd $(BUILD)/gate/$(1) && $(abspath $(BUILD))/gate/servo_sim/sim +verilator+rand+reset+2 \
-	  +verilator+seed+$(SEED) +case=wedge $(SERVO_RUN_$(1))
+	  +verilator+seed+$(SEED) +case=wedge $$(SERVO_RUN_$(1))
 endef
 $(foreach t,$(GATE_SERVO_TESTS),$(eval $(call gate_servo_case,$(t))))
 
@@ -90,7 +93,7 @@ endef
 $(foreach t,$(GATE_TOP_TESTS),$(eval $(call gate_top_case,$(t))))
 
 # Netlists in Icarus on the cell models, from unknown state through reset
-GATE_X_UNITS := servo_tb wpath commit
+GATE_X_UNITS := servo wpath commit
 
 define gate_x_case
 .PHONY: gate-x-$(1)
@@ -113,6 +116,7 @@ gate-x: $(addprefix gate-x-,$(GATE_X_UNITS))
 
 # Synthesize the netlists, then run every check and stop on the first failure
 gate:
+	@$(MAKE) --no-print-directory synth-servo
 	@$(MAKE) --no-print-directory synth-servo_tb
 	@$(MAKE) --no-print-directory synth-wpath
 	@$(MAKE) --no-print-directory synth-commit
