@@ -46,6 +46,14 @@ ifeq ($(UNIT),servo_tb)
 export VERILOG_TOP_PARAMS = GATE_LAG 0 STAMP_LAG 0 FRAMES 2
 endif
 
+# LDPC decoder at the sizes of its small unit test, for layout, because the
+# full decoder is ten times what routes on these machines in one run
+TOP_ldpc_small := mk_ldpc
+FILES_ldpc_small := rtl/ldpc/mk_ldpc.f
+ifeq ($(UNIT),ldpc_small)
+export VERILOG_TOP_PARAMS = Z 16 NB_MAX 32 MB_MAX 8 NNZ_MAX 128 DEG_MAX 16
+endif
+
 export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 

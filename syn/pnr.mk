@@ -2,14 +2,6 @@
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
-# LDPC decoder at the reduced size of its small unit test (Z = 16), because
-# the full Z = 256 decoder is ten times what routes on these machines in one run
-TOP_ldpc_small := mk_ldpc
-FILES_ldpc_small := rtl/ldpc/mk_ldpc.f
-ifeq ($(UNIT),ldpc_small)
-export VERILOG_TOP_PARAMS = Z 16 NB_MAX 32 MB_MAX 8 NNZ_MAX 128 DEG_MAX 16
-endif
-
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

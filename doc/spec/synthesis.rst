@@ -25,14 +25,21 @@ Running
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
-       ``regs``
+       ``regs``, ``servo``, and ``servo_tb`` (the servo demodulator at the
+       parameters of its unit testbench, for the gate-level check)
    * - ``make synth-units``
      - Every unit, two at a time
 
 Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
 count, the area, the macros, the worst slack before and after fanout repair,
-and the worst path of each instance group, ``paths.txt`` gives the 20 worst
-paths in full and ``endpoints.txt`` the slack of every endpoint. You can set
+and the cells, area and worst path of each instance group, ``paths.txt``
+gives the 20 worst paths in full and ``endpoints.txt`` the slack of every
+endpoint. An instance group holds the first two levels of ``u_`` and ``g_``
+instances (``u_read.u_back`` in the channel, ``u_pes`` in the servo
+demodulator). The netlist is flat, and synthesis names only the flops and the
+cells it keeps, so a gate that it left unnamed is counted in the group of the
+nearest named cell that it feeds. A unit taken whole from its own run counts
+that run's cells and area, with its own parts, in the group of its instance. You can set
 ``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` and ``SYN_MEMORY``, the
 address-space limit of one Yosys run (12 GB).
 
@@ -61,8 +68,8 @@ Constraints
    * - Inputs and outputs
      - 556 ps (20% of the period) maximum and 0 ps minimum delay
    * - Reset
-     - No path is timed from ``i_rst_n``, because the reset net is not
-       buffered before placement
+     - No path is timed from ``i_rst_n`` in synthesis, because the reset net
+       is not buffered before placement. Layout times it as any other input
    * - Cells
      - RVT, slow corner (SS NLDM, 0.63 V, 100 C)
    * - Macros
@@ -319,6 +326,13 @@ includes the macros.
      - 1,257.6
      - 1,257.6
      - APB address to the code loader's column counts
+   * - ``make synth-servo``
+     - 30,578
+     - 3,984
+     - 0
+     - 1,104.7
+     - 1,104.7
+     - Position error step to the burst sample register
 
 .. list-table:: Paths that were expected to be long
    :header-rows: 1

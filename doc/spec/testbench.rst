@@ -789,3 +789,60 @@ set or all clear.
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
      - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates
+
+Gate-level checks
+-----------------
+
+The synthesized netlists of the servo demodulator, the write path and the
+commit unit are run in simulation on the ASAP7 cell functions, outside
+``make ci``. ``make gate`` synthesizes them and runs every check below in
+turn, and each check also has a target of its own. The netlists are those of
+``make synth-<unit>`` in ``build/syn``, so you rerun the synthesis after an
+RTL change.
+
+Icarus reads the netlists with the platform's cell models (the RVT files and
+``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``), whose flops
+start unknown. Verilator cannot read the models' primitives, so for the
+Verilator runs Yosys first rewrites each netlist in generic gates from the
+cells' Liberty functions (``build/gate/<unit>/netlist.v``). The macros stay
+as instances of the models in ``dv/macros``. Assertions inside the units are
+not in a netlist, so the unit tests check only what their testbenches
+compare.
+
+The reset check (``dv/tb/gate/<module>_x_tb.v``) holds ``i_rst_n`` low for
+16 cycles from an unknown state with every other input idle, releases it,
+and then checks for 64 cycles that every control output is known and idle.
+Data outputs are printed and not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Control outputs checked
+   * - ``make gate-x-servo``
+     - ``mk_servo`` of ``make synth-servo``
+     - ``o_ss_tvalid``, ``o_ss_tlast``, the drop, miss and truncation
+       counters
+   * - ``make gate-x-wpath``
+     - ``mk_wpath`` of ``make synth-wpath``
+     - ``o_ws_tready``, ``o_wr_enable``, ``o_wr_count``,
+       ``o_status_valid``, ``o_busy``, ``o_dropped``
+   * - ``make gate-x-commit``
+     - ``mk_commit`` of ``make synth-commit``
+     - ``o_job_ready``, ``o_rd_valid``, ``o_done``, ``o_stat_valid``,
+       ``o_rs_tvalid``, ``o_rs_tuser``, ``o_rs_tlast``
+
+The servo unit tests (``make gate-servo``, or ``make gate-servo_tracks`` and
+so on) run ``mk_servo_tb`` on a netlist synthesized at the testbench's
+parameters (``make synth-servo_tb``, with ``GATE_LAG`` and ``STAMP_LAG`` 0),
+with the same wedges and plusargs as the RTL runs. The rewritten netlist
+declares the parameters it was synthesized with and stops the simulation
+when an instance asks for others.
+
+The SR round trips ``rt_write_model`` and ``rt_write_read``
+(``make gate-top``, or ``make gate-rt_write_model``) run on one top-level
+build in which ``mk_wpath`` and ``mk_commit`` are their rewritten netlists
+and the rest of the channel is RTL. The build (``build/gate/top_sr``) costs
+as much as a top-level configuration, so you run no other top-level build
+beside it.
