@@ -526,3 +526,123 @@ enables) has 1,838.4 ps. The SR build then counts 7,094,517 cells,
 figures come from ``make synth-channel``'s steps run one at a time on the
 engine, detector, branch metric lane and slot store netlists of the same RTL
 (the engine's run was repeated to write its model).
+
+Layout
+------
+
+Units are taken from Verilog to routed layout with the stock OpenROAD flow
+on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
+units in the order of the table below and stops at the first that fails, and
+``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its unit from
+the RTL and writes to ``build/pnr/<unit>`` (the flow's log in ``flow.log``,
+the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
+``FLOW_HOME``.
+
+A unit passes when every net is routed, the detailed router leaves no DRC
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner. The run then fails when the summary says ``FAIL``.
+Antenna violations that the router's repair leaves are reported and do not
+fail the run.
+
+Config
+~~~~~~
+
+``syn/pnr.mk`` includes the synthesis config (``syn/config.mk``), so a unit
+is synthesized for layout exactly as by ``make synth-<unit>``, with the same
+RAM macros, the corners WC and BC with the macros' views, and a 2 um halo
+around each macro. The SDC is ``syn/constraint.sdc``. A layout run sets
+``MK_LAYOUT`` in the environment, and the SDC then times ``i_rst_n`` like any
+other input, because the flow buffers the reset net at placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40%
+     - Room for the hold buffers that the 0 ps minimum port delays need
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's default
+   * - ``TNS_END_PERCENT``
+     - 100
+     - Every violating endpoint is repaired, not only the worst
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - Hold is repaired with a margin for the clock skew after routing
+   * - ``SETUP_SLACK_MARGIN``
+     - 0 ps
+     - Setup is repaired to zero slack
+   * - ``NUM_CORES``
+     - 4 (``PNR_CORES``)
+     - Half the machine
+
+``syn/pnr_report.py`` writes the summary. It reads the router's log
+(``5_2_route.log``, the last violation count and the antenna check), the
+final metrics (``6_report.json``, utilization) and the final report's
+presence, and it queries the final database in the flow's own open step
+(``open_6_final.odb`` with the extracted parasitics) for the worst and total
+negative setup and hold slack of each corner, the power of each corner, the
+cell count and the nets without a wire. A report that is missing or a line
+that it cannot parse fails the script. The cell count leaves out taps and
+fillers and includes the buffers that the flow inserted.
+
+Units
+~~~~~
+
+No module holds exactly the scheduler and the commit unit. ``mk_read_back``
+connects them through its own commit arbitration between records and
+recovery results, so a layout top of the two alone would have to copy that
+logic. They are therefore laid out as two runs (``sched`` and ``commit``).
+
+.. list-table:: Layout results
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Utilization
+     - Setup WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS / TNS, WC (ps)
+     - Hold WNS / TNS, BC (ps)
+     - DRC / antenna
+     - Power WC / BC (mW)
+     - Result
+   * - ``make pnr UNIT=sched``
+     - Not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - The run was still in detailed routing when this table was written
+
+Not laid out
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - Commit unit (``commit``)
+     - Next in the order, not started. The scheduler's run took the time
+   * - Servo demodulator (``servo``)
+     - Not started. 30,578 cells (``make synth-servo``), about an hour of
+       layout on an idle machine
+   * - Write path (``wpath``)
+     - Not started. 49,207 cells (``make synth-wpath``), more than one run
+       can route in the time that was left
+   * - LDPC decoder (``ldpc_small``)
+     - Not started. At the sizes of its small unit test (Z = 16, 32 columns,
+       8 layers) it still has 81,439 cells (``make synth-ldpc_small``),
+       because its arrays fall under the macro threshold and stay in flops
+   * - Timing recovery
+     - Waits for its redesign
+   * - Every other unit and the channel
+     - Not planned. The engine, the detector, the slot store and the channel
+       are far past what one run routes on these machines

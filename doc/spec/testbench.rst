@@ -846,3 +846,19 @@ build in which ``mk_wpath`` and ``mk_commit`` are their rewritten netlists
 and the rest of the channel is RTL. The build (``build/gate/top_sr``) costs
 as much as a top-level configuration, so you run no other top-level build
 beside it.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make gate-x-servo``, ``make gate-x-wpath``, ``make gate-x-commit``
+     - Pass, every control output known and idle for 64 cycles after reset.
+       The commit netlist failed before its stream sideband was held low
+       between beats (``o_rs_tuser`` and ``o_rs_tlast`` came from the
+       output queue's storage, which is not reset)
+   * - ``make gate-servo`` (all nine servo tests)
+     - Pass, with the same wedges and seeds as the RTL runs
+   * - ``make gate-top``
+     - Not run to completion. The build of the top level around the two
+       netlists was stopped unfinished, while the machine was shared
