@@ -42,7 +42,7 @@ $(foreach u,servo_tb wpath commit,$(eval $(call gate_generic,$(u))))
 # before servo.mk, so the list is repeated here)
 GATE_SERVO_TESTS := servo_tracks servo_offsets servo_viterbi servo_missed servo_full servo_drift \
 	servo_reset servo_reset_edge servo_mark
-GATE_VFLAGS := $(filter-out --assert,$(VTB_FLAGS)) -Wno-PINMISSING -Wno-IMPLICIT
+GATE_VFLAGS := $(VTB_FLAGS) -Wno-PINMISSING -Wno-IMPLICIT
 
 $(BUILD)/gate/servo_sim/sim: $(BUILD)/gate/servo_tb/netlist.v dv/tb/servo/mk_servo_tb.sv
 	@mkdir -p $(dir $@)
