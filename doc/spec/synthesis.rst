@@ -619,7 +619,9 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      -
      -
      -
-     - The run was still in detailed routing when this table was written
+     - Stopped unfinished in detailed routing, in the router's second
+       iteration, after about two hours on a machine shared with other
+       builds. No figure is given for it
 
 Not laid out
 ~~~~~~~~~~~~
@@ -630,7 +632,8 @@ Not laid out
    * - Unit
      - Reason
    * - Commit unit (``commit``)
-     - Next in the order, not started. The scheduler's run took the time
+     - Next in the order, not started, because the scheduler's run did not
+       finish. 14,970 cells (``make synth-commit``)
    * - Servo demodulator (``servo``)
      - Not started. 30,578 cells (``make synth-servo``), about an hour of
        layout on an idle machine
