@@ -638,7 +638,7 @@ Not laid out
      - Not started. 30,578 cells (``make synth-servo``), about an hour of
        layout on an idle machine
    * - Write path (``wpath``)
-     - Not started. 49,207 cells (``make synth-wpath``), more than one run
+     - Not started. 49,084 cells (``make synth-wpath``), more than one run
        can route in the time that was left
    * - LDPC decoder (``ldpc_small``)
      - Not started. At the sizes of its small unit test (Z = 16, 32 columns,
