@@ -35,6 +35,24 @@ TOP_wpath := mk_wpath
 FILES_wpath := rtl/wpath/mk_wpath.f
 TOP_regs := mk_regs
 FILES_regs := rtl/regs/mk_regs.f
+TOP_servo := mk_servo
+FILES_servo := rtl/servo/mk_servo.f
+
+# Servo demodulator at the parameters of its unit testbench, for the
+# gate-level check
+TOP_servo_tb := mk_servo
+FILES_servo_tb := rtl/servo/mk_servo.f
+ifeq ($(UNIT),servo_tb)
+export VERILOG_TOP_PARAMS = GATE_LAG 0 STAMP_LAG 0 FRAMES 2
+endif
+
+# LDPC decoder at the sizes of its small unit test, for layout, because the
+# full decoder is ten times what routes on these machines in one run
+TOP_ldpc_small := mk_ldpc
+FILES_ldpc_small := rtl/ldpc/mk_ldpc.f
+ifeq ($(UNIT),ldpc_small)
+export VERILOG_TOP_PARAMS = Z 16 NB_MAX 32 MB_MAX 8 NNZ_MAX 128 DEG_MAX 16
+endif
 
 export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)

@@ -25,14 +25,21 @@ Running
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
-       ``regs``
+       ``regs``, ``servo``, and ``servo_tb`` (the servo demodulator at the
+       parameters of its unit testbench, for the gate-level check)
    * - ``make synth-units``
      - Every unit, two at a time
 
 Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
 count, the area, the macros, the worst slack before and after fanout repair,
-and the worst path of each instance group, ``paths.txt`` gives the 20 worst
-paths in full and ``endpoints.txt`` the slack of every endpoint. You can set
+and the cells, area and worst path of each instance group, ``paths.txt``
+gives the 20 worst paths in full and ``endpoints.txt`` the slack of every
+endpoint. An instance group holds the first two levels of ``u_`` and ``g_``
+instances (``u_read.u_back`` in the channel, ``u_pes`` in the servo
+demodulator). The netlist is flat, and synthesis names only the flops and the
+cells it keeps, so a gate that it left unnamed is counted in the group of the
+nearest named cell that it feeds. A unit taken whole from its own run counts
+that run's cells and area, with its own parts, in the group of its instance. You can set
 ``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` and ``SYN_MEMORY``, the
 address-space limit of one Yosys run (12 GB).
 
@@ -61,8 +68,8 @@ Constraints
    * - Inputs and outputs
      - 556 ps (20% of the period) maximum and 0 ps minimum delay
    * - Reset
-     - No path is timed from ``i_rst_n``, because the reset net is not
-       buffered before placement
+     - No path is timed from ``i_rst_n`` in synthesis, because the reset net
+       is not buffered before placement. Layout times it as any other input
    * - Cells
      - RVT, slow corner (SS NLDM, 0.63 V, 100 C)
    * - Macros
@@ -320,6 +327,13 @@ includes the macros.
      - 1,257.6
      - 1,257.6
      - APB address to the code loader's column counts
+   * - ``make synth-servo``
+     - 30,578
+     - 3,984
+     - 0
+     - 1,104.7
+     - 1,104.7
+     - Position error step to the burst sample register
 
 .. list-table:: Paths that were expected to be long
    :header-rows: 1
@@ -524,3 +538,126 @@ enables) has 1,838.4 ps. The SR build then counts 7,094,517 cells,
 figures come from ``make synth-channel``'s steps run one at a time on the
 engine, detector, branch metric lane and slot store netlists of the same RTL
 (the engine's run was repeated to write its model).
+
+Layout
+------
+
+Units are taken from Verilog to routed layout with the stock OpenROAD flow
+on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
+units in the order of the table below and stops at the first that fails, and
+``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its unit from
+the RTL and writes to ``build/pnr/<unit>`` (the flow's log in ``flow.log``,
+the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
+``FLOW_HOME``.
+
+A unit passes when every net is routed, the detailed router leaves no DRC
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner. The run then fails when the summary says ``FAIL``.
+Antenna violations that the router's repair leaves are reported and do not
+fail the run.
+
+Config
+~~~~~~
+
+``syn/pnr.mk`` includes the synthesis config (``syn/config.mk``), so a unit
+is synthesized for layout exactly as by ``make synth-<unit>``, with the same
+RAM macros, the corners WC and BC with the macros' views, and a 2 um halo
+around each macro. The SDC is ``syn/constraint.sdc``. A layout run sets
+``MK_LAYOUT`` in the environment, and the SDC then times ``i_rst_n`` like any
+other input, because the flow buffers the reset net at placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40%
+     - Room for the hold buffers that the 0 ps minimum port delays need
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's default
+   * - ``TNS_END_PERCENT``
+     - 100
+     - Every violating endpoint is repaired, not only the worst
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - Hold is repaired with a margin for the clock skew after routing
+   * - ``SETUP_SLACK_MARGIN``
+     - 0 ps
+     - Setup is repaired to zero slack
+   * - ``NUM_CORES``
+     - 4 (``PNR_CORES``)
+     - Half the machine
+
+``syn/pnr_report.py`` writes the summary. It reads the router's log
+(``5_2_route.log``, the last violation count and the antenna check), the
+final metrics (``6_report.json``, utilization) and the final report's
+presence, and it queries the final database in the flow's own open step
+(``open_6_final.odb`` with the extracted parasitics) for the worst and total
+negative setup and hold slack of each corner, the power of each corner, the
+cell count and the nets without a wire. A report that is missing or a line
+that it cannot parse fails the script. The cell count leaves out taps and
+fillers and includes the buffers that the flow inserted.
+
+Units
+~~~~~
+
+No module holds exactly the scheduler and the commit unit. ``mk_read_back``
+connects them through its own commit arbitration between records and
+recovery results, so a layout top of the two alone would have to copy that
+logic. They are therefore laid out as two runs (``sched`` and ``commit``).
+
+.. list-table:: Layout results
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Utilization
+     - Setup WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS / TNS, WC (ps)
+     - Hold WNS / TNS, BC (ps)
+     - DRC / antenna
+     - Power WC / BC (mW)
+     - Result
+   * - ``make pnr UNIT=sched``
+     - Not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - Stopped unfinished in detailed routing, in the router's second
+       iteration, after about two hours on a machine shared with other
+       builds. No figure is given for it
+
+Not laid out
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - Commit unit (``commit``)
+     - Next in the order, not started, because the scheduler's run did not
+       finish. 14,970 cells (``make synth-commit``)
+   * - Servo demodulator (``servo``)
+     - Not started. 30,578 cells (``make synth-servo``), about an hour of
+       layout on an idle machine
+   * - Write path (``wpath``)
+     - Not started. 49,084 cells (``make synth-wpath``), more than one run
+       can route in the time that was left
+   * - LDPC decoder (``ldpc_small``)
+     - Not started. At the sizes of its small unit test (Z = 16, 32 columns,
+       8 layers) it still has 81,439 cells (``make synth-ldpc_small``),
+       because its arrays fall under the macro threshold and stay in flops
+   * - Timing recovery
+     - Waits for its redesign
+   * - Every other unit and the channel
+     - Not planned. The engine, the detector, the slot store and the channel
+       are far past what one run routes on these machines

@@ -1,0 +1,13 @@
+# ASAP7 layout of one unit
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Repair every violating endpoint, and fix hold with 20 ps to spare at the
+# fast corner, which the clock tree's own skew eats into after routing
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
