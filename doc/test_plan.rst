@@ -99,6 +99,21 @@ is written with the unit.
        pool values, force-ends and commit order of two model runs
      - ``test-sched_replay``, ``test-sched_replay_held``
      - R1, R7
+   * - Scheduler against the C back-end model: deadline aborts in the load,
+       LDPC, detector and write-back phases, each abort's cycle and its
+       abort-done
+     - ``test-sched_replay_abort``
+     - R7
+   * - Scheduler against the C back-end model: the grant at every global
+       iteration decision, grants and refusals by the pool, the deadline and
+       the limit alone
+     - ``test-sched_replay_global``
+     - R7
+   * - Scheduler against the C back-end model: recovery jobs dispatched when
+       no normal sector waits, aborted and dispatched again when one is ready
+       and no engine is free, granted global iterations, results and releases
+     - ``test-sched_replay_rjob``
+     - R11
    * - Completion and force-end in one cycle, deadline expiry, ring full
      - ``test-sched_directed``
      - R2, R7

@@ -1506,7 +1506,8 @@ specifications and shares no code with the RTL. You build it with
        engines of ``eng_run`` and a commit unit, giving each sector's status,
        counts, dispatch, completion, deadline and commit cycles
    * - ``backend_run``
-     - ``be_run`` on a run file of sectors with AWGN or stored LLRs
+     - ``be_run`` on a run file of sectors with AWGN or stored LLRs, and
+       optionally kept samples, with an event trace
    * - ``read_chain``
      - ADC words through conditioning, timing recovery, equalizer, framing,
        line detector, slot store, engines and commit, with or without the
@@ -1557,6 +1558,55 @@ reading.
    * - Recovery
      - Slots, commands and jobs as in "Recovery model" below. Without
        commands a buffer passed to recovery is released after a fixed hold
+
+A ``backend_run`` file can give its sectors kept samples, so that the engines
+of the run make global iterations. A ``samples SNR SEED`` line switches them
+on for the sectors that follow (0 switches them off). Each sector's codeword
+then also passes through the partial-response channel of ``chan_pr_run``
+(target 1, 38/64, 12/64, colouring 0.5, transition noise equal to the white
+noise) at SNR dB, one 8-lane word per transmitted beat. The area holds an
+identity equalizer (tap 8 of reader 0 at 256) and a detector that
+``det_fixed_fit`` fits on 100,000 training bits of the same channel. The
+first decode still takes the sector's AWGN LLRs of the same codeword. An
+``area GLOBAL_LIMIT`` line gives the area a global limit apart from the zone
+field that the scheduler latches, and −1 makes it follow the zone again.
+
+With ``--trace`` the tool prints, before its sector table, one ``be: sector``
+line per sector with the line end and the zone fields, and during the run one
+line per event, each with the cycle *t* of the decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Event
+   * - ``be: cycle t pool P``
+     - Pool after a cycle with a commit start or a force-end
+   * - ``be: cycle t abort E KIND PHASE pass G offset A done T``
+     - Engine *E* aborted (``o_abort`` in *t* + 1) for a ``deadline``, a
+       ``force``-end or a ``job`` abort, in the phase ``load``, ``ldpc``,
+       ``detector`` or ``writeback`` of run *G*, at offset *A* from its
+       dispatch, with ``o_abort_done`` in *T*
+   * - ``be: cycle t abort_done E``
+     - Engine *E* is idle from *t* + 1
+   * - ``be: cycle t global E [job] grant|refuse [pool] [deadline] [limit]``
+     - Engine *E* decides on a global iteration, with the grant it reads and
+       every condition that holds the grant back
+   * - ``be: cycle t global_start E``
+     - Engine *E* starts a global iteration (``i_global_start`` in *t* + 1)
+   * - ``be: cycle t job dispatch|abort|done E buffer B``
+     - A recovery job on engine *E*
+   * - ``be: cycle t request B``, ``be: cycle t release B [ignored]``
+     - Job request and release pulses of recovery, and whether the
+       scheduler ignores the release
+   * - ``be: cycle t command slot K op O code C``
+     - A recovery command and its outcome
+
+An abort meets the ``load`` phase before the first decoder start (the
+detector pass of a dispatch from samples included), the ``detector`` phase
+between a global iteration's decision and its decoder start, the ``ldpc``
+phase from a decoder start up to its ``o_done``, and the ``writeback`` phase
+after the last ``o_done``.
 
 ``read_chain`` follows the read path timing of the slot store specification.
 Each step of the tool takes one ADC word, which is at the pins in cycle *p*.
@@ -2270,8 +2320,7 @@ reading.
      - Its first beat waits until the result's status beat is queued
    * - Settings written while a slot is in ``SETUP``
      - Not modelled. The area takes the settings of the command's cycle
-   * - A job on a sector of a ``backend_run`` file, which has stored LLRs
-       and no kept samples
+   * - A job on a sector of a ``backend_run`` file that has no kept samples
      - The engine decodes the slot LLRs without global iterations in place
        of a dispatch from samples
    * - A force-end in the cycle of a job abort

@@ -714,18 +714,40 @@ fields carry random values.
        40-sector run of the C back-end model (``dv/tests/cases/sched``,
        two engines, gates 1,500 cycles apart) and checks every dispatch
        cycle and engine, every deadline, the pool at every commit start,
-       and the commit order and status against the model
+       the owner after every release, and the commit order and status
+       against the model
    * - ``make test-sched_replay_held``
      - defaults
      - The same replay of the model's 48-sector run with the read stream
        held off for nine sector times (``dv/tests/cases/backend``), which
        also checks which sectors are force-ended and the pool at each
        force-end
+   * - ``make test-sched_replay_abort``
+     - defaults
+     - Four sectors with kept samples whose deadlines abort the engine in
+       its load, LDPC, detector (of a granted global iteration) and
+       write-back phases, with ``i_abort_done`` in the model's cycle
+   * - ``make test-sched_replay_global``
+     - defaults
+     - Global iterations granted, and refused by the pool, by the deadline
+       and by the limit, each alone, with ``i_global_start`` one cycle after
+       each granted decision
+   * - ``make test-sched_replay_rjob``
+     - defaults
+     - Two recovery jobs from kept samples during back-to-back reads:
+       requested, dispatched on idle engines, aborted for ready sectors
+       and dispatched again, granted global iterations, finished with
+       ``o_rjob_done`` and released
 
-The replays cannot follow a run in which an engine is aborted, because
-the model's table does not give the abort-done cycles, nor one with global
-iterations, whose start cycles it does not give either. A replay fails on
-any abort.
+Every replay takes the zone fields, line ends, completions, abort-done
+cycles, global starts, job requests and releases from the model's trace
+(see the model's specification, "Engine and back-end model"). It fails on any
+``o_abort``, dispatch, job result or grant at a decision that differs from
+the model, and at the end unless it saw every abort, decision, job dispatch
+and job result of the trace. Each case also names the kinds of event that it
+is meant to show (``+need``, for example ``refuse_pool`` or
+``abort_deadline_detector``), and fails when one of them never occurs. The
+grant is compared only in the cycles in which the model's engine decides.
 
 In the random runs recovery asks for a re-decode of four in ten of the
 buffers it receives and releases every buffer later, the engines decide on

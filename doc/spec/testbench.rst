@@ -733,7 +733,7 @@ six-window acquisition and no longer does, as a comparison with the model.
 Model comparison benches
 ------------------------
 
-Three unit testbenches compare an RTL unit with the reference model, value
+Four unit testbenches compare an RTL unit with the reference model, value
 for value. Each reads a stimulus and an expected file written by a model
 tool (see the reference model description) and fails on the first line it
 cannot parse.
@@ -760,6 +760,13 @@ cannot parse.
        row. The detector output beats are driven 129 cycles after their
        input beats, with decisions from the vector tool rather than from a
        detector
+   * - ``dv/tb/sched/mk_sched_replay_tb.sv``
+     - ``mk_sched``
+     - Every dispatch (cycle, engine, record or job buffer), every
+       ``o_abort``, the grant at every engine decision, every job result, the
+       deadline of every sync mark, the pool at every commit start and
+       force-end, the owner after every release, and the commit order, tags
+       and status. ``backend_run --trace`` gives the events that it drives
 
 The conditioning bench ``mk_front_cond_tb`` (see the reference model
 description) works the same way. With ``+erase_model``, as in
@@ -789,3 +796,15 @@ set or all clear.
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
      - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates
+   * - ``make test-sched_replay``, ``make test-sched_replay_held``
+     - Pass, 40 and 48 sectors (2 force-ends), 18 and 15 releases
+   * - ``make test-sched_replay_abort``
+     - Pass, 4 sectors, one deadline abort in each of the load, LDPC,
+       detector and write-back phases, 1 grant
+   * - ``make test-sched_replay_global``
+     - Pass, 5 sectors, 3 grants and one refusal each by the pool, the
+       deadline and the limit
+   * - ``make test-sched_replay_rjob``
+     - Pass, 14 sectors, 2 job requests, 5 job dispatches of which 3 follow
+       an abort in the job's load phase, 4 grants on jobs, 2 job results and
+       2 releases

@@ -10,25 +10,33 @@ $(eval $(call vtest,sched_directed,mk_sched_tb,$(SCHED_TB_F),,+mode=directed))
 $(eval $(call vtest,sched_random,mk_sched_tb,$(SCHED_TB_F),,+mode=random +seed=1 +cycles=400000))
 $(eval $(call vtest,sched_odd,mk_sched_tb,$(SCHED_TB_F),-GSLOTS=5 -GENGINES=3 -GRECOVERY_SLOTS=1,+mode=random +seed=7 +cycles=150000))
 
-# Replay of a back-end model run: the model's sector table and pool trace are the expectation
-SCHED_REPLAY_RUN := dv/tests/cases/sched/replay.run
-$(BUILD)/sched_replay/model.txt: $(BUILD)/model/bin/backend_run $(SCHED_REPLAY_RUN)
-	@mkdir -p $(dir $@)
-	$(BUILD)/model/bin/backend_run $(SCHED_REPLAY_RUN) --trace > $@
+# Replays of back-end model runs: the model's sector table, zone fields and event trace are the
+# expectation, and +need lists, separated by colons, the event kinds that the run must show
+define sched_replay
+$$(BUILD)/$(1)/model.txt: $$(BUILD)/model/bin/backend_run $(2)
+	@mkdir -p $$(dir $$@)
+	$$(BUILD)/model/bin/backend_run $(2) --trace > $$@
 
-$(eval $(call vtest,sched_replay,mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_tb.f,,\
-	+model=$(abspath $(BUILD)/sched_replay/model.txt) +line_delay=2000 +param_latency=8 +hold=3000 \
-	+budget=9902 +sector_time=4951 +commit_time=600 +cost=7300 +limit=0 +cap=0))
-build-sched_replay: $(BUILD)/sched_replay/model.txt
+$$(eval $$(call vtest,$(1),mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_tb.f,,\
+	+model=$$(abspath $$(BUILD)/$(1)/model.txt) +param_latency=8 $(3)))
+build-$(1): $$(BUILD)/$(1)/model.txt
+endef
 
-# The model's run with the read stream held off for nine sector times, which force-ends sectors
-SCHED_HELD_RUN := dv/tests/cases/backend/held.run
-$(BUILD)/sched_replay_held/model.txt: $(BUILD)/model/bin/backend_run $(SCHED_HELD_RUN)
-	@mkdir -p $(dir $@)
-	$(BUILD)/model/bin/backend_run $(SCHED_HELD_RUN) --trace > $@
+# Gates 1,500 cycles apart on two engines, with completions ahead of older sectors
+$(eval $(call sched_replay,sched_replay,dv/tests/cases/sched/replay.run,+need=release))
 
-$(eval $(call vtest,sched_replay_held,mk_sched_replay_tb,dv/tb/sched/mk_sched_replay_tb.f,,\
-	+model=$(abspath $(BUILD)/sched_replay_held/model.txt) +line_delay=5200 +param_latency=8 \
-	+hold=20000 +budget=9902 +sector_time=4951 +commit_time=600 +cost=7300 +limit=0 +cap=0 \
-	+need_out_of_order=0))
-build-sched_replay_held: $(BUILD)/sched_replay_held/model.txt
+# The read stream held off for nine sector times, which force-ends sectors
+$(eval $(call sched_replay,sched_replay_held,dv/tests/cases/backend/held.run,+need_out_of_order=0))
+
+# Deadlines that abort an engine in its load, LDPC, detector and write-back phases
+$(eval $(call sched_replay,sched_replay_abort,dv/tests/cases/sched/abort.run,+need_out_of_order=0 \
+	+need=abort_deadline_load:abort_deadline_ldpc:abort_deadline_detector:abort_deadline_writeback:grant))
+
+# Global iterations granted and refused by the pool, the deadline and the limit alone
+$(eval $(call sched_replay,sched_replay_global,dv/tests/cases/sched/global.run,+need_out_of_order=0 \
+	+need=grant:refuse_pool:refuse_deadline:refuse_limit))
+
+# Recovery jobs during back-to-back reads: dispatched on idle engines, aborted for ready sectors
+# and dispatched again, granted global iterations, finished and released
+$(eval $(call sched_replay,sched_replay_rjob,dv/tests/cases/sched/rjob.run,+need_out_of_order=0 \
+	+need=job_request:job_dispatch:abort_job_load:job_redispatch:grant_job:job_done:release))

@@ -65,7 +65,13 @@ typedef struct {
   int recovery_held;
   long pool;
   int global_ok[BE_ENGINES_MAX];
+  int global_why[BE_ENGINES_MAX];
 } state_t;
+
+// Conditions that hold a global iteration back, as the trace names them
+#define WHY_POOL 1
+#define WHY_DEADLINE 2
+#define WHY_LIMIT 4
 
 // Commit unit and read stream
 typedef struct {
@@ -144,6 +150,23 @@ static void commit_step(commit_t *commit, const be_cfg_t *cfg, long t, uint32_t 
     commit->queued++;
     if (commit->queued == commit->beats) commit->done_cycle = t;
   }
+}
+
+// Engine phase that an abort meets, from the engine's plan and the offset of o_abort
+static const char *abort_phase(const eng_t *engine, long offset) {
+  const be_plan_t *plan = &engine->plan;
+  int pass = engine->pass;
+  if (plan->passes == 0) return "load";
+  if (offset < plan->decoder_start[pass]) return pass == 0 ? "load" : "detector";
+  if (offset <= plan->decide_offset[pass]) return "ldpc";
+  return "writeback";
+}
+
+static void trace_abort(const be_cfg_t *cfg, long t, int e, const char *kind, const eng_t *engine) {
+  if (!cfg->trace) return;
+  printf("be: cycle %ld abort %d %s %s pass %d offset %ld done %ld\n", t, e, kind,
+         abort_phase(engine, t + 1 - engine->dispatch), engine->pass, t + 1 - engine->dispatch,
+         engine->abort_done_at);
 }
 
 static int holds_buffer(int owner) {
@@ -378,6 +401,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
               engine->abort_done_at =
                   engine->dispatch +
                   be_engine_abort_done(code, &sectors[engine->sector], engine->pass, t + 1 - engine->dispatch);
+              trace_abort(cfg, t, e, "force", engine);
             }
             decide(&next, victim, BE_FORCED, 0);
             next.rec[victim].buffer = NONE;
@@ -490,6 +514,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       next.buf[job->buffer].owner = BE_OWN_RECOVERY;
       result->rec_aborts++;
       if (cfg->trace) printf("be: cycle %ld job abort %d buffer %d\n", t, job_abort, job->buffer);
+      trace_abort(cfg, t, job_abort, "job", engine);
     }
 
     // Recovery job completions: the buffer returns to recovery and o_rjob_done follows
@@ -560,6 +585,7 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
         engine->abort_done_at =
             engine->dispatch + be_engine_abort_done(code, &sectors[engine->sector], engine->pass,
                                                     t + 1 - engine->dispatch);
+        trace_abort(cfg, t, e, "deadline", engine);
         sectors[s->rec[r].sector].decided_cycle = t;
       }
     }
@@ -599,12 +625,15 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     // Recovery releases and job requests of this cycle, as the scheduler sees them
     int released[BE_BUFFERS_MAX] = {0};
     for (int b = 0; b < buffers; b++) {
+      if (release_at[b] == t && cfg->trace)
+        printf("be: cycle %ld release %d%s\n", t, b, s->buf[b].owner == BE_OWN_RECOVERY ? "" : " ignored");
       if (release_at[b] == t && s->buf[b].owner == BE_OWN_RECOVERY) released[b] = 1;
     }
     for (int k = 0; k < cfg->recovery_slots; k++) {
       const rslot_t *slot = &rslot[k];
       if (slot->state != BE_RSLOT_SETUP || slot->request_at != t) continue;
       int b = slot->buffer;
+      if (cfg->trace) printf("be: cycle %ld request %d\n", t, b);
       if (s->buf[b].owner == BE_OWN_RECOVERY && !s->buf[b].pending && !released[b]) next.buf[b].pending = 1;
     }
 
@@ -654,8 +683,15 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
       eng_t *engine = &next.eng[e];
       if (s->eng[e].state != ENG_BUSY || engine->state != ENG_BUSY || completed[e]) continue;
       int pass = engine->pass;
-      if (engine->dispatch + engine->plan.decide_offset[pass] == t && !engine->plan.converged[pass] &&
-          pass + 1 < engine->plan.passes && (s->global_ok[e] || engine->job)) {
+      int decision = engine->dispatch + engine->plan.decide_offset[pass] == t && !engine->plan.converged[pass] &&
+                     pass + 1 < engine->plan.passes;
+      if (decision && cfg->trace) {
+        int why = engine->job ? 0 : s->global_why[e];
+        printf("be: cycle %ld global %d %s%s%s%s%s\n", t, e, engine->job ? "job " : "",
+               s->global_ok[e] || engine->job ? "grant" : "refuse", why & WHY_POOL ? " pool" : "",
+               why & WHY_DEADLINE ? " deadline" : "", why & WHY_LIMIT ? " limit" : "");
+      }
+      if (decision && (s->global_ok[e] || engine->job)) {
         engine->pass = pass + 1;
         engine->done_at = engine->dispatch + engine->plan.done_offset[pass + 1];
         if (engine->globals < GLOBALS_MAX) engine->globals++;
@@ -852,16 +888,20 @@ int be_run(const be_cfg_t *cfg, be_sector_t *sectors, int count, be_result_t *re
     for (int e = 0; e < cfg->engines; e++) {
       const eng_t *engine = &s->eng[e];
       int ok = 0;
+      int why = 0;
       if (engine->state == ENG_BUSY && engine->job) {
         ok = 1;
       } else if (engine->state == ENG_BUSY) {
         int b = s->rec[engine->record].buffer;
         const buf_t *buffer = &s->buf[b];
         long left = wrap(buffer->deadline - now);
-        ok = !buffer->expired && s->pool >= buffer->global_cost && left < NOW_HALF &&
-             left >= buffer->global_cost && engine->globals < buffer->global_limit;
+        if (s->pool < buffer->global_cost) why |= WHY_POOL;
+        if (buffer->expired || left >= NOW_HALF || left < buffer->global_cost) why |= WHY_DEADLINE;
+        if (engine->globals >= buffer->global_limit) why |= WHY_LIMIT;
+        ok = why == 0;
       }
       next.global_ok[e] = ok;
+      next.global_why[e] = why;
     }
 
     if (next.pool < result->pool_min) result->pool_min = next.pool;

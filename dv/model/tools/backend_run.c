@@ -1,18 +1,29 @@
 // Back-end model runs
 
 #include <stdio.h>
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "mk_model_be.h"
+#include "mk_model_chan.h"
 
 #define LLR_SCALE 2.0
 #define LINE_MAX_CHARS 2048
+#define TRAINING_BITS 100000
+#define TARGET_G1 38
+#define TARGET_G2 12
+#define IDENTITY_TAP 8
+#define IDENTITY_GAIN 256
 
 static ldpc_code_t code;
 static be_sector_t sectors[BE_SECTORS_MAX];
 static be_rec_cmd_t commands[BE_REC_CMDS_MAX];
 static be_rec_result_t jobs[BE_REC_RESULTS_MAX];
+
+// Kept samples of the following sectors: a partial-response channel at an SNR, off when zero
+static double samples_snr;
+static det_param_t samples_det;
 
 static void usage(void) {
   fprintf(stderr,
@@ -28,13 +39,66 @@ static void usage(void) {
           "    expect FORCED_MIN FORCED_MAX\n"
           "    rec CYCLE SLOT OP SET_BITS ITER_LIMIT GLOBAL_LIMIT ERASE_MODE ERASE_START ERASE_LENGTH G1 G2\n"
           "    expect_rec RESULTS DISPATCHES_MIN ABORTS_MIN\n"
-          "  Sectors carry no kept samples, so a recovery job decodes the slot LLRs with no global\n"
-          "  iteration in place of a dispatch from samples.\n");
+          "    samples SNR SEED\n"
+          "    area GLOBAL_LIMIT\n"
+          "  Sectors carry no kept samples unless a samples line precedes them, so a recovery job\n"
+          "  decodes the slot LLRs with no global iteration in place of a dispatch from samples.\n"
+          "  With samples the engine runs global iterations on a partial-response channel of the\n"
+          "  same codeword at SNR dB, with an identity equalizer and a detector fitted to it.\n"
+          "  area sets the global limit of the parameter area apart from the zone's, -1 follows it.\n");
   exit(2);
 }
 
-// Random payload through the encoder and BPSK with white noise, as the decoder vectors
-static int *awgn_llr(double ebn0, uint64_t seed) {
+// Kept samples of a codeword through the partial-response channel, one word per beat
+static eng_samples_t *pr_samples(const uint8_t *codeword, uint64_t seed) {
+  int beats = eng_beats(&code);
+  int n = code.nb * code.z;
+  int count = beats * ENG_LANES;
+  eng_samples_t *samples = calloc(1, sizeof(eng_samples_t));
+  uint8_t *bits = malloc((size_t)count);
+  int *quantized = malloc(sizeof(int) * (size_t)count);
+  chan_pr_t channel = {TARGET_G1, TARGET_G2, pow(10.0, -samples_snr / 20.0), 0.5, pow(10.0, -samples_snr / 20.0)};
+  uint8_t prefix[2] = {0, 1};
+  chan_rng_t rng;
+
+  chan_rng_seed(&rng, seed ^ 0x5a5a5a5aull);
+  for (int b = 0; b < beats; b++) {
+    for (int l = 0; l < ENG_LANES; l++) {
+      int j = eng_bit_of(&code, b, l);
+      bits[ENG_LANES * b + l] = j < n ? codeword[j] : 0;
+    }
+  }
+  chan_pr_run(&channel, &rng, bits, count, prefix, NULL, quantized);
+  samples->readers = 1;
+  samples->beats = beats;
+  for (int m = 0; m < count; m++) samples->x[m / ENG_LANES][0][m % ENG_LANES] = (int8_t)quantized[m];
+  free(bits);
+  free(quantized);
+  return samples;
+}
+
+// Detector fitted on a training run of the same channel
+static void fit_detector(uint64_t seed) {
+  uint8_t *bits = malloc(TRAINING_BITS);
+  int *quantized = malloc(sizeof(int) * TRAINING_BITS);
+  chan_pr_t channel = {TARGET_G1, TARGET_G2, pow(10.0, -samples_snr / 20.0), 0.5, pow(10.0, -samples_snr / 20.0)};
+  uint8_t prefix[2] = {0, 1};
+  chan_rng_t rng;
+
+  chan_rng_seed(&rng, seed);
+  for (int k = 0; k < TRAINING_BITS; k++) bits[k] = (uint8_t)chan_rng_bits(&rng, 1);
+  chan_pr_run(&channel, &rng, bits, TRAINING_BITS, prefix, NULL, quantized);
+  memset(&samples_det, 0, sizeof(samples_det));
+  samples_det.g1 = TARGET_G1;
+  samples_det.g2 = TARGET_G2;
+  det_fixed_fit(&samples_det, quantized, bits, TRAINING_BITS);
+  free(bits);
+  free(quantized);
+}
+
+// Random payload through the encoder and BPSK with white noise, as the decoder vectors, and
+// the kept samples of the same codeword when samples are on
+static int *awgn_llr(double ebn0, uint64_t seed, const eng_samples_t **kept) {
   int z = code.z;
   int n = code.nb * z;
   int *llr = malloc(sizeof(int) * (size_t)n);
@@ -48,6 +112,7 @@ static int *awgn_llr(double ebn0, uint64_t seed) {
   ldpc_encode(&code, info, codeword);
   ldpc_awgn_llr(&code, &rng, ldpc_sigma_for_ebn0(&code, ebn0), codeword, real);
   for (int j = 0; j < n; j++) llr[j] = ldpc_quantize_llr(real[j], LLR_SCALE);
+  *kept = samples_snr > 0.0 ? pr_samples(codeword, seed) : NULL;
   free(real);
   free(info);
   free(codeword);
@@ -106,6 +171,7 @@ int main(int argc, char **argv) {
   int expect_results = -1;
   int expect_dispatches = 0;
   int expect_aborts = 0;
+  int area_global_limit = -1;
 
   if (argc < 2) usage();
   memset(&cfg, 0, sizeof(cfg));
@@ -169,6 +235,11 @@ int main(int argc, char **argv) {
       command_count++;
     } else if (!strcmp(key, "expect_rec")) {
       if (sscanf(line, "%*s %d %d %d", &expect_results, &expect_dispatches, &expect_aborts) != 3) goto bad;
+    } else if (!strcmp(key, "samples")) {
+      if (sscanf(line, "%*s %lf %llu", &samples_snr, &seed) != 2) goto bad;
+      if (samples_snr > 0.0) fit_detector(seed);
+    } else if (!strcmp(key, "area")) {
+      if (sscanf(line, "%*s %d", &area_global_limit) != 1) goto bad;
     } else if (!strcmp(key, "expect")) {
       if (sscanf(line, "%*s %d %d", &forced_min, &forced_max) != 2) goto bad;
     } else if (!strcmp(key, "sector") || !strcmp(key, "train")) {
@@ -188,7 +259,7 @@ int main(int argc, char **argv) {
         memset(sector, 0, sizeof(*sector));
         sector->zone = zone;
         sector->area.iter_limit = zone.iter_limit;
-        sector->area.global_limit = zone.global_limit;
+        sector->area.global_limit = area_global_limit >= 0 ? area_global_limit : zone.global_limit;
         sector->area.tag = count & 0xffff;
         sector->trunc_cycle = -1;
         if (train) {
@@ -196,7 +267,7 @@ int main(int argc, char **argv) {
           sector->sync_cycle = sector->gate_cycle + a[3];
           sector->line_end_cycle = sector->sync_cycle + a[4];
           sector->tag = count & 0xffff;
-          sector->llr = awgn_llr(ebn0, seed + (uint64_t)k);
+          sector->llr = awgn_llr(ebn0, seed + (uint64_t)k, &sector->samples);
         } else {
           sector->gate_cycle = a[1];
           sector->sync_cycle = a[3];
@@ -204,7 +275,7 @@ int main(int argc, char **argv) {
           sector->tag = (int)a[5] & 0xffff;
           if (!strcmp(kind, "awgn")) {
             if (sscanf(line, "%*s %*d %*d %*d %*d %*s %lf %llu", &ebn0, &seed) != 2) goto bad;
-            sector->llr = awgn_llr(ebn0, seed);
+            sector->llr = awgn_llr(ebn0, seed, &sector->samples);
           } else if (!strcmp(kind, "llr")) {
             if (sscanf(line, "%*s %*d %*d %*d %*d %*s %1023s", path) != 1) goto bad;
             sector->llr = file_llr(path);
@@ -215,6 +286,10 @@ int main(int argc, char **argv) {
           } else {
             goto bad;
           }
+        }
+        if (sector->samples) {
+          sector->area.det = samples_det;
+          sector->area.tap[0][IDENTITY_TAP] = IDENTITY_GAIN;
         }
         count++;
       }
@@ -239,6 +314,14 @@ int main(int argc, char **argv) {
   if (status) {
     fprintf(stderr, "backend_run: FAIL run did not finish (%d)\n", status);
     return 1;
+  }
+
+  // Line ends and zone fields of the sectors, for a replay of the trace
+  for (int i = 0; i < count && cfg.trace; i++) {
+    be_sector_t *s = &sectors[i];
+    printf("be: sector %d line_end %ld budget %ld sector_time %ld commit_time %ld cost %ld limit %d cap %ld\n", i,
+           s->line_end_cycle, s->zone.budget, s->zone.sector_time, s->zone.commit_time, s->zone.global_cost,
+           s->zone.global_limit, s->zone.credit_cap);
   }
 
   // Sector table
@@ -311,6 +394,9 @@ int main(int argc, char **argv) {
     return 1;
   }
   printf("backend_run: PASS\n");
-  for (int i = 0; i < count; i++) free((void *)sectors[i].llr);
+  for (int i = 0; i < count; i++) {
+    free((void *)sectors[i].llr);
+    free((void *)sectors[i].samples);
+  }
   return 0;
 }
