@@ -102,6 +102,9 @@ TOP_DPI := -CFLAGS -I$(CURDIR)/dv/model/include $(CURDIR)/dv/tb/top/write_model_
 	$(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
 TOP_DEPS := Makefile $(TOP_LIST) $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
 
+# Extra Verilator flags of both configurations, empty except in a coverage build
+TOP_EXTRA_FLAGS ?=
+
 # Configurations: parameter overrides of mk_tb_top
 TOP_CONFIGS := sr tdmr
 TOP_P_sr :=
@@ -116,7 +119,7 @@ $(BUILD)/top_$(1)/sim: $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1)
 	@echo "build: top-level configuration $(1)"
 	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
-	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) \
+	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) $(TOP_EXTRA_FLAGS) \
 	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
 endef

@@ -85,6 +85,9 @@ module mk_tb_harness
   int unsigned                                            rs_ready_seed = 32'h5EED_0001;
   logic        [   READERS-1:0][    LANES-1:0][ADC_W-1:0] adc_words                     [$];
 
+  // Bit-rate offset that the generator was given for the words being played
+  real                                                    adc_offset = 0.0;
+
   mk_channel #(
       .READERS       (READERS),
       .ENGINES       (ENGINES),

@@ -8,4 +8,5 @@ dv/tb/top/write_env.sv
 dv/tb/top/rt_model_env.sv
 dv/tb/top/rec_env.sv
 dv/tb/top/rt_tdmr_env.sv
+dv/tb/top/mk_tb_cover.sv
 dv/tb/top/mk_tb_top.sv

@@ -24,4 +24,9 @@ module mk_tb_top #(
   rec_env rec ();
   rt_tdmr_env #(.READERS(READERS)) td ();
 
+`ifdef MK_FUNC_COVER
+  // Functional coverage, built only by make coverage-func
+  mk_tb_cover cov ();
+`endif
+
 endmodule

@@ -269,6 +269,10 @@ module rt_env;
         name
     );
     h.note($sformatf("rt: %s", command));
+    h.adc_offset = 0.0;
+    for (int i = 0; i + 9 < args.len(); i++) begin
+      if (args.substr(i, i + 8) == "--offset ") h.adc_offset = args.substr(i + 9, args.len() - 1).atoreal();
+    end
     code = $system(command);
     if (code != 0) h.fail($sformatf("channel generator failed for %s, exit %0d", name, code));
   endtask
