@@ -10,6 +10,7 @@ module mk_tb_cover;
   localparam int KIND_SERVO = 2;
   localparam int BACK_TO_BACK_CYCLES = 256;
   localparam int RATIO_FRACTION = 22;
+  localparam real RATIO_LSB = 1.0 / 4194304.0;
   localparam int MB_SHORT = 17;
   localparam int MB_LONG = 23;
 
@@ -218,7 +219,8 @@ module mk_tb_cover;
           ratio = real'(zone_word[h.dut.gate_set][0][0][23:0]) / real'(64'd1 << RATIO_FRACTION);
           ratio_band = ratio <= 1.2 ? 0 : ratio <= 1.5 ? 1 : 2;
           offset_sign = h.adc_offset > 0.0 ? 1 : h.adc_offset < 0.0 ? -1 : 0;
-          if (ratio >= 1.02 && ratio <= 2.4) cover_ratio.sample();
+          // Allow one LSB of Q2.22 at the ends, because 1.02 and 2.4 round to either side
+          if (ratio >= 1.02 - RATIO_LSB && ratio <= 2.4 + RATIO_LSB) cover_ratio.sample();
         end
       end
     end
