@@ -345,6 +345,26 @@ is written with the unit.
        wait states
      - ``test-top_regs``
      - interface
+   * - Top-level functional coverage: gate kinds, overlaps and set switches,
+       both codes, ratio bands and offsets, sync outcomes, global iterations,
+       grants and refusals, force-ends, recovery commands and errors,
+       backpressure, servo fields and erasures of each reader, every bin
+       printed with its count (the bins not hit are listed in the testbench
+       guide, "Functional coverage", with the test each needs)
+     - ``make coverage-func`` (outside CI, 67 of 92 bins over 22 of the 47
+       top-level tests)
+     - requirements
+   * - Sync found on SM2 at the top level, and a late preamble
+       qualification (no specified signal shows either)
+     -
+     - framing
+   * - A force-end with both recovery slots held, and a sector ended at its
+       own sync mark, at the top level
+     -
+     - requirements
+   * - A status-only record under read-stream backpressure
+     -
+     - interface
    * - Loader check 8 with two encoder blocks of one column trading shifts
      - ``test-top_loader``, ``test-model_w``
      - R8

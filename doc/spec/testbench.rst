@@ -808,3 +808,166 @@ set or all clear.
      - Pass, 14 sectors, 2 job requests, 5 job dispatches of which 3 follow
        an abort in the job's load phase, 4 grants on jobs, 2 job results and
        2 releases
+
+Functional coverage
+-------------------
+
+``make coverage-func`` builds both top-level configurations again with
+``+define+MK_FUNC_COVER`` and ``--coverage-user`` in ``build/cov-func``,
+runs every top-level test of CI there, merges the ``coverage.dat`` files of
+both builds with ``verilator_coverage`` and prints every bin with its count
+(``dv/cover_report.py``). The target fails when no coverage file is left,
+when the merge cannot be read, on a line of the merged file that it cannot
+parse, and when its count of hit bins differs from the summary of
+``verilator_coverage``. A test that fails leaves no coverage file, and the
+target names every such test. The normal builds compile
+``dv/tb/top/mk_tb_cover.sv`` as an empty file, so the covergroups cost CI
+nothing. ``make coverage-func-report`` prints the report of the files that
+are already there.
+
+The covergroups sit in ``mk_tb_cover`` (instance ``cov`` of ``mk_tb_top``).
+Most bins are sampled from the harness's pins: the gate levels, the APB
+writes (a shadow of the programmed copy of zone rows 0 to 3 and of
+``CODE_SHAPE``), the read stream and the servo stream. Accepted gate starts
+and stops are the ``mk_gates`` outputs that the other tests already use.
+Three small probes are bound by module name to the ports that the
+specifications list, and they report to ``cov``:
+
+* ``mk_tb_cover_sched`` on ``mk_sched`` mirrors the deadline, cost and limit
+  that each buffer latches at its sync mark, and keeps, for each engine and
+  cycle, the conditions of the credit pool rules that hold the grant back.
+  A completion that is not ``OK`` and that followed a cycle with
+  ``o_global_ok`` low 133 cycles earlier (the engine's write phase) counts as
+  a refused decision, by the condition that held in the cycle before it. A
+  refusal for which the mirror finds no condition is left out of the bins
+  and counted in the log. It also sorts every ``o_forced``.
+* ``mk_tb_cover_recovery`` on ``mk_recovery`` takes each write to ``RCMD``
+  and its outcome by the order of checks of the recovery specification.
+* ``mk_tb_cover_cond`` on each ``mk_cond`` counts each run of flagged words,
+  as an asperity when the last row 1 enabled only ``TA_EN`` and as a drop-out
+  when it enabled only ``DROP_EN``. The reader is the index in the instance
+  path, which the probe prints at time zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled at
+   * - ``cg_gate``
+     - Read, write and servo gates
+     - Each accepted gate start
+   * - ``cg_zone``
+     - Gate kind crossed with the same or another set than the previous
+       gate, and the set change crossed with a start fewer than 256 cycles
+       after the previous gate fell (back to back)
+     - Each accepted gate start after the first
+   * - ``cg_overlap``
+     - A read, write or servo gate rising while another gate is high, and
+       two gates rising in one cycle
+     - Each rising edge at the pins
+   * - ``cg_code``
+     - Read and write gates crossed with the 17 x 152 and 23 x 152 codes
+       (``MB`` of the last ``CODE_SHAPE`` write)
+     - Each accepted read or write gate start
+   * - ``cg_ratio``
+     - ``RATIO`` of the gate's set in 1.02 to 1.2, above 1.2 to 1.5 and
+       above 1.5 to 2.4, crossed with a negative and a positive bit-rate
+       offset of the words being played
+     - Each accepted read gate start
+   * - ``cg_sync``
+     - Sync found with ``SM2_EN`` clear (SM1), sync found with ``SM2_EN``
+       set, no sync
+     - Each status beat of a normal record
+   * - ``cg_globals``
+     - 0, 1, 2, and 3 or more global iterations
+     - Each status beat of a normal record with data
+   * - ``cg_grant``
+     - Granted, refused by the pool, the deadline or the limit alone, and
+       refused by several conditions
+     - Each ``i_global_start`` of a normal sector, and each refused decision
+   * - ``cg_forced``
+     - Victim's buffer to a free recovery slot, to the new sector (no free
+       slot), and a sector ended at its own sync mark
+     - Each ``o_forced``
+   * - ``cg_recovery``
+     - Re-decode, release and a bad ``OP``, and each ``RERROR`` code
+     - Each write to ``RCMD``
+   * - ``cg_commit``
+     - Records with and without data, crossed with read-stream backpressure
+       (``o_rs_tvalid`` high with ``i_rs_tready`` low) inside the record
+     - Each status beat
+   * - ``cg_servo``, ``cg_servo_sign``
+     - Each of the six words of a servo frame, and the sign of PES and of
+       QPES
+     - Each servo stream word
+   * - ``cg_erase``
+     - Asperity and drop-out flags of reader 0 and reader 1
+     - Each run of flagged words at a conditioning output
+
+The bit-rate offset is not seen at the pins. ``rt_env`` records the
+``--offset`` that it gives the channel generator in ``h.adc_offset``, and
+runs that do not go through ``rt.render`` play at the nominal rate. Which
+mark framing matched and the cycle in which it qualified the preamble are
+not shown by any signal of the specifications, so ``cg_sync`` separates SM1
+from SM2 only by ``SM2_EN``, and there is no bin for a late preamble
+qualification. The test plan lists what is not hit.
+
+``make coverage-func`` was not run to its end. Each top-level build with
+coverage took about 26 minutes on a loaded machine, so the tests ran from the
+two builds with ``make result-NAME BUILD=build/cov-func
+TOP_EXTRA_FLAGS="+define+MK_FUNC_COVER --coverage-user"`` until time ran out,
+and ``make coverage-func-report`` merged what they left. These 22 of the 47
+top-level tests ran and passed: ``top_gates``, ``top_loader``, ``top_regs``,
+``top_credit``, ``rec_b2b``, ``rec_redecode``, ``rec_reset``, ``rt_held``,
+``rt_global``, ``rt_offset``, ``rt_deadline``, ``rt_servo``,
+``rt_backpressure``, ``rt_nosync``, ``rt_dropout``, ``rt_asperity``,
+``rt_b2b``, ``rt_trunc``, ``rt_reset``, ``rt_false_sync``, ``write_errors``
+and ``rt_tdmr_erase``. They hit 67 of the 92 bins. The other 25 tests were
+not run with coverage. This figure was taken before the ratio band was made
+to accept the Q2.22 roundings of 1.02 and 2.4, so the gates of ``rt_offset``
+are missing from ``cg_ratio``. No refusal was left without a mirrored
+reason, and the reader index was 0 in the SR build and 0 and 1 in the TDMR
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins not hit
+     - Test that needs to hit them
+   * - ``cg_ratio``, every bin of 1.02 to 1.2 and 1.5 to 2.4, and both
+       offsets
+     - ``test-rt_offset`` after the band fix. Only ``rt_offset`` gives
+       ``rt.render`` an offset. The runs of ``rt_run.py`` play at its
+       default offset of 0.003, which the bench does not learn, so the
+       negative offset at 1.02 to 1.2 and both offsets at 1.2 to 1.5 need a
+       new round trip
+   * - ``cg_erase`` of reader 1
+     - ``test-rt_tdmr_erase`` ran and hit none, because its set enables both
+       detectors and a run is counted only when one is enabled. A TDMR
+       round trip with one detector enabled is needed
+   * - ``cg_globals`` two and more, ``cg_grant`` refused by the pool and by
+       several conditions
+     - ``test-rt_tdmr_back_global`` and ``test-rt_adapt_global`` were not
+       run. A pool refusal needs a run of hard sectors with a small
+       ``BUDGET`` (the scheduler bench shows it in
+       ``test-sched_replay_global``)
+   * - ``cg_forced`` with no free recovery slot and at the sector's own
+       sync mark
+     - No top-level test. The scheduler benches show both
+       (``test-sched_random``, ``test-sched_odd``)
+   * - ``cg_commit`` status-only record under backpressure
+     - A no-sync or truncated gate read while ``i_rs_tready`` is held low.
+       No test yet
+   * - ``cg_overlap`` servo gate rising in an open gate
+     - A gate rule case in ``test-top_gates``. Not written yet
+   * - ``cg_recovery`` error ``CODE``
+     - Cannot occur at the channel, because a code load is refused while a
+       slot holds a buffer. ``test-recovery`` shows it on the unit
+   * - ``cg_servo_sign`` negative PES and positive QPES
+     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) was not run. A servo
+       frame at a negative offset in SR is needed
+   * - ``cg_sync`` with ``SM2_EN`` set
+     - A top-level read with SM2 enabled and a damaged SM1. ``read_chain``
+       does not model SM2 yet, so the expected values would come from the
+       framing vectors of ``test-front_chain``
