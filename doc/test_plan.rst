@@ -104,6 +104,21 @@ is written with the unit.
        pool values, force-ends and commit order of two model runs
      - ``test-sched_replay``, ``test-sched_replay_held``
      - R1, R7
+   * - Scheduler against the C back-end model: deadline aborts in the load,
+       LDPC, detector and write-back phases, each abort's cycle and its
+       abort-done
+     - ``test-sched_replay_abort``
+     - R7
+   * - Scheduler against the C back-end model: the grant at every global
+       iteration decision, grants and refusals by the pool, the deadline and
+       the limit alone
+     - ``test-sched_replay_global``
+     - R7
+   * - Scheduler against the C back-end model: recovery jobs dispatched when
+       no normal sector waits, aborted and dispatched again when one is ready
+       and no engine is free, granted global iterations, results and releases
+     - ``test-sched_replay_rjob``
+     - R11
    * - Completion and force-end in one cycle, deadline expiry, ring full
      - ``test-sched_directed``
      - R2, R7
@@ -334,6 +349,26 @@ is written with the unit.
    * - An APB access phase that begins in the cycle reset rises takes two
        wait states
      - ``test-top_regs``
+     - interface
+   * - Top-level functional coverage: gate kinds, overlaps and set switches,
+       both codes, ratio bands and offsets, sync outcomes, global iterations,
+       grants and refusals, force-ends, recovery commands and errors,
+       backpressure, servo fields and erasures of each reader, every bin
+       printed with its count (the bins not hit are listed in the testbench
+       guide, "Functional coverage", with the test each needs)
+     - ``make coverage-func`` (outside CI, 67 of 92 bins over 22 of the 47
+       top-level tests)
+     - requirements
+   * - Sync found on SM2 at the top level, and a late preamble
+       qualification (no specified signal shows either)
+     -
+     - framing
+   * - A force-end with both recovery slots held, and a sector ended at its
+       own sync mark, at the top level
+     -
+     - requirements
+   * - A status-only record under read-stream backpressure
+     -
      - interface
    * - Loader check 8 with two encoder blocks of one column trading shifts
      - ``test-top_loader``, ``test-model_w``
