@@ -146,7 +146,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units
+.PHONY: all ci ci-sim lint test test-builds elab formal mutants planted model clean synth synth-units
 
 all: ci
 
@@ -260,6 +260,11 @@ mutants:
 	@{ $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); echo $$? > $(BUILD)/mutants.status; } \
 	  | tee $(BUILD)/mutants.log
 	@exit $$(cat $(BUILD)/mutants.status)
+
+# Apply each planted bug of dv/planted to a copy and check that its assertion fails, outside CI
+PLANTED_JOBS ?= 2
+planted:
+	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS)
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow

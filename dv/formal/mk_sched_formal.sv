@@ -109,8 +109,6 @@ module mk_sched_formal
       .o_gate_admit(),
       .o_gate_refuse(),
       .o_gate_record(),
-      .o_overrun_count(),
-      .o_overrun_tag(),
       .o_line_valid(),
       .o_line_record(),
       .o_line_has_buffer(),

@@ -26,10 +26,6 @@ module mk_sched
     output logic             o_gate_refuse,
     output logic [REC_W-1:0] o_gate_record,
 
-    // Overrun register fields
-    output logic [OVERRUN_W-1:0] o_overrun_count,
-    output logic [    TAG_W-1:0] o_overrun_tag,
-
     // Framing and line detector events
     input logic             i_sync,
     input logic [REC_W-1:0] i_sync_record,
@@ -250,6 +246,8 @@ module mk_sched
   mk_sched_pick #(
       .WIDTH(RECORDS)
   ) u_victim (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_request(victim_request),
       .i_head   (head),
       .o_valid  (victim_valid),
@@ -296,6 +294,8 @@ module mk_sched
   mk_sched_pick #(
       .WIDTH(RECORDS)
   ) u_ready (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_request(ready_request),
       .i_head   (head),
       .o_valid  (ready_valid),
@@ -536,7 +536,6 @@ module mk_sched
       .i_open_nxt(open_nxt),
       .i_owner_idle_nxt(owner_idle_nxt),
       .i_engines_idle_nxt(engines_idle_nxt),
-      .i_gate_tag(i_gate_tag),
       .i_sync_record(i_sync_record),
       .i_line_end_record(i_line_end_record),
       .i_commit_crc_fail(i_commit_crc_fail),
@@ -562,8 +561,6 @@ module mk_sched
       .o_gate_admit(o_gate_admit),
       .o_gate_refuse(o_gate_refuse),
       .o_gate_record(o_gate_record),
-      .o_overrun_count(o_overrun_count),
-      .o_overrun_tag(o_overrun_tag),
       .o_line_valid(o_line_valid),
       .o_line_record(o_line_record),
       .o_line_has_buffer(o_line_has_buffer),

@@ -39,8 +39,7 @@ module mk_sched_out
     input logic               i_owner_idle_nxt,
     input logic               i_engines_idle_nxt,
 
-    // Gate, sync and line end fields
-    input logic [TAG_W-1:0] i_gate_tag,
+    // Sync and line end fields
     input logic [REC_W-1:0] i_sync_record,
     input logic [REC_W-1:0] i_line_end_record,
     input logic             i_commit_crc_fail,
@@ -68,12 +67,10 @@ module mk_sched_out
     input logic    [ENGINES-1:0][  ITER_W-1:0] i_done_iterations,
     input logic    [ENGINES-1:0][CYCLES_W-1:0] i_done_cycles,
 
-    // Gate response and overrun fields
-    output logic                 o_gate_admit,
-    output logic                 o_gate_refuse,
-    output logic [    REC_W-1:0] o_gate_record,
-    output logic [OVERRUN_W-1:0] o_overrun_count,
-    output logic [    TAG_W-1:0] o_overrun_tag,
+    // Gate response
+    output logic             o_gate_admit,
+    output logic             o_gate_refuse,
+    output logic [REC_W-1:0] o_gate_record,
 
     // Line writer grant
     output logic             o_line_valid,
@@ -129,8 +126,6 @@ module mk_sched_out
   // Registered outputs
   logic gate_admit_r, gate_refuse_r;
   logic [REC_W-1:0] gate_record_r;
-  logic [OVERRUN_W-1:0] overrun_count_r;
-  logic [TAG_W-1:0] overrun_tag_r;
   logic line_valid_r, line_has_buffer_r;
   logic [REC_W-1:0] line_record_r;
   logic [BUF_W-1:0] line_buffer_r;
@@ -166,20 +161,14 @@ module mk_sched_out
   logic [ENGINES-1:0][CYCLES_W-1:0] rjob_cycles_r;
   logic busy_r;
 
-  // Gate response and overrun fields
+  // Gate response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gate_admit_r <= 1'b0;
+      gate_admit_r  <= 1'b0;
       gate_refuse_r <= 1'b0;
-      overrun_count_r <= '0;
-      overrun_tag_r <= '0;
     end else begin
       gate_admit_r  <= i_admit;
       gate_refuse_r <= i_refuse;
-      if (i_refuse) begin
-        if (overrun_count_r != '1) overrun_count_r <= overrun_count_r + 1'b1;
-        overrun_tag_r <= i_gate_tag;
-      end
     end
   end
 
@@ -250,8 +239,6 @@ module mk_sched_out
   assign o_gate_admit = gate_admit_r;
   assign o_gate_refuse = gate_refuse_r;
   assign o_gate_record = gate_record_r;
-  assign o_overrun_count = overrun_count_r;
-  assign o_overrun_tag = overrun_tag_r;
   assign o_line_valid = line_valid_r;
   assign o_line_record = line_record_r;
   assign o_line_has_buffer = line_has_buffer_r;
@@ -288,5 +275,47 @@ module mk_sched_out
   assign o_recovery_status = recovery_status_r;
   assign o_forced = forced_r;
   assign o_busy = busy_r;
+
+`ifndef SYNTHESIS
+  // Gate answered once
+  out_gate_one :
+  assert property (@(posedge i_clk) !i_rst_n || !(gate_admit_r && gate_refuse_r));
+
+  // One engine started per cycle, and never one that is being aborted
+  out_dispatch_one :
+  assert property (@(posedge i_clk) !i_rst_n
+      || (dispatch_valid_r & (dispatch_valid_r - 1'b1)) == '0);
+  out_dispatch_not_aborted :
+  assert property (@(posedge i_clk) !i_rst_n || (dispatch_valid_r & abort_r) == '0);
+
+  // Recovery job carries record 0
+  out_dispatch_job_record :
+  assert property (@(posedge i_clk) !i_rst_n || !dispatch_recovery_r || dispatch_valid_r == '0
+      || dispatch_record_r == '0);
+
+  // Commit starts at least two cycles apart
+  logic commit_valid_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) commit_valid_prev_r <= 1'b0;
+    else commit_valid_prev_r <= commit_valid_r;
+  end
+
+  out_commit_spaced :
+  assert property (@(posedge i_clk) !i_rst_n || !(commit_valid_r && commit_valid_prev_r));
+
+  // Recovery receives failed sectors only
+  out_recovery_failed :
+  assert property (@(posedge i_clk) !i_rst_n || !recovery_valid_r || recovery_status_r != ST_OK);
+
+  // A line grant without a buffer is a force-end
+  out_self_forced :
+  assert property (@(posedge i_clk) !i_rst_n || !line_valid_r || line_has_buffer_r || forced_r);
+
+  // Busy while an engine starts or a commit runs
+  out_busy :
+  assert property (@(posedge i_clk) !i_rst_n || busy_r
+      || (dispatch_valid_r == '0 && !commit_valid_r && !line_valid_r));
+`endif
 
 endmodule

@@ -11,7 +11,6 @@ package mk_sched_pkg;
   localparam int GLOBAL_W = 3;
   localparam int ITER_W = 8;
   localparam int CYCLES_W = 16;
-  localparam int OVERRUN_W = 16;
 
   // Ghost admission serial, wide enough to tell every record of the ring apart
   localparam int SERIAL_W = 8;

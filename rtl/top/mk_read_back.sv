@@ -113,8 +113,6 @@ module mk_read_back
   logic [RECORDS-1:0][15:0] record_energy_r;
 
   // Scheduler
-  logic [OVERRUN_W-1:0] overrun_count;
-  logic [TAG_W-1:0] overrun_tag;
   logic [SET_W-1:0] param_set;
   logic [BUFFERS-1:0][15:0] buffer_seed;
   logic [ENGINES-1:0] dispatch_valid;
@@ -241,8 +239,6 @@ module mk_read_back
       .o_gate_admit             (o_gate_admit),
       .o_gate_refuse            (o_gate_refuse),
       .o_gate_record            (o_gate_record),
-      .o_overrun_count          (overrun_count),
-      .o_overrun_tag            (overrun_tag),
       .i_sync                   (i_sync),
       .i_sync_record            (REC_W'(i_frame_record)),
       .i_nosync                 (i_nosync),
@@ -567,7 +563,7 @@ module mk_read_back
 
   // Keep status outputs that only the recovery unit and statistics will use
   logic unused_status;
-  assign unused_status = ^{overrun_count, overrun_tag, dropped, param_set, commit_set, commit_cycles,
+  assign unused_status = ^{dropped, param_set, commit_set, commit_cycles,
                            rec_reg_ready, rslot_state, dispatch_recovery, rjob_cycles,
                            result_beat.energy, result_beat.corrected, result_beat.recovery,
                            commit_record, credit, job_ready, done_globals, dispatch_buffer, i_frame_record, i_energy_record, i_back_row[ZROW_W-1:79], i_back_row[7:0]};

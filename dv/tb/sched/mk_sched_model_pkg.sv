@@ -48,8 +48,6 @@ package mk_sched_model_pkg;
     bit gate_admit;
     bit gate_refuse;
     int gate_record;
-    int overrun_count;
-    int overrun_tag;
     bit line_valid;
     int line_record;
     bit line_has_buffer;
@@ -197,8 +195,6 @@ package mk_sched_model_pkg;
     bit expired[BUFFERS];
     bit global_ok[ENGINES];
 
-    int overrun_count;
-    int overrun_tag;
     expect_t exp;
     hits_t hits;
 
@@ -232,8 +228,6 @@ package mk_sched_model_pkg;
       pool = 0;
       foreach (expired[b]) expired[b] = 0;
       foreach (global_ok[e]) global_ok[e] = 0;
-      overrun_count = 0;
-      overrun_tag = 0;
       exp.gate_admit = 0;
       exp.gate_refuse = 0;
       exp.line_valid = 0;
@@ -250,8 +244,6 @@ package mk_sched_model_pkg;
       exp.forced = 0;
       exp.busy = 0;
       exp.credit = 0;
-      exp.overrun_count = 0;
-      exp.overrun_tag = 0;
       foreach (owner[b]) exp.owner[b] = OWN_FREE;
     endfunction
 
@@ -641,12 +633,6 @@ package mk_sched_model_pkg;
       nx.gate_admit = in.gate_start && count_before < RECORDS;
       nx.gate_refuse = in.gate_start && count_before >= RECORDS;
       nx.gate_record = (tail - int'(nx.gate_admit) + RECORDS) % RECORDS;
-      if (nx.gate_refuse) begin
-        if (overrun_count != 65535) overrun_count++;
-        overrun_tag = in.gate_tag;
-      end
-      nx.overrun_count = overrun_count;
-      nx.overrun_tag = overrun_tag;
       nx.line_valid = sync_new;
       nx.line_record = in.sync_record;
       nx.line_has_buffer = alloc;

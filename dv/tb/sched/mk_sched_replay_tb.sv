@@ -61,8 +61,6 @@ module mk_sched_replay_tb;
       .o_gate_admit             (o_gate_admit),
       .o_gate_refuse            (o_gate_refuse),
       .o_gate_record            (o_gate_record),
-      .o_overrun_count          (),
-      .o_overrun_tag            (),
       .i_sync                   (i_sync),
       .i_sync_record            (i_sync_record),
       .i_nosync                 (1'b0),

@@ -74,8 +74,6 @@ module mk_sched_tb;
   // Responses
   logic o_gate_admit, o_gate_refuse;
   logic [REC_W-1:0] o_gate_record;
-  logic [OVERRUN_W-1:0] o_overrun_count;
-  logic [TAG_W-1:0] o_overrun_tag;
   logic o_line_valid, o_line_has_buffer;
   logic [REC_W-1:0] o_line_record;
   logic [BUF_W-1:0] o_line_buffer;
@@ -125,8 +123,6 @@ module mk_sched_tb;
       .o_gate_admit             (o_gate_admit),
       .o_gate_refuse            (o_gate_refuse),
       .o_gate_record            (o_gate_record),
-      .o_overrun_count          (o_overrun_count),
-      .o_overrun_tag            (o_overrun_tag),
       .i_sync                   (i_sync),
       .i_sync_record            (i_sync_record),
       .i_nosync                 (i_nosync),
@@ -281,8 +277,6 @@ module mk_sched_tb;
     expect_eq("gate_admit", o_gate_admit, x.gate_admit);
     expect_eq("gate_refuse", o_gate_refuse, x.gate_refuse);
     if (x.gate_admit) expect_eq("gate_record", o_gate_record, x.gate_record);
-    expect_eq("overrun_count", o_overrun_count, x.overrun_count);
-    expect_eq("overrun_tag", o_overrun_tag, x.overrun_tag);
     expect_eq("line_valid", o_line_valid, x.line_valid);
     if (x.line_valid) begin
       expect_eq("line_record", o_line_record, x.line_record);
@@ -782,8 +776,7 @@ module mk_sched_tb;
       ticks(64);
     end
     require("ring refusals", model.hits.refusals - prior);
-    if (model.overrun_count != 3 || model.overrun_tag != 16'h0b00 + RECORDS + 2)
-      $fatal(1, "overrun fields %0d %h", model.overrun_count, model.overrun_tag);
+    if (model.hits.refusals - prior != 3) $fatal(1, "%0d refusals", model.hits.refusals - prior);
     auto_commit = 1;
     push(cycle + 1, EV_COMMIT_DONE, 0);
     settle(20000);
