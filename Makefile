@@ -15,12 +15,19 @@ PYTHON ?= python3
 SR_F := rtl/mk_channel_sr.f
 TDMR_F := rtl/mk_channel_tdmr.f
 
-# Shipped builds: file list and parameter overrides
-BUILDS := sr tdmr
+# Shipped builds: file list and parameter overrides. The last three are the corners of the size
+# range, linted and elaborated only.
+BUILDS := sr tdmr sr_e1s4 sr_e4s16 tdmr_e4
 BUILD_sr_F := $(SR_F)
 BUILD_sr_P :=
 BUILD_tdmr_F := $(TDMR_F)
 BUILD_tdmr_P := -GREADERS=2
+BUILD_sr_e1s4_F := $(SR_F)
+BUILD_sr_e1s4_P := -GENGINES=1 -GSLOTS=4
+BUILD_sr_e4s16_F := $(SR_F)
+BUILD_sr_e4s16_P := -GENGINES=4 -GSLOTS=16
+BUILD_tdmr_e4_F := $(TDMR_F)
+BUILD_tdmr_e4_P := -GREADERS=2 -GENGINES=4
 
 # Threads of one Verilator build (0 takes every core); make test passes a small number, and a
 # larger one to the two top-level configurations, which every top-level test waits for
@@ -28,9 +35,9 @@ VJOBS ?= 0
 TOP_VJOBS ?= $(VJOBS)
 
 # Every generated file is compiled on its own, so that a one-line RTL change (a mutant) recompiles
-# only the files it touches
+# only the files it touches. An elaboration-time $fatal (a size out of range) stops the build.
 VTB_FLAGS := --binary --timing --assert --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
+	-Werror-USERFATAL --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
 
 # Compiler cache for the Verilator builds, kept in the build folder and shared by the mutant
 # copies, which pass its folder in CCACHE_DIR. Paths are taken relative to the tree, so that a copy

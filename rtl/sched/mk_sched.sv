@@ -604,6 +604,18 @@ module mk_sched
   assign o_owner_record = owner_record;
   assign o_owner_engine = owner_engine;
 
+  // Refuse sizes outside the specified range. The ring must fit the record number of the gate marker.
+  if (SLOTS < 4 || SLOTS > 16 || RECORDS > (1 << RECORD_W) || ENGINES < 1 || ENGINES > 4
+      || RECOVERY_SLOTS < 1 || RECOVERY_SLOTS > 2) begin : g_range
+    $fatal(
+        1,
+        "mk_sched: SLOTS %0d, ENGINES %0d or RECOVERY_SLOTS %0d outside 4-16, 1-4 and 1-2",
+        SLOTS,
+        ENGINES,
+        RECOVERY_SLOTS
+    );
+  end
+
 `ifndef SYNTHESIS
   // Ring, serial and ownership invariants
   mk_sched_check #(

@@ -326,4 +326,17 @@ module mk_channel
       .o_erase      (erase)
   );
 
+  // Refuse builds outside the specified sizes
+  if (READERS < 1 || READERS > 2 || ENGINES < 1 || ENGINES > 4 || SLOTS < 4 || SLOTS > 16
+      || RECOVERY_SLOTS < 1 || RECOVERY_SLOTS > 2) begin : g_range
+    $fatal(
+        1,
+        "mk_channel: READERS %0d, ENGINES %0d, SLOTS %0d or RECOVERY_SLOTS %0d out of range",
+        READERS,
+        ENGINES,
+        SLOTS,
+        RECOVERY_SLOTS
+    );
+  end
+
 endmodule
