@@ -109,11 +109,18 @@ TOP_DPI := -CFLAGS -I$(CURDIR)/dv/model/include $(CURDIR)/dv/tb/top/write_model_
 	$(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
 TOP_DEPS := Makefile $(TOP_LIST) $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
 
-# Configurations: parameter overrides of mk_tb_top
-TOP_CONFIGS := sr tdmr
+# Configurations: parameter overrides of mk_tb_top, and the test files of a configuration that
+# holds only its own tests (TOP_SV_<config>). The corners of the size range hold one test each.
+TOP_CONFIGS := sr tdmr e4s16 e1s4
 TOP_P_sr :=
 TOP_P_tdmr := -GREADERS=2
+TOP_P_e4s16 := -GENGINES=4 -GSLOTS=16
+TOP_P_e1s4 := -GENGINES=1 -GSLOTS=4
+TOP_SV_e4s16 := dv/tb/top/tests/rt_range_wide_tb.sv
+TOP_SV_e1s4 := dv/tb/top/tests/rt_range_forced_tb.sv
 TOP_USED :=
+top_sv = $(if $(TOP_SV_$(1)),$(if $(TOP_ONLY),$(filter $(TOP_SV_$(1)),$(TOP_TESTS_SV)),$(TOP_SV_$(1))),$(filter-out \
+	$(foreach c,$(TOP_CONFIGS),$(TOP_SV_$(c))),$(TOP_TESTS_SV)))
 
 # Build one configuration; the lock keeps two makes from building the same one at once
 define topconfig
@@ -123,7 +130,7 @@ $(BUILD)/top_$(1)/sim: $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1)
 	@echo "build: top-level configuration $(1)"
 	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
-	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) \
+	  --top-module mk_tb_top -f $(TOP_F) $(call top_sv,$(1)) $(TOP_DPI) $(TOP_P_$(1)) \
 	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
 endef
@@ -223,7 +230,7 @@ elab-%:
 # other top-level tests.
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= 4
-TEST_FIRST ?= rt_throughput rt_deadline write_errors write_random write_basic top_loader rec_b2b \
+TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_errors write_random write_basic top_loader rec_b2b \
 	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules
 TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
 	$(filter-out $(TEST_FIRST) $(TOP_LEVEL_TESTS),$(TESTS))

@@ -1578,6 +1578,11 @@ input in cycle *R*. The tests give the lead that they played: a run of
 ``rt_model_env`` starts its first word ``+run_lead`` cycles after reset, and a
 single-gate round trip passes the cycle of its read gate's rising edge.
 
+A ``--backend`` run ends with two summary lines. The first gives the back
+end's cycles, the committed, forced and refused sectors, the status counts
+and the pool's range, and the second the number of buffers passed to
+recovery.
+
 ``read_chain`` does not model the following, so a run that needs them cannot
 be checked with it yet: recovery commands in a ``--backend`` run
 (``--rec-jobs`` gives each job's result alone), SM2 and a

@@ -1108,6 +1108,7 @@ int main(int argc, char **argv) {
            be_result.cycles, be_result.committed, be_result.forced, be_result.refused, be_result.status_count[0],
            be_result.status_count[1], be_result.status_count[2], be_result.pool_min, be_result.pool_max,
            be_result.committed ? be_result.engine_busy / be_result.committed : 0);
+    printf("read_chain: back end %d buffers passed to recovery\n", be_result.rec_handovers);
     if (be_result.out_of_order) fail("back end committed out of order");
   }
 

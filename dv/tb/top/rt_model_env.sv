@@ -193,6 +193,12 @@ module rt_model_env;
     model_globals = 0;
 
     foreach (sectors[i]) begin
+      // Skip a gate that the model refuses, because it gets no record
+      if (sectors[i].status < 0) begin
+        h.note($sformatf("%s: gate %0d tag 0x%04x refused by the model, no record expected", name, i,
+                         sectors[i].tag));
+        continue;
+      end
       waited = 0;
       end_index = -1;
       while (end_index < 0) begin
