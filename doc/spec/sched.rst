@@ -66,6 +66,44 @@ The ring holds 2 x ``SLOTS`` records. There are ``SLOTS`` +
 ``RECOVERY_SLOTS`` physical buffers, numbered from 0, and any buffer can
 serve either kind of owner.
 
+The record number limits ``SLOTS`` from above. The gate marker that carries a
+sector through the line path holds the record in ``RECORD_W`` = 5 bits
+(``mk_pkg``), so the ring can have at most 32 records, and the ``CONFIG``
+register reports ``SLOTS`` in five bits. ``ENGINES`` and ``RECOVERY_SLOTS``
+are limited by the requirement and by the back-end model, which holds at most
+four engines and two recovery slots. The lower bound of four slots is the
+requirement's. Both ``mk_sched`` and ``mk_channel`` stop elaboration with
+``$fatal`` in a generate block when a parameter is outside the table, and
+Verilator, slang and Yosys all honour it.
+
+.. list-table:: Widths at the corners of the range
+   :header-rows: 1
+
+   * - Quantity
+     - ``SLOTS`` 4, ``ENGINES`` 1
+     - ``SLOTS`` 8, ``ENGINES`` 2
+     - ``SLOTS`` 16, ``ENGINES`` 4
+   * - Records, record number
+     - 8, 3 bits
+     - 16, 4 bits
+     - 32, 5 bits
+   * - Buffers, buffer number
+     - 6, 3 bits
+     - 10, 4 bits
+     - 18, 5 bits
+   * - Engine number
+     - 1 bit
+     - 1 bit
+     - 2 bits
+   * - Largest deadline offset, (``SLOTS`` - 1) x 65,535
+     - 196,605
+     - 458,745
+     - 983,025 (20-bit product)
+   * - Default cap in budgets, ``SLOTS`` - ``ENGINES`` - 2
+     - 1
+     - 4
+     - 10
+
 Timing convention
 -----------------
 
@@ -102,11 +140,9 @@ whose valid bit is low.
    * - ``o_gate_admit``, ``o_gate_refuse``, ``o_gate_record``
      - out
      - Result of the gate in the next cycle, with the record number that the
-       line path must carry with the gate
-   * - ``o_overrun_count``, ``o_overrun_tag``
-     - out
-     - Refused gates (16 bits, saturating) and the tag of the last one, for
-       the ``OVERRUN`` register
+       line path must carry with the gate. The register block counts
+       refusals in ``OVERRUN`` from the read path's copy of
+       ``o_gate_refuse``.
    * - ``i_sync``, ``i_sync_record``
      - in
      - Sync mark found for a record, or found again (a replaced tentative
@@ -422,6 +458,14 @@ restarted sync mark of a record already in its line pass. *cap*\ (*t*) is
 (``SLOTS`` - ``ENGINES`` - 2) x ``i_budget`` of cycle *t* - 1, limited to
 2\ :sup:`23` - 1 (zero when ``SLOTS`` ≤ ``ENGINES`` + 2).
 
+A zero default cap (for example ``SLOTS`` 4 with two to four engines, or
+``SLOTS`` 6 with four) holds the pool at or below zero. Such a build then
+grants a global iteration on a record only at a global cost of zero, and
+software must write ``CREDIT_CAP`` to lend credit across sectors. Dispatch,
+deadlines, force-ends and commit never depend on the pool, so only global
+iterations are affected. With one engine and four slots the default cap is
+one sector's budget.
+
 ``o_global_ok[e]`` in cycle *t* + 1 is high when, in cycle *t*, engine *e*
 runs a recovery job, or when engine *e* is busy on a record, its buffer's deadline has not expired, the pool is at least the
 global cost, *D* - *now* is below 2\ :sup:`23` and at least the global cost,
@@ -576,7 +620,7 @@ Reset
 
 Reset clears every record, the ring pointers, the owner map (every buffer
 free), the pending recovery jobs, the engine states and generation bits,
-the pool, the cycle count, the expired flags and the overrun fields.
+the pool, the cycle count and the expired flags.
 Deadlines, record fields, the engines' record, buffer and job flags and the
 cap register are not reset. They are written before they are used. The
 units around the scheduler must be reset with it, because events and
@@ -656,6 +700,27 @@ puts two recovery jobs on two engines at once.
      - Only recovery buffers carry a pending job, and a running job has one
    * - ``records_finish_open``
      - Only an open record retires
+   * - ``pick_valid``, ``pick_onehot``, ``pick_requested``, ``pick_index``
+     - Each picker names one requesting record, by its one-hot bit and its
+       index, exactly when a record requests
+   * - ``pick_oldest``
+     - No requesting record is nearer the head, in ring order, than the
+       winner
+   * - ``out_gate_one``
+     - A gate is admitted or refused, never both
+   * - ``out_dispatch_one``, ``out_dispatch_not_aborted``
+     - At most one engine is dispatched per cycle, and never one that gets
+       ``o_abort`` in the same cycle
+   * - ``out_dispatch_job_record``
+     - A recovery job is dispatched with record 0
+   * - ``out_commit_spaced``
+     - Two commit starts are at least two cycles apart
+   * - ``out_recovery_failed``
+     - A buffer passes to recovery only with a status other than ``OK``
+   * - ``out_self_forced``
+     - A line grant without a buffer comes with ``o_forced``
+   * - ``out_busy``
+     - ``o_busy`` is high with every dispatch, commit start and line grant
 
 Each property is a concurrent assertion in the RTL, so it also runs in
 every simulation. The assertions that check the engines' and the commit
@@ -685,8 +750,8 @@ fields carry random values.
      - Contents
    * - ``make test-sched_directed``
      - defaults
-     - Gate in the first cycle after reset, ring full (three refusals, count
-       and tag), sync mark with every slot held with the victim's completion
+     - Gate in the first cycle after reset, ring full (three refusals),
+       sync mark with every slot held with the victim's completion
        in the same cycle, dispatch in the cycle after abort-done, deadline
        while decoding and while waiting, completion in the deadline cycle,
        completion with a stale generation bit, two engines finishing out of
@@ -746,9 +811,32 @@ iterations, and a global iteration held back by each of the pool, the
 deadline and the limit alone. The run of ``test-sched_odd`` must also end a
 sector at its own sync mark.
 
-Not built
----------
+Top-level runs at the corners of the range
+------------------------------------------
 
-* The engine side of global iterations. ``o_global_ok`` is computed and
-  checked here, but the engine in this tree does not yet start global
-  iterations, so the read path ties ``i_global_start`` low.
+Two top-level configurations run the scheduler at the corners of its range
+against the read chain model (``read_chain --backend SLOTS ENGINES 2``), each
+with a zone budget of one sector time (4,951 cycles) per engine. They are
+described in the testbench guide, "Size-range configurations".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Contents
+   * - ``make test-rt_range_wide``
+     - ``SLOTS`` 16, ``ENGINES`` 4
+     - The 48-sector throughput run at the design SNR. Every sector that the
+       model decodes must be delivered ``OK`` in order, with no force-end,
+       and all four engines must be in a global iteration at once at least
+       once
+   * - ``make test-rt_range_global``
+     - ``SLOTS`` 16, ``ENGINES`` 4
+     - 24 back-to-back sectors at 18 dB with a global limit of 3, with the
+       same checks
+   * - ``make test-rt_range_forced``
+     - ``SLOTS`` 4, ``ENGINES`` 1
+     - Back-to-back sectors at 18 dB with the read stream held off, so that
+       sync marks find every slot held. Force-ends, refused gates, every
+       status and the buffers passed to recovery must equal the model's

@@ -135,12 +135,20 @@ builds every configuration that a test uses before it starts any test.
    * - ``tdmr``
      - ``READERS`` 2
      - ``$(BUILD)/top_tdmr``
+   * - ``e4s16``
+     - ``ENGINES`` 4, ``SLOTS`` 16
+     - ``$(BUILD)/top_e4s16``
+   * - ``e1s4``
+     - ``ENGINES`` 1, ``SLOTS`` 4
+     - ``$(BUILD)/top_e1s4``
 
 For a new parameter set, add its name to ``TOP_CONFIGS`` in the Makefile and
 its overrides to ``TOP_P_<config>``. Add one only when no existing configuration
-can run the test, because each costs a full build of the channel. Every test
-file is compiled into every configuration, so a test must compile for each of
-them, even where it runs in one only. ``rt_env`` assumes one reader.
+can run the test, because each costs a full build of the channel. A
+configuration with ``TOP_SV_<config>`` compiles only the test files listed
+there, and those files are left out of every other configuration. Every other
+test file is compiled into ``sr`` and ``tdmr``, so such a test must compile for
+both, even where it runs in one only. ``rt_env`` assumes one reader.
 
 A mutant row can name several tests, separated by commas. The mutant runner
 runs them in the row's order until one fails, and builds each test just
@@ -175,6 +183,121 @@ a time-out of one hour and on any other undecided end.
 Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
 ``$(BUILD)/NAME``.
+
+Size-range configurations
+-------------------------
+
+The ``e4s16`` and ``e1s4`` configurations build the channel at two corners of
+the scheduler's range (``dv/mk/rt_range.mk``). Each compiles one test file,
+and the file of ``e4s16`` serves two tests. Both
+tests follow the model-checked runs of ``rt_model_env``: the generator
+renders back-to-back sectors at the fastest zone, ``read_chain`` runs the
+same gates with ``--backend SLOTS ENGINES 2`` and a budget of 4,951 cycles per
+engine, and every record is compared with the model's gate line. A gate that
+the model refuses (status -1) has no record and is passed over.
+
+At the design SNR the model never has more than three engines busy at once,
+so ``rt_range_wide`` cannot see four engines in a global iteration at once and
+is listed in ``KNOWN_FAIL``. ``rt_range_global`` lowers the SNR and raises the
+global limit until the model has all four engines in a global iteration at
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+     - Checks
+   * - ``rt_range_wide``
+     - 48 sectors at the design SNR (19 dB), seed 4800, iteration limit 4,
+       global limit 2, read stream always ready
+     - Every sector that the model decodes is delivered ``OK`` in order, no
+       force-end, every status and field equals the model, and at least one
+       cycle has all four engines between an ``o_global_start`` and the end
+       of their run
+   * - ``rt_range_global``
+     - 24 sectors at 18 dB, seed 4800, iteration limit 4, global limit 3,
+       read stream always ready
+     - The checks of ``rt_range_wide``
+   * - ``rt_range_forced``
+     - 16 sectors at 18 dB, seed 1100, iteration limit 40, read stream held
+       off for the first 47,443 words (``--ready 3`` in the model)
+     - The model force-ends at least one sector, and ``FORCED``, the
+       ``OVERRUN`` count, every status and the buffers passed to recovery
+       (pulses of the scheduler's ``o_recovery_valid``) equal the model's
+
+Planted assertion bugs
+----------------------
+
+The rows of ``dv/planted/bugs.tsv`` are deliberate test bugs. Each breaks one
+line of the picker or of the scheduler's output registers in a copy of the
+tree, never in the tree itself, and names the assertion that must then fail.
+``make planted`` (outside CI) copies the tree for each row into
+``$(BUILD)/planted/ID``, replaces the line, runs the row's proof and passes the
+row only when the proof fails on that assertion. The proofs are used rather
+than the scheduler testbench, because the testbench compares every output with
+its model one cycle before an assertion on the output registers is sampled,
+and would stop first.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Row
+     - Bug in the copy
+     - Proof
+     - Assertion that must fail
+   * - P01
+     - Picker valid only for requests at or after the head
+     - ``sched_e1``
+     - ``pick_valid``
+   * - P02
+     - Every request at or after the head kept, not the first
+     - ``sched_e1``
+     - ``pick_onehot``
+   * - P03
+     - Lowest clear bit taken instead of the lowest request
+     - ``sched_e1``
+     - ``pick_requested``
+   * - P04
+     - Index encoded one too high
+     - ``sched_e1``
+     - ``pick_index``
+   * - P05
+     - Lowest-numbered request wins whatever the head
+     - ``sched_e1``
+     - ``pick_oldest``
+   * - P06
+     - Refusal also raised on an admitted gate
+     - ``sched_e1``
+     - ``out_gate_one``
+   * - P07
+     - Every engine dispatched at once
+     - ``sched_e3``
+     - ``out_dispatch_one``
+   * - P08
+     - Engine 0 aborted at every dispatch
+     - ``sched_e1``
+     - ``out_dispatch_not_aborted``
+   * - P09
+     - Recovery job dispatched with record 1
+     - ``sched_e1``
+     - ``out_dispatch_job_record``
+   * - P10
+     - Commit start held high
+     - ``sched_e1``
+     - ``out_commit_spaced``
+   * - P11
+     - ``OK`` passed to recovery on a CRC failure
+     - ``sched_e1``
+     - ``out_recovery_failed``
+   * - P12
+     - ``o_forced`` left low for a sector ended at its own sync mark
+     - ``sched_e1``
+     - ``out_self_forced``
+   * - P13
+     - ``o_busy`` only while a record is open
+     - ``sched_e1``
+     - ``out_busy``
 
 Write-read round trips
 ----------------------
