@@ -15,12 +15,19 @@ PYTHON ?= python3
 SR_F := rtl/mk_channel_sr.f
 TDMR_F := rtl/mk_channel_tdmr.f
 
-# Shipped builds: file list and parameter overrides
-BUILDS := sr tdmr
+# Shipped builds: file list and parameter overrides. The last three are the corners of the size
+# range, linted and elaborated only.
+BUILDS := sr tdmr sr_e1s4 sr_e4s16 tdmr_e4
 BUILD_sr_F := $(SR_F)
 BUILD_sr_P :=
 BUILD_tdmr_F := $(TDMR_F)
 BUILD_tdmr_P := -GREADERS=2
+BUILD_sr_e1s4_F := $(SR_F)
+BUILD_sr_e1s4_P := -GENGINES=1 -GSLOTS=4
+BUILD_sr_e4s16_F := $(SR_F)
+BUILD_sr_e4s16_P := -GENGINES=4 -GSLOTS=16
+BUILD_tdmr_e4_F := $(TDMR_F)
+BUILD_tdmr_e4_P := -GREADERS=2 -GENGINES=4
 
 # Threads of one Verilator build (0 takes every core); make test passes a small number, and a
 # larger one to the two top-level configurations, which every top-level test waits for
@@ -28,9 +35,9 @@ VJOBS ?= 0
 TOP_VJOBS ?= $(VJOBS)
 
 # Every generated file is compiled on its own, so that a one-line RTL change (a mutant) recompiles
-# only the files it touches
+# only the files it touches. An elaboration-time $fatal (a size out of range) stops the build.
 VTB_FLAGS := --binary --timing --assert --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
+	-Werror-USERFATAL --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
 
 # Compiler cache for the Verilator builds, kept in the build folder and shared by the mutant
 # copies, which pass its folder in CCACHE_DIR. Paths are taken relative to the tree, so that a copy
@@ -102,14 +109,21 @@ TOP_DPI := -CFLAGS -I$(CURDIR)/dv/model/include $(CURDIR)/dv/tb/top/write_model_
 	$(abspath $(sort $(wildcard dv/model/src/wr_*.c)))
 TOP_DEPS := Makefile $(TOP_LIST) $(shell find rtl dv/tb/top dv/model/src dv/model/include -type f)
 
-# Extra Verilator flags of both configurations, empty except in a coverage build
+# Extra Verilator flags of every configuration, empty except in a coverage build
 TOP_EXTRA_FLAGS ?=
 
-# Configurations: parameter overrides of mk_tb_top
-TOP_CONFIGS := sr tdmr
+# Configurations: parameter overrides of mk_tb_top, and the test files of a configuration that
+# holds only its own tests (TOP_SV_<config>). The corners of the size range hold one test each.
+TOP_CONFIGS := sr tdmr e4s16 e1s4
 TOP_P_sr :=
 TOP_P_tdmr := -GREADERS=2
+TOP_P_e4s16 := -GENGINES=4 -GSLOTS=16
+TOP_P_e1s4 := -GENGINES=1 -GSLOTS=4
+TOP_SV_e4s16 := dv/tb/top/tests/rt_range_wide_tb.sv
+TOP_SV_e1s4 := dv/tb/top/tests/rt_range_forced_tb.sv
 TOP_USED :=
+top_sv = $(if $(TOP_SV_$(1)),$(if $(TOP_ONLY),$(filter $(TOP_SV_$(1)),$(TOP_TESTS_SV)),$(TOP_SV_$(1))),$(filter-out \
+	$(foreach c,$(TOP_CONFIGS),$(TOP_SV_$(c))),$(TOP_TESTS_SV)))
 
 # Build one configuration; the lock keeps two makes from building the same one at once
 define topconfig
@@ -119,7 +133,7 @@ $(BUILD)/top_$(1)/sim: $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1)
 	@echo "build: top-level configuration $(1)"
 	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
-	  --top-module mk_tb_top -f $(TOP_F) $(TOP_TESTS_SV) $(TOP_DPI) $(TOP_P_$(1)) $(TOP_EXTRA_FLAGS) \
+	  --top-module mk_tb_top -f $(TOP_F) $(call top_sv,$(1)) $(TOP_DPI) $(TOP_P_$(1)) $(TOP_EXTRA_FLAGS) \
 	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
 endef
@@ -149,7 +163,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units pnr
+.PHONY: all ci ci-sim lint test test-builds elab formal mutants planted model clean synth synth-units pnr
 
 all: ci
 
@@ -219,7 +233,7 @@ elab-%:
 # other top-level tests.
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= 4
-TEST_FIRST ?= rt_throughput rt_deadline write_errors write_random write_basic top_loader rec_b2b \
+TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_errors write_random write_basic top_loader rec_b2b \
 	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules
 TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
 	$(filter-out $(TEST_FIRST) $(TOP_LEVEL_TESTS),$(TESTS))
@@ -263,6 +277,11 @@ mutants:
 	@{ $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); echo $$? > $(BUILD)/mutants.status; } \
 	  | tee $(BUILD)/mutants.log
 	@exit $$(cat $(BUILD)/mutants.status)
+
+# Apply each planted bug of dv/planted to a copy and check that its assertion fails, outside CI
+PLANTED_JOBS ?= 2
+planted:
+	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS)
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow
