@@ -163,7 +163,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab formal mutants planted model clean synth synth-units pnr
+.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units pnr
 
 all: ci
 
@@ -213,11 +213,20 @@ lint-format:
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
-# Elaborate both builds side by side and look for latches, loops and driver faults
+# Elaborate both shipped builds side by side and look for latches, loops and driver faults. The
+# corners of the size range take longer and more memory than CI allows (over 6 GB and more than
+# 15 minutes each on a loaded machine), so they elaborate under make elab-range, outside CI.
 ELAB_JOBS ?= 2
+ELAB_BUILDS := sr tdmr
+RANGE_BUILDS := $(filter-out $(ELAB_BUILDS),$(BUILDS))
 elab:
 	@mkdir -p $(BUILD)/elab
-	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(ELAB_BUILDS))
+	@echo "elab: clean"
+
+elab-range:
+	@mkdir -p $(BUILD)/elab
+	@$(MAKE) --no-print-directory -k -j1 $(addprefix elab-,$(RANGE_BUILDS))
 	@echo "elab: clean"
 
 elab-%:

@@ -42,3 +42,14 @@ $(eval $(call range_run,rt_range_global,e4s16,$(RANGE_GLOBAL_SNR),24,$(MTOP_SEED
 # The design-SNR run never has more than three engines busy at once, in the model too, so its check
 # that all four engines run a global iteration at once fails (README, known issues)
 KNOWN_FAIL += rt_range_wide
+
+# The corner configurations take about as long to build as both shipped ones together, and the
+# wide run alone takes longer than the rest of the tests, so their tests run under make test-range,
+# outside CI
+RANGE_TESTS := rt_range_wide rt_range_forced rt_range_global
+TESTS := $(filter-out $(RANGE_TESTS),$(TESTS))
+TOP_LEVEL_TESTS := $(filter-out $(RANGE_TESTS),$(TOP_LEVEL_TESTS))
+TOP_USED := $(filter-out e4s16 e1s4,$(TOP_USED))
+
+test-range:
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(RANGE_TESTS))
