@@ -38,6 +38,8 @@ def parse():
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--kp", type=int, help="phase gain exponent, by ratio if omitted")
     p.add_argument("--ki", type=int, help="frequency gain exponent, by ratio if omitted")
+    p.add_argument("--recommended-gains", action="store_true",
+                   help="take the zone field table's gains by ratio, else the earlier ones")
     p.add_argument("--kp-frac", type=int, help="phase gain mantissa, by ratio if omitted")
     p.add_argument("--ki-frac", type=int, help="frequency gain mantissa, by ratio if omitted")
     p.add_argument("--handover", type=int, default=48)
@@ -144,10 +146,15 @@ def gate_bits_of(args, rng, pattern, count):
 def zone_row(args, ratio, reader_delay):
     """Pack the timing recovery zone row with the gains for the ratio."""
     low = ratio < 1.35
-    kp = args.kp if args.kp is not None else (12 if low else 11)
-    ki = args.ki if args.ki is not None else (20 if low else 19)
-    kp_frac = args.kp_frac if args.kp_frac is not None else (3 if args.kp is None and low else 0)
-    ki_frac = args.ki_frac if args.ki_frac is not None else (0 if args.ki is not None else 3 if low else 1)
+    if args.recommended_gains:
+        kp, kp_frac, ki, ki_frac = (12, 3, 20, 3) if low else (11, 0, 19, 1)
+    else:
+        kp, kp_frac = (12 if low else 11 if ratio < 2.0 else 10), 0
+        ki, ki_frac = (20 if low else 18), 0
+    kp = args.kp if args.kp is not None else kp
+    ki = args.ki if args.ki is not None else ki
+    kp_frac = args.kp_frac if args.kp_frac is not None else (0 if args.kp is not None else kp_frac)
+    ki_frac = args.ki_frac if args.ki_frac is not None else (0 if args.ki is not None else ki_frac)
     ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
     delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF

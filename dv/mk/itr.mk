@@ -47,7 +47,7 @@ $(BUILD)/itr_acq/cases.list: $(ITR_GEN)
 $(BUILD)/itr_sector/sector.samples: $(ITR_GEN)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(ITR_GEN) --ratio 1.02 --offset 0.003 --phase 0.3 --pattern 2 --seed 31 \
-	  --bits 39100 --out $(BUILD)/itr_sector/sector
+	  --recommended-gains --bits 39100 --out $(BUILD)/itr_sector/sector
 
 $(eval $(call vtest,itr_acq,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +abort=150))
 build-itr_acq: $(BUILD)/itr_acq/cases.list
@@ -103,7 +103,7 @@ $(BUILD)/itr_b2b/b2b.samples: $(ITR_GEN)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(ITR_GEN) --ratio 1.5 --offset 0.003 --phase 0.4 --pattern 0 --seed 41 \
 	  --next-ratio 1.02 --next-offset 0.003 --next-phase 0.8 --next-pattern 2 --gap 1 \
-	  --bits 1200 --out $(BUILD)/itr_b2b/b2b
+	  --recommended-gains --bits 1200 --out $(BUILD)/itr_b2b/b2b
 
 $(eval $(call vtest,itr_b2b,mk_itr_tb,$(ITR_TB_F),,+case=b2b))
 build-itr_b2b: $(BUILD)/itr_b2b/b2b.samples
