@@ -168,7 +168,9 @@ The decoder walks the list from entry 0 and counts layer ends, so
 ``i_code_mb`` must equal the number of entries with bit 16 set, and the last
 of these must be the last entry. A layer must hold at most ``DEG_MAX`` blocks
 and no column twice. You must not write the store while ``o_busy`` is high or
-in the cycle of ``i_start``.
+in the cycle of ``i_start``. The decoder reads the store in every cycle out of
+reset, entry 0 while idle and the entry at its list pointer while it runs, so
+a stall finds the current entry on the store's output.
 
 Number formats
 --------------
@@ -337,7 +339,8 @@ with a new iteration at every return to entry 0. Read *n* happens in cycle
    * - *t* + 1
      - Bypass select and coarse rotation
    * - *t* + 2
-     - Fine rotation, message memory reads
+     - Fine rotation, sign store read and message store read (every block
+       of a layer reads the layer's message again)
    * - *t* + 3
      - Old message and *q*
    * - *t* + 4

@@ -107,21 +107,30 @@ wrapper still goes to macros.
    * - ``mk_ram_1p``
      - 2048 x 39, 256 x 256, 64 x 256, 256 x 32, 512 x 8
 
-The read latency at the wrapper ports stays one cycle. The upper address
-bits pick the tile row, and a register of the row of the last read steers the
-output. A macro's output is defined only in the cycle after a read, but
-several users keep sampling ``o_rdata`` until their next read (the LDPC
-controller holds its code store entry this way). The tiled path therefore
-keeps the last word in a hold register and selects it in every cycle without
-a fresh read, so the ports behave exactly as the behavioural array does. The
-hold registers cost one flop per data bit of every mapped RAM, about 61,000
-flops in the SR build.
+The read latency at the wrapper ports is one cycle, and ``o_rdata`` is
+defined only in the cycle after a read. The upper address bits pick the tile
+row, and a register of the row of the last read steers the output, so the
+tiled path adds no register on the data. Every user takes the word in the
+cycle after its read, or keeps the part it needs for longer in its own
+register. The LDPC decoder reads its code store in every cycle, so that a
+stall finds the entry at the pointer on the output, and it reads a layer's
+check message again for every block of the layer. The read path keeps the
+equalizer capture that it reads at a line end in a register for the whole
+parameter area write.
+
+Both wrappers take ``i_rst_n``, which clears the register that marks the
+cycle after a read. In simulation a wrapper drives a changing pattern on
+``o_rdata`` in every cycle that does not follow a read, on the behavioural
+array as well as on the macro models, so a user that samples the word late
+fails its tests. Synthesis of the behavioural array keeps the output register
+with its read enable, as a flop memory has it anyway.
 
 The macro simulation models are in ``dv/macros``. Each named macro is a thin
 wrapper with the platform's port names around one parameterized model per
 kind, ``mk_fakeram_model`` for the single-port RAMs and
-``mk_fakeregfile_model`` for the register files. The models leave the output
-unknown on a cycle without a read. You run any test on them with
+``mk_fakeregfile_model`` for the register files. The models drive the same
+kind of pattern on a cycle without a read, starting from the simulator's
+initial value because a macro has no reset. You run any test on them with
 ``RAM_MACROS=1``, for example ``make test-ldpc_codes RAM_MACROS=1
 BUILD=build/macros``.
 

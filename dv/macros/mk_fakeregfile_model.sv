@@ -16,7 +16,20 @@ module mk_fakeregfile_model #(
     input  logic [ WIDTH-1:0] i_wmask
 );
 
+  localparam int NOISE_W = 64;
+  localparam int NOISE_COPIES = (WIDTH + NOISE_W - 1) / NOISE_W;
+
   logic [WIDTH-1:0] mem_r[WORDS];
+  logic [NOISE_W-1:0] noise_r;
+  logic [WIDTH-1:0] noise;
+
+  // Step a pattern that stands in for the undefined output. The macro has no reset, so the
+  // pattern starts from the simulator's initial value.
+  always_ff @(posedge i_rclk) begin
+    noise_r <= {noise_r[NOISE_W-2:0], ~(noise_r[63] ^ noise_r[62] ^ noise_r[60] ^ noise_r[59])};
+  end
+
+  assign noise = WIDTH'({NOISE_COPIES{noise_r}});
 
   // Write the masked bits
   always_ff @(posedge i_wclk) begin
@@ -25,12 +38,12 @@ module mk_fakeregfile_model #(
     end
   end
 
-  // Read the old word, and leave the output unknown on a cycle without a read
+  // Read the old word, and drive the pattern on a cycle without a read
   always_ff @(posedge i_rclk) begin
     if (i_ren) begin
       o_rdata <= mem_r[i_raddr];
     end else begin
-      o_rdata <= 'x;
+      o_rdata <= noise;
     end
   end
 

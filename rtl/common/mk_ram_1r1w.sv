@@ -6,6 +6,7 @@ module mk_ram_1r1w #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
@@ -51,10 +52,39 @@ module mk_ram_1r1w #(
     return best;
   endfunction
 
+  // Track the cycle after each read
+  logic read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= i_re;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Drive a fresh pattern in every cycle that does not follow a read, so that a user that
+  // samples the word late reads garbage in simulation as it would on the macros
+  localparam int NOISE_W = 64;
+  localparam int NOISE_COPIES = (WIDTH + NOISE_W - 1) / NOISE_W;
+
+  logic [NOISE_W-1:0] noise_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_r <= '0;
+    end else begin
+      noise_r <= {noise_r[NOISE_W-2:0], ~(noise_r[63] ^ noise_r[62] ^ noise_r[60] ^ noise_r[59])};
+    end
+  end
+`endif
+
   if (!USE_MACRO) begin : g_array
 
     // Behavioural array
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r  [DEPTH];
+    logic [WIDTH-1:0] word_r;
 
     // Write port
     always_ff @(posedge i_clk) begin
@@ -63,12 +93,19 @@ module mk_ram_1r1w #(
       end
     end
 
+
     // Read port returns the old word when both ports meet on one address
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        o_rdata <= mem_r[i_raddr];
+        word_r <= mem_r[i_raddr];
       end
     end
+
+`ifdef SYNTHESIS
+    assign o_rdata = word_r;
+`else
+    assign o_rdata = read_r ? word_r : WIDTH'({NOISE_COPIES{noise_r}});
+`endif
 
   end else begin : g_macro
 
@@ -86,9 +123,6 @@ module mk_ram_1r1w #(
     logic [          ROW_W-1:0]                      wrow;
     logic [          ROW_W-1:0]                      rrow;
     logic [          ROW_W-1:0]                      read_row_r;
-    logic                                            read_r;
-    logic [          WIDTH-1:0]                      hold_r;
-    logic [          WIDTH-1:0]                      tile_rdata;
     logic [COLS*TILE_WIDTH-1:0]                      wdata;
     logic [           ROWS-1:0][COLS*TILE_WIDTH-1:0] row_rdata;
 
@@ -149,23 +183,14 @@ module mk_ram_1r1w #(
 
     // Remember which row answered the last read
     always_ff @(posedge i_clk) begin
-      read_r <= i_re;
       if (i_re) begin
         read_row_r <= rrow;
       end
     end
 
-    // Select the answering row
-    assign tile_rdata = row_rdata[read_row_r][WIDTH-1:0];
-
-    // Keep the last word, because the macro output is defined only in the cycle after
-    // a read while users may sample o_rdata until their next read
-    always_ff @(posedge i_clk) begin
-      if (read_r) begin
-        hold_r <= tile_rdata;
-      end
-    end
-    assign o_rdata = read_r ? tile_rdata : hold_r;
+    // The macro output is defined only in the cycle after a read, and every user takes the
+    // word in that cycle
+    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
 
   end
 

@@ -86,10 +86,11 @@ module mk_det
         .DEPTH(STORE_DEPTH)
     ) u_store (
         .i_clk  (i_clk),
-        .i_we   (write[r]),
+        .i_rst_n(i_rst_n),
+        .i_we   (write[r] && i_rst_n),
         .i_waddr(write_addr[r]),
         .i_wdata(bm_word),
-        .i_re   (read[r]),
+        .i_re   (read[r] && i_rst_n),
         .i_raddr(read_addr[r]),
         .o_rdata(read_data[r])
     );
@@ -101,6 +102,7 @@ module mk_det
         .SUB(j)
     ) u_sub (
         .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_edge_nxt (edge_nxt),
         .i_word_own (read_data[j]),
         .i_word_prev(read_data[(j+SUBS-1)%SUBS]),

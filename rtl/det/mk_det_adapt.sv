@@ -146,10 +146,11 @@ module mk_det_adapt
       .DEPTH(SAMPLE_DEPTH)
   ) u_samples (
       .i_clk  (i_clk),
-      .i_we   (1'b1),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n),
       .i_waddr(sample_ptr_r),
       .i_wdata({i_line_valid, i_line_valid && i_line_start, i_line_erase, i_line_y}),
-      .i_re   (1'b1),
+      .i_re   (i_rst_n),
       .i_raddr(sample_ptr_r + 1'b1),
       .o_rdata(sample_out)
   );

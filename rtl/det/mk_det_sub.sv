@@ -7,6 +7,7 @@ module mk_det_sub
     parameter int SUB = 0
 ) (
     input logic             i_clk,
+    input logic             i_rst_n,
     input logic [CNT_W-1:0] i_edge_nxt,
 
     // Store words of this segment and of its neighbours
@@ -165,10 +166,11 @@ module mk_det_sub
       .DEPTH(SEG_BITS)
   ) u_alpha_store (
       .i_clk  (i_clk),
-      .i_we   (1'b1),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n),
       .i_waddr(store_waddr),
       .i_wdata(alpha_step_f),
-      .i_re   (1'b1),
+      .i_re   (i_rst_n),
       .i_raddr(store_raddr),
       .o_rdata(store_rdata)
   );

@@ -308,6 +308,7 @@ module mk_engine
       .DEPTH(NB_MAX)
   ) u_channel (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ch_we),
       .i_waddr(ch_wcolumn),
       .i_wdata(ch_wdata),
@@ -322,6 +323,7 @@ module mk_engine
       .DEPTH(EXT_DEPTH)
   ) u_extrinsic (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ext_we),
       .i_waddr(ext_waddr),
       .i_wdata(ext_wdata),

@@ -158,6 +158,7 @@ module mk_itr
       .DEPTH(LINE_DEPTH)
   ) u_line (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (1'b1),
       .i_waddr(line_ptr_r),
       .i_wdata(in_r),

@@ -83,7 +83,6 @@ module mk_ldpc
   // Code and shape
   code_entry_t entry;
   logic [ENTRY_W-1:0] entry_word;
-  logic code_re;
   logic [ENTRY_BITS-1:0] code_raddr;
   logic [COL_W-1:0] info_columns_r;
 
@@ -164,16 +163,18 @@ module mk_ldpc
   logic hazard_empty;
   logic pipe_empty;
 
-  // Code store
+  // Code store, read in every cycle out of reset. A stall keeps the address, and the store's
+  // output is valid only in the cycle after a read.
   mk_ram_1r1w #(
       .WIDTH(ENTRY_W),
       .DEPTH(NNZ_MAX)
   ) u_code (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_code_we),
       .i_waddr(i_code_addr[ENTRY_BITS-1:0]),
       .i_wdata(i_code_entry),
-      .i_re   (code_re && i_rst_n),
+      .i_re   (i_rst_n),
       .i_raddr(code_raddr),
       .o_rdata(entry_word)
   );
@@ -195,7 +196,6 @@ module mk_ldpc
       .i_iter_limit            (i_iter_limit),
       .i_abort                 (i_abort),
       .i_code_mb               (i_code_mb),
-      .o_code_re               (code_re),
       .o_code_raddr            (code_raddr),
       .i_entry                 (entry),
       .i_ready                 (ready),
@@ -256,6 +256,7 @@ module mk_ldpc
       .DEPTH(NB_MAX)
   ) u_app (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (app_we),
       .i_waddr(app_waddr),
       .i_wdata(app_wdata),
@@ -339,7 +340,6 @@ module mk_ldpc
       .i_data         (read_select),
       .i_shift        (rd_side_r.shift[SHIFT_BITS-1:0]),
       .i_rot_valid    (rot_side_r.valid),
-      .i_rot_first    (rot_side_r.first),
       .i_rot_layer    (rot_side_r.layer),
       .i_rot_entry    (rot_side_r.entry),
       .i_qs_pos       (qs_side_r.pos),
@@ -394,6 +394,7 @@ module mk_ldpc
       .DEPTH(DEG_MAX)
   ) u_fifo (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (cn_side_r.valid && i_rst_n),
       .i_waddr(fifo_wptr_r),
       .i_wdata(fifo_wdata),

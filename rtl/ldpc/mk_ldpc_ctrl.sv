@@ -25,7 +25,6 @@ module mk_ldpc_ctrl
     input  logic                           i_abort,
     input  logic        [     LAYER_W-1:0] i_code_mb,
     // Code store read port
-    output logic                           o_code_re,
     output logic        [ENTRY_ADDR_W-1:0] o_code_raddr,
     input  code_entry_t                    i_entry,
     // Read issue
@@ -170,8 +169,7 @@ module mk_ldpc_ctrl
     end
   end
 
-  // Read entry 0 ahead while idle and the next entry on every issue
-  assign o_code_re = o_issue || !run_r;
+  // Address entry 0 while idle and the entry at the pointer while running
   assign o_code_raddr = run_r ? ptr_nxt : '0;
 
   // Sequence the write phase of one layer

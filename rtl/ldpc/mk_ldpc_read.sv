@@ -16,7 +16,6 @@ module mk_ldpc_read
     input  logic    [SHIFT_BITS-1:0]            i_shift,
     // Block two and three cycles after issue
     input  logic                                i_rot_valid,
-    input  logic                                i_rot_first,
     input  logic    [   LAYER_W-1:0]            i_rot_layer,
     input  logic    [     NNZ_W-1:0]            i_rot_entry,
     input  logic    [     POS_W-1:0]            i_qs_pos,
@@ -53,16 +52,17 @@ module mk_ldpc_read
       .o_data (rotated)
   );
 
-  // Message stores, read two cycles after issue
+  // Message stores, read two cycles after issue, the layer's message again for every block
   mk_ram_1r1w #(
       .WIDTH(Z * $bits(cn_msg_t)),
       .DEPTH(MB_MAX)
   ) u_msg (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_msg_we && i_rst_n),
       .i_waddr(i_msg_layer[LAYER_BITS-1:0]),
       .i_wdata(i_msg),
-      .i_re   (i_rot_valid && i_rot_first && i_rst_n),
+      .i_re   (i_rot_valid && i_rst_n),
       .i_raddr(i_rot_layer[LAYER_BITS-1:0]),
       .o_rdata(old_msg)
   );
@@ -72,6 +72,7 @@ module mk_ldpc_read
       .DEPTH(NNZ_MAX)
   ) u_sign (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_sign_we && i_rst_n),
       .i_waddr(i_sign_entry[ENTRY_BITS-1:0]),
       .i_wdata(i_sign),

@@ -255,6 +255,7 @@ module mk_regs_zone
           .DEPTH(PROG_DEPTH)
       ) u_prog (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_we   (prog_we[p][w]),
           .i_waddr(zone_prog_addr),
           .i_wdata(i_wdata),
@@ -269,6 +270,7 @@ module mk_regs_zone
         .DEPTH(WORK_DEPTH)
     ) u_work (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_we   (work_we[p]),
         .i_waddr(work_waddr[p]),
         .i_wdata(work_wdata[p]),

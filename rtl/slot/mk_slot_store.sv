@@ -295,6 +295,7 @@ module mk_slot_store
         .DEPTH(SAMPLE_WORDS)
     ) u_samples (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (smp_en[b]),
         .i_we   (smp_we[b]),
         .i_addr (smp_addr[b]),
@@ -307,6 +308,7 @@ module mk_slot_store
         .DEPTH(LLR_WORDS)
     ) u_llr (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (llr_en[b]),
         .i_we   (llr_we[b]),
         .i_addr (llr_addr[b]),
@@ -319,6 +321,7 @@ module mk_slot_store
         .DEPTH(DECODED_WORDS)
     ) u_bits (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (bits_en[b]),
         .i_we   (bits_we[b]),
         .i_addr (bits_addr[b]),
@@ -331,6 +334,7 @@ module mk_slot_store
         .DEPTH(AREA_WORDS)
     ) u_area (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (area_en[b]),
         .i_we   (area_we[b]),
         .i_addr (area_addr[b]),

@@ -67,6 +67,8 @@ module mk_read_area
   // Equalizer captures kept per record until the record's line end
   logic [EQ_CAP_W-1:0] eq_cap_in;
   logic [EQ_CAP_W-1:0] eq_cap_out;
+  logic [EQ_CAP_W-1:0] eq_cap_r;
+  logic [EQ_CAP_W-1:0] eq_cap;
   logic [RECORD_W-1:0] eq_cap_record;
   logic [READERS-1:0][TAPS-1:0][TAP_W-1:0] eq_cap_taps;
   logic [TARGET_W-1:0] eq_cap_g1;
@@ -140,6 +142,7 @@ module mk_read_area
       .DEPTH(RECORDS)
   ) u_eq_captures (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_eq_cap_valid),
       .i_waddr(REC_W'(i_eq_cap_record)),
       .i_wdata(eq_cap_in),
@@ -148,7 +151,16 @@ module mk_read_area
       .o_rdata(eq_cap_out)
   );
 
-  assign {eq_cap_record, eq_cap_g2, eq_cap_g1, eq_cap_taps} = eq_cap_out;
+  // Keep the capture read at the line end for the whole area write. The store's output is valid
+  // only in the cycle after the read, in which the capture passes straight through.
+  always_ff @(posedge i_clk) begin
+    if (line_end_r) begin
+      eq_cap_r <= eq_cap_out;
+    end
+  end
+
+  assign eq_cap = line_end_r ? eq_cap_out : eq_cap_r;
+  assign {eq_cap_record, eq_cap_g2, eq_cap_g1, eq_cap_taps} = eq_cap;
 
   // Keep each record's back-end fields from its gate's broadcast
   mk_zone_hold #(

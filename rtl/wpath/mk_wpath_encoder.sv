@@ -152,6 +152,7 @@ module mk_wpath_encoder
       .DEPTH(NNZ_MAX)
   ) u_list (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_enc_we),
       .i_waddr(i_enc_addr),
       .i_wdata(i_enc_entry),
@@ -318,6 +319,7 @@ module mk_wpath_encoder
       .DEPTH(MB_MAX)
   ) u_lambda (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (lambda_we),
       .i_waddr(lambda_waddr),
       .i_wdata(lambda_wdata),

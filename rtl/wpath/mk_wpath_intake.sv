@@ -243,6 +243,7 @@ module mk_wpath_intake
       .DEPTH(DEPTH)
   ) u_fifo (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (push_word),
       .i_waddr(wptr_r),
       .i_wdata(i_ws_tdata),

@@ -284,6 +284,7 @@ module mk_wpath_media
       .DEPTH(WORD_BUF_DEPTH)
   ) u_words (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (i_word_valid),
       .i_waddr(i_word_index[WORD_BUF_W-1:0]),
       .i_wdata(i_word),
