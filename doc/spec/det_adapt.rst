@@ -258,7 +258,8 @@ otherwise. The three cycles are the mapping's pipeline (table look-up, then
 the smallest *L*, then the offsets).
 
 If ``ADAPT_CTRL.DET`` was set, the ten rows are queued for write-back at the
-stop beat, in order 12 to 21, under the same rules as the equalizer's: queued
+stop beat, in order 12 to 21, in the same queue module as the equalizer's
+(``mk_wb_queue``) and under the same rules: queued
 rows are dropped, or never queued, once row 12 of a later broadcast of the
 same set, for a gate of any kind, has reached the unit after the sector's
 load. The first row leaves no earlier than cycle *e* + 3, when the rows are

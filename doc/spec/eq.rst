@@ -156,7 +156,8 @@ has already taken the gate's capture (see `Capture outputs`_), and, if
 ``ADAPT_CTRL.EQ`` was set at the load, it has queued rows 4 to 7 for
 write-back. A queued row holds the final tap or target fields, and every other
 bit of the row as the gate loaded it. Rows go out in order 4, 5, 6, 7 on the
-write-back port.
+write-back port. The queue is ``mk_wb_queue``, which the detector adaptation
+also uses.
 
 The gate's values are superseded once row 4 of a later broadcast of the same
 set, for a gate of any kind, reaches the unit after the load, because the next

@@ -1,5 +1,6 @@
 rtl/common/mk_pkg.sv
 rtl/common/mk_ram_1r1w.sv
+rtl/common/mk_wb_queue.sv
 rtl/det/mk_det_pkg.sv
 rtl/det/mk_det_adapt_pkg.sv
 rtl/det/mk_det_adapt_grad.sv

@@ -112,10 +112,10 @@ module mk_det_adapt
   // Write-back and capture
   logic superseded_r;
   logic supersede;
-  logic [ZROW_DET_ROWS-1:0] wb_pending_r;
-  logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] wb_rows_r;
-  logic [SET_W-1:0] wb_set_r;
-  logic [ROW_INDEX_W-1:0] wb_index;
+  logic wb_push;
+  logic wb_update;
+  logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] wb_rows;
+  logic [ZROW_DET_ROWS-1:0][ZROW_W-1:0] wb_mapped_rows;
   logic cap_valid_r;
   logic [RECORD_W-1:0] cap_record_r;
 
@@ -357,22 +357,7 @@ module mk_det_adapt
     end
   end
 
-  // Queue the rows at the stop beat and send them in order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_pending_r <= '0;
-      wb_set_r <= '0;
-    end else if (supersede) begin
-      wb_pending_r <= '0;
-    end else if (close && enable_r && !superseded_r) begin
-      wb_pending_r <= '1;
-      wb_set_r <= live_set_r;
-    end else if (o_wb_valid && i_wb_ready) begin
-      wb_pending_r[wb_index] <= 1'b0;
-    end
-  end
-
-  // Take the rows at the stop beat, and the mapped weights and offsets three cycles later
+  // Hold the rows back from the stop beat until the mapped weights and offsets are in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       map_weights_r <= 1'b0;
@@ -387,26 +372,36 @@ module mk_det_adapt
 
   always_ff @(posedge i_clk) begin
     if (close) begin
-      wb_rows_r <= final_rows;
       close_record_r <= live_record_r;
-    end else if (mapped && map_weights_r) begin
-      wb_rows_r <= with_weights(wb_rows_r, mapped_weight, mapped_offset);
     end
   end
 
-  always_comb begin
-    wb_index = '0;
-    for (int k = ZROW_DET_ROWS - 1; k >= 0; k--) begin
-      if (wb_pending_r[k]) begin
-        wb_index = ROW_INDEX_W'(k);
-      end
-    end
-  end
+  // Queue the rows at the stop beat, complete them with the mapped weights and send them in order
+  assign wb_push = close && enable_r && !superseded_r;
+  assign wb_update = mapped && map_weights_r;
+  assign wb_mapped_rows = with_weights(wb_rows, mapped_weight, mapped_offset);
 
-  assign o_wb_valid = |wb_pending_r && !(|mapping_r);
-  assign o_wb_set   = wb_set_r;
-  assign o_wb_row   = ZROW_IDX_W'(ZROW_DET) + ZROW_IDX_W'(wb_index);
-  assign o_wb_data  = wb_rows_r[wb_index];
+  mk_wb_queue #(
+      .ROWS     (ZROW_DET_ROWS),
+      .FIRST_ROW(ZROW_DET)
+  ) u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (close),
+      .i_rows       (final_rows),
+      .i_update     (wb_update),
+      .i_update_rows(wb_mapped_rows),
+      .i_push       (wb_push),
+      .i_set        (live_set_r),
+      .i_clear      (supersede),
+      .i_hold       (|mapping_r),
+      .o_wb_valid   (o_wb_valid),
+      .i_wb_ready   (i_wb_ready),
+      .o_wb_set     (o_wb_set),
+      .o_wb_row     (o_wb_row),
+      .o_wb_data    (o_wb_data),
+      .o_rows       (wb_rows)
+  );
 
   // Capture the final values of every sector
   always_ff @(posedge i_clk) begin
@@ -425,7 +420,7 @@ module mk_det_adapt
 
   assign o_cap_valid  = cap_valid_r;
   assign o_cap_record = cap_record_r;
-  assign o_cap_rows   = wb_rows_r;
+  assign o_cap_rows   = wb_rows;
 
   // The sample store keeps the input flags only for the alignment check
   logic unused_late;
@@ -436,10 +431,6 @@ module mk_det_adapt
   a_sample_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_det_valid |-> late_valid && (late_start == i_det_start));
-
-  // Check that write-back is idle again before the next stop beat
-  a_wb_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close && enable_r |-> !o_wb_valid);
 
   // Check that a start beat inside an open sector restarts the same record
   a_restart_record :

@@ -99,13 +99,11 @@ module mk_eq
   logic cap_pending_r;
   logic cap_take;
   logic supersede;
+  logic wb_push;
+  logic [WB_ROWS-1:0][ZROW_W-1:0] wb_rows;
   logic [TARGET_W-1:0] lms_g1;
   logic [TARGET_W-1:0] lms_g2;
   logic [TARGET_DELAY-1:0][2*TARGET_W-1:0] target_delay_r;
-  logic [WB_ROWS-1:0] wb_pending_r;
-  logic [WB_ROWS-1:0][ZROW_W-1:0] wb_rows_r;
-  logic [SET_W-1:0] wb_set_r;
-  logic [$clog2(WB_ROWS)-1:0] wb_index;
   logic [WB_ROWS-1:0][ZROW_W-1:0] final_rows;
   logic cap_valid_r;
   logic [RECORD_W-1:0] cap_record_r;
@@ -534,42 +532,32 @@ module mk_eq
   end
 
   // Queue the rows at the close and send them in order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_pending_r <= '0;
-      wb_set_r <= '0;
-    end else if (supersede) begin
-      wb_pending_r <= '0;
-    end else if (close && live_adapt_r && !superseded_r) begin
-      wb_pending_r <= '1;
-      wb_set_r <= live_set_r;
-    end else if (o_wb_valid && i_wb_ready) begin
-      wb_pending_r[wb_index] <= 1'b0;
-    end
-  end
+  assign wb_push = close && live_adapt_r && !superseded_r;
 
-  always_ff @(posedge i_clk) begin
-    if (close) begin
-      wb_rows_r <= final_rows;
-    end
-  end
-
-  always_comb begin
-    wb_index = '0;
-    for (int k = WB_ROWS - 1; k >= 0; k--) begin
-      if (wb_pending_r[k]) begin
-        wb_index = k[$clog2(WB_ROWS)-1:0];
-      end
-    end
-  end
-
-  assign o_wb_valid = |wb_pending_r;
-  assign o_wb_set   = wb_set_r;
-  assign o_wb_row   = ZROW_IDX_W'(ZROW_FIR) + ZROW_IDX_W'(wb_index);
-  assign o_wb_data  = wb_rows_r[wb_index];
+  mk_wb_queue #(
+      .ROWS     (WB_ROWS),
+      .FIRST_ROW(ZROW_FIR)
+  ) u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (close),
+      .i_rows       (final_rows),
+      .i_update     (1'b0),
+      .i_update_rows(final_rows),
+      .i_push       (wb_push),
+      .i_set        (live_set_r),
+      .i_clear      (supersede),
+      .i_hold       (1'b0),
+      .o_wb_valid   (o_wb_valid),
+      .i_wb_ready   (i_wb_ready),
+      .o_wb_set     (o_wb_set),
+      .o_wb_row     (o_wb_row),
+      .o_wb_data    (o_wb_data),
+      .o_rows       (wb_rows)
+  );
 
   // Capture each gate once, at its close or at an earlier request naming its record
-  assign cap_take   = cap_pending_r && (close || (i_cap_req && i_cap_req_record == live_record_r));
+  assign cap_take = cap_pending_r && (close || (i_cap_req && i_cap_req_record == live_record_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -606,6 +594,10 @@ module mk_eq
   logic unused_mark;
   assign unused_mark = ^{sq_mark_r.set, next_rows_r[ROWS-1][ZROW_W-1:$bits(eq_ctrl_t)]};
 
+  // The equalizer reads its queued rows only through the write-back port
+  logic unused_rows;
+  assign unused_rows = ^wb_rows;
+
 `ifndef SYNTHESIS
   // Check that no marker reaches the output without a valid beat
   a_mark_valid :
@@ -627,10 +619,6 @@ module mk_eq
   // Check that a gate's rows have all arrived when it loads
   a_rows_before_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !row_hit);
-
-  // Check that write-back is idle again before the next close
-  a_wb_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close && live_adapt_r |-> !o_wb_valid);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@ rtl/common/mk_pkg.sv
 rtl/common/mk_ram_1p.sv
 rtl/common/mk_ram_1r1w.sv
 rtl/common/mk_fifo.sv
+rtl/common/mk_wb_queue.sv
 rtl/common/mk_zone_hold.sv
 rtl/cond/mk_cond_pkg.sv
 rtl/cond/mk_cond_event.sv

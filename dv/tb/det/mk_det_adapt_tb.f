@@ -1,5 +1,6 @@
 -f rtl/det/mk_det.f
 rtl/common/mk_zone_hold.sv
+rtl/common/mk_wb_queue.sv
 rtl/det/mk_det_adapt_pkg.sv
 rtl/det/mk_det_adapt_grad.sv
 rtl/det/mk_det_adapt_weight.sv
