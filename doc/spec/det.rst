@@ -426,7 +426,32 @@ Verification
 
 In simulation the RTL also checks, once every unit has run a full window
 after reset, that the spread of every forward and backward metric vector
-stays within 8,700.
+stays within 8,700. The datapath modules carry the following checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_alpha_survivor`` (``mk_det_fwd``)
+     - Every new forward metric of state *s* is no larger than either path
+       arriving from states *s*/2 and *s*/2 + 8 on branches *s* and *s* + 16
+   * - ``a_beta_survivor`` (``mk_det_bwd``)
+     - Every new backward metric of state *s* is no larger than either path
+       leaving for states 2\ *s* and 2\ *s* + 1 (modulo 16) on branches
+       2\ *s* and 2\ *s* + 1
+   * - ``a_tree_minimum`` (``mk_det_llr``)
+     - Each bit value's minimum equals one of its 16 path sums of two edges
+       earlier and is no larger than any of them
+   * - ``a_load_spacing``, ``a_lane_after_load`` (``mk_det_feed``)
+     - From the first load after reset, a store word is taken exactly every
+       eight edges, and the edge after a load uses lane 0
+   * - ``a_llr_order`` (``mk_det_sub``)
+     - Eight edges after reset, the LLR tree fills the segment from its last
+       bit down, one position per edge
+
+The stores of the detector and of its adaptation are neither written nor read
+while ``i_rst_n`` is low.
 
 Test vectors
 ------------

@@ -495,6 +495,24 @@ code store holds the decoder list.
 ``a_stop_syndrome`` computes the syndrome in the cycle before ``o_done``
 only, so it costs simulation time only at the end of a decode.
 
+The read stage and the rotators carry simulation checks of their own, which
+the proofs leave out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_message_written`` (``mk_ldpc_read``)
+     - A block that subtracts an old message read a layer whose message was
+       written since reset
+   * - ``a_signs_written`` (``mk_ldpc_read``)
+     - A block that subtracts an old message read signs of its entry that
+       were written since reset
+   * - ``a_rotation`` (``mk_ldpc_rotate``)
+     - Every output equals the input of two cycles earlier rotated lane by
+       lane, from the first cycle after reset
+
 ``make formal`` runs two proofs on one harness, at *Z* = 4 with
 ``NB_MAX`` = 4, ``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. The
 address checks of the RAM wrappers are not part of either. The code store

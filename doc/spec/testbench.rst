@@ -789,3 +789,66 @@ set or all clear.
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
      - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates
+
+Planted assertion bugs
+----------------------
+
+The bugs in this section are deliberate test bugs. Each one is applied with
+``sed`` to a copy of the tree, never to the tree itself, to show that an
+assertion of the LDPC read stage, the rotators or the detector datapath can
+fail. ``make planted`` copies the tree into ``build/planted/<id>`` once per
+row of ``dv/planted/bugs.tsv``, applies the row's expression, builds and runs
+the row's unit test, and passes the row only when the simulation log reports
+the named assertion as failed. A row whose expression changes nothing, whose
+copy does not build, or whose run ends without that assertion failing, fails.
+``make planted PLANTED_ROWS="P01 P04"`` runs the listed rows only.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Row
+     - Deliberate bug
+     - Test
+     - Assertion that fails
+   * - P01
+     - ``mk_ldpc_rotate`` drops the fine rotation (``low_r`` held at zero)
+     - ``ldpc_small``
+     - ``a_rotation``
+   * - P02
+     - ``mk_ldpc_ctrl`` marks every layer's message as kept at the first
+       message write
+     - ``ldpc_small``
+     - ``a_message_written``
+   * - P03
+     - ``mk_ldpc_write`` writes the signs of a layer's first block only
+     - ``ldpc_small``
+     - ``a_signs_written``
+   * - P04
+     - ``mk_det_fwd`` adds branch *s* instead of *s* + 16 on the path from
+       state *s*/2 + 8
+     - ``det_model``
+     - ``a_alpha_survivor``
+   * - P05
+     - ``mk_det_bwd`` takes state 2\ *s* instead of 2\ *s* + 1 on branch
+       2\ *s* + 1
+     - ``det_model``
+     - ``a_beta_survivor``
+   * - P06
+     - ``mk_det_llr`` compares path sum 4\ *g* + 2 with itself instead of
+       with 4\ *g* + 3
+     - ``det_model``
+     - ``a_tree_minimum``
+   * - P07
+     - ``mk_det_sub`` loads the forward unit's feed every four steps
+     - ``det_model``
+     - ``a_load_spacing``
+   * - P08
+     - ``mk_det_sub`` gives the forward warm-up feed the lane of one step
+       later
+     - ``det_model``
+     - ``a_lane_after_load``
+   * - P09
+     - ``mk_det_sub`` gives the LLR tree the step instead of the bit
+       position
+     - ``det_model``
+     - ``a_llr_order``

@@ -5,6 +5,7 @@ module mk_det_bwd
   import mk_det_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     // First step of a window, taking the start vector
     input logic         i_load,
@@ -49,5 +50,25 @@ module mk_det_bwd
 
   assign o_beta = beta_r;
   assign o_beta_step = beta_step;
+
+`ifndef SYNTHESIS
+  // State s leaves for states 2s and 2s + 1, modulo the state count, on branches 2s and 2s + 1,
+  // so every new metric is the smaller of its two departing paths
+  logic select_ok;
+
+  always_comb begin
+    select_ok = 1'b1;
+    for (int s = 0; s < STATES; s++) begin
+      for (int bit_value = 0; bit_value < 2; bit_value++) begin
+        logic [PM_W-1:0] path;
+        path = beta_step[(2*s+bit_value)%STATES] + PM_W'(i_step.gamma[2*s+bit_value]);
+        select_ok &= !pm_less(path, beta_nxt[s]);
+      end
+    end
+  end
+
+  a_beta_survivor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_ok);
+`endif
 
 endmodule

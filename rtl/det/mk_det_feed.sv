@@ -7,6 +7,7 @@ module mk_det_feed
     parameter bit REVERSE = 1'b0
 ) (
     input logic i_clk,
+    input logic i_rst_n,
 
     // Store word, captured when its read returns
     input logic      i_load,
@@ -70,5 +71,29 @@ module mk_det_feed
     o_step.head_known <= word_r.slot.head_known;
     o_step.head <= word_r.slot.head;
   end
+
+`ifndef SYNTHESIS
+  // Count edges since the last load, from the first load after reset
+  logic seen_r;
+  logic [2:0] since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r  <= 1'b0;
+      since_r <= '0;
+    end else begin
+      seen_r  <= seen_r || i_load;
+      since_r <= i_load ? '0 : since_r + 1'b1;
+    end
+  end
+
+  // Check that a word is taken every eight steps and its lanes are then used from lane 0
+  a_load_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !seen_r) i_load == (since_r == 3'd7));
+
+  a_lane_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !seen_r)
+      (since_r == '0) |-> i_next_lane == '0);
+`endif
 
 endmodule

@@ -5,6 +5,7 @@ module mk_det_fwd
   import mk_det_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     // First step of a window, taking the start vector
     input logic         i_load,
@@ -52,5 +53,25 @@ module mk_det_fwd
 
   assign o_alpha = alpha_r;
   assign o_alpha_step = alpha_step;
+
+`ifndef SYNTHESIS
+  // State s is entered from states s/2 and s/2 + STATES/2 on the branches of bit value s % 2, so
+  // every new metric is the smaller of its two arriving paths
+  logic select_ok;
+
+  always_comb begin
+    select_ok = 1'b1;
+    for (int s = 0; s < STATES; s++) begin
+      for (int older = 0; older < 2; older++) begin
+        logic [PM_W-1:0] path;
+        path = alpha_step[(s>>1)+older*(STATES/2)] + PM_W'(i_step.gamma[s+older*STATES]);
+        select_ok &= !pm_less(path, alpha_nxt[s]);
+      end
+    end
+  end
+
+  a_alpha_survivor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_ok);
+`endif
 
 endmodule

@@ -5,6 +5,7 @@ module mk_det_llr
   import mk_det_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     // Metrics around one bit, sampled at the backward step
     input det_metrics_t                           i_alpha,
@@ -89,5 +90,34 @@ module mk_det_llr
   end
 
   assign o_position = position_r[LLR_DEPTH-1];
+
+`ifndef SYNTHESIS
+  // Check that each bit value's result is the least of its path sums two edges earlier. The tree
+  // runs in reset too, so the check holds from the first edge after reset.
+  logic [1:0][HALF-1:0][PM_W-1:0] sum_d1_r;
+  logic [1:0][HALF-1:0][PM_W-1:0] sum_past;
+  logic tree_ok;
+
+  always_ff @(posedge i_clk) begin
+    sum_d1_r <= sum_r;
+    sum_past <= sum_d1_r;
+  end
+
+  always_comb begin
+    tree_ok = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      logic found;
+      found = 1'b0;
+      for (int k = 0; k < HALF; k++) begin
+        tree_ok &= !pm_less(sum_past[b][k], best_r[b]);
+        found |= (sum_past[b][k] == best_r[b]);
+      end
+      tree_ok &= found;
+    end
+  end
+
+  a_tree_minimum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tree_ok);
+`endif
 
 endmodule

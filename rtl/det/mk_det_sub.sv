@@ -80,6 +80,7 @@ module mk_det_sub
       .REVERSE(1'b0)
   ) u_feed_fw (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_FW, SUB) % 8 == 0),
       .i_word     (i_word_prev),
       .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_FW, SUB))),
@@ -90,6 +91,7 @@ module mk_det_sub
       .REVERSE(1'b0)
   ) u_feed_f (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_F, SUB) % 8 == 0),
       .i_word     (i_word_own),
       .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_F, SUB))),
@@ -100,6 +102,7 @@ module mk_det_sub
       .REVERSE(1'b1)
   ) u_feed_bw (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_BW, SUB) % 8 == 0),
       .i_word     (i_word_next),
       .i_next_lane(3'(unit_step(edge_r + CNT_W'(1), DELAY_BW, SUB))),
@@ -110,6 +113,7 @@ module mk_det_sub
       .REVERSE(1'b1)
   ) u_feed_b (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (unit_step(edge_r + CNT_W'(2), DELAY_B, SUB) % 8 == 0),
       .i_word     (i_word_own),
       .i_next_lane(read_step_b[2:0]),
@@ -119,6 +123,7 @@ module mk_det_sub
   // Forward warm-up and forward units
   mk_det_fwd u_fwd_warm (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_load      (step_fw == 0),
       .i_alpha     ('0),
       .i_step      (step_data_fw),
@@ -128,6 +133,7 @@ module mk_det_sub
 
   mk_det_fwd u_fwd (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_load      (step_f == 0),
       .i_alpha     (alpha_fw),
       .i_step      (step_data_f),
@@ -138,6 +144,7 @@ module mk_det_sub
   // Backward warm-up and backward units
   mk_det_bwd u_bwd_warm (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (step_bw == 0),
       .i_beta     ('0),
       .i_step     (step_data_bw),
@@ -147,6 +154,7 @@ module mk_det_sub
 
   mk_det_bwd u_bwd (
       .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_load     (step_b == 0),
       .i_beta     (beta_bw),
       .i_step     (step_data_b),
@@ -178,6 +186,7 @@ module mk_det_sub
   // LLR tree
   mk_det_llr u_llr (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_alpha   (store_rdata),
       .i_gamma   (step_data_b.gamma),
       .i_beta    (beta_step_b),
@@ -192,5 +201,27 @@ module mk_det_sub
   always_ff @(posedge i_clk) begin
     o_llr[llr_position] <= llr;
   end
+
+`ifndef SYNTHESIS
+  // Count edges after reset until the slot counter runs freely
+  localparam int SETTLE = 8;
+
+  logic [3:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != 4'(SETTLE)) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  // Check that the tree fills the segment from its last bit down, one bit per edge
+  a_llr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || settle_r != 4'(SETTLE))
+      llr_position == $past(
+      llr_position
+  ) - 1'b1);
+`endif
 
 endmodule

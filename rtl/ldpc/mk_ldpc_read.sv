@@ -47,6 +47,7 @@ module mk_ldpc_read
       .RIGHT(1'b0)
   ) u_read_rotate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_data (i_data),
       .i_shift(i_shift),
       .o_data (rotated)
@@ -101,5 +102,43 @@ module mk_ldpc_read
       o_hard[i] <= rotated[i][APP_W-1];
     end
   end
+
+`ifndef SYNTHESIS
+  // Layers and entries written since reset, and whether the block in the subtract stage found
+  // its message and signs written when it read them
+  logic [MB_MAX-1:0] msg_written_r;
+  logic [NNZ_MAX-1:0] sign_written_r;
+  logic qs_valid_r;
+  logic qs_msg_written_r;
+  logic qs_sign_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msg_written_r  <= '0;
+      sign_written_r <= '0;
+      qs_valid_r     <= 1'b0;
+    end else begin
+      if (i_msg_we) begin
+        msg_written_r[i_msg_layer[LAYER_BITS-1:0]] <= 1'b1;
+      end
+      if (i_sign_we) begin
+        sign_written_r[i_sign_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      end
+      qs_valid_r <= i_rot_valid;
+    end
+    qs_msg_written_r  <= msg_written_r[i_rot_layer[LAYER_BITS-1:0]];
+    qs_sign_written_r <= sign_written_r[i_rot_entry[ENTRY_BITS-1:0]];
+  end
+
+  // Check that a block that subtracts an old message read a written one
+  a_message_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qs_valid_r && !i_qs_no_message |-> qs_msg_written_r);
+
+  // Check that a block that subtracts an old message read written signs
+  a_signs_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qs_valid_r && !i_qs_no_message |-> qs_sign_written_r);
+`endif
 
 endmodule

@@ -8,6 +8,7 @@ module mk_ldpc_rotate #(
     localparam int LOW_W = SHIFT_W / 2
 ) (
     input  logic               i_clk,
+    input  logic               i_rst_n,
     input  logic [Z*WIDTH-1:0] i_data,
     input  logic [SHIFT_W-1:0] i_shift,
     output logic [Z*WIDTH-1:0] o_data
@@ -56,5 +57,26 @@ module mk_ldpc_rotate #(
   always_ff @(posedge i_clk) begin
     o_data <= fine;
   end
+
+`ifndef SYNTHESIS
+  // Rotate in one step, lane by lane
+  function automatic logic [Z*WIDTH-1:0] rotate_lanes(input logic [Z*WIDTH-1:0] data,
+                                                      input logic [SHIFT_W-1:0] shift);
+    logic [Z*WIDTH-1:0] result;
+    for (int i = 0; i < Z; i++) begin
+      int source;
+      source = RIGHT ? (i + Z - int'(shift)) % Z : (i + int'(shift)) % Z;
+      result[i*WIDTH+:WIDTH] = data[source*WIDTH+:WIDTH];
+    end
+    return result;
+  endfunction
+
+  // Check every output against the input two edges earlier. The stages run in reset too, so
+  // the check holds from the first edge after reset.
+  a_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data == rotate_lanes(
+      $past(i_data, 2), $past(i_shift, 2)
+  ));
+`endif
 
 endmodule

@@ -172,6 +172,7 @@ module mk_ldpc_write
       .RIGHT(1'b1)
   ) u_write_rotate (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_data (w2_app_r),
       .i_shift(w2_side_r.shift[SHIFT_BITS-1:0]),
       .o_data (write_rotated)
