@@ -62,7 +62,7 @@ module mk_det_bwd
       for (int bit_value = 0; bit_value < 2; bit_value++) begin
         logic [PM_W-1:0] path;
         path = beta_step[(2*s+bit_value)%STATES] + PM_W'(i_step.gamma[2*s+bit_value]);
-        select_ok &= !pm_less(path, beta_nxt[s]);
+        select_ok &= pm_less(beta_nxt[s], path) || (beta_nxt[s] == path);
       end
     end
   end

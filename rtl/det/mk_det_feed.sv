@@ -73,16 +73,24 @@ module mk_det_feed
   end
 
 `ifndef SYNTHESIS
-  // Count edges since the last load, from the first load after reset
+  // Count edges since the last load, from the first load once the slot counter runs freely. The
+  // counter stands still for two edges after reset, which can repeat a load.
+  localparam int SETTLE = 4;
+
+  logic [2:0] settle_r;
   logic seen_r;
   logic [2:0] since_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seen_r  <= 1'b0;
-      since_r <= '0;
+      settle_r <= '0;
+      seen_r   <= 1'b0;
+      since_r  <= '0;
     end else begin
-      seen_r  <= seen_r || i_load;
+      if (settle_r != 3'(SETTLE)) begin
+        settle_r <= settle_r + 1'b1;
+      end
+      seen_r  <= seen_r || (i_load && (settle_r == 3'(SETTLE)));
       since_r <= i_load ? '0 : since_r + 1'b1;
     end
   end

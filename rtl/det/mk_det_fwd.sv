@@ -65,7 +65,7 @@ module mk_det_fwd
       for (int older = 0; older < 2; older++) begin
         logic [PM_W-1:0] path;
         path = alpha_step[(s>>1)+older*(STATES/2)] + PM_W'(i_step.gamma[s+older*STATES]);
-        select_ok &= !pm_less(path, alpha_nxt[s]);
+        select_ok &= pm_less(alpha_nxt[s], path) || (alpha_nxt[s] == path);
       end
     end
   end

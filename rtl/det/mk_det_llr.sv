@@ -92,8 +92,12 @@ module mk_det_llr
   assign o_position = position_r[LLR_DEPTH-1];
 
 `ifndef SYNTHESIS
-  // Check that each bit value's result is the least of its path sums two edges earlier. The tree
-  // runs in reset too, so the check holds from the first edge after reset.
+  // Check that each bit value's result is the least of its path sums two edges earlier. The
+  // modulo compares order the sums only once the metrics have come from a clean window, so the
+  // check starts a detector latency after reset, as the spread checks do.
+  localparam int SETTLE_W = $clog2(LATENCY) + 1;
+
+  logic [SETTLE_W-1:0] settle_r;
   logic [1:0][HALF-1:0][PM_W-1:0] sum_d1_r;
   logic [1:0][HALF-1:0][PM_W-1:0] sum_past;
   logic tree_ok;
@@ -101,6 +105,14 @@ module mk_det_llr
   always_ff @(posedge i_clk) begin
     sum_d1_r <= sum_r;
     sum_past <= sum_d1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != SETTLE_W'(LATENCY)) begin
+      settle_r <= settle_r + 1'b1;
+    end
   end
 
   always_comb begin
@@ -117,7 +129,7 @@ module mk_det_llr
   end
 
   a_tree_minimum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tree_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (settle_r != SETTLE_W'(LATENCY))) tree_ok);
 `endif
 
 endmodule

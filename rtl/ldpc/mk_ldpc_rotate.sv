@@ -71,10 +71,21 @@ module mk_ldpc_rotate #(
     return result;
   endfunction
 
-  // Check every output against the input two edges earlier. The stages run in reset too, so
-  // the check holds from the first edge after reset.
+  // Check every output against the input two edges earlier, once two edges after reset have
+  // filled the stages
+  logic [1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != 2'd2) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
   a_rotation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data == rotate_lanes(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (settle_r != 2'd2))
+      o_data == rotate_lanes(
       $past(i_data, 2), $past(i_shift, 2)
   ));
 `endif
