@@ -441,11 +441,11 @@ stays within 8,700. The datapath modules carry the following checks.
        leaving for states 2\ *s* and 2\ *s* + 1 (modulo 16) on branches
        2\ *s* and 2\ *s* + 1
    * - ``a_tree_minimum`` (``mk_det_llr``)
-     - Each bit value's minimum equals one of its 16 path sums of two edges
-       earlier and is no larger than any of them
+     - From 128 edges after reset, each bit value's minimum equals one of its
+       16 path sums of two edges earlier and is no larger than any of them
    * - ``a_load_spacing``, ``a_lane_after_load`` (``mk_det_feed``)
-     - From the first load after reset, a store word is taken exactly every
-       eight edges, and the edge after a load uses lane 0
+     - From the first load at least four edges after reset, a store word is
+       taken exactly every eight edges, and the edge after a load uses lane 0
    * - ``a_llr_order`` (``mk_det_sub``)
      - Eight edges after reset, the LLR tree fills the segment from its last
        bit down, one position per edge

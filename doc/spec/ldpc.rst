@@ -511,7 +511,7 @@ the proofs leave out.
        were written since reset
    * - ``a_rotation`` (``mk_ldpc_rotate``)
      - Every output equals the input of two cycles earlier rotated lane by
-       lane, from the first cycle after reset
+       lane, from the second cycle after reset
 
 ``make formal`` runs two proofs on one harness, at *Z* = 4 with
 ``NB_MAX`` = 4, ``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. The
