@@ -153,7 +153,7 @@ BUILD=build/macros``.
      - 128 x 64
      - 6
    * - LDPC write FIFO
-     - 64 x 2,576
+     - 64 x 2,586
      - 2
      - 64 x 64
      - 41
@@ -167,16 +167,31 @@ BUILD=build/macros``.
      - 2
      - 128 x 64
      - 24
+   * - Engine channel LLRs
+     - 152 x 1,536
+     - 2
+     - 128 x 64
+     - 48
+   * - Engine extrinsic LLRs
+     - 8 x 2,304
+     - 2
+     - 32 x 46
+     - 51
    * - Detector store
      - 16 x 2,654
-     - 8
+     - 24
      - 32 x 46
      - 58
    * - Detector forward store
      - 32 x 256
-     - 8
+     - 24
      - 32 x 46
      - 6
+   * - Detector adaptation samples
+     - 128 x 74
+     - 1
+     - 128 x 64
+     - 2
    * - Timing recovery line
      - 32 x 146
      - 1
@@ -217,6 +232,12 @@ BUILD=build/macros``.
      - 1
      - 128 x 64
      - 6
+
+The detector rows count three detectors, the line detector and one in each
+engine. Until the tiled path lost its hold registers it kept every mapped word
+in flops, one per data bit of each copy in this table. The word widths times
+the copies sum to 115,680 flops in the SR build, and each of these flops also
+had a 2:1 multiplexer on the wrapper output.
 
 Results
 -------
