@@ -839,7 +839,7 @@ copy does not build, or whose run ends without that assertion failing, fails.
      - ``det_model``
      - ``a_tree_minimum``
    * - P07
-     - ``mk_det_sub`` loads the forward unit's feed every four steps
+     - ``mk_det_sub`` loads the forward unit's feed every sixteen steps
      - ``det_model``
      - ``a_load_spacing``
    * - P08
