@@ -247,6 +247,14 @@ constrained as above. The worst slack is taken after fanout repair, and the
 raw column is the worst slack of the netlist as Yosys wrote it. Area
 includes the macros.
 
+Every figure in the table was measured while the tiled path still kept its
+hold registers, and none of the runs has been repeated since. The
+``make synth-ldpc`` netlist of that RTL holds 9,259 hold flops, the sum of
+the decoder's mapped word widths, all of them ``DFFHQx4_ASAP7_75t_R`` cells of
+0.3645 um2, which is 3,375 um2 of flops. For the SR build the 115,680 flops
+of the mapping table come to 42,165 um2 at the same cell area. Both figures
+leave out the two multiplexers per bit that went with each flop.
+
 .. list-table:: Units at 2,778 ps, slow corner, before placement
    :header-rows: 1
 
