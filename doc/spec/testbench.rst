@@ -856,4 +856,4 @@ copy does not build, or whose run ends without that assertion failing, fails.
 Each row was caught by its own assertion when ``make planted`` last ran it.
 Rows P05 and P08 were last run before the survivor checks accepted a tie at
 half the metric range and before the feed checks waited four edges after
-reset, and the other rows on the present checks.
+reset. Every other row ran with its own assertion as it stands.
