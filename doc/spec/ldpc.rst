@@ -168,7 +168,9 @@ The decoder walks the list from entry 0 and counts layer ends, so
 ``i_code_mb`` must equal the number of entries with bit 16 set, and the last
 of these must be the last entry. A layer must hold at most ``DEG_MAX`` blocks
 and no column twice. You must not write the store while ``o_busy`` is high or
-in the cycle of ``i_start``.
+in the cycle of ``i_start``. The decoder reads the store in every cycle out of
+reset, entry 0 while idle and the entry at its list pointer while it runs, so
+a stall finds the current entry on the store's output.
 
 Number formats
 --------------
@@ -337,7 +339,8 @@ with a new iteration at every return to entry 0. Read *n* happens in cycle
    * - *t* + 1
      - Bypass select and coarse rotation
    * - *t* + 2
-     - Fine rotation, message memory reads
+     - Fine rotation, sign store read and message store read (every block
+       of a layer reads the layer's message again)
    * - *t* + 3
      - Old message and *q*
    * - *t* + 4
@@ -491,6 +494,24 @@ code store holds the decoder list.
 
 ``a_stop_syndrome`` computes the syndrome in the cycle before ``o_done``
 only, so it costs simulation time only at the end of a decode.
+
+The read stage and the rotators carry simulation checks of their own, which
+the proofs leave out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_message_written`` (``mk_ldpc_read``)
+     - A block that subtracts an old message read a layer whose message was
+       written since reset
+   * - ``a_signs_written`` (``mk_ldpc_read``)
+     - A block that subtracts an old message read signs of its entry that
+       were written since reset
+   * - ``a_rotation`` (``mk_ldpc_rotate``)
+     - Every output equals the input of two cycles earlier rotated lane by
+       lane, from the second cycle after reset
 
 ``make formal`` runs two proofs on one harness, at *Z* = 4 with
 ``NB_MAX`` = 4, ``MB_MAX`` = 4, ``NNZ_MAX`` = 4 and ``DEG_MAX`` = 4. The

@@ -114,21 +114,30 @@ wrapper still goes to macros.
    * - ``mk_ram_1p``
      - 2048 x 39, 256 x 256, 64 x 256, 256 x 32, 512 x 8
 
-The read latency at the wrapper ports stays one cycle. The upper address
-bits pick the tile row, and a register of the row of the last read steers the
-output. A macro's output is defined only in the cycle after a read, but
-several users keep sampling ``o_rdata`` until their next read (the LDPC
-controller holds its code store entry this way). The tiled path therefore
-keeps the last word in a hold register and selects it in every cycle without
-a fresh read, so the ports behave exactly as the behavioural array does. The
-hold registers cost one flop per data bit of every mapped RAM, about 61,000
-flops in the SR build.
+The read latency at the wrapper ports is one cycle, and ``o_rdata`` is
+defined only in the cycle after a read. The upper address bits pick the tile
+row, and a register of the row of the last read steers the output, so the
+tiled path adds no register on the data. Every user takes the word in the
+cycle after its read, or keeps the part it needs for longer in its own
+register. The LDPC decoder reads its code store in every cycle, so that a
+stall finds the entry at the pointer on the output, and it reads a layer's
+check message again for every block of the layer. The read path keeps the
+equalizer capture that it reads at a line end in a register for the whole
+parameter area write.
+
+Both wrappers take ``i_rst_n``, which clears the register that marks the
+cycle after a read. In simulation a wrapper drives a changing pattern on
+``o_rdata`` in every cycle that does not follow a read, on the behavioural
+array as well as on the macro models, so a user that samples the word late
+fails its tests. Synthesis of the behavioural array keeps the output register
+with its read enable, as a flop memory has it anyway.
 
 The macro simulation models are in ``dv/macros``. Each named macro is a thin
 wrapper with the platform's port names around one parameterized model per
 kind, ``mk_fakeram_model`` for the single-port RAMs and
-``mk_fakeregfile_model`` for the register files. The models leave the output
-unknown on a cycle without a read. You run any test on them with
+``mk_fakeregfile_model`` for the register files. The models drive the same
+kind of pattern on a cycle without a read, starting from the simulator's
+initial value because a macro has no reset. You run any test on them with
 ``RAM_MACROS=1``, for example ``make test-ldpc_codes RAM_MACROS=1
 BUILD=build/macros``.
 
@@ -151,7 +160,7 @@ BUILD=build/macros``.
      - 128 x 64
      - 6
    * - LDPC write FIFO
-     - 64 x 2,576
+     - 64 x 2,586
      - 2
      - 64 x 64
      - 41
@@ -165,16 +174,31 @@ BUILD=build/macros``.
      - 2
      - 128 x 64
      - 24
+   * - Engine channel LLRs
+     - 152 x 1,536
+     - 2
+     - 128 x 64
+     - 48
+   * - Engine extrinsic LLRs
+     - 8 x 2,304
+     - 2
+     - 32 x 46
+     - 51
    * - Detector store
      - 16 x 2,654
-     - 8
+     - 24
      - 32 x 46
      - 58
    * - Detector forward store
      - 32 x 256
-     - 8
+     - 24
      - 32 x 46
      - 6
+   * - Detector adaptation samples
+     - 128 x 74
+     - 1
+     - 128 x 64
+     - 2
    * - Timing recovery line
      - 32 x 146
      - 1
@@ -216,6 +240,12 @@ BUILD=build/macros``.
      - 128 x 64
      - 6
 
+The detector rows count three detectors, the line detector and one in each
+engine. Until the tiled path lost its hold registers it kept every mapped word
+in flops, one per data bit of each copy in this table. The word widths times
+the copies sum to 115,680 flops in the SR build, and each of these flops also
+had a 2:1 multiplexer on the wrapper output.
+
 Results
 -------
 
@@ -223,6 +253,14 @@ The table gives each unit run at the SR sizes, with the unit's ports
 constrained as above. The worst slack is taken after fanout repair, and the
 raw column is the worst slack of the netlist as Yosys wrote it. Area
 includes the macros.
+
+Every figure in the table was measured while the tiled path still kept its
+hold registers, and none of the runs has been repeated since. The
+``make synth-ldpc`` netlist of that RTL holds 9,259 hold flops, the sum of
+the decoder's mapped word widths, all of them ``DFFHQx4_ASAP7_75t_R`` cells of
+0.3645 um2, which is 3,375 um2 of flops. For the SR build the 115,680 flops
+of the mapping table come to 42,165 um2 at the same cell area. Both figures
+leave out the two multiplexers per bit that went with each flop.
 
 .. list-table:: Units at 2,778 ps, slow corner, before placement
    :header-rows: 1

@@ -1167,3 +1167,71 @@ beside it.
    * - ``make gate-top``
      - Not run to completion. The build of the top level around the two
        netlists was stopped unfinished, while the machine was shared
+
+Planted datapath assertion bugs
+------------------------------
+
+The bugs in this section are deliberate test bugs. Each one is applied with
+``sed`` to a copy of the tree, never to the tree itself, to show that an
+assertion of the LDPC read stage, the rotators or the detector datapath can
+fail. ``make planted-datapath`` copies the tree into ``build/planted_datapath/<id>`` once per
+row of ``dv/planted/datapath.tsv``, applies the row's expression, builds and runs
+the row's unit test, and passes the row only when the simulation log reports
+the named assertion as failed. A row whose expression changes nothing, whose
+copy does not build, or whose run ends without that assertion failing, fails.
+``make planted-datapath PLANTED_ROWS="D01 D04"`` runs the listed rows only.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - Row
+     - Deliberate bug
+     - Test
+     - Assertion that fails
+   * - D01
+     - ``mk_ldpc_rotate`` drops the fine rotation (``low_r`` held at zero)
+     - ``ldpc_small``
+     - ``a_rotation``
+   * - D02
+     - ``mk_ldpc_ctrl`` marks every layer's message as kept at the first
+       message write
+     - ``ldpc_small``
+     - ``a_message_written``
+   * - D03
+     - ``mk_ldpc_write`` writes the signs of a layer's first block only
+     - ``ldpc_small``
+     - ``a_signs_written``
+   * - D04
+     - ``mk_det_fwd`` adds branch *s* instead of *s* + 16 on the path from
+       state *s*/2 + 8
+     - ``det_model``
+     - ``a_alpha_survivor``
+   * - D05
+     - ``mk_det_bwd`` takes state 2\ *s* instead of 2\ *s* + 1 on branch
+       2\ *s* + 1
+     - ``det_model``
+     - ``a_beta_survivor``
+   * - D06
+     - ``mk_det_llr`` compares path sum 4\ *g* + 2 with itself instead of
+       with 4\ *g* + 3
+     - ``det_model``
+     - ``a_tree_minimum``
+   * - D07
+     - ``mk_det_sub`` loads the forward unit's feed every sixteen steps
+     - ``det_model``
+     - ``a_load_spacing``
+   * - D08
+     - ``mk_det_sub`` gives the forward warm-up feed the lane of one step
+       later
+     - ``det_model``
+     - ``a_lane_after_load``
+   * - D09
+     - ``mk_det_sub`` gives the LLR tree the step instead of the bit
+       position
+     - ``det_model``
+     - ``a_llr_order``
+
+Each row was caught by its own assertion when ``make planted-datapath`` last ran it.
+Rows D05 and D08 were last run before the survivor checks accepted a tie at
+half the metric range and before the feed checks waited four edges after
+reset. Every other row ran with its own assertion as it stands.

@@ -5,6 +5,7 @@ module mk_det_llr
   import mk_det_pkg::*;
 (
     input logic i_clk,
+    input logic i_rst_n,
 
     // Metrics around one bit, sampled at the backward step
     input det_metrics_t                           i_alpha,
@@ -89,5 +90,46 @@ module mk_det_llr
   end
 
   assign o_position = position_r[LLR_DEPTH-1];
+
+`ifndef SYNTHESIS
+  // Check that each bit value's result is the least of its path sums two edges earlier. The
+  // modulo compares order the sums only once the metrics have come from a clean window, so the
+  // check starts a detector latency after reset, as the spread checks do.
+  localparam int SETTLE_W = $clog2(LATENCY) + 1;
+
+  logic [SETTLE_W-1:0] settle_r;
+  logic [1:0][HALF-1:0][PM_W-1:0] sum_d1_r;
+  logic [1:0][HALF-1:0][PM_W-1:0] sum_past;
+  logic tree_ok;
+
+  always_ff @(posedge i_clk) begin
+    sum_d1_r <= sum_r;
+    sum_past <= sum_d1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != SETTLE_W'(LATENCY)) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    tree_ok = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      logic found;
+      found = 1'b0;
+      for (int k = 0; k < HALF; k++) begin
+        tree_ok &= !pm_less(sum_past[b][k], best_r[b]);
+        found |= (sum_past[b][k] == best_r[b]);
+      end
+      tree_ok &= found;
+    end
+  end
+
+  a_tree_minimum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (settle_r != SETTLE_W'(LATENCY))) tree_ok);
+`endif
 
 endmodule
