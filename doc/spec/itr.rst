@@ -657,6 +657,83 @@ with −0.3% (reader 0 alone and the gains that its case file carries), and
 testbench measures the instants, with the loop's offset, against the true bit
 centres that ``dv/gen/channel.py`` writes, never against the RTL.
 
+Estimator bound
+~~~~~~~~~~~~~~~
+
+The six-window fit comes close to the Cramér-Rao bound of the preamble. For a
+real tone of amplitude *A* in white Gaussian noise of variance σ\ :sup:`2` per
+sample, observed over *N* samples, the bound is var(*ω*) ≥ 12 / (*η* *N*
+(*N*\ :sup:`2` − 1)) for the frequency in radians per sample and var(*φ*) ≥
+1 / (*η* *N*) for the phase at the centre of the record (bit 48), with *η* =
+*A*\ :sup:`2` / (2σ\ :sup:`2`). The preamble's fundamental has *A* = 96 · (π
+PW50 / 2) · exp(−π PW50 / 4) = 52.9 in units of the 8-bit samples, and the
+asymmetry adds nothing to it. The noise, measured as the generated samples
+less the noise-free read-back over the estimator's span, is σ = 5.05 to 5.08
+(electronics noise, jitter and quantization), so *η* is 17.4 dB. The table
+gives the bound with *N* = ⌈96 · ``RATIO``⌉ as a relative frequency error
+(σ\ :sub:`ω` · 4 ``RATIO`` / 2π) and a phase error in bits (σ\ :sub:`φ` · 4 / 2π),
+beside the rms error of the bit-exact fit over 128 gates per ratio, 64 at each
+offset.
+
+.. list-table:: Estimator against the bound (``make itr-est-bound``, 128 gates per ratio)
+   :header-rows: 1
+
+   * - Ratio
+     - *N*
+     - Frequency bound
+     - Frequency, fit
+     - Phase bound
+     - Phase, fit
+   * - 1.02
+     - 98
+     - 0.031%
+     - 0.038%
+     - 0.87%
+     - 1.27%
+   * - 1.20
+     - 116
+     - 0.029%
+     - 0.035%
+     - 0.80%
+     - 1.03%
+   * - 1.35
+     - 130
+     - 0.027%
+     - 0.038%
+     - 0.76%
+     - 0.99%
+   * - 1.50
+     - 144
+     - 0.026%
+     - 0.035%
+     - 0.72%
+     - 1.24%
+   * - 1.80
+     - 173
+     - 0.024%
+     - 0.032%
+     - 0.65%
+     - 0.82%
+   * - 2.10
+     - 202
+     - 0.022%
+     - 0.029%
+     - 0.60%
+     - 0.90%
+   * - 2.40
+     - 231
+     - 0.020%
+     - 0.028%
+     - 0.57%
+     - 0.77%
+
+The fit's frequency error is 1.2 to 1.4 times the bound at every ratio and its
+phase error 1.3 to 1.7 times, so no estimator over the same 96 bits can lower
+the frequency error by more than 17% to 29%. Even at the bound, the 0.031%
+left at a ratio of 1.02 moves the phase by 3% of a bit every 100 bits, so the
+tracking loop has to remove it. Each measured rms carries about 6% sampling
+error.
+
 Tests
 -----
 
