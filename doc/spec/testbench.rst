@@ -853,7 +853,5 @@ copy does not build, or whose run ends without that assertion failing, fails.
      - ``det_model``
      - ``a_llr_order``
 
-Each row was caught by its own assertion when ``make planted`` last ran it.
-Rows P05 and P08 were last run before the survivor checks accepted a tie at
-half the metric range and before the feed checks waited four edges after
-reset. Every other row ran with its own assertion as it stands.
+Each row was caught by its own assertion, as it stands, when ``make planted``
+last ran it.
