@@ -1,11 +1,31 @@
 #!/usr/bin/env bash
-# Draw mutant lines for one unit and append them to the table
-#   draw.sh UNIT KIND TEST SEED FILE...
-# KIND is control (a line of an if, case, state, valid or ready term) or data.
+# Draw mutant lines and append them to the table
+#   draw.sh [-n COUNT] UNIT KIND TEST SEED FILE...
+#   draw.sh -w WEIGHTS SEED
+# KIND is control (a line of an if, case, state, valid or ready term) or data. TEST is the
+# comma-separated list of tests that must catch the rows. A weights file holds one line per unit
+# and kind: UNIT KIND COUNT TEST FILE..., and each line draws its COUNT rows with its own seed.
 set -euo pipefail
+here=$(dirname "$0")
+table=$here/mutants.tsv
+
+# Run every line of a weights file
+if [ "${1:-}" = -w ]; then
+  weights=$2 seed=$3
+  grep -v -E '^\s*(#|$)' "$weights" | while read -r unit kind count test files; do
+    # shellcheck disable=SC2086
+    "$0" -n "$count" "$unit" "$kind" "$test" "$seed-$unit-$kind" $files
+  done
+  exit 0
+fi
+
+count=1
+if [ "${1:-}" = -n ]; then
+  count=$2
+  shift 2
+fi
 unit=$1 kind=$2 test=$3 seed=$4
 shift 4
-table=$(dirname "$0")/mutants.tsv
 
 # Fixed operator list, tried in this order on the drawn line
 ops=('==@!=' '!=@==' '&&@||' '||@&&' ' + @ - ' ' - @ + ' "1'b1@1'b0" "1'b0@1'b1" ' >= @ > ' ' < @ <= ' ' & @ | ' '~@')
@@ -23,23 +43,31 @@ if [ "$kind" = control ]; then
 fi
 [ -n "$candidates" ] || { echo "draw: no candidate line for $unit"; exit 1; }
 
-# Draw one line with a seeded shuf
-pick=$(shuf -n 1 --random-source=<(yes "$seed") <<< "$candidates")
-file=${pick%%:*}
-rest=${pick#*:}
-line=${rest%%:*}
-old=${rest#*:}
-
-# Apply the first operator that occurs on the line
-for op in "${ops[@]}"; do
-  from=${op%%@*} to=${op#*@}
-  if [[ "$old" == *"$from"* ]]; then
-    new=${old/"$from"/"$to"}
-    id=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
-    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$test" "$old" "$new" >> "$table"
-    echo "draw: M$id $file:$line"
-    exit 0
+# Shuffle the lines with a seeded shuf and take the first COUNT that an operator applies to
+# and that no earlier row holds
+drawn=0
+while IFS= read -r pick; do
+  [ "$drawn" -lt "$count" ] || break
+  file=${pick%%:*}
+  rest=${pick#*:}
+  line=${rest%%:*}
+  old=${rest#*:}
+  if awk -F '\t' -v f="$file" -v l="$line" '!/^#/ && $4 == f && $5 == l {found = 1} END {exit !found}' "$table"; then
+    echo "draw: $file:$line is already a row, skipped"
+    continue
   fi
-done
-echo "draw: no operator applies to $file:$line"
-exit 1
+
+  # Apply the first operator that occurs on the line
+  for op in "${ops[@]}"; do
+    from=${op%%@*} to=${op#*@}
+    if [[ "$old" == *"$from"* ]]; then
+      new=${old/"$from"/"$to"}
+      id=$(( $(grep -c -v '^#' "$table" || true) + 1 ))
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$test" "$old" "$new" >> "$table"
+      echo "draw: M$id $file:$line"
+      drawn=$((drawn + 1))
+      break
+    fi
+  done
+done < <(shuf --random-source=<(yes "$seed") <<< "$candidates")
+[ "$drawn" -eq "$count" ] || { echo "draw: only $drawn of $count rows for $unit $kind"; exit 1; }
