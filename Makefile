@@ -250,8 +250,8 @@ formal:
 proof-%:
 	@mkdir -p $(BUILD)/formal
 	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL)) > $(BUILD)/formal/$*.log 2>&1 || true
-	@if grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then echo "formal: PASS $*"; \
-	  else echo "formal: FAIL $*"; tail -20 $(BUILD)/formal/$*.log; exit 1; fi
+	@$(PYTHON) dv/formal/report.py $* $(filter %/$*.sby,$(FORMAL)) $(BUILD)/formal/$*.log \
+	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
 
 # Apply each active mutant to a copy and run its test; the log keeps the summary for make ci
 MUTANT_JOBS ?= $(JOBS)
