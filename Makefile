@@ -261,6 +261,13 @@ mutants:
 	  | tee $(BUILD)/mutants.log
 	@exit $$(cat $(BUILD)/mutants.status)
 
+# Run the rows of the second draw, which stay outside CI for its time budget
+mutants-extra:
+	@mkdir -p $(BUILD)
+	@{ $(PYTHON) dv/mutants/run.py --extra --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); \
+	  echo $$? > $(BUILD)/mutants_extra.status; } | tee $(BUILD)/mutants_extra.log
+	@exit $$(cat $(BUILD)/mutants_extra.status)
+
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow
 OPENROAD ?= openroad

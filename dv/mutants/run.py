@@ -98,13 +98,17 @@ def main():
                         help="table of rows, the committed one unless a scratch copy is given")
     parser.add_argument("--run-seconds", type=int, default=RUN_SECONDS, help="time limit of one test run")
     parser.add_argument("--list", action="store_true", help="print each row's tests and builds, run nothing")
+    parser.add_argument("--extra", action="store_true",
+                        help="run only the rows of extra.txt, which make mutants leaves out of CI")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     active = listed("active.txt")
     waived = listed("waived.txt") | listed("equivalent.txt")
     known = listed("known.txt")
-    selected = [r for r in rows(pathlib.Path(args.table).resolve()) if r["unit"] in active]
+    extra = listed("extra.txt")
+    selected = [r for r in rows(pathlib.Path(args.table).resolve())
+                if r["unit"] in active and (r["id"] in extra) == args.extra]
     if args.rows:
         wanted = set(args.rows.split(","))
         selected = [r for r in selected if r["id"] in wanted]
