@@ -146,7 +146,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab formal mutants model clean synth synth-units
+.PHONY: all ci ci-sim lint test test-builds elab formal mutants mutants-extra model clean synth synth-units
 
 all: ci
 
