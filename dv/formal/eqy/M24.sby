@@ -2,11 +2,10 @@
 
 [options]
 mode prove
-depth 4
 timeout 3600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -DSYNTHESIS --top mk_commit_miter mk_pkg.sv mk_fifo.sv mk_wpath_pkg.sv mk_wpath_crc.sv mk_wpath_scrambler.sv mk_commit_pkg.sv mk_commit.sv mk_commit_mutant.sv mk_commit_miter.sv
