@@ -172,6 +172,14 @@ valid, and a helper invariant that the copies differ at most in
 ``req_done_r`` and only while idle. The target fails on a counterexample, on
 a time-out of one hour and on any other undecided end.
 
+The table's first 30 rows run in CI with ``make mutants``. The 20 rows of the
+second draw (M31 to M50, listed in ``dv/mutants/extra.txt``) run with
+``make mutants-extra`` and stay outside CI, because a clean CI already takes
+longer than its time budget without them. ``draw.sh -n COUNT`` draws several
+rows of one unit and kind, and ``draw.sh -w FILE SEED`` draws every line of a
+weights file (``dv/mutants/weights2.txt`` for the second draw). A line that is
+already a row is skipped.
+
 Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
 ``$(BUILD)/NAME``.
@@ -789,3 +797,75 @@ set or all clear.
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
      - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates
+
+Proofs
+------
+
+``make formal`` runs every proof of ``FORMAL`` side by side and prints one
+line per proof with its result, what the proof covers and its wall-clock time
+from the SymbiYosys log (``formal: PASS ldpc_hazard unbounded (k-induction
+length 8) in 283 s``). A proof with abc pdr is unbounded. A proof with ``smtbmc`` in
+prove mode is unbounded by k-induction of the stated length. A proof in bmc
+mode holds only to its depth. ``dv/formal/report.py`` writes the line, and a
+log without a result or a run time fails the target.
+
+.. list-table:: Proofs in CI
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Depth or induction length
+     - Time
+   * - ``det_sched``
+     - abc pdr
+     - Unbounded
+     - 12 s
+   * - ``elastic``
+     - abc pdr
+     - Unbounded
+     - 333 s
+   * - ``gates``
+     - abc pdr
+     - Unbounded
+     - 55 s
+   * - ``ldpc_hazard``
+     - smtbmc yices
+     - k-induction, length 8
+     - 283 s
+   * - ``ldpc_stop``
+     - abc bmc3
+     - Bounded, depth 32
+     - Not finished, at step 21 after 30 min
+   * - ``ldpc_hazard_cover``
+     - smtbmc yices
+     - Cover, depth 24
+     - Not finished after 22 min
+   * - ``sched_e1``, ``sched_e2``, ``sched_e3``
+     - smtbmc bitwuzla
+     - k-induction, length 6
+     - Not started in this run
+   * - ``wpath_intake``
+     - abc pdr
+     - Unbounded
+     - Not started in this run
+   * - ``wpath_rate``
+     - smtbmc yices
+     - k-induction, length 3
+     - 69 s
+
+The times are from ``make formal JOBS=2`` (``gates`` and ``wpath_rate`` from
+``make proof-gates proof-wpath_rate``) on a machine shared with other builds
+at a load of 27 to 40 on 8 cores, so they are wall-clock times well above
+the processor time of each proof (``wpath_rate`` took 69 s of wall-clock time
+and 10 s of processor time). The run was stopped before the bounded and cover
+proofs finished and before the scheduler and intake proofs started, so their
+rows give no time. Run ``make formal`` on an idle machine to fill them.
+
+The stop-rule assertions ``a_stop_syndrome`` and ``a_shortened_positive``
+stay bounded at depth 32. An abc pdr run of the same harness in prove mode
+did not converge within 40 min and was stopped, and no helper invariants over
+the datapath exist yet for an induction step.
+
+There is no proof yet that every record entering the ring is committed within
+its deadline plus the commit time, and no concurrent assertion for it in
+simulation.
