@@ -180,6 +180,36 @@ rows of one unit and kind, and ``draw.sh -w FILE SEED`` draws every line of a
 weights file (``dv/mutants/weights2.txt`` for the second draw). A line that is
 already a row is skipped.
 
+.. list-table:: Second draw, ``make mutants-extra``
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - M31, M33, M34, M35
+     - Killed by ``det_model``
+   * - M32
+     - Survives ``det_model`` and ``det_ideal``, argued equivalent
+   * - M36, M37, M38, M40
+     - Killed by ``ldpc_small``
+   * - M39
+     - Survives ``ldpc_small`` and ``ldpc_codes``, a fault in checker logic
+   * - M41
+     - Killed by ``servo_offsets``
+   * - M42, M44
+     - Killed by ``servo_full``
+   * - M43
+     - Killed by ``servo_missed``
+   * - M45, M46
+     - Killed by ``ldpc_engine``
+   * - M47
+     - Not finished
+   * - M48, M49, M50
+     - Killed by ``eq_model``
+
+Each killed row fails its test on a check against the model or on a
+concurrent assertion, never on a build error or a time-out. The rows took 4
+to 22 min each at three rows side by side on a machine loaded to 30 to 45.
+
 Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
 ``$(BUILD)/NAME``.
@@ -863,7 +893,7 @@ rows give no time. Run ``make formal`` on an idle machine to fill them.
 
 The stop-rule assertions ``a_stop_syndrome`` and ``a_shortened_positive``
 stay bounded at depth 32. An abc pdr run of the same harness in prove mode
-did not converge within 40 min and was stopped, and no helper invariants over
+ended undecided at its time-out of 20 min, and no helper invariants over
 the datapath exist yet for an induction step.
 
 There is no proof yet that every record entering the ring is committed within

@@ -1,7 +1,7 @@
 # Equivalence proofs of surviving mutants, outside CI (10 to 20 minutes each)
 
 EQY ?= eqy
-EQY_MUTANTS := M10 M16
+EQY_MUTANTS := M10 M16 M32
 
 .PHONY: eqy-mutants $(addprefix eqy-,$(EQY_MUTANTS))
 eqy-mutants: $(addprefix eqy-,$(EQY_MUTANTS))
