@@ -188,7 +188,8 @@ already a row is skipped.
    * - M31, M33, M34, M35
      - Killed by ``det_model``
    * - M32
-     - Survives ``det_model`` and ``det_ideal``, argued equivalent
+     - Survives ``det_model`` and ``det_ideal``, proved equivalent by
+       ``make eqy-M32``
    * - M36, M37, M38, M40
      - Killed by ``ldpc_small``
    * - M39
@@ -202,7 +203,7 @@ already a row is skipped.
    * - M45, M46
      - Killed by ``ldpc_engine``
    * - M47
-     - Not finished
+     - Survives ``ldpc_engine``, ``engine_global`` not finished
    * - M48, M49, M50
      - Killed by ``eq_model``
 
