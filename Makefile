@@ -163,7 +163,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units pnr
+.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units pnr
 
 all: ci
 
@@ -276,8 +276,8 @@ formal:
 proof-%:
 	@mkdir -p $(BUILD)/formal
 	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL)) > $(BUILD)/formal/$*.log 2>&1 || true
-	@if grep -q "DONE (PASS" $(BUILD)/formal/$*.log; then echo "formal: PASS $*"; \
-	  else echo "formal: FAIL $*"; tail -20 $(BUILD)/formal/$*.log; exit 1; fi
+	@$(PYTHON) dv/formal/report.py $* $(filter %/$*.sby,$(FORMAL)) $(BUILD)/formal/$*.log \
+	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
 
 # Apply each active mutant to a copy and run its test; the log keeps the summary for make ci
 MUTANT_JOBS ?= $(JOBS)
@@ -291,6 +291,13 @@ mutants:
 PLANTED_JOBS ?= 2
 planted:
 	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS)
+
+# Run the rows of the second draw, which stay outside CI for its time budget
+mutants-extra:
+	@mkdir -p $(BUILD)
+	@{ $(PYTHON) dv/mutants/run.py --extra --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); \
+	  echo $$? > $(BUILD)/mutants_extra.status; } | tee $(BUILD)/mutants_extra.log
+	@exit $$(cat $(BUILD)/mutants_extra.status)
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow
