@@ -25,7 +25,10 @@ The design is specified in `doc/`, starting with `doc/interface.rst`.
 ## Status
 
 The SR and TDMR builds run end to end, from ADC pins to read stream and from
-write stream to writer-driver pins, and both pass lint and elaboration. Two
+write stream to writer-driver pins, and both pass lint and elaboration. The
+corners of the size range (one engine with four slots, four engines with 16
+slots, and the TDMR build with four engines) pass lint in CI and run at the
+top level against the back-end model outside CI (`make test-range`). Two
 engines decode, sectors that do not converge on the first pass get global
 iterations funded from the shared credit pool, and 48 back-to-back sectors at
 the fastest zone are delivered in order as the model decides
@@ -41,29 +44,33 @@ The table gives each unit and its verification.
 | Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO, the 64-blocks-per-layer check and a mixed checksum that catches blocks trading shifts | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
 | Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, `test-rt_write_model`, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout`, `test-rt_asperity` |
-| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` among them) against the C model, elastic-buffer proof |
+| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out, phase correction on the laid positions two cycles after the detector, gains with a mantissa, both readers in the estimator and the loop when `BOTH_READERS` is set | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` and `test-itr_model_tdmr` among them) against the C model, elastic-buffer proof |
 | Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy, capture at the close or at a request before the line end | `test-eq_model` (SR and TDMR), `test-eq_model_request`, `test-eq_model_first_beat` and `test-front_chain` against the C model, `test-rt_eq_late_close`, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
-| Framing | `mk_frame` | yes | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-rt_false_sync` |
-| Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof |
+| Framing | `mk_frame` | yes, preamble qualification with up to `QUAL_BREAKS` breaks in a window of 32 + `QUAL_EXT` bits | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-frame_qual`, `test-rt_false_sync` |
+| Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof, datapath assertions shown to fail on planted bugs (`make planted-datapath`) |
 | Detector adaptation | `mk_det_adapt` | predictors, biases, weights and offsets | `test-det_adapt_model`, `test-det_adapt_model_seed7`, `test-det_adapt_model_weights` against the C model, `test-det_adapt`, `test-rt_adapt_converge`, `test-rt_adapt_global`, `test-rt_weight_adapt` |
-| LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (k-induction), stop-rule proof (bounded) |
+| LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (k-induction), stop-rule proof (bounded), read-stage and rotator assertions shown to fail on planted bugs (`make planted-datapath`) |
 | Engine | `mk_engine` | first pass, global iterations, dispatch from samples | `test-engine_global` (SR and TDMR) and `test-ldpc_engine` against the C model, `test-rt_global`, `test-rt_adapt_global` |
-| Scheduler | `mk_sched` | yes | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay` and `test-sched_replay_held` against the C model, ordering and ownership proofs |
+| Scheduler | `mk_sched` | yes, for 1 to 4 engines and 4 to 16 slots | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay`, `test-sched_replay_held`, `test-sched_replay_abort`, `test-sched_replay_global` and `test-sched_replay_rjob` against the C model, ordering and ownership proofs, picker and output assertions shown to fail on planted bugs (`make planted`), `test-rt_range_wide`, `test-rt_range_global` and `test-rt_range_forced` at the corners of the range (outside CI) |
 | Slot store | `mk_slot_store` | yes | top-level round trips compared with the C model (`test-rt_*`, `test-rec_*`) |
 | Commit | `mk_commit` | yes | `test-commit_timing`, top-level round trips compared with the C model |
 | Recovery | `mk_recovery` | yes | `test-recovery`, `test-model_rec`, and `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset`, `test-rt_tdmr_rec_redecode` against the C model |
 | Servo | `mk_servo` | yes | `test-servo_model_*` against the C model, `test-servo_*`, `test-rt_servo` |
-| Two readers (TDMR build) | `mk_channel` with `READERS = 2` | yes | `test-rt_tdmr_write_read`, `test-rt_tdmr_switch`, `test-rt_tdmr_reset`, `test-rt_tdmr_combine`, `test-rt_tdmr_gain`, `test-rt_tdmr_erase`, `test-rt_tdmr_adapt`, `test-rt_tdmr_servo`, `test-rt_tdmr_back_global`, `test-rt_tdmr_rec_redecode` against the two-reader C model, `test-front_chain_tdmr`, `test-eq_model_tdmr`, `test-engine_global_tdmr`, `test-itr_tdmr` |
+| Two readers (TDMR build) | `mk_channel` with `READERS = 2` | yes | `test-rt_tdmr_write_read`, `test-rt_tdmr_switch`, `test-rt_tdmr_reset`, `test-rt_tdmr_combine`, `test-rt_tdmr_gain`, `test-rt_tdmr_erase`, `test-rt_tdmr_adapt`, `test-rt_tdmr_servo`, `test-rt_tdmr_back_global`, `test-rt_tdmr_rec_redecode` against the two-reader C model, `test-front_chain_tdmr`, `test-eq_model_tdmr`, `test-engine_global_tdmr`, `test-itr_tdmr`, `test-itr_model_tdmr` |
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, fastest zone (ratio 1.02, +0.3%), two engines, 48 back-to-back sectors at the design SNR of 19 dB | every sector the model decodes within the same budget delivered in order, no overrun | met: 35 of the 35 sectors the model decodes delivered `OK` in order, 45 global iterations (the model's 45), no force-end, 34 of the 45 synced sectors needing a global iteration, 8,440 engine cycles per sector on average in the model against a budget of 9,902 | `make test-rt_throughput` |
+| Four engines, 16 slots, 48 back-to-back sectors at 19 dB, budget of one sector time per engine | every sector the model decodes delivered in order, no overrun, all four engines in a global iteration at once | delivered: 38 of the 38 sectors the model decodes `OK` in order, 43 global iterations (the model's 43), no force-end; the model never has more than three engines busy at once in this run, so its four-at-once check fails (known failure). At 18 dB with a global limit of 3 all four engines run a global iteration at once (24 sectors, 57 global iterations as in the model) | `make test-rt_range_wide`, `make test-rt_range_global` (outside CI) |
+| One engine, 4 slots, 16 back-to-back sectors at 18 dB with the read stream held off | force-ends, failed statuses and recovery moves equal the model's, the stream never stalls | equal: 3 force-ends, 2 refused gates, 2 buffers passed to recovery, no status mismatch | `make test-rt_range_forced` (outside CI) |
 | Hard sectors at 18 dB with the controller reading (finding R7) | no force-end | none, 23 of 32 sectors ended at their deadline as the model decides | `make test-rt_deadline` |
-| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after two attempts: worst gate 6.01%, 8 of 448 gates (32 per point) at or above 4%, 4 of 14 points missed, all at ratios 1.02 and 1.2 (double-precision loop model) | `make itr-acq-model` |
-| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3% | under 4% | not met: worst gate 10.46%, 22 of 448 gates at or above 4%, 6 of 14 points missed with the testbench's random erasure flags; with the flags clear, worst gate 8.28%, 6 gates, 4 points | `make itr-acq-rtl`, `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
-| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.76% over bits 96 to 1,119 | `make test-itr_sector` |
+| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after three attempts, the last a redesigned loop: worst gate 4.55%, 3 of 448 gates (32 per point) at or above 4%, 1 of 14 points missed (1.02 with −0.3%) in the double-precision loop model; a second untouched seed set misses one gate at 4.05%. The earlier loop gave 6.01% and 8 gates | `make itr-acq-model` |
+| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3%, channel without erasure flags as the timing specification states it | under 4% | not met: worst gate 5.09% (2.4 with +0.3%), 2 of 448 gates at or above 4%, 2 of 14 points missed (the other 4.54% at 1.02 with −0.3%). The earlier loop gave 8.28% and 6 gates | `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
+| Acquisition in RTL as above with the testbench's random erasure flags (extra row) | | worst gate 4.98%, 3 of 448 gates, 2 points (10.46% and 22 gates with the earlier loop) | `make itr-acq-rtl` |
+| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.57% over bits 96 to 1,119 | `make test-itr_sector` |
+| Preamble estimator against the Cramér-Rao bound of the 96-bit preamble at the specification's channel (extra row) | | rms frequency error 1.2 to 1.4 times the bound (0.038% against 0.031% at 1.02), phase error 1.3 to 1.7 times, at ratios 1.02 to 2.4 | `make itr-est-bound` |
 | LDPC cycles per iteration, loaded order | 600 to 800 | 478 (23 x 152), 558 (17 x 152), with stops inside an iteration counted as whole iterations | `make test-ldpc_codes` |
 | LDPC cycles to convergence, loaded order | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
 | Accuracy over the whole chain, bit-exact against double precision (conditioning, timing recovery, both adaptive loops, detector, LDPC with one global iteration per sector), 2,000 sectors per point at a sector failure rate of 1e-2 | within 0.25 dB | not met after two measurements: 0.286 dB (23 x 152, missed) and 0.200 dB (17 x 152, met) with the six-window acquisition, on a grid extended down to 20 dB after the grid of the definition found no crossing; 0.483 and 0.449 dB with the earlier three-window acquisition | `make accuracy` (outside CI, `doc/spec/model.rst`) |
@@ -72,10 +79,13 @@ The table gives each unit and its verification.
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data and status beats equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, same sector at 19.5 dB, channel seed 2 (chosen on the model by `make tdmr-gain-search`) | | both readers `OK` in 3 iterations, reader 0 alone `ITER` after 20, equal to the model | `make test-rt_tdmr_combine` |
 | Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
-| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | met, with each engine timed in its own run and taken by the channel as one cell of its boundary model: +411.7 ps, 0 of 364,709 endpoints failing, paths across the engine ports at least +1,014.5 ps; 7,094,517 cells, 1,584,335 µm², 2,362 macros with the parts counted per instance | `make synth-engine`, then `make synth-channel` (`doc/spec/synthesis.rst`, Channel) |
+| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | met, with each engine timed in its own run and taken by the channel as one cell of its boundary model: +411.7 ps, 0 of 364,709 endpoints failing, paths across the engine ports at least +1,014.5 ps; 7,094,517 cells, 1,584,335 µm², 2,362 macros with the parts counted per instance, on the RTL before the short phase path of timing recovery, the qualification window and the RAM read change, and not re-run since | `make synth-engine`, then `make synth-channel` (`doc/spec/synthesis.rst`, Channel) |
 | Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
 | Engine with its decoder and detector netlists, same conditions | no negative slack | met after two attempts: +394.5 ps, 0 of 291,349 endpoints failing, 2,153,386 cells, 386,138 µm², 841 macros (−68.7 ps after the first attempt, −226.4 ps before it) | `make synth-engine` |
-| LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells) | `make synth-ldpc`, `make synth-det_lane` |
+| LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells), before the RAM wrappers lost their hold registers | `make synth-ldpc`, `make synth-det_lane` |
+| Timing recovery with the short phase path, same conditions | no negative slack | met: +214.8 ps, 107,804 cells, 13,548 µm², 4 macros (SR) | `make synth-itr` |
+| Framing with the qualification window, servo demodulator, commit unit and write path, same conditions | no negative slack | met: framing +1,165.6 ps (14,952 cells), servo +1,104.7 ps (30,578 cells), commit +1,350.6 ps (14,970 cells), write path +1,660.5 ps (49,084 cells) | `make synth-frame`, `make synth-servo`, `make synth-commit`, `make synth-wpath` |
+| Gate-level check of the servo, write path and commit netlists on the ASAP7 cell models, started from X | every control output known after reset | met for all three; the nine servo unit tests pass on the servo netlist | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit`, `make gate-servo` (outside CI) |
 
 ## Test command
 
@@ -102,8 +112,27 @@ below) and the 30 mutant rows, three of them on the TDMR build.
 
 Features not built yet:
 
-- `make pnr` and the gate-level check of the synthesized netlist.
-- The coverage target.
+- Layout. `make pnr UNIT=<unit>` (config `syn/pnr.mk`, report script
+  `syn/pnr_report.py`) is written but no unit has finished it: the
+  scheduler's run was stopped unfinished in detailed routing after about two
+  hours on a shared machine (setup slack +654 ps after placement, no setup or
+  hold violation after global routing, 4,849 violations after the first
+  detailed-routing pass), and the commit unit, servo demodulator and write
+  path were not started. The report script has not read a finished layout.
+  The scheduler and commit unit have no module of their own that holds just
+  the two, so they are laid out as two runs. The LDPC decoder at Z = 16
+  still has 81,439 cells (`make synth-ldpc_small`), more than one layout run
+  routes here.
+- The top-level round trip on the write path and commit netlists
+  (`make gate-top`) has not been run to its end.
+- Line and branch coverage (`make coverage`). The top-level functional
+  coverage (`make coverage-func`, outside CI) hit 67 of 92 bins over 22 of
+  the 47 top-level tests, measured before the ratio bands accepted the Q2.22
+  roundings of 1.02 and 2.4, and has not run over the whole set
+  (`doc/spec/testbench.rst`, "Functional coverage", lists every bin not hit
+  with the test it needs).
+- A proof or assertion that every record is committed within its deadline
+  plus the commit time.
 
 Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 
@@ -124,26 +153,48 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
   LMS at the same step gives 4.68 LSB.
 - `test-itr_erase_head`: with the first 32 samples of a gate erased, the
   frequency fit keeps only the later windows, and the gate at ratio 1.5 with
-  +0.3% measures 5.66% against 4%. The RTL equals the fixed-point model on
+  +0.3% measures 5.05% against 4% (5.66% with the earlier loop). The RTL equals the fixed-point model on
   this case, the fit keeps windows 2 to 5 at ratio 1.5, and no defect was
   found; keeping partly erased windows would be a retune of the loop.
+- `test-rt_tdmr_back_global`: its runs now drive timing recovery from both
+  readers, as the two-reader build is meant to run. The run at 22 dB then
+  decodes 11 of its 12 sectors (5 with reader 0 alone), and equals the model,
+  but the rescue run at 18 dB also decodes 11 of 12 on the first pass and
+  the one sector given global iterations still fails, so the test's premise
+  that a global iteration rescues a sector is not met. A new rescue case has
+  not been chosen. With reader 0 alone and the new loop the model rescued no
+  sector either.
+- `test-rt_range_wide` (outside CI): every sector the model decodes is
+  delivered in order with the model's global iterations, but at the design
+  SNR the model itself never has more than three of the four engines busy at
+  once, so the check that all four run a global iteration at once fails.
+  `test-rt_range_global` shows four at once at 18 dB.
 
 Targets and checks not met or not yet run:
 
-- Acquisition misses 4% when each gate is judged on its own, after two
-  attempts. Over 32 gates per point, 4 of 14 points miss in the model (worst
-  gate 6.01%, `make itr-acq-model`) and 6 of 14 in RTL (worst gate 10.46%,
-  `make itr-acq-rtl`; 8.28% with the testbench's erasure flags clear). The
-  misses are at ratios 1.02 and 1.2, plus single RTL gates at 1.35 and 2.4,
-  and come from the frequency error that the 96-bit preamble leaves (0.05 to
-  0.12%). The second attempt studied a zone gain schedule, a one-time
-  frequency update and compensation of corrections in flight in the
-  double-precision model (worst gate 5.01% at best) and changed no RTL. A
-  phase path three cycles shorter met 4% on the tuning seeds in the model
-  but needs the correction in the interpolator's output cycle, which was not
-  attempted at 360 MHz (`doc/spec/itr.rst`, "Acquisition performance").
-  The RTL bench's random single-sample erasure flags cost about 2
-  percentage points at ratio 1.02.
+- Acquisition misses 4% when each gate is judged on its own, after a third
+  attempt with a redesigned loop. The phase correction now reaches the
+  positions of the windows already laid two cycles after the detector (4
+  cycles of phase latency instead of 7), and the gains have a mantissa of
+  1 to 1.75. Over 32 gates per point, 1 of 14 points misses in the
+  double-precision model (worst gate 4.55%, `make itr-acq-model`) and 2 of
+  14 in RTL on the channel without erasure flags (worst gate 5.09%,
+  `make itr-acq-rtl ITR_RTL_FLAGS=+clean`). The failing gates start tracking
+  with a frequency error of about 0.09% to 0.12% from the preamble fit, and
+  the fit is already within 1.2 to 1.4 times the Cramér-Rao bound
+  (`make itr-est-bound`), so a better estimator over the same 96 bits gains
+  little. A gain shift after the step and a one-cycle detector reached 3.76%
+  and 3.74% on the tuning seeds and were not adopted
+  (`doc/spec/itr.rst`, "Acquisition performance").
+- Two-reader acquisition on the TDMR tests' channel (cross-track offsets of
+  ±0.15 with 0.05 side reading) misses 4% in 12 of 28 model gates with both
+  readers driving the loop, and 17 of 28 with reader 0 alone, with worst
+  gates of 34% to 38% that look like misacquisitions (`make itrx-acq-tdmr`,
+  two gates per point). The rule that both-reader gains are one step higher
+  follows from the doubled detector gain and has not been swept. In
+  `make tdmr-gain-search` the recommended single-reader gains leave 13 of 24
+  sectors undelivered against 8 of 24 before the redesign, so the gains tuned
+  for acquisition cost tracking at low SNR.
 - The accuracy target is missed for the 23 x 152 code. `make accuracy` gives
   a gap of 0.286 dB (0.200 dB for the 17 x 152 code, within the target). The
   gap's spread over resampled sectors is about 0.085 dB (5% to 95%: 0.134 to
@@ -168,8 +219,11 @@ Targets and checks not met or not yet run:
   lane, slot store, engine and detector netlists, not flat, because a flat
   run exceeds 12 GB.
   Before placement `repair_design` resizes drivers but inserts no buffers.
-  The RAM wrappers hold each macro's last read word, about 61,000 flops in
-  the SR build.
+  Every RAM user now takes its word in the cycle after the read and the
+  wrappers keep no hold registers, which removes 115,680 flops (about
+  42,000 µm² of flop area) from the SR build by the macro mapping table of
+  the synthesis specification. That saving is computed from the table, not
+  measured, and the synthesis figures above predate it.
 - The whole `.ci/run` took 23 min 52 s on 8 cores with a synthesis run
   beside it, over the 20 minutes aimed for. It was not timed on an unloaded
   machine. A schedule in which each mutant copy built every top-level test
@@ -177,15 +231,18 @@ Targets and checks not met or not yet run:
   run also beside it, so each copy builds only its row's tests.
 - The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
   are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
-  processor time). The hazard proof itself is complete (k-induction of
+  processor time). An unbounded abc pdr attempt ended undecided after 20
+  minutes, and no helper invariants over the datapath exist for an
+  induction step. The hazard proof itself is complete (k-induction of
   length 8 at Z = 4, `make proof-ldpc_hazard`). The LDPC helper invariants
   are left out of `RAM_MACROS=1` simulations, because they read the
   behavioural RAM arrays.
 - The scheduler proofs cover safety only. The scheduler testbench's
   cycle-by-cycle reference was written by the scheduler's designer; the
-  replays against the C model (`test-sched_replay`,
-  `test-sched_replay_held`) cover dispatch, deadlines, the pool and commit
-  order, but not aborts or global iterations.
+  replays against the C model now also cover aborts in every engine phase,
+  global-iteration grants and refusals by pool, deadline and limit, and
+  recovery jobs (`test-sched_replay_abort`, `test-sched_replay_global`,
+  `test-sched_replay_rjob`).
 - Single-gate round trips compare status, iterations and corrected bits with
   the read chain model but never the error energy, because the model runs
   each gate alone from reset and cannot know the equalizer's history.
@@ -203,30 +260,38 @@ Targets and checks not met or not yet run:
   which the interface description bounds but does not state. The model
   starts a result only when no record is in the ring, no commit runs and no
   gate is open, a reading stricter than the interface text.
-- Timing recovery uses reader 0 only. In two-reader model runs at the
-  fastest zone most failing sectors are timing slips (6 of 12 at 22 dB with
-  ±0.15 pitch offsets and 0.05 side reading, 11 of 12 at ratio 1.5), which a
-  global iteration cannot repair (`make test-rt_tdmr_back_global`). Single
-  channel seeds also fail with both readers where their neighbours decode in
-  3 iterations (seeds 1, 3 and 6 at 19.5 dB in `make tdmr-gain-search`; seed
-  6 still at 20.5 dB), possibly the timing loop following the adjacent
-  tracks; this was not pursued. `test-rt_tdmr_gain` keeps its first case
-  (seed 1) as a comparison with the model, because since the six-window
-  acquisition the model fails that sector with both readers too.
-- `test-rt_tdmr_adapt` runs at 30 dB, where the model still leaves 3 of its 6
-  sectors `ITER`, so it shows that the RTL follows the model, not that
-  adaptation rescues the sectors.
+- Single channel seeds of `make tdmr-gain-search` fail with both readers
+  where their neighbours decode in 3 iterations; this was not pursued.
+  `test-rt_tdmr_gain` keeps its first case (seed 1) as a comparison with the
+  model, because since the six-window acquisition the model fails that sector
+  with both readers too. Only `test-rt_tdmr_adapt`, `test-rt_tdmr_back_global`
+  and the both-reader gates of `test-itr_tdmr` and `test-itr_model_tdmr` set
+  `BOTH_READERS`; the other two-reader tests keep timing on reader 0.
+- `test-rt_tdmr_adapt` now drives timing from both readers (its three `ITER`
+  sectors at 30 dB came from reader 0 reading the adjacent track at 0.20
+  against 0.85 of its own, not from adaptation) and requires every adapted
+  gate to decode in the model, which the RTL must then equal. Its first gate
+  is read before `ADAPT_CTRL` is set, with mistuned taps, and is not
+  required to decode.
 - The servo wedge is about 684 cells long (128-word burst windows), and the
   servo amplitude words carry the CORDIC gain of about 1.647. At 22 dB the
   worst measured position error is 0.0115, and an unlucky seed could still
   pass 0.03.
-- One mutant row survives with an argument but neither a killing test nor a
-  proof in each of timing recovery (M08), framing (M14), the slot store (M21,
-  M22) and commit (M24), listed in `dv/mutants/known.txt`. The miter of
-  `make miter-M24` stayed undecided after 19 minutes. Two rows are waived
-  (M02, M06) and two are proved equivalent with eqy (M10, M16,
-  `make eqy-M10 eqy-M16`, outside CI). All 30 rows are drawn, and three of
-  them (M09, M12, M17) run a TDMR round trip first.
+- Of the 30 rows in CI, one survives with an argument but neither a killing
+  test nor a proof in each of timing recovery (M08), framing (M14, not
+  equivalent in a netlist, but the product's loops never read outside an
+  array), the slot store (M21, M22) and commit (M24), listed in
+  `dv/mutants/known.txt`. The miter of `make miter-M24` stayed undecided. Two
+  rows are waived (M02, M06) and two are proved equivalent with eqy (M10,
+  M16, `make eqy-M10 eqy-M16`, outside CI; `eqy-M16` was not rerun after the
+  LDPC read change). Three rows (M09, M12, M17) run a TDMR round trip first.
+  A second draw of 20 rows (M31 to M50), committed before any run and
+  weighted to the detector, decoder, servo, engine and equalizer, runs under
+  `make mutants-extra`, outside CI for its time: 17 are killed, M32 is
+  proved equivalent (`make eqy-M32`), M39 survives because its line sits in
+  the decoder's checker block, which the draw script does not skip, and M47
+  was not classified (its `engine_global` run did not finish). Timing
+  recovery was left out of the second draw because it was being redesigned.
 - The ninth-write-gate rule of the write-path model was written by the
   designer of the RTL change, from the specification text, so it is not an
   independent check of that rule.
@@ -245,9 +310,12 @@ Weaknesses found and left:
   `test-itr_acq` at ratio 1.8 above 4%).
 - The conditioning loops' steps are specified as floors, which biases each
   loop by half a step (about 8 LSB below the gain target at shift 15).
-  Preamble qualification needs 32 error-free bits in a row, and a sync-mark
-  tolerance of 2 misses the mark in some sectors at 20 to 22 dB in the
-  model.
+  Round trips and most tests leave `QUAL_BREAKS` and `QUAL_EXT` at 0, the
+  run of 32 bits with no break; only the framing tests, the front-chain
+  comparison and the accuracy run set the recommended 4 breaks in 48 bits.
+  In `make accuracy-kinds` (2,000 sectors at the two points around each
+  code's crossing, before the timing redesign) no sync mark was missed with
+  or without the tolerance, and every bit-exact failure was a timing slip.
 - A global iteration equalizes with the samples before the codeword and
   after the pad beat taken as zero, so its first 7 bits and the pad beat
   differ from the line pass. The loss is not measured.
@@ -294,18 +362,16 @@ Weaknesses found and left:
   environments and the gate-line parse of the recovery and two-reader
   environments with those includes, the players of the two-reader tests, the
   servo and erasure scenarios of the SR and TDMR tests, and RTL modules of
-  the same shape (the two RAM wrappers' macro choice, the write-back queues
-  of the equalizer and detector adaptation, parts of the scheduler's
-  submodules). Because both min-sum users now call one loop, the accuracy
+  the same shape (the two RAM wrappers' macro choice, parts of the
+  scheduler's submodules). Because both min-sum users now call one loop, the accuracy
   chain's min-sum check covers only its kept-state setup.
-- The scheduler's overrun count and tag (`mk_sched_out`) repeat the
-  registers' own counters and are tied off in `mk_read_back`. The macro path
-  of the RAM wrappers keeps `read_r` without a reset, because the wrappers
-  have no reset port, and it settles on the first clock with a known enable.
-  The detector writes its scratch RAMs during reset, which is harmless for
-  scratch contents. `mk_sched_pick`, `mk_sched_out`, `mk_ldpc_read`,
-  `mk_ldpc_rotate` and the detector datapath modules carry no assertions,
-  and the servo position-error assertions check pair or burst 0 only.
+- The servo position-error assertions check pair or burst 0 only.
+- With `SLOTS` at most `ENGINES` + 2 the default credit cap is zero, so no
+  global iteration is granted unless software writes `CREDIT_CAP`. The
+  corners of the size range elaborate under `make elab-range`, outside CI,
+  because each takes over 6 GB and more than 15 minutes; only the one-engine,
+  four-slot build has been seen to pass it (the 16-slot build was stopped
+  for memory on a shared machine).
 - `RERROR` code `CODE` cannot occur in the channel, because a code load is
   refused while a recovery slot holds a buffer. Only `test-recovery` reaches
   it.
