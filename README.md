@@ -363,8 +363,11 @@ Weaknesses found and left:
   environments with those includes, the players of the two-reader tests, the
   servo and erasure scenarios of the SR and TDMR tests, and RTL modules of
   the same shape (the two RAM wrappers' macro choice, parts of the
-  scheduler's submodules). Because both min-sum users now call one loop, the accuracy
-  chain's min-sum check covers only its kept-state setup.
+  scheduler's submodules). Because both min-sum users now call one loop, the
+  accuracy chain's min-sum check covers only its kept-state setup. The slip
+  counter (`dv/model/tools/itr_slip.c`) repeats the accuracy driver's write
+  and render functions, and the three gate-level reset benches share their
+  clocking and checks; neither was merged.
 - The servo position-error assertions check pair or burst 0 only.
 - With `SLOTS` at most `ENGINES` + 2 the default credit cap is zero, so no
   global iteration is granted unless software writes `CREDIT_CAP`. The
