@@ -369,3 +369,47 @@ sector adapting its weights and offsets at ``MU_WEIGHT`` 15 and 14 in turn.
 
 The predictor taps follow the fit with a jitter of a few LSB at the step
 used (``MU_PRED`` = 13), which is larger than the tolerance.
+
+Predictor jitter
+~~~~~~~~~~~~~~~~
+
+``make test-det_adapt_jitter`` measures how far the predictor taps wander
+around their mean once the loop has settled, on the bit-exact C model alone
+(``adapt_bounds det``). The line detector is not involved, so every decision
+is the sent bit. The samples follow the target [1, 0.5, 0] with zero biases
+and first-order autoregressive noise (coefficient 0.5, innovation rms 3 LSB of
+*y*, as in ``det_adapt``). Every condition starts from its ideal predictor
+(*P1* = 32, *P2* = *P3* = 0) and bias 0, with ``MU_BIAS`` equal to
+``MU_PRED``. One sector adapts for 2\ :sup:`27 − MU_PRED` beats, and the
+working value *A*\ :sub:`c,j` / 256 of every tap is then sampled at every beat
+of the next 2\ :sup:`29 − MU_PRED` beats. A tap's jitter is the rms of its
+samples about their mean.
+
+The bound is the steady-state weight-error covariance of LMS with a small
+step, μ · *J*\ :sub:`min` / 2 per tap. In units of *n* the predictor is
+*w* = *P* / 64, and the update is *w* ← *w* + μ · *e* · *n* per eligible bit of
+the condition with μ = 2\ :sup:`−(29 − MU_PRED)`. *J*\ :sub:`min` is the
+innovation power, 12\ :sup:`2` = 144, plus the rounding of *y* through the
+prediction-error filter, 16/12 · 1.25 = 1.67, so 145.7 in units of
+*n*\ :sup:`2`. The predicted rms jitter in LSBs of *P* is therefore
+σ\ :sub:`P` = (4,096 · μ · 145.7 / 2)\ :sup:`1/2`. The input power of the
+predictor is 144 / 0.75 + 1.33 = 193.3 per tap, so μ times the trace of its
+correlation matrix stays below 0.01 and the small-step result applies. The
+check requires the rms over all 96 taps to stay within 1.25 · σ\ :sub:`P`
+and every tap within 2 · σ\ :sub:`P`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MU_PRED``
+     - σ\ :sub:`P`
+     - Bound, all taps and every tap
+     - Result
+   * - 13 (the unit tests)
+     - 2.13 LSB
+     - 2.67 and 4.27 LSB
+     - Not run yet
+   * - 10 (the round-trip adaptation cases)
+     - 0.754 LSB
+     - 0.943 and 1.51 LSB
+     - Not run yet

@@ -270,6 +270,47 @@ split of a TDMR tap between two readers that see the same signal is set only
 by their independent noise. LMS moves along these directions far more slowly
 than the gate lasts at the steps used.
 
+Error energy after convergence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests above check the taps against a fit, which is weak along the flat
+directions of the cost. ``make test-eq_lms_energy`` checks what the loop must
+deliver instead, the slicer error energy, on the bit-exact C model alone
+(``adapt_bounds eq``). One reader sees the five-tap channel of ``eq_lms``
+(amplitude 24, noise rms 1 LSB), the target is frozen at [1, 38/64, 13/64]
+and the taps start from a single centre tap of 171. The gate adapts for
+2\ :sup:`27 − MU_FIR` beats, and the error energy *J* is the mean of
+*e*\ (*k*)\ :sup:`2` over the next 4,096 beats. *J*\ :sub:`min` is the
+least-squares minimum over the same 32,768 bits, with real taps, the sent
+bits and the same target.
+
+The bound follows from the LMS misadjustment. In units of *e* the tap update
+is *w* ← *w* − μ · *e* · *x* per bit with μ = 2\ :sup:`−(33 − MU_FIR)`. The input
+power is *P*\ :sub:`x` = 24\ :sup:`2` · 1.465 + 1 + 1/12 = 844.9 LSB\ :sup:`2`,
+so the misadjustment is *M* = μ · 16 · *P*\ :sub:`x` / 2. A least-squares fit
+over *N* = 32,768 bits with *p* = 16 taps lies *p* / *N* below the expected
+minimum. The fixed-point path adds the rounding of *y* (16/12 in units of
+*e*\ :sup:`2`) and the floor of the taps (16 · *P*\ :sub:`x` / (12 · 4,096) =
+0.275). The check allows each predicted excess twice:
+
+*J* ≤ (1 + 2\ *M* + *p* / *N*) · *J*\ :sub:`min` + 2 · (1.333 + 0.275)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MU_FIR``
+     - *M*
+     - Bound
+     - Result
+   * - 13 (the unit tests)
+     - 0.00645
+     - 1.0134 · *J*\ :sub:`min` + 3.217
+     - Not run yet
+   * - 9 (the round-trip adaptation cases)
+     - 0.00040
+     - 1.0013 · *J*\ :sub:`min` + 3.217
+     - Not run yet
+
 ``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
 equalizer with adaptation disabled against the C model, and
 ``make test-eq_energy`` checks the energy windows.
