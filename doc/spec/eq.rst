@@ -287,7 +287,9 @@ bits and the same target.
 The bound follows from the LMS misadjustment. In units of *e* the tap update
 is *w* ← *w* − μ · *e* · *x* per bit with μ = 2\ :sup:`−(33 − MU_FIR)`. The input
 power is *P*\ :sub:`x` = 24\ :sup:`2` · 1.465 + 1 + 1/12 = 844.9 LSB\ :sup:`2`,
-so the misadjustment is *M* = μ · 16 · *P*\ :sub:`x` / 2. A least-squares fit
+so the misadjustment is *M* = μ · 16 · *P*\ :sub:`x` / 2. The ten-beat delay of the
+update is left out, because μ times the largest input power times the delay
+stays below 0.2 even at ``MU_FIR`` = 13. A least-squares fit
 over *N* = 32,768 bits with *p* = 16 taps lies *p* / *N* below the expected
 minimum. The fixed-point path adds the rounding of *y* (16/12 in units of
 *e*\ :sup:`2`) and the floor of the taps (16 · *P*\ :sub:`x` / (12 · 4,096) =
@@ -305,11 +307,44 @@ minimum. The fixed-point path adds the rounding of *y* (16/12 in units of
    * - 13 (the unit tests)
      - 0.00645
      - 1.0134 · *J*\ :sub:`min` + 3.217
-     - Not run yet
+     - Pass, *J* = 13.29 against *J*\ :sub:`min` = 11.50 (bound 14.88),
+       no wrong decision in the window
    * - 9 (the round-trip adaptation cases)
      - 0.00040
      - 1.0013 · *J*\ :sub:`min` + 3.217
+     - Pass, *J* = 13.40 against *J*\ :sub:`min` = 11.60 (bound 14.83),
+       no wrong decision in the window
+
+``make test-eq_lms_joint_energy`` repeats the check with the target adapting
+too (``adapt_bounds joint``), from [1, 30/64, 8/64] as in ``eq_lms_joint``,
+at the step pairs of the unit tests and of the round-trip adaptation cases.
+*J*\ :sub:`min` is then the joint
+least-squares minimum over the taps, *g1* and *g2*, with *p* = 18. The target
+update is *g* ← *g* + μ\ :sub:`g` · *e* · *a* with
+μ\ :sub:`g` = 2\ :sup:`−(25 − MU_TARGET)` on regressors of power 1, which
+adds μ\ :sub:`g` to *M*, and the floor of *g1* and *g2* adds 2/12 to the
+rounding term, so the bound is
+
+*J* ≤ (1 + 2\ *M* + *p* / *N*) · *J*\ :sub:`min` + 2 · (1.333 + 0.275 + 0.167)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MU_FIR``, ``MU_TARGET``
+     - *M*
+     - Bound
+     - Result
+   * - 13, 12 (the unit tests)
+     - 0.00657
+     - 1.0137 · *J*\ :sub:`min` + 3.550
      - Not run yet
+   * - 9, 9 (the round-trip adaptation cases)
+     - 0.00042
+     - 1.0014 · *J*\ :sub:`min` + 3.550
+     - Not run yet
+
+These checks do not replace ``eq_lms_joint`` and ``eq_lms_tdmr``, which stay
+listed as known failures.
 
 ``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
 equalizer with adaptation disabled against the C model, and
