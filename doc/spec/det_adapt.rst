@@ -408,8 +408,16 @@ and every tap within 2 · σ\ :sub:`P`.
    * - 13 (the unit tests)
      - 2.13 LSB
      - 2.67 and 4.27 LSB
-     - Not run yet
+     - Pass, 2.09 LSB over all taps, 2.67 LSB on the largest
+       (condition 31, *P2*)
    * - 10 (the round-trip adaptation cases)
      - 0.754 LSB
      - 0.943 and 1.51 LSB
-     - Not run yet
+     - Pass, 0.773 LSB over all taps, 0.993 LSB on the largest
+       (condition 21, *P1*)
+
+At ``MU_PRED`` = 13 the jitter alone explains the known failure of
+``make test-det_adapt_fit``, whose 4 LSB tolerance is below 2 · σ\ :sub:`P`.
+The jitter check does not replace that test, which stays listed, because it
+uses sent bits instead of the line detector's decisions and starts at the
+ideal predictor instead of converging to the fit.

@@ -280,7 +280,8 @@ deliver instead, the slicer error energy, on the bit-exact C model alone
 (amplitude 24, noise rms 1 LSB), the target is frozen at [1, 38/64, 13/64]
 and the taps start from a single centre tap of 171. The gate adapts for
 2\ :sup:`27 − MU_FIR` beats, and the error energy *J* is the mean of
-*e*\ (*k*)\ :sup:`2` over the next 4,096 beats. *J*\ :sub:`min` is the
+*e*\ (*k*)\ :sup:`2` over the next 4,096 beats, each error formed with the
+decisions and the target that the model's slicer used. *J*\ :sub:`min` is the
 least-squares minimum over the same 32,768 bits, with real taps, the sent
 bits and the same target.
 
@@ -337,14 +338,18 @@ rounding term, so the bound is
    * - 13, 12 (the unit tests)
      - 0.00657
      - 1.0137 · *J*\ :sub:`min` + 3.550
-     - Not run yet
+     - Pass, *J* = 13.70 against *J*\ :sub:`min` = 10.73 (bound 14.42),
+       target (37, 12) against the fit's (54.9, 24.1)
    * - 9, 9 (the round-trip adaptation cases)
      - 0.00042
      - 1.0014 · *J*\ :sub:`min` + 3.550
-     - Not run yet
+     - Pass, *J* = 13.81 against *J*\ :sub:`min` = 10.75 (bound 14.32),
+       target (34, 9) against the fit's (55.1, 23.7)
 
-These checks do not replace ``eq_lms_joint`` and ``eq_lms_tdmr``, which stay
-listed as known failures.
+The target ends far from the joint fit while the error energy stays within
+its bound, which is the flat direction that ``eq_lms_joint`` runs into. These
+checks do not replace ``eq_lms_joint`` and ``eq_lms_tdmr``, which stay listed
+as known failures, and no TDMR case of the energy check is built.
 
 ``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
 equalizer with adaptation disabled against the C model, and
