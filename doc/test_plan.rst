@@ -180,6 +180,15 @@ is written with the unit.
        model, every sector adapting its weights
      - ``test-det_adapt_model_weights``, ``test-det_adapt``
      - detector adaptation
+   * - Equalizer error energy after convergence within the misadjustment bound
+       of the least-squares minimum, target frozen and adapting, on the
+       model at the steps of the unit tests and the round-trip cases
+     - ``test-eq_lms_energy``, ``test-eq_lms_joint_energy``
+     - equalizer
+   * - Predictor jitter within the LMS steady-state bound on the model, at
+       the steps of the unit tests and the round-trip cases
+     - ``test-det_adapt_jitter``
+     - detector adaptation
    * - Adaptation convergence at the top level from mistuned taps and target
        and from flat predictors, compared with the model sector by sector
      - ``test-rt_adapt_converge``
