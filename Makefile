@@ -54,6 +54,10 @@ ifeq ($(RAM_MACROS),1)
 VTB_FLAGS += +define+MK_RAM_MACROS -f dv/macros/macros.f
 endif
 
+# Coverage builds pass their flags here, in a build folder of their own (make coverage)
+COVERAGE_FLAGS ?=
+VTB_FLAGS += $(COVERAGE_FLAGS)
+
 # Registries filled by the unit fragments
 TESTS :=
 TOP_LEVEL_TESTS :=
