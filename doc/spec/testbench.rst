@@ -789,3 +789,55 @@ set or all clear.
      - Pass, 368 checks each (nine sectors)
    * - ``make test-front_cond_erase``
      - Pass, 6,283 words and 6,280 known flags (1,910 set) over ten gates
+
+Coverage
+--------
+
+``make coverage`` runs outside CI. It rebuilds the unit tests with
+``--coverage-line --coverage-toggle`` in ``build/cov``, runs them one at a
+time, merges every ``coverage.dat`` with ``verilator_coverage`` and reports
+line and toggle coverage for each folder under ``rtl/``. The toggle figure
+counts source lines as ``verilator_coverage`` writes them to lcov, not single
+bits. The target is 90% line coverage in every unit, and a unit without data
+fails it. ``COV_TESTS`` narrows the run, and the report lists every test that
+was merged with its result. Uncovered lines go to
+``build/cov/merged_line_missed.txt``. The top-level tests and the TDMR build
+are not part of the target yet.
+
+The only run so far merged eight unit tests (``COV_TESTS`` of
+``eq_model``, ``det_adapt_model``, ``det_model``, ``cond_erase``,
+``front_chain``, ``frame_sm2``, ``sched_random`` and ``ldpc_small``, all
+passing). It was stopped while it built ``engine_global``, and the merge and
+report commands of the target were then run by hand on the eight results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line
+     - Toggle (lines)
+   * - ``common``
+     - 43.5% (10 of 23), below the target
+     - 100%
+   * - ``cond``
+     - 93.0%
+     - 98.6%
+   * - ``det``
+     - 97.8%
+     - 99.6%
+   * - ``eq``
+     - 100%
+     - 98.8%
+   * - ``frame``
+     - 100%
+     - 100%
+   * - ``ldpc``
+     - 99.3%
+     - 98.6%
+   * - ``sched``
+     - 99.6%
+     - 99.4%
+
+``commit``, ``engine``, ``itr``, ``recovery``, ``regs``, ``servo``, ``slot``,
+``top`` and ``wpath`` were not measured, so the target is not met. The
+uncovered lines of the measured units are not yet listed with their reasons.
