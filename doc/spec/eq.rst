@@ -271,6 +271,87 @@ split of a TDMR tap between two readers that see the same signal is set only
 by their independent noise. LMS moves along these directions far more slowly
 than the gate lasts at the steps used.
 
+Error energy after convergence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests above check the taps against a fit, which is weak along the flat
+directions of the cost. ``make test-eq_lms_energy`` checks what the loop must
+deliver instead, the slicer error energy, on the bit-exact C model alone
+(``adapt_bounds eq``). One reader sees the five-tap channel of ``eq_lms``
+(amplitude 24, noise rms 1 LSB), the target is frozen at [1, 38/64, 13/64]
+and the taps start from a single centre tap of 171. The gate adapts for
+2\ :sup:`27 − MU_FIR` beats, and the error energy *J* is the mean of
+*e*\ (*k*)\ :sup:`2` over the next 4,096 beats, each error formed with the
+decisions and the target that the model's slicer used. *J*\ :sub:`min` is the
+least-squares minimum over the same 32,768 bits, with real taps, the sent
+bits and the same target.
+
+The bound follows from the LMS misadjustment. In units of *e* the tap update
+is *w* ← *w* − μ · *e* · *x* per bit with μ = 2\ :sup:`−(33 − MU_FIR)`. The input
+power is *P*\ :sub:`x` = 24\ :sup:`2` · 1.465 + 1 + 1/12 = 844.9 LSB\ :sup:`2`,
+so the misadjustment is *M* = μ · 16 · *P*\ :sub:`x` / 2. The ten-beat delay of the
+update is left out, because μ times the largest input power times the delay
+stays below 0.2 even at ``MU_FIR`` = 13. A least-squares fit
+over *N* = 32,768 bits with *p* = 16 taps lies *p* / *N* below the expected
+minimum. The fixed-point path adds the rounding of *y* (16/12 in units of
+*e*\ :sup:`2`) and the floor of the taps (16 · *P*\ :sub:`x` / (12 · 4,096) =
+0.275). The check allows each predicted excess twice:
+
+*J* ≤ (1 + 2\ *M* + *p* / *N*) · *J*\ :sub:`min` + 2 · (1.333 + 0.275)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MU_FIR``
+     - *M*
+     - Bound
+     - Result
+   * - 13 (the unit tests)
+     - 0.00645
+     - 1.0134 · *J*\ :sub:`min` + 3.217
+     - Pass, *J* = 13.29 against *J*\ :sub:`min` = 11.50 (bound 14.88),
+       no wrong decision in the window
+   * - 9 (the round-trip adaptation cases)
+     - 0.00040
+     - 1.0013 · *J*\ :sub:`min` + 3.217
+     - Pass, *J* = 13.40 against *J*\ :sub:`min` = 11.60 (bound 14.83),
+       no wrong decision in the window
+
+``make test-eq_lms_joint_energy`` repeats the check with the target adapting
+too (``adapt_bounds joint``), from [1, 30/64, 8/64] as in ``eq_lms_joint``,
+at the step pairs of the unit tests and of the round-trip adaptation cases.
+*J*\ :sub:`min` is then the joint
+least-squares minimum over the taps, *g1* and *g2*, with *p* = 18. The target
+update is *g* ← *g* + μ\ :sub:`g` · *e* · *a* with
+μ\ :sub:`g` = 2\ :sup:`−(25 − MU_TARGET)` on regressors of power 1, which
+adds μ\ :sub:`g` to *M*, and the floor of *g1* and *g2* adds 2/12 to the
+rounding term, so the bound is
+
+*J* ≤ (1 + 2\ *M* + *p* / *N*) · *J*\ :sub:`min` + 2 · (1.333 + 0.275 + 0.167)
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MU_FIR``, ``MU_TARGET``
+     - *M*
+     - Bound
+     - Result
+   * - 13, 12 (the unit tests)
+     - 0.00657
+     - 1.0137 · *J*\ :sub:`min` + 3.550
+     - Pass, *J* = 13.70 against *J*\ :sub:`min` = 10.73 (bound 14.42),
+       target (37, 12) against the fit's (54.9, 24.1)
+   * - 9, 9 (the round-trip adaptation cases)
+     - 0.00042
+     - 1.0014 · *J*\ :sub:`min` + 3.550
+     - Pass, *J* = 13.81 against *J*\ :sub:`min` = 10.75 (bound 14.32),
+       target (34, 9) against the fit's (55.1, 23.7)
+
+The target ends far from the joint fit while the error energy stays within
+its bound, which is the flat direction that ``eq_lms_joint`` runs into. These
+checks do not replace ``eq_lms_joint`` and ``eq_lms_tdmr``, which stay listed
+as known failures, and no TDMR case of the energy check is built.
+
 ``make test-front_chain`` and ``make test-front_chain_tdmr`` compare the
 equalizer with adaptation disabled against the C model, and
 ``make test-eq_energy`` checks the energy windows.
