@@ -1074,11 +1074,15 @@ that the model did not have are ``dv/model/src/cond_double.c`` and
      - ``itrx_step``
      - ``itr_chain_double``: the loop of the timing recovery study
        (``itr_double.c``) on the conditioned samples of the gate. It
-       estimates phase and frequency from three Hann-weighted preamble
+       estimates phase and frequency from six Hann-weighted preamble
        windows, loads the frequency in the cycle in which the bit-exact path
        issues it, takes the phase step six cycles later and then tracks with
-       the Mueller-Muller detector and the row's ``KP``, ``KI``, ``TAP``,
-       ``THRESHOLD`` and ``HANDOVER``. It interpolates at the exact fraction
+       the Mueller-Muller detector and the row's ``KP``, ``KI``, their
+       ``FRAC`` mantissas, ``TAP``, ``THRESHOLD`` and ``HANDOVER``. As in
+       the bit-exact loop, the phase correction of window *c* moves the
+       instants of windows *c* + 5 and *c* + 6 and enters ``mu`` for window
+       *c* + 7, and the frequency correction shapes window *c* + 8. It
+       interpolates at the exact fraction
    * - Equalizer
      - ``front_eq_beat`` with ``ADAPT_CTRL.EQ`` set
      - ``lms_eq_double_beat``
@@ -1148,7 +1152,9 @@ generator, as ``dv/gen/rt_run.py`` lays it out.
        24 words after the word of the last written sample
 
 The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
-0x1D2C, iteration limit 4, global limit 1) with the equalizer and detector rows
+0x1D2C, iteration limit 4, global limit 1, and the timing loop gains that the
+zone description recommends below a ratio of 1.35: ``KP`` 12, ``KP_FRAC`` 3,
+``KI`` 20, ``KI_FRAC`` 3) with the equalizer and detector rows
 of ``dv/gen/rt_eq_fit.py`` at the SNR of the point. The driver then sets the
 fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
 
@@ -1203,7 +1209,13 @@ mark counts as a failure. As a second figure, the driver also gives the
 crossings over the sectors in which both chains found the sync mark.
 
 Sector *i* of a point uses the seed 1000 + *i* for its payload and for its
-channel (jitter and noise), at every point and for both chains. The grid has
+channel (jitter and noise), at every point and for both chains. The channel's
+generator is seeded from the seed and then started at its own first draw, so
+that every sector draws its own noise. Before that start was added, the
+generator's constant step made sector *i* + 1 draw the noise of sector *i*
+shifted by one draw, so the sectors of a point were far from independent and
+failures came in neighbouring pairs. Every result below that predates the
+timing redesign was measured that way. The grid has
 points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
 per point (``make accuracy`` now adds 20.0 to 21.5 dB, as the results
 explain). For each chain the crossing is found between the first pair of
