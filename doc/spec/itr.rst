@@ -734,6 +734,75 @@ left at a ratio of 1.02 moves the phase by 3% of a bit every 100 bits, so the
 tracking loop has to remove it. Each measured rms carries about 6% sampling
 error.
 
+Loop slips of the bit-exact model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Near the accuracy crossing the bit-exact chain failed more sectors than the
+double-precision chain, and almost every failure was a slip of the timing
+loop. ``make itr-slip`` renders the accuracy run's sectors (23 x 152 code,
+ratio 1.02 with +0.3%) and counts slips of the bit-exact loop, of the
+double-precision chain and of the double-precision loop on the bit-exact
+conditioning. A sector slips when the number of instants laid before a word
+boundary, less the number of true bit centres before it, changes between the
+first boundary after bit 256 and the last boundary 16 bits before the written
+bits end, both boundaries at least a quarter bit from every centre. The
+definition was fixed in the tool before any count was made.
+
+To find the quantization behind the extra slips, each word of the earlier
+bit-exact loop was widened in turn in a study build outside the repository,
+over the first 4,000 sectors of the 22.5 dB point with the accuracy run's
+noise.
+
+.. list-table:: Slipped sectors of 4,000 at 22.5 dB, earlier loop
+   :header-rows: 1
+
+   * - Variant
+     - Slipped
+   * - As specified
+     - 11
+   * - Double-precision chain
+     - 6
+   * - Double-precision loop on the bit-exact conditioning
+     - 6
+   * - NCO position, ``mu``, period, *F*, phase and step with 16 more
+       fraction bits, full ``RATIO`` in the frequency load and the step
+     - 11
+   * - 4,096 interpolator phases instead of 32
+     - 10
+   * - Interpolator coefficients unrounded
+     - 11
+   * - Interpolator output unrounded and unsaturated into the loop
+     - 9
+   * - Short path without rounding
+     - 7
+   * - Estimator in real arithmetic (angles, fit, *F* and step)
+     - 10
+   * - 4,096 phases and the short path unrounded
+     - 6
+   * - Phases, short path and interpolator output unrounded
+     - 6 (the double chain's six)
+   * - Every word above widened
+     - 6 (the double chain's six)
+
+*E* cannot overflow and the loop terms are exact at the gains of that run, so
+widening *E* changed none of the eleven slipped sectors, and the full run was
+not made. The five extra slips disappear only when the interpolator phase,
+its output rounding and the short path's rounding are widened together, and
+each alone moves 0 to 4 of them and adds others. Five discordant sectors in
+one direction give p = 0.06 (exact McNemar test, two-sided), so no single word
+is shown to be the cause, and no word width or rounding was changed.
+
+The same study found that the accuracy run's sectors shared one noise
+sequence (see the reference model specification, "Accuracy"). With each
+sector drawing its own noise (``make itr-slip`` with ``--fresh-noise``, 6,000
+sectors at 22.5 dB) the bit-exact loop slipped once, the double-precision
+chain once and the double-precision loop on the bit-exact conditioning twice,
+so the bit-exact loop does not slip measurably more often. The earlier
+"twice as often" came from the shared noise. With the redesigned loop and the
+accuracy run's noise the bit-exact loop slips in 7 of the 4,000 sectors
+against 11 before, and the double-precision chain's count is unchanged at 6
+(``make itr-slip ITR_SLIP_SECTORS=4000 ITR_SLIP_CHUNK=1000``).
+
 Tests
 -----
 
