@@ -799,9 +799,11 @@ sectors at 22.5 dB) the bit-exact loop slipped once, the double-precision
 chain once and the double-precision loop on the bit-exact conditioning twice,
 so the bit-exact loop does not slip measurably more often. The earlier
 "twice as often" came from the shared noise. With the redesigned loop and the
-accuracy run's noise the bit-exact loop slips in 7 of the 4,000 sectors
-against 11 before, and the double-precision chain's count is unchanged at 6
-(``make itr-slip ITR_SLIP_SECTORS=4000 ITR_SLIP_CHUNK=1000``).
+accuracy run's noise and the plain gains of the earlier rows (``KP`` 12,
+``KI`` 20) the bit-exact loop slips in 7 of the 4,000 sectors against 11
+before, and the double-precision chain's count is unchanged at 6
+(``make itr-slip ITR_SLIP_SECTORS=4000 ITR_SLIP_CHUNK=1000``, run before the
+accuracy rows took the recommended gains and each sector its own noise).
 
 Tests
 -----
