@@ -1268,6 +1268,74 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
+With the redesigned timing loop (phase correction on the laid positions,
+gains with a mantissa), the rows' recommended timing gains and each sector
+drawing its own noise, the target is met for both codes. The bit-exact chain
+needs 0.228 dB more than the double-precision chain for the 23 x 152 code,
+and 0.053 dB less for the 17 x 152 code, at a sector failure rate of 1e-2
+over every sector.
+
+.. list-table:: Redesigned timing loop, 2,000 sectors per point
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - 20.611
+     - 20.839
+     - 0.228
+     - 0.105
+   * - ``make accuracy``
+     - 17 x 152
+     - 20.773
+     - 20.720
+     - −0.053
+     - 0.112
+
+.. list-table:: Failed sectors of 2,000, bit-exact and double precision
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152
+     - 17 x 152
+   * - 19.5
+     - not run
+     - 306 and 291
+   * - 20.0
+     - 102 and 90
+     - 111 and 109
+   * - 20.5
+     - 32 and 27
+     - 32 and 37
+   * - 21.0
+     - 16 and 7
+     - 11 and 12
+
+One sync mark was missed in all these sectors (bit-exact chain, 23 x 152 at
+20.5 dB). The crossings over the synced sectors alone differ by less than
+0.01 dB. The spread is the standard deviation of the gap over 1,000
+resamples of the sectors, and the 5% to 95% range of the gap is 0.013 to
+0.357 dB for the 23 x 152 code and −0.247 to 0.124 dB for the 17 x 152 code,
+so the 23 x 152 result lies within the sampling noise of the limit. The run
+was started on a grid of 20.0 to 23.0 dB for both codes with
+``make accuracy ACC_JOBS=4 ACC_SNR_23=... ACC_SNR_17=...``. The 23 x 152 code
+was stopped after its first three points, which already bracket both of its
+crossings, and the 17 x 152 code was then run on 19.5 to 21.0 dB
+(``make accuracy-run ACC_PARTS=build/accuracy/parts17 ACC_SNR_23=
+ACC_SNR_17="19.5 20.0 20.5 21.0"``) to fit the time available. The
+crossing rule takes the first pair of neighbouring points that brackets the
+rate, so the points left out above 21.0 dB cannot change either gap. The
+merge was run per code on its own result folder
+(``accuracy merge 0.01 0.25 2000 FILES``, as ``make accuracy-merge`` does).
+
+The results below were measured with the earlier loops, the plain gains of
+the round-trip rows and the shared noise of the earlier seeding.
+
 With the six-window acquisition estimator that the timing recovery model
 follows now, the target is missed for the 23 x 152 code and met for the
 17 x 152 code. The bit-exact chain needs 0.286 dB more than the
