@@ -1336,8 +1336,7 @@ merge was run per code on its own result folder
 The results below were measured with the earlier loops, the plain gains of
 the round-trip rows and the shared noise of the earlier seeding.
 
-With the six-window acquisition estimator that the timing recovery model
-follows now, the target is missed for the 23 x 152 code and met for the
+With the six-window acquisition estimator and the earlier tracking path, the target is missed for the 23 x 152 code and met for the
 17 x 152 code. The bit-exact chain needs 0.286 dB more than the
 double-precision chain for the 23 x 152 code and 0.200 dB more for the
 17 x 152 code, at a sector failure rate of 1e-2 over every sector.
