@@ -62,10 +62,10 @@ The table gives each unit and its verification.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, fastest zone (ratio 1.02, +0.3%), two engines, 48 back-to-back sectors at the design SNR of 19 dB | every sector the model decodes within the same budget delivered in order, no overrun | met: 35 of the 35 sectors the model decodes delivered `OK` in order, 45 global iterations (the model's 45), no force-end, 34 of the 45 synced sectors needing a global iteration, 8,440 engine cycles per sector on average in the model against a budget of 9,902 | `make test-rt_throughput` |
+| Throughput, fastest zone (ratio 1.02, +0.3%), two engines, 48 back-to-back sectors at the design SNR of 19 dB | every sector the model decodes within the same budget delivered in order, no overrun | met: 38 of the 38 sectors the model decodes delivered `OK` in order, 33 global iterations (the model's 33), no force-end, no status or field mismatch (35 sectors and 45 global iterations with the earlier timing loop) | `make test-rt_throughput` |
 | Four engines, 16 slots, 48 back-to-back sectors at 19 dB, budget of one sector time per engine | every sector the model decodes delivered in order, no overrun, all four engines in a global iteration at once | delivered: 38 of the 38 sectors the model decodes `OK` in order, 43 global iterations (the model's 43), no force-end; the model never has more than three engines busy at once in this run, so its four-at-once check fails (known failure). At 18 dB with a global limit of 3 all four engines run a global iteration at once (24 sectors, 57 global iterations as in the model) | `make test-rt_range_wide`, `make test-rt_range_global` (outside CI) |
 | One engine, 4 slots, 16 back-to-back sectors at 18 dB with the read stream held off | force-ends, failed statuses and recovery moves equal the model's, the stream never stalls | equal: 3 force-ends, 2 refused gates, 2 buffers passed to recovery, no status mismatch | `make test-rt_range_forced` (outside CI) |
-| Hard sectors at 18 dB with the controller reading (finding R7) | no force-end | none, 23 of 32 sectors ended at their deadline as the model decides | `make test-rt_deadline` |
+| Hard sectors at 18 dB with the controller reading (finding R7) | no force-end | none, 26 of 32 sectors ended at their deadline as the model decides (23 with the earlier timing loop) | `make test-rt_deadline` |
 | Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after three attempts, the last a redesigned loop: worst gate 4.55%, 3 of 448 gates (32 per point) at or above 4%, 1 of 14 points missed (1.02 with −0.3%) in the double-precision loop model; a second untouched seed set misses one gate at 4.05%. The earlier loop gave 6.01% and 8 gates | `make itr-acq-model` |
 | Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3%, channel without erasure flags as the timing specification states it | under 4% | not met: worst gate 5.09% (2.4 with +0.3%), 2 of 448 gates at or above 4%, 2 of 14 points missed (the other 4.54% at 1.02 with −0.3%). The earlier loop gave 8.28% and 6 gates | `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
 | Acquisition in RTL as above with the testbench's random erasure flags (extra row) | | worst gate 4.98%, 3 of 448 gates, 2 points (10.46% and 22 gates with the earlier loop) | `make itr-acq-rtl` |
