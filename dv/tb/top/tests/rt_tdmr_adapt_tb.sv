@@ -23,6 +23,9 @@ module rt_tdmr_adapt_tb;
   localparam logic [63:0] SEED_PAYLOAD = 64'h7D40_000A_DA97_0000;
   localparam int SEED_CHANNEL = 4500;
 
+  // Timing recovery on both readers, as the rows of the run set it
+  localparam string TIMING = "--kp 13 --ki 21 --kp-frac 3 --ki-frac 3 --both-readers";
+
   // Words between sectors, so the working copy can be read before the next gate
   localparam int GAP = 1500;
 
@@ -59,11 +62,12 @@ module rt_tdmr_adapt_tb;
       rt.make_payload(SEED_PAYLOAD + 64'(i), data);
       rt.write_sector(name, SET, FIRST_TAG + 16'(i), data);
       td.render(name, $sformatf(
-                "--ratio %0.4f --reader-delay %0.5f --seed %0d --lead 8 --tail %0d",
+                "--ratio %0.4f --reader-delay %0.5f --seed %0d --lead 8 --tail %0d %s",
                 RATIO,
                 READER_DELAY,
                 SEED_CHANNEL + i,
-                40 + GAP
+                40 + GAP,
+                TIMING
                 ));
       if (i == 0) td.program_delay(SET, name);
       td.run_append(name, SET, FIRST_TAG + 16'(i), data);

@@ -103,10 +103,11 @@ configuration and pick their test with `+test=NAME`, and the Verilator
 builds go through ccache where it is installed (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
-A whole `.ci/run` on a clean clone with an empty `HOME` took 23 min 52 s on
-an 8-core machine with a whole-channel synthesis run beside it: lint,
-elaboration, 11 proofs, 121 tests (117 passed and the 4 known failures listed
-below) and the 30 mutant rows, three of them on the TDMR build.
+`make formal` prints each proof's depth or induction length and its run
+time. The corners of the size range lint in CI and elaborate and run
+outside it (`make elab-range`, `make test-range`), and the second mutant draw
+runs under `make mutants-extra`.
+CI_TIME_PLACEHOLDER
 
 ## Known issues
 
@@ -164,6 +165,11 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
   that a global iteration rescues a sector is not met. A new rescue case has
   not been chosen. With reader 0 alone and the new loop the model rescued no
   sector either.
+- `test-rt_tdmr_rec_redecode`: with the redesigned timing loop (reader 0
+  driving timing, the round-trip gains) the model's re-decode of the starved
+  sector from both readers ends `ITER` after 20 iterations. The RTL record
+  equals the model's, but the test requires that re-decode to be `OK`. The
+  case was not re-chosen, and its rows were not moved to both-reader timing.
 - `test-rt_range_wide` (outside CI): every sector the model decodes is
   delivered in order with the model's global iterations, but at the design
   SNR the model itself never has more than three of the four engines busy at
