@@ -107,7 +107,19 @@ needs and checks that the HDL tools of the machine are present.
 time. The corners of the size range lint in CI and elaborate and run
 outside it (`make elab-range`, `make test-range`), and the second mutant draw
 runs under `make mutants-extra`.
-CI_TIME_PLACEHOLDER
+The last `make ci` before this landing ran on the integration tree with a
+cold compiler cache, on a machine shared with an accuracy run and other
+builds (load 10 to 40 on 8 cores), and had not finished its mutant rows
+after 67 minutes: lint and elaboration were clean, 125 tests gave 118 passes
+and 7 failures (the five known failures then listed, and `rt_tdmr_adapt`
+and `rt_tdmr_rec_redecode`, handled after it as the known issues say), and
+11 proofs passed, with `ldpc_stop` (depth 32, 1,421 s) and
+`ldpc_hazard_cover` (210 s) rerun on their own after an outside process
+stopped them. Under that load mutant row M05 timed out in `write_random`
+after 1,816 s. The new model-only tests `eq_lms_energy`,
+`eq_lms_joint_energy` and `det_adapt_jitter` and the changed
+`rt_tdmr_adapt` were run on their own and pass. A whole `.ci/run` on a clean
+clone was not run for this landing.
 
 ## Known issues
 
@@ -228,11 +240,12 @@ Targets and checks not met or not yet run:
   42,000 µm² of flop area) from the SR build by the macro mapping table of
   the synthesis specification. That saving is computed from the table, not
   measured, and the synthesis figures above predate it.
-- The whole `.ci/run` took 23 min 52 s on 8 cores with a synthesis run
-  beside it, over the 20 minutes aimed for. It was not timed on an unloaded
-  machine. A schedule in which each mutant copy built every top-level test
-  through ccache took 43 min 32 s in an earlier trial with an engine timing
-  run also beside it, so each copy builds only its row's tests.
+- CI is over the 25 minutes aimed for. A clean `.ci/run` with a cold
+  compiler cache took 39 min 27 s on an unloaded 8-core machine before this
+  landing, with row M05 (`write_random` on a mutated write path, 1,381 s)
+  setting the tail, and this landing adds tests. Whether a shorter test
+  kills M05 was not shown, and the cold-cache time of this landing was not
+  measured.
 - The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
   are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
   processor time). An unbounded abc pdr attempt ended undecided after 20
