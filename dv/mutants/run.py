@@ -11,7 +11,9 @@ import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-RUN_SECONDS = 600
+# Wall-clock limit of one test run. A time-out is never a kill, and on a loaded machine the
+# mutated write path's write_random run passed 600 s, so the limit leaves room for that
+RUN_SECONDS = 1200
 VJOBS = 2
 
 
