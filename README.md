@@ -116,7 +116,9 @@ and `rt_tdmr_rec_redecode`, handled after it as the known issues say), and
 11 proofs passed, with `ldpc_stop` (depth 32, 1,421 s) and
 `ldpc_hazard_cover` (210 s) rerun on their own after an outside process
 stopped them. Under that load mutant row M05 timed out in `write_random`
-after 1,816 s. The new model-only tests `eq_lms_energy`,
+after 1,816 s (its test run passed the 600 s limit of one run, which is now
+1,200 s; a time-out is never counted as a kill), and the other 29 rows were
+classified as the table says. The new model-only tests `eq_lms_energy`,
 `eq_lms_joint_energy` and `det_adapt_jitter` and the changed
 `rt_tdmr_adapt` were run on their own and pass. A whole `.ci/run` on a clean
 clone was not run for this landing.
