@@ -43,9 +43,9 @@ typedef struct {
   int handover;       // bit count that starts tracking
   double kp_gain;     // phase gain in samples per error unit
   double ki_gain;     // frequency gain in samples per bit per error unit
-  int boost_bits;     // bits after the step that run with the boosted gains
-  double kp_boost;    // phase gain multiplier during those bits
-  double ki_boost;    // frequency gain multiplier during those bits
+  int acq_bits;       // bits after the step that run with the acquisition gains
+  double kp_acq_gain; // phase gain during those bits
+  double ki_acq_gain; // frequency gain during those bits
   int tap;            // outer taps of the short equalizer, Q1.6
   int threshold;      // slicer threshold on the short equalizer output
   int phases;         // interpolator phases, 0 for the exact fraction

@@ -342,11 +342,11 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
 
     // Feed the loop filter after the loop latency
     if (tracking) {
-      int boosted = result->step_bit >= 0 && first_index < result->step_bit + loop->boost_bits;
-      double phase = error_sum * loop->kp_gain * (boosted ? loop->kp_boost : 1.0);
+      int acquiring = result->step_bit >= 0 && first_index < result->step_bit + loop->acq_bits;
+      double phase = error_sum * (acquiring ? loop->kp_acq_gain : loop->kp_gain);
       phase_add[c + loop->phase_latency] += phase;
       for (int w = 0; w < loop->phase_windows; w++) pos_add[c + loop->phase_latency - w] += phase;
-      freq_add[c + loop->freq_latency] += error_sum * loop->ki_gain * (boosted ? loop->ki_boost : 1.0);
+      freq_add[c + loop->freq_latency] += error_sum * (acquiring ? loop->ki_acq_gain : loop->ki_gain);
     }
 
     // Load the frequency for the combined correction

@@ -19,7 +19,9 @@ static void usage(void) {
           "               [--kp-frac N] [--ki-frac N] [--kp-exp X] [--ki-exp X]\n"
           "               [--phase-latency N] [--phase-windows N] [--freq-latency N]\n"
           "               [--handover N] [--span N] [--snr DB] [--pw50 BITS] [--jitter BITS]\n"
-          "               [--seed-base N] [--gates N] [--report-only]\n");
+          "               [--seed-base N] [--gates N] [--report-only]\n"
+          "               [--only low|high] [--band low|high KP KP_FRAC KI KI_FRAC]\n"
+          "               [--acq low|high KP KP_FRAC KI KI_FRAC BITS]\n");
   exit(2);
 }
 
@@ -34,6 +36,10 @@ int main(int argc, char **argv) {
   long seed_base = 0;
   int gates = ACQ_GATES;
   int failures = 0;
+  int only_band = -1;
+  // Tracking and acquisition gains by band (below 1.35, 1.35 and up)
+  int band_gain[2][4] = {{12, 3, 20, 3}, {11, 0, 19, 1}};
+  int acq_gain[2][5] = {{12, 3, 20, 3, 0}, {11, 0, 19, 1, 0}};
   int gates_over = 0;
   double worst = 0.0;
 
@@ -49,6 +55,19 @@ int main(int argc, char **argv) {
       continue;
     }
     if (!value) usage();
+    if (!strcmp(arg, "--band") || !strcmp(arg, "--acq")) {
+      int acq = !strcmp(arg, "--acq");
+      int fields = acq ? 5 : 4;
+      int band = !strcmp(value, "high");
+      if (i + 1 + fields >= argc) usage();
+      for (int f = 0; f < fields; f++) {
+        int v = atoi(argv[i + 2 + f]);
+        if (acq) acq_gain[band][f] = v;
+        else band_gain[band][f] = v;
+      }
+      i += 1 + fields;
+      continue;
+    }
     i++;
     if (!strcmp(arg, "--est")) {
       if (!strcmp(value, "adc")) loop.est = ITR_EST_ADC;
@@ -73,9 +92,6 @@ int main(int argc, char **argv) {
       ki_exp = atof(value);
       auto_gain = 0;
     }
-    else if (!strcmp(arg, "--boost-bits")) loop.boost_bits = atoi(value);
-    else if (!strcmp(arg, "--kp-boost")) loop.kp_boost = atof(value);
-    else if (!strcmp(arg, "--ki-boost")) loop.ki_boost = atof(value);
     else if (!strcmp(arg, "--phase-latency")) loop.phase_latency = atoi(value);
     else if (!strcmp(arg, "--phase-windows")) loop.phase_windows = atoi(value);
     else if (!strcmp(arg, "--freq-latency")) loop.freq_latency = atoi(value);
@@ -89,6 +105,7 @@ int main(int argc, char **argv) {
     }
     else if (!strcmp(arg, "--seed-base")) seed_base = atol(value);
     else if (!strcmp(arg, "--gates")) gates = atoi(value);
+    else if (!strcmp(arg, "--only")) only_band = !strcmp(value, "high");
     else if (!strcmp(arg, "--snr")) base.snr_db = atof(value);
     else if (!strcmp(arg, "--pw50")) base.pw50 = atof(value);
     else if (!strcmp(arg, "--jitter")) base.jitter = atof(value);
@@ -116,6 +133,7 @@ int main(int argc, char **argv) {
 
   // Sweep ratio and offset, one channel seed per gate
   for (size_t r = 0; r < sizeof(acq_ratios) / sizeof(acq_ratios[0]); r++) {
+    if (only_band >= 0 && (acq_ratios[r] >= 1.35) != only_band) continue;
     for (size_t o = 0; o < sizeof(acq_offsets) / sizeof(acq_offsets[0]); o++) {
       double square = 0.0;
       double gate_worst = 0.0;
@@ -133,9 +151,14 @@ int main(int argc, char **argv) {
         chan.pattern = s % 4;
         chan.seed = (uint64_t)(seed_base + 100000 + 1000 * lround(100.0 * acq_ratios[r]) + 100 * o + s);
         if (auto_gain) {
-          int low = acq_ratios[r] < 1.35;
-          loop.kp_gain = low ? itr_gain(12, 3) : itr_gain(11, 0);
-          loop.ki_gain = low ? itr_gain(20, 3) : itr_gain(19, 1);
+          int band = acq_ratios[r] >= 1.35;
+          loop.kp_gain = itr_gain(band_gain[band][0], band_gain[band][1]);
+          loop.ki_gain = itr_gain(band_gain[band][2], band_gain[band][3]);
+          loop.kp_acq_gain = itr_gain(acq_gain[band][0], acq_gain[band][1]);
+          loop.ki_acq_gain = itr_gain(acq_gain[band][2], acq_gain[band][3]);
+          loop.acq_bits = acq_gain[band][4];
+        } else {
+          loop.acq_bits = 0;
         }
         itr_double_run(&chan, &loop, 96, span, &res);
         square += res.rms * res.rms * res.count;
