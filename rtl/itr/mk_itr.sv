@@ -52,6 +52,7 @@ module mk_itr
   logic gate_r;
   logic gate_now;
   logic stepped_r;
+  logic [BIT_W:0] acq_end_r;
   logic stop_held_r;
   logic restarted_r;
   logic [LANES-1:0][POS_W-1:0] pos;
@@ -72,6 +73,7 @@ module mk_itr
   logic [LANES-1:0][POS_W-1:0] pos_r;
   logic [OUT_COUNT_W-1:0] side_count_r[4];
   logic [LANES-1:0] side_track_r[4];
+  logic side_acquire_r[4];
   logic side_start_r[4];
   logic side_stop_r[4];
   logic [1:0][LANES-1:0][SAMPLE_W-1:0] baud_data;
@@ -250,6 +252,16 @@ module mk_itr
     end
   end
 
+  // Mark the end of the acquisition gains, counted from the step window's
+  // first bit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_end_r <= '0;
+    end else if (step_take) begin
+      acq_end_r <= {1'b0, bit_index} + ((BIT_W + 1)'(zone_nco_r.acq_len) << ACQ_UNIT_W);
+    end
+  end
+
   mk_itr_nco u_nco (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -302,13 +314,17 @@ module mk_itr
     if (!i_rst_n) begin
       loop_phase_last_r <= '0;
       for (int s = 0; s < 4; s++) begin
-        side_track_r[s] <= '0;
+        side_track_r[s]   <= '0;
+        side_acquire_r[s] <= 1'b0;
       end
     end else begin
       loop_phase_last_r <= loop_phase;
       for (int s = 1; s < 4; s++) begin
-        side_track_r[s] <= side_track_r[s-1];
+        side_track_r[s]   <= side_track_r[s-1];
+        side_acquire_r[s] <= side_acquire_r[s-1];
       end
+      side_acquire_r[0] <= gate_now && !window_r[0].start && stepped_r &&
+          ({1'b0, bit_index} < acq_end_r);
       for (int j = 0; j < LANES; j++) begin
         side_track_r[0][j] <= gate_now && !window_r[0].start && stepped_r &&
             ({1'b0, bit_index} + (BIT_W + 1)'(j) >= (BIT_W + 1)'(zone_nco_r.handover));
@@ -349,23 +365,28 @@ module mk_itr
   mk_itr_track #(
       .READERS(READERS)
   ) u_track (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_data      (baud_data),
-      .i_count     (side_count_r[3]),
-      .i_track     (side_track_r[3]),
-      .i_both      (zone_nco_r.both_readers),
-      .i_tap       (zone_nco_r.tap),
-      .i_threshold (zone_nco_r.threshold),
-      .i_kp        (zone_nco_r.kp),
-      .i_kp_frac   (zone_nco_r.kp_frac),
-      .i_ki        (zone_nco_r.ki),
-      .i_ki_frac   (zone_nco_r.ki_frac),
-      .i_clear     (head.start),
-      .i_load      (freq_take),
-      .i_load_value(est_freq),
-      .o_freq      (loop_freq),
-      .o_phase     (loop_phase)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_data       (baud_data),
+      .i_count      (side_count_r[3]),
+      .i_track      (side_track_r[3]),
+      .i_both       (zone_nco_r.both_readers),
+      .i_tap        (zone_nco_r.tap),
+      .i_threshold  (zone_nco_r.threshold),
+      .i_kp         (zone_nco_r.kp),
+      .i_kp_frac    (zone_nco_r.kp_frac),
+      .i_ki         (zone_nco_r.ki),
+      .i_ki_frac    (zone_nco_r.ki_frac),
+      .i_acquire    (side_acquire_r[3]),
+      .i_kp_acq     (zone_nco_r.kp_acq),
+      .i_kp_acq_frac(zone_nco_r.kp_acq_frac),
+      .i_ki_acq     (zone_nco_r.ki_acq),
+      .i_ki_acq_frac(zone_nco_r.ki_acq_frac),
+      .i_clear      (head.start),
+      .i_load       (freq_take),
+      .i_load_value (est_freq),
+      .o_freq       (loop_freq),
+      .o_phase      (loop_phase)
   );
 
   // Pack the baud samples for the elastic buffer

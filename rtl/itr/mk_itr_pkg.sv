@@ -28,13 +28,20 @@ package mk_itr_pkg;
   localparam int ERROR_W = 16;
   localparam int GAIN_W = 5;
   localparam int GAIN_FRAC_W = 2;
+  localparam int ACQ_LEN_W = 8;
+  localparam int ACQ_UNIT_W = 3;
 
   // Depth of the delay line between the estimator and the NCO
   localparam int LINE_DEPTH = 32;
 
   // Zone row 0 fields
   typedef struct packed {
-    logic [33:0]                      reserved;
+    logic [11:0]                      reserved;
+    logic [ACQ_LEN_W-1:0]             acq_len;
+    logic [GAIN_FRAC_W-1:0]           ki_acq_frac;
+    logic [GAIN_FRAC_W-1:0]           kp_acq_frac;
+    logic [GAIN_W-1:0]                ki_acq;
+    logic [GAIN_W-1:0]                kp_acq;
     logic                             both_readers;
     logic [GAIN_FRAC_W-1:0]           ki_frac;
     logic [GAIN_FRAC_W-1:0]           kp_frac;

@@ -26,6 +26,13 @@ module mk_itr_track
     input logic        [     GAIN_W-1:0] i_ki,
     input logic        [GAIN_FRAC_W-1:0] i_ki_frac,
 
+    // Acquisition gains for windows flagged with the samples
+    input logic                   i_acquire,
+    input logic [     GAIN_W-1:0] i_kp_acq,
+    input logic [GAIN_FRAC_W-1:0] i_kp_acq_frac,
+    input logic [     GAIN_W-1:0] i_ki_acq,
+    input logic [GAIN_FRAC_W-1:0] i_ki_acq_frac,
+
     // Integrator load and clear
     input logic                     i_clear,
     input logic                     i_load,
@@ -51,6 +58,12 @@ module mk_itr_track
   logic signed [WIDE_W-1:0] phase_step;
   logic signed [WIDE_W-1:0] freq_step;
   logic signed [WIDE_W-1:0] freq_sum;
+  logic acquire_r;
+  logic acquire_last_r;
+  logic [GAIN_W-1:0] kp;
+  logic [GAIN_FRAC_W-1:0] kp_frac;
+  logic [GAIN_W-1:0] ki;
+  logic [GAIN_FRAC_W-1:0] ki_frac;
 
   // Apply a mantissa of 1 to 1.75 and a rounded power of two
   function automatic logic signed [WIDE_W-1:0] gain_step(input logic signed [ERROR_W-1:0] error,
@@ -84,13 +97,31 @@ module mk_itr_track
   end
 
   // Add reader 1's terms when the zone uses both readers
-  assign error_sum  = reader_sum[0] + (i_both ? reader_sum[1] : '0);
+  assign error_sum = reader_sum[0] + (i_both ? reader_sum[1] : '0);
+
+  // Follow the window's acquisition flag to its error and to the registered
+  // error
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acquire_r <= 1'b0;
+      acquire_last_r <= 1'b0;
+    end else begin
+      acquire_r <= i_acquire;
+      acquire_last_r <= acquire_r;
+    end
+  end
+
+  // Pick each gain pair by the flag of the window behind the error
+  assign kp = acquire_r ? i_kp_acq : i_kp;
+  assign kp_frac = acquire_r ? i_kp_acq_frac : i_kp_frac;
+  assign ki = acquire_last_r ? i_ki_acq : i_ki;
+  assign ki_frac = acquire_last_r ? i_ki_acq_frac : i_ki_frac;
 
   // Scale the fresh error by the phase gain and the registered one by the
   // frequency gain
-  assign phase_step = gain_step(error_sum, i_kp, i_kp_frac);
-  assign freq_step  = gain_step(error_r, i_ki, i_ki_frac);
-  assign freq_sum   = WIDE_W'(freq_r) + freq_step;
+  assign phase_step = gain_step(error_sum, kp, kp_frac);
+  assign freq_step = gain_step(error_r, ki, ki_frac);
+  assign freq_sum = WIDE_W'(freq_r) + freq_step;
 
   // Saturate the phase and integrate the frequency
   // Low gains are legal and can push both past their widths. The phase is

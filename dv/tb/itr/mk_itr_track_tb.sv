@@ -9,44 +9,54 @@ module mk_itr_track_tb;
   localparam int WATCHDOG = CYCLES + 1000;
   localparam longint FREQ_GUARD = 64'sd1 <<< 18;
 
-  logic                                        i_clk = 1'b0;
-  logic                                        i_rst_n = 1'b0;
+  logic                                                   i_clk = 1'b0;
+  logic                                                   i_rst_n = 1'b0;
   logic        [            1:0][LANES-1:0][SAMPLE_W-1:0] i_data = '0;
-  logic                                        i_both = 1'b0;
-  logic        [OUT_COUNT_W-1:0]               i_count = '0;
-  logic        [      LANES-1:0]               i_track = '0;
-  logic signed [            7:0]               i_tap = '0;
-  logic        [            7:0]               i_threshold = '0;
-  logic        [     GAIN_W-1:0]               i_kp = 5'd12;
-  logic        [     GAIN_W-1:0]               i_ki = 5'd24;
-  logic        [GAIN_FRAC_W-1:0]               i_kp_frac = '0;
-  logic        [GAIN_FRAC_W-1:0]               i_ki_frac = '0;
-  logic                                        i_clear = 1'b0;
-  logic                                        i_load = 1'b0;
-  logic signed [     FREQ_W-1:0]               i_load_value = '0;
-  logic signed [     FREQ_W-1:0]               o_freq;
-  logic signed [       MU_W-1:0]               o_phase;
+  logic                                                   i_both = 1'b0;
+  logic        [OUT_COUNT_W-1:0]                          i_count = '0;
+  logic        [      LANES-1:0]                          i_track = '0;
+  logic signed [            7:0]                          i_tap = '0;
+  logic        [            7:0]                          i_threshold = '0;
+  logic        [     GAIN_W-1:0]                          i_kp = 5'd12;
+  logic        [     GAIN_W-1:0]                          i_ki = 5'd24;
+  logic        [GAIN_FRAC_W-1:0]                          i_kp_frac = '0;
+  logic        [GAIN_FRAC_W-1:0]                          i_ki_frac = '0;
+  logic                                                   i_acquire = 1'b0;
+  logic        [     GAIN_W-1:0]                          i_kp_acq = 5'd10;
+  logic        [     GAIN_W-1:0]                          i_ki_acq = 5'd20;
+  logic        [GAIN_FRAC_W-1:0]                          i_kp_acq_frac = '0;
+  logic        [GAIN_FRAC_W-1:0]                          i_ki_acq_frac = '0;
+  logic                                                   i_clear = 1'b0;
+  logic                                                   i_load = 1'b0;
+  logic signed [     FREQ_W-1:0]                          i_load_value = '0;
+  logic signed [     FREQ_W-1:0]                          o_freq;
+  logic signed [       MU_W-1:0]                          o_phase;
 
   mk_itr_track #(
       .READERS(2)
   ) dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_data      (i_data),
-      .i_count     (i_count),
-      .i_track     (i_track),
-      .i_both      (i_both),
-      .i_tap       (i_tap),
-      .i_threshold (i_threshold),
-      .i_kp        (i_kp),
-      .i_kp_frac   (i_kp_frac),
-      .i_ki        (i_ki),
-      .i_ki_frac   (i_ki_frac),
-      .i_clear     (i_clear),
-      .i_load      (i_load),
-      .i_load_value(i_load_value),
-      .o_freq      (o_freq),
-      .o_phase     (o_phase)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_data       (i_data),
+      .i_count      (i_count),
+      .i_track      (i_track),
+      .i_both       (i_both),
+      .i_tap        (i_tap),
+      .i_threshold  (i_threshold),
+      .i_kp         (i_kp),
+      .i_kp_frac    (i_kp_frac),
+      .i_ki         (i_ki),
+      .i_ki_frac    (i_ki_frac),
+      .i_acquire    (i_acquire),
+      .i_kp_acq     (i_kp_acq),
+      .i_kp_acq_frac(i_kp_acq_frac),
+      .i_ki_acq     (i_ki_acq),
+      .i_ki_acq_frac(i_ki_acq_frac),
+      .i_clear      (i_clear),
+      .i_load       (i_load),
+      .i_load_value (i_load_value),
+      .o_freq       (o_freq),
+      .o_phase      (o_phase)
   );
 
   always #1 i_clk = !i_clk;
@@ -66,6 +76,10 @@ module mk_itr_track_tb;
   longint error_m;
   longint freq_m;
   longint phase_m;
+  bit acquire_pending;
+  bit acquire_error;
+  int acquire_phases = 0;
+  int acquire_freqs = 0;
 
   int cycle = 0;
   int checked = 0;
@@ -147,10 +161,29 @@ module mk_itr_track_tb;
       phase_m = 0;
       error_m = 0;
     end else begin
-      phase_m = saturate(gain_step(sum, int'(i_kp), int'(i_kp_frac)), $bits(o_phase));
+      if (acquire_pending) begin
+        phase_m = saturate(gain_step(sum, int'(i_kp_acq), int'(i_kp_acq_frac)), $bits(o_phase));
+        if (sum != 0) acquire_phases++;
+      end else begin
+        phase_m = saturate(gain_step(sum, int'(i_kp), int'(i_kp_frac)), $bits(o_phase));
+      end
       if (i_load) freq_m = i_load_value;
-      else freq_m = saturate(freq_m + gain_step(error_m, int'(i_ki), int'(i_ki_frac)), FREQ_W);
+      else if (acquire_error) begin
+        freq_m = saturate(freq_m + gain_step(error_m, int'(i_ki_acq), int'(i_ki_acq_frac)), FREQ_W);
+        if (error_m != 0) acquire_freqs++;
+      end else begin
+        freq_m = saturate(freq_m + gain_step(error_m, int'(i_ki), int'(i_ki_frac)), FREQ_W);
+      end
       error_m = sum;
+    end
+
+    // Carry each window's acquisition flag to its error and to the registered error
+    if (!i_rst_n) begin
+      acquire_error   = 1'b0;
+      acquire_pending = 1'b0;
+    end else begin
+      acquire_error   = acquire_pending;
+      acquire_pending = i_acquire;
     end
 
     // Filter each new sample's predecessor
@@ -207,6 +240,16 @@ module mk_itr_track_tb;
       i_kp_frac <= GAIN_FRAC_W'(next_random());
       i_ki_frac <= GAIN_FRAC_W'(next_random());
     end
+    if (cycle % 173 == 0) begin
+      i_kp_acq <= GAIN_W'(9 + next_random() % 4);
+      i_ki_acq <= GAIN_W'(16 + next_random() % 9);
+      i_kp_acq_frac <= GAIN_FRAC_W'(next_random());
+      i_ki_acq_frac <= GAIN_FRAC_W'(next_random());
+    end
+
+    // Acquisition flag in runs, as after a step, with single windows between
+    if (next_random() % 100 < 4) i_acquire <= !i_acquire;
+    else if (next_random() % 100 < 3) i_acquire <= next_random() % 2 == 0;
 
     // Clear or load the integrator, and clear it before it nears the range limit
     r = next_random() % 1000;
@@ -223,6 +266,8 @@ module mk_itr_track_tb;
     error_m = 0;
     freq_m = 0;
     phase_m = 0;
+    acquire_pending = 1'b0;
+    acquire_error = 1'b0;
     $display("mk_itr_track_tb: %0d cycles, reset again at cycle %0d", CYCLES, RESET_AT);
     drive();
 
@@ -267,8 +312,11 @@ module mk_itr_track_tb;
         checked, busy_cycles, counted_terms, lane0_terms, clears, loads);
     if (errors != 0) $fatal(1, "mk_itr_track_tb: FAIL %0d cycles differ from the model", errors);
     $display("mk_itr_track_tb: %0d cycles summed both readers", both_cycles);
+    $display("mk_itr_track_tb: %0d phase and %0d frequency updates with the acquisition gains",
+             acquire_phases, acquire_freqs);
     if (checked < CYCLES - 10 || busy_cycles < CYCLES / 2 || lane0_terms < CYCLES / 4 || loads == 0 ||
-        both_cycles < CYCLES / 4 || both_cycles > 3 * CYCLES / 4)
+        both_cycles < CYCLES / 4 || both_cycles > 3 * CYCLES / 4 || acquire_phases < CYCLES / 4 ||
+        acquire_phases > 3 * CYCLES / 4 || acquire_freqs < CYCLES / 4)
       $fatal(1, "mk_itr_track_tb: FAIL stimulus too weak to judge the loop");
     $display("mk_itr_track_tb: PASS");
     $finish;
