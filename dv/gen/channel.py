@@ -12,6 +12,9 @@ PATTERN = (1, 1, 0, 0)
 PRE_GATE_BITS = 48
 ADC_SCALE = 24.0
 
+# Recommended acquisition gains below 1.35 and from 1.35: KP_ACQ, KP_ACQ_FRAC, KI_ACQ, KI_ACQ_FRAC, ACQ_LEN
+RECOMMENDED_ACQ = ((12, 3, 19, 3, 16), (11, 2, 19, 3, 32))
+
 
 def parse():
     p = argparse.ArgumentParser(description=__doc__)
@@ -42,6 +45,10 @@ def parse():
                    help="take the zone field table's gains by ratio, else the earlier ones")
     p.add_argument("--kp-frac", type=int, help="phase gain mantissa, by ratio if omitted")
     p.add_argument("--ki-frac", type=int, help="frequency gain mantissa, by ratio if omitted")
+    p.add_argument("--acq-gains", type=int, nargs=5,
+                   metavar=("KP_ACQ", "KP_ACQ_FRAC", "KI_ACQ", "KI_ACQ_FRAC", "ACQ_LEN"),
+                   help="acquisition gains and their length in units of 8 bits, by ratio with "
+                   "--recommended-gains, else ACQ_LEN 0 (off)")
     p.add_argument("--handover", type=int, default=48)
     p.add_argument("--both-readers", action="store_true",
                    help="set BOTH_READERS, so that the estimator and the tracking loop use both readers")
@@ -147,7 +154,7 @@ def zone_row(args, ratio, reader_delay):
     """Pack the timing recovery zone row with the gains for the ratio."""
     low = ratio < 1.35
     if args.recommended_gains:
-        kp, kp_frac, ki, ki_frac = (12, 3, 20, 3) if low else (11, 0, 19, 1)
+        kp, kp_frac, ki, ki_frac = (12, 1, 21, 3) if low else (12, 2, 20, 2)
     else:
         kp, kp_frac = (12 if low else 11 if ratio < 2.0 else 10), 0
         ki, ki_frac = (20 if low else 18), 0
@@ -155,12 +162,19 @@ def zone_row(args, ratio, reader_delay):
     ki = args.ki if args.ki is not None else ki
     kp_frac = args.kp_frac if args.kp_frac is not None else (0 if args.kp is not None else kp_frac)
     ki_frac = args.ki_frac if args.ki_frac is not None else (0 if args.ki is not None else ki_frac)
+    if args.acq_gains is not None:
+        acq = tuple(args.acq_gains)
+    elif args.recommended_gains:
+        acq = RECOMMENDED_ACQ[0] if low else RECOMMENDED_ACQ[1]
+    else:
+        acq = (0, 0, 0, 0, 0)
     ratio_q = int(math.floor(ratio * (1 << 22) + 0.5))
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
     delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
             | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91
-            | int(args.both_readers) << 93)
+            | int(args.both_readers) << 93 | acq[0] << 94 | acq[2] << 99 | acq[1] << 104
+            | acq[3] << 106 | acq[4] << 108)
 
 
 def parse_event(text, fields, readers):

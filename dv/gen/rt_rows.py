@@ -41,6 +41,9 @@ def parse():
     p.add_argument("--timing-gains", type=int, nargs=4, metavar=("KP", "KP_FRAC", "KI", "KI_FRAC"),
                    help="row 0 loop gains instead of the round-trip defaults")
     p.add_argument("--both-readers", action="store_true", help="row 0, timing recovery on both readers")
+    p.add_argument("--acq-gains", type=int, nargs=5, default=(0, 0, 0, 0, 0),
+                   metavar=("KP_ACQ", "KP_ACQ_FRAC", "KI_ACQ", "KI_ACQ_FRAC", "ACQ_LEN"),
+                   help="row 0 acquisition gains and their length in units of 8 bits, ACQ_LEN 0 for none")
     p.add_argument("--out", required=True)
     return p.parse_args()
 
@@ -85,7 +88,10 @@ def main():
     rows[0] = (field(ratio_q, 0, 24) | field(freq_q, 24, 24) | field(kp, 48, 5) | field(ki, 53, 5)
                | field(48, 58, 7) | field(-25, 65, 8) | field(18, 73, 8)
                | field(int(math.floor(args.reader_delay * 32 + 0.5)), 81, 8)
-               | field(kp_frac, 89, 2) | field(ki_frac, 91, 2) | field(int(args.both_readers), 93, 1))
+               | field(kp_frac, 89, 2) | field(ki_frac, 91, 2) | field(int(args.both_readers), 93, 1)
+               | field(args.acq_gains[0], 94, 5) | field(args.acq_gains[2], 99, 5)
+               | field(args.acq_gains[1], 104, 2) | field(args.acq_gains[3], 106, 2)
+               | field(args.acq_gains[4], 108, 8))
     rows[1] = field(ASYM, 8, 8) | field(AGC_GAIN0, 16, 8)
     rows[2] = (field(PRE_LEN, 0, 12) | field(SM1_LEN, 16, 6) | field(SM1_PATTERN, 32, 32)
                | field(PAD_LEN, 64, 8) | field(PAD_PATTERN, 80, 16))

@@ -30,8 +30,9 @@ ITR_ACQ_CASES := \
 	r240p:2.40:0.003:0.1250:2:21 r240n:2.40:-0.003:0.6250:3:22
 
 # Recommended gains by ratio, as the zone field table gives them
-ITR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 12 --kp-frac 3 --ki 20 --ki-frac 3"; \
-  else print "--kp 11 --kp-frac 0 --ki 19 --ki-frac 1" }')
+ITR_GAINS = $$(awk -v r=$(1) 'BEGIN { \
+  if (r < 1.35) print "--kp 12 --kp-frac 1 --ki 21 --ki-frac 3 --acq-gains 12 3 19 3 16"; \
+  else print "--kp 12 --kp-frac 2 --ki 20 --ki-frac 2 --acq-gains 11 2 19 3 32" }')
 
 $(BUILD)/itr_acq/cases.list: $(ITR_GEN)
 	@mkdir -p $(dir $@)
@@ -81,8 +82,9 @@ ITR_TDMR_CASE := $(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel
 ITR_TDMR_CASES := \
 	b102p:1.02:0.003:0.15:1:71:-1.25 b150n:1.50:-0.003:0.55:2:72:1.5 \
 	b240p:2.40:0.003:0.85:3:73:2.75
-ITR_TDMR_GAINS = $$(awk -v r=$(1) 'BEGIN { if (r < 1.35) print "--kp 13 --kp-frac 3 --ki 21 --ki-frac 3"; \
-  else print "--kp 12 --kp-frac 0 --ki 20 --ki-frac 1" }')
+ITR_TDMR_GAINS = $$(awk -v r=$(1) 'BEGIN { \
+  if (r < 1.35) print "--kp 13 --kp-frac 1 --ki 22 --ki-frac 3 --acq-gains 13 3 20 3 16"; \
+  else print "--kp 13 --kp-frac 2 --ki 21 --ki-frac 2 --acq-gains 12 2 20 3 32" }')
 
 $(BUILD)/itr_tdmr/cases.list: $(ITR_GEN) $(ITR_TDMR_CASE).samples
 	@mkdir -p $(dir $@)

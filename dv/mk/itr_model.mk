@@ -27,15 +27,15 @@ ITRM_SEED_WIDE := 6109
 # Channel cases: name, generator arguments
 ITRM_CASES := \
   low:--ratio=1.02:--offset=0.003:--phase=0.45:--pattern=3:--seed=$(ITRM_SEED_LOW):--bits=1200 \
-  high:--ratio=2.4:--offset=-0.003:--phase=0.2:--pattern=0:--seed=$(ITRM_SEED_HIGH):--bits=1200 \
+  high:--ratio=2.4:--offset=-0.003:--phase=0.2:--pattern=0:--seed=$(ITRM_SEED_HIGH):--bits=1200:--acq-gains:11:2:19:1:24 \
   mid:--ratio=1.7:--offset=0.003:--phase=0.6:--pattern=1:--seed=$(ITRM_SEED_MID):--bits=1200 \
-  switch:--ratio=2.4:--offset=-0.003:--phase=0.3:--pattern=2:--seed=$(ITRM_SEED_SWITCH):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.7:--next-pattern=1:--gap=12 \
+  switch:--ratio=2.4:--offset=-0.003:--phase=0.3:--pattern=2:--seed=$(ITRM_SEED_SWITCH):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.7:--next-pattern=1:--gap=12:--acq-gains:11:1:18:3:20 \
   first:--ratio=1.5:--offset=-0.003:--phase=0.35:--pattern=2:--seed=$(ITRM_SEED_FIRST):--bits=1200:--lead=1 \
-  late:--ratio=1.2:--offset=-0.003:--phase=0.85:--pattern=2:--seed=$(ITRM_SEED_LATE):--bits=1200:--handover=100:--kp=10:--ki=17 \
+  late:--ratio=1.2:--offset=-0.003:--phase=0.85:--pattern=2:--seed=$(ITRM_SEED_LATE):--bits=1200:--handover=100:--kp=10:--ki=17:--acq-gains:9:2:16:1:25 \
   sector:--ratio=1.02:--offset=0.003:--phase=0.1:--pattern=0:--seed=$(ITRM_SEED_SECTOR):--bits=39100 \
-  tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1 \
+  tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1:--acq-gains:11:2:19:1:32 \
   pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25 \
-  both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1
+  both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1:--acq-gains:12:2:20:1:24
 
 # Generate every channel case
 $(BUILD)/itr_model/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk

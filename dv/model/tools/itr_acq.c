@@ -38,8 +38,8 @@ int main(int argc, char **argv) {
   int failures = 0;
   int only_band = -1;
   // Tracking and acquisition gains by band (below 1.35, 1.35 and up)
-  int band_gain[2][4] = {{12, 3, 20, 3}, {11, 0, 19, 1}};
-  int acq_gain[2][5] = {{12, 3, 20, 3, 0}, {11, 0, 19, 1, 0}};
+  int band_gain[2][4] = {{12, 1, 21, 3}, {12, 2, 20, 2}};
+  int acq_gain[2][5] = {{12, 3, 19, 3, 128}, {11, 2, 19, 3, 256}};
   int gates_over = 0;
   double worst = 0.0;
 
