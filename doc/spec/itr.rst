@@ -8,7 +8,10 @@ and a 16-entry elastic buffer packs them into eight-sample beats. The loop
 starts each gate with one combined phase and frequency correction from a
 preamble estimator that reads the samples 34 cycles before the interpolator
 does, then a Mueller-Muller detector on a short path drives a second-order
-loop for the rest of the gate. The loop's phase correction reaches the
+loop for the rest of the gate. For a programmed number of bits after the
+combined correction the loop runs on a pair of acquisition gains, which
+remove the frequency error that the preamble fit leaves, and then on its
+tracking gains. The loop's phase correction reaches the
 interpolator's position stage as an offset on instants that are already laid,
 so it acts on the samples that leave the interpolator two cycles after the
 detector has formed it.
@@ -94,7 +97,11 @@ Cycle *c* below is the cycle in which the NCO lays the instants of window
      - *c* + 4
    * - Short equalizer output registered
      - *c* + 5
+   * - Acquisition flag of window *c* chooses the phase gain pair
+     - *c* + 5
    * - Phase correction *φ* and error *E* registered
+     - *c* + 6
+   * - Acquisition flag of window *c* chooses the frequency gain pair
      - *c* + 6
    * - *φ* offsets the positions of windows *c* + 5 and *c* + 6, and enters
        ``mu`` for window *c* + 7
@@ -164,19 +171,24 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* − 1
    * - ``HANDOVER`` (tracked flag)
      - *c*
+   * - ``ACQ_LEN`` (end of the acquisition gains, in the step cycle only)
+     - *c*
    * - ``READER_DELAY`` (interpolator positions)
      - *c* + 1
    * - ``TAP`` (short equalizer)
      - *c* + 4
    * - ``THRESHOLD`` (slicer), ``BOTH_READERS`` (sum of the terms)
      - *c* + 5
-   * - ``KP``, ``KP_FRAC`` (phase correction, registered at *c* + 6)
+   * - ``KP``, ``KP_FRAC``, ``KP_ACQ``, ``KP_ACQ_FRAC`` (phase correction,
+       registered at *c* + 6)
      - *c* + 5
-   * - ``KI``, ``KI_FRAC`` (frequency update, registered at *c* + 7)
+   * - ``KI``, ``KI_FRAC``, ``KI_ACQ``, ``KI_ACQ_FRAC`` (frequency update,
+       registered at *c* + 7)
      - *c* + 6
 
 Windows of the previous gate that are still in the pipeline at *g* therefore
-use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD`` and gains. Their tracked
+use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD`` and gains, each window
+with the pair that its own acquisition flag chooses. Their tracked
 terms are not dropped either. With *s* the cycle of the previous gate's stop
 window (see "Combined correction"), its last tracked window is *s* − 1, its
 last *φ* and *E* are registered at cycle *s* + 5 and its last *F* update at
@@ -366,10 +378,17 @@ is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
 The loop then registers
 
-* *φ* = sat\ :sub:`27`\ (*G*\ (*E*, ``KP``, ``KP_FRAC``)) and *E* itself at
-  cycle *c* + 6,
-* *F* ← sat\ :sub:`24`\ (*F* + *G*\ (*E*, ``KI``, ``KI_FRAC``)) at cycle
-  *c* + 7, from the registered *E*.
+* *φ* = sat\ :sub:`27`\ (*G*\ (*E*, *K*\ :sub:`P`, *M*\ :sub:`P`)) and *E*
+  itself at cycle *c* + 6,
+* *F* ← sat\ :sub:`24`\ (*F* + *G*\ (*E*, *K*\ :sub:`I`, *M*\ :sub:`I`)) at
+  cycle *c* + 7, from the registered *E*,
+
+where (*K*\ :sub:`P`, *M*\ :sub:`P`, *K*\ :sub:`I`, *M*\ :sub:`I`) is
+(``KP_ACQ``, ``KP_ACQ_FRAC``, ``KI_ACQ``, ``KI_ACQ_FRAC``) when window *c* is
+an acquisition window (see "Acquisition gains") and (``KP``, ``KP_FRAC``,
+``KI``, ``KI_FRAC``) otherwise. Both gains of the terms of one window follow
+that window's flag, so the frequency update at *c* + 7 uses the pair of
+window *c* even when window *c* + 1 has the other one.
 
 The shift is arithmetic on the exact product, and sat\ :sub:`w` saturates to
 *w*-bit two's complement, so *F* stays within −2\ :sup:`23` to
@@ -381,12 +400,41 @@ the integrator update in its cycle, and the clear at a gate start wins over
 both.
 
 With 8-bit samples the magnitude of *E* stays below 10,240 with one reader
-and 20,480 with two, so *φ* cannot reach its limit at ``KP`` of 11 or more
-(12 with two readers), which includes every recommended gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
+and 20,480 with two, so *φ* cannot reach its limit at a phase exponent
+(``KP`` or ``KP_ACQ``) of 11 or more (12 with two readers). Smaller exponents
+are legal and can reach both limits, and the saturation above then applies. The other
 terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
 so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
 unlimited one. With both ``FRAC`` fields at 0 the gains are
 2\ :sup:`−KP` and 2\ :sup:`−KI`, as in earlier rows.
+
+Acquisition gains
+~~~~~~~~~~~~~~~~~
+
+Let *t* be the cycle in which the NCO adds the combined step into ``mu``
+(cycle *L* + 6, when the step is not dropped) and *b*\ :sub:`t` the bit count
+of the window laid in that cycle. At the end of cycle *t* the loop registers
+the end of the acquisition span
+
+  *A* = *b*\ :sub:`t` + 8 · ``ACQ_LEN``
+
+as a 17-bit unsigned value, with ``ACQ_LEN`` read from the row in cycle *t*.
+Window *c* is an acquisition window when it is laid after cycle *t* and
+before the cycle *s* of its gate's stop window, and its bit count
+*b*\ :sub:`c` (that of its first instant) is below *A*. These are the same
+cycles in which samples can be tracked, so the span counts from the first bit
+of the window that took the step, and ``HANDOVER`` does not move it. The flag
+travels with the window's samples and chooses the gain pair at *c* + 5 and
+*c* + 6 as the timing table gives.
+
+*A* is cleared by reset only. A gate start leaves it alone, and no window of
+the new gate is an acquisition window before that gate's own step. The bit
+count saturates at 65,535 and *A* holds up to 67,575, so the comparison never
+wraps. A gate without a step (a gate too short for its correction) has no
+acquisition window. With ``ACQ_LEN`` = 0 no window is an acquisition window,
+because *b*\ :sub:`c` ≥ *b*\ :sub:`t` after the step, and the loop behaves
+exactly as the first redesigned loop with the same ``KP``, ``KP_FRAC``,
+``KI`` and ``KI_FRAC``.
 
 Elastic buffer
 --------------
@@ -412,7 +460,8 @@ becomes current at the gate's first word. The estimator uses it from that
 word and the NCO side as described in "Gate start". Gates must be more than
 34 cycles apart, which the 64-cycle gate rule guarantees.
 
-A reset of one cycle is enough. Reset clears the loop (*φ*, *E* and *F*),
+A reset of one cycle is enough. Reset clears the loop (*φ*, *E*, *F*, the
+end of the acquisition span *A* and the acquisition flags in flight),
 the counters, the buffer, the NCO side's copy of the row, the period
 multiples and the valid flags of the interpolator, short path and estimator pipelines. The next copy
 of the row keeps its value. Until the first gate the NCO runs at a period of
@@ -449,77 +498,99 @@ shown for reference only and decides nothing.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.93%
-     - 4.55%
-     - 0 and 3
-     - 2.58%
-     - 2.73%
+     - 3.76%
+     - 4.23%
+     - 0 and 1
+     - 2.27%
+     - 2.19%
    * - 1.20
-     - 2.83%
-     - 2.77%
+     - 2.65%
+     - 2.73%
      - 0 and 0
-     - 2.09%
-     - 2.09%
-   * - 1.35
-     - 2.66%
-     - 2.80%
-     - 0 and 0
-     - 1.98%
-     - 1.87%
-   * - 1.50
-     - 2.83%
-     - 2.90%
-     - 0 and 0
-     - 1.78%
+     - 1.80%
      - 1.79%
+   * - 1.35
+     - 3.31%
+     - 2.47%
+     - 0 and 0
+     - 2.04%
+     - 1.79%
+   * - 1.50
+     - 2.72%
+     - 2.89%
+     - 0 and 0
+     - 1.75%
+     - 1.80%
    * - 1.80
-     - 3.15%
-     - 2.39%
+     - 2.35%
+     - 2.44%
      - 0 and 0
-     - 1.55%
-     - 1.67%
+     - 1.43%
+     - 1.60%
    * - 2.10
-     - 3.02%
-     - 1.93%
+     - 2.25%
+     - 1.92%
      - 0 and 0
-     - 1.58%
-     - 1.39%
+     - 1.47%
+     - 1.32%
    * - 2.40
-     - 2.03%
-     - 2.55%
+     - 2.01%
+     - 2.22%
      - 0 and 0
-     - 1.40%
-     - 1.65%
+     - 1.32%
+     - 1.42%
 
-One of the 14 points misses the target (1.02 with −0.3%), with 3 of the 448
-gates at or above 4%, and the worst gate is 4.55%. The model places the phase
-correction as the hardware does, on the positions of the two windows already
-laid and then in ``mu``, with the frequency correction at its cycle. The
-structure was chosen and the gains in the zone field table were tuned on a
-separate set of seeds (``itr_acq --seed-base 70000``), where every gate is
-under 4% (worst gate 3.87%, 1.02 with +0.3%). The seeds of this sweep
-(``200000 + 1000 * round(100 * ratio) + 100 * offset index + gate`` for the
-generator, ``100000 + ...`` in the model) were not part of that choice, and
-neither was a second set (``itr_acq --seed-base 50000``), which misses one
-point with one gate at 4.05% (1.5 with −0.3%). The model is not bit-exact,
-but it uses the RTL's latencies, the 32-phase interpolator and the same
-estimator and loop.
 
-The gates that failed in the earlier loop started tracking with a frequency
-error of 0.05% to 0.12% that the fit of the preamble leaves. The loop has to
-remove that error quickly, and its phase path sets how quickly. With the
-phase correction reaching ``mu`` 7 cycles after the window, as in the earlier
-loop, and plain gains of 2\ :sup:`−11` and 2\ :sup:`−19`, the tuning seeds
-give a worst gate of 9.88%. Placing the correction on the positions of the
-laid windows takes the same gains to 4.64%, and the mantissa brings the worst
-gate to 3.87%. The worst tuning gate changed by up to 1% between gains a
-quarter step apart, which is why the gains have a mantissa. On the tuning
-seeds, a loop with the short equalizer, detector and gains in one cycle
-instead of two (one window sooner) reached 3.74%, and higher gains for the
-first 64 to 256 bits after the step reached 3.76% at best. Neither margin
-justified the logic, so the loop has two cycles on the short path and one
-pair of gains per zone. With the frequency correction one cycle sooner the
-worst tuning gate was 3.89%, no better.
+One of the 14 points misses the target (1.02 with −0.3%), with 1 of the 448
+gates at or above 4%, and the worst gate is 4.23%. The first redesigned loop,
+with one pair of gains per zone, had a worst gate of 4.55% and 3 gates over on
+the same seeds. The model places the phase correction as the hardware does,
+on the positions of the two windows already laid and then in ``mu``, with the
+frequency correction at its cycle and the acquisition gains for the windows
+that the hardware flags. It is not bit-exact, but it uses the RTL's
+latencies, the 32-phase interpolator and the same estimator and loop.
+
+The structure and the gains in the zone field table were chosen on a
+separate set of seeds (``itr_acq --seed-base 70000``, with 96 gates per point
+for the search), by a rule fixed before any held-out run: among the
+structures that meet the clock, take the lowest worst gate over the 1,344
+tuning gates, and take a structure with more fields only when it improves the
+worst gate by at least 0.1% of a bit. On the usual 32 gates per point of that
+set every gate is under 4% (worst gate 3.39%, 1.02 with +0.3%, against 3.87%
+with one pair of gains), and on the 96 gates per point the worst gate is
+3.46% (3.92% before). The seeds of this sweep (``200000 + 1000 *
+round(100 * ratio) + 100 * offset index + gate`` for the generator, ``100000
++ ...`` in the model) were not part of that choice, and neither was a second
+set (``itr_acq --seed-base 50000``), where every gate is under 4% (worst
+gate 3.70%, 1.02 with +0.3%, against 4.05% with one gate over before).
+
+The gates that fail start tracking with a frequency error of 0.05% to 0.12%
+that the fit of the preamble leaves, and the fit is already within 1.2 to 1.4
+times the Cramér-Rao bound (see "Estimator bound"). The loop has to remove
+that error quickly, and a loop fast enough for that adds phase noise over the
+rest of the gate. The acquisition gains separate the two: on the tuning
+seeds a higher frequency gain (about 2\ :sup:`−18.2`) for the first 128 to
+256 bits removes the fit's error, and lower tracking gains than before then
+hold the phase. The phase gain is raised during acquisition as well, by
+half an octave below 1.35 and by one octave from 1.35.
+At ratios below 1.35 the worst tuning gate moved by up to 0.4% when
+``ACQ_LEN`` changed by 4 (32 bits) either way, so the optimum there is
+narrow.
+
+Two other structures were tried on the tuning seeds and not taken. The short
+equalizer, detector and gains in one cycle instead of two (one window
+sooner) reached 3.74% with one pair of gains. It was not synthesized. It
+would put the equalizer's
+``TAP`` multiply and add in front of the slicer, the Mueller-Muller sum and
+the phase gain, which already form the unit's worst path (214.8 ps of slack
+in ``make synth-itr``), so it cannot meet 360 MHz without a new pipeline
+stage, which would undo it. A frequency re-estimate through the integrator
+alone (acquisition gains with the tracking phase gain) reached 3.78% below
+1.35 and 3.34% from 1.35 with the first redesigned loop's tracking gains, and
+it is the same hardware as the chosen structure with ``KP_ACQ`` equal to
+``KP``. Earlier on the same seeds, placing the correction on the positions
+of the laid windows took the plain gains 2\ :sup:`−11` and 2\ :sup:`−19`
+from 9.88% to 4.64%, and the mantissa brought the worst gate to 3.87%.
 
 .. list-table:: RTL with erasure flags clear (``make itr-acq-rtl ITR_RTL_FLAGS=+clean``, 32 gates per point)
    :header-rows: 1
@@ -850,7 +921,7 @@ gate above 4% fails the test.
      - Gates that stop before their combined correction
    * - ``make test-itr_track``
      - The tracking path of a two-reader build alone against a loop model,
-       with random gains, mantissas and ``BOTH_READERS``
+       with random gains, mantissas, acquisition flags and ``BOTH_READERS``
    * - ``make formal``
      - Elastic buffer overflow, underflow, level and pointer invariants, and
        beat order (about 30 seconds)

@@ -45,12 +45,31 @@ Timing recovery (row 0)
      - ``BOTH_READERS``, estimator and tracking loop use both readers
        (two-reader build only)
      - Flag
+   * - 98:94
+     - ``KP_ACQ``, phase gain exponent during acquisition
+     - Unsigned
+   * - 103:99
+     - ``KI_ACQ``, frequency gain exponent during acquisition
+     - Unsigned
+   * - 105:104
+     - ``KP_ACQ_FRAC``, phase gain mantissa during acquisition
+     - Unsigned
+   * - 107:106
+     - ``KI_ACQ_FRAC``, frequency gain mantissa during acquisition
+     - Unsigned
+   * - 115:108
+     - ``ACQ_LEN``, length of acquisition from the step, in units of 8 bits
+     - Unsigned
 
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
-rounded to nearest, because the channel has no divider. Bits 127:94 are
+rounded to nearest, because the channel has no divider. Bits 127:116 are
 reserved and must be written as 0. Both ``FRAC`` fields at 0 give the plain
-gains 2\ :sup:`−KP` and 2\ :sup:`−KI` of earlier rows. The recommended values are below, with ``HANDOVER`` = 48,
+gains 2\ :sup:`−KP` and 2\ :sup:`−KI` of earlier rows. The acquisition
+gains have the same form as the tracking gains and apply for ``ACQ_LEN``
+· 8 bits from the window that takes the combined correction. ``ACQ_LEN`` = 0
+turns them off, which gives the loop of rows written before these fields
+existed. The recommended values are below, with ``HANDOVER`` = 48,
 ``TAP`` = −25 and ``THRESHOLD`` = 18 for a conditioned signal whose isolated
 transition peaks at 96.
 
@@ -58,28 +77,25 @@ transition peaks at 96.
    :header-rows: 1
 
    * - Ratio
-     - ``KP``
-     - ``KP_FRAC``
-     - ``KI``
-     - ``KI_FRAC``
-     - Phase gain
-     - Frequency gain
+     - ``KP``, ``KP_FRAC``
+     - ``KI``, ``KI_FRAC``
+     - ``KP_ACQ``, ``KP_ACQ_FRAC``
+     - ``KI_ACQ``, ``KI_ACQ_FRAC``
+     - ``ACQ_LEN``
    * - Below 1.35
-     - 12
-     - 3
-     - 20
-     - 3
-     - 2\ :sup:`−11.19`
-     - 2\ :sup:`−19.19`
+     - 12, 1 (2\ :sup:`−11.68`)
+     - 21, 3 (2\ :sup:`−20.19`)
+     - 12, 3 (2\ :sup:`−11.19`)
+     - 19, 3 (2\ :sup:`−18.19`)
+     - 16 (128 bits)
    * - 1.35 and up
-     - 11
-     - 0
-     - 19
-     - 1
-     - 2\ :sup:`−11`
-     - 2\ :sup:`−18.68`
+     - 12, 2 (2\ :sup:`−11.42`)
+     - 20, 2 (2\ :sup:`−19.42`)
+     - 11, 2 (2\ :sup:`−10.42`)
+     - 19, 3 (2\ :sup:`−18.19`)
+     - 32 (256 bits)
 
 With ``BOTH_READERS`` = 1 the detector sums the terms of both readers, which
-doubles the loop gain, so ``KP`` and ``KI`` are set one higher than in the
-table to keep the same loop. The two-reader figures in the timing
+doubles the loop gain, so ``KP``, ``KI``, ``KP_ACQ`` and ``KI_ACQ`` are set one
+higher than in the table to keep the same loop. The two-reader figures in the timing
 specification use that setting.
