@@ -401,7 +401,8 @@ both.
 
 With 8-bit samples the magnitude of *E* stays below 10,240 with one reader
 and 20,480 with two, so *φ* cannot reach its limit at a phase exponent
-(``KP`` or ``KP_ACQ``) of 11 or more (12 with two readers). Smaller exponents
+(``KP`` or ``KP_ACQ``) of 11 or more (12 with two readers), which includes
+every recommended gain. Smaller exponents
 are legal and can reach both limits, and the saturation above then applies. The other
 terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
 so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
@@ -602,56 +603,56 @@ from 9.88% to 4.64%, and the mantissa brought the worst gate to 3.87%.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.39%
-     - 4.54%
-     - 0 and 1
-     - 2.59%
-     - 2.74%
+     - 3.07%
+     - 3.87%
+     - 0 and 0
+     - 2.20%
+     - 2.34%
    * - 1.20
-     - 3.70%
-     - 3.11%
+     - 3.60%
+     - 3.10%
      - 0 and 0
-     - 1.98%
-     - 1.95%
+     - 1.70%
+     - 1.68%
    * - 1.35
-     - 2.48%
-     - 2.35%
+     - 2.49%
+     - 2.51%
      - 0 and 0
-     - 1.97%
-     - 1.81%
+     - 1.90%
+     - 1.76%
    * - 1.50
-     - 2.61%
-     - 2.81%
+     - 2.59%
+     - 2.64%
      - 0 and 0
+     - 1.74%
      - 1.80%
-     - 1.85%
    * - 1.80
-     - 2.68%
-     - 2.82%
+     - 2.35%
+     - 2.41%
      - 0 and 0
-     - 1.65%
-     - 1.55%
+     - 1.56%
+     - 1.49%
    * - 2.10
-     - 2.52%
-     - 2.77%
+     - 2.14%
+     - 2.65%
      - 0 and 0
-     - 1.47%
-     - 1.54%
+     - 1.40%
+     - 1.38%
    * - 2.40
-     - 5.09%
-     - 3.21%
+     - 4.83%
+     - 2.40%
      - 1 and 0
-     - 1.66%
-     - 1.54%
+     - 1.53%
+     - 1.44%
 
 
 The RTL sweep uses channels from ``dv/gen/channel.py`` with the recommended
 gains, and the target is judged on this run, whose channel has no erasure
-flags as the target states. Two of its 14 points miss the target (1.02 with
-−0.3% at 4.54% and 2.4 with +0.3% at 5.09%), with one gate over 4% each, so
-2 of the 448 gates are at or above 4%. The gate at 2.4 started tracking with
-a frequency error of about 0.09% from the fit, and the integrator took about
-500 bits to remove it.
+flags as the target states. One of its 14 points misses the target (2.4 with
++0.3%, worst gate 4.83%), with 1 of the 448 gates at or above 4%. The first
+redesigned loop missed 2 points on the same gates (5.09% at 2.4 with +0.3%
+and 4.54% at 1.02 with −0.3%), with 2 gates over. The gate that still misses is
+gate 6 of its point (peak error 10.19%).
 
 The same gates with the testbench's erasure flags (about one sample in 32,
 see "Tests") are an extra figure. The estimator leaves an erased sample out of
@@ -717,13 +718,14 @@ With the flags, two of the 14 points miss the target (1.02 with −0.3% at
 each of its twelve gates is under 4%.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
-39,100 bits in a gate of 4,971 cycles) measures 2.57% over bits 96 to 1,119
-and 2.54% from bit 96 to the end of the gate, with the elastic buffer level
+39,100 bits in a gate of 4,971 cycles) measures 2.27% over bits 96 to 1,119
+and 1.93% from bit 96 to the end of the gate, with the elastic buffer level
 between 7 and 15 throughout. Back-to-back gates (``make test-itr_b2b``)
-measure 1.33% at a ratio of 1.5 and 2.19% at 1.02 after the switch. Two
+measure 1.59% at a ratio of 1.5 and 1.68% at 1.02 after the switch. Two
 readers (``make test-itr_tdmr``) measure 1.23% on the committed case at 2.4
-with −0.3% (reader 0 alone and the gains that its case file carries), and
-2.09%, 0.90% and 1.15% on the gates that use both readers at 1.02, 1.5 and
+with −0.3% (reader 0 alone and the gains that its case file carries, with
+``ACQ_LEN`` = 0, the same figure as with the first redesigned loop), and
+2.37%, 0.84% and 1.31% on the gates that use both readers at 1.02, 1.5 and
 2.4. The sector and back-to-back runs use the recommended gains. The
 testbench measures the instants, with the loop's offset, against the true bit
 centres that ``dv/gen/channel.py`` writes, never against the RTL.
@@ -974,8 +976,10 @@ Known limitations
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
   it, and the frequency error grows with it. ``make test-itr_erase_head``
-  erases and saturates the first 32 samples of three gates, and its gate at
-  1.5 with +0.3% measures 5.05%, so the test is a known failure.
+  erases and saturates the first 32 samples of three gates. With the
+  acquisition gains its gates measure 2.50%, 3.15% and 1.37% (1.02, 1.5 and
+  2.4), against 5.05% at 1.5 with the first redesigned loop. Three gates are
+  no sweep, so the margin of a longer asperity is not known.
 * Erased samples still reach the tracking detector. Leaving them out with the
   testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
   from 3.45% to 4.49%, so the tracking path was left unchanged.
@@ -986,8 +990,13 @@ Known limitations
   signal-to-noise ratio would be better left out, which the zone can do only
   by clearing the flag.
 * The double-precision acquisition model has one reader, so the two-reader
-  loop has no sweep of its own. Its recommended gains follow from the loop
-  gain doubling, and only the gates of ``make test-itr_tdmr`` measure it.
+  loop has no sweep of its own. Its recommended gains, acquisition gains
+  included, follow from the loop gain doubling, and only the gates of
+  ``make test-itr_tdmr`` measure it.
+* The acquisition gains were chosen on the tuning seeds, where the worst
+  gate below a ratio of 1.35 moved by up to 0.4% when ``ACQ_LEN`` changed by
+  32 bits, so that optimum is narrow and a different channel may want a
+  different length.
 * A gate that opens by cycle *s* + 5 of the previous gate's stop window takes
   that gate's last loop updates (see "Gate start").
 * The acquisition model behind the figures above is double precision. The

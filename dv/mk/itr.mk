@@ -73,9 +73,6 @@ $(BUILD)/itr_erase_head/cases.list: $(ITR_GEN)
 $(eval $(call vtest,itr_erase_head,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +erase_head=32))
 build-itr_erase_head: $(BUILD)/itr_erase_head/cases.list
 
-# The gate at 1.5 keeps only four windows for its fit and misses 4%; README lists it
-KNOWN_FAIL += itr_erase_head
-
 # Two readers: the committed case on reader 0 alone, then gates that use both readers with the
 # gains one step lower, as the zone field table recommends
 ITR_TDMR_CASE := $(CURDIR)/dv/tests/cases/channel/r240n_tdmr_seed_kestrel
