@@ -1,28 +1,57 @@
-# Acquisition of the bit-exact timing model on two-reader channels with the TDMR tests' offsets,
-# reader 0 alone and both readers on the same samples, figures only, outside CI
+# Acquisition of the bit-exact timing model, figures only, outside CI
 
-ITRX_ACQ_GATES ?= 2
-ITRX_ACQ_DIR := $(BUILD)/itrx_acq
-ITRX_ACQ_RATIOS := 1.02 1.2 1.35 1.5 1.8 2.1 2.4
-ITRX_ACQ_CHANNEL := --readers 2 --cross 0.15 -0.15 --iti 0.05 --reader-delay 0.75 --bits 1200
+ITRX_ACQ_GATES ?= 32
+ITRX_ACQ_JOBS ?= 2
+ITRX_ACQ_RATIOS := 1.02 1.20 1.35 1.50 1.80 2.10 2.40
+ITRX_ACQ_OFFSETS := 0.003 -0.003
+ITRX_ACQ_TOOL := $(BUILD)/model/bin/itrx_acq
 
-# Named seed base: gate g at ratio r and offset index o uses 400000 + 1000 * round(100 r) + 100 * o + g
-ITRX_ACQ_SEED := 400000
+# Two-reader channel with the TDMR tests' cross-track offsets and side reading
+ITRX_ACQ_TDMR_CHANNEL := --readers 2 --cross 0.15 -0.15 --iti 0.05 --reader-delay 0.75
 
+# Named seed bases: gate g at ratio r and offset index o uses BASE + 1000 * round(100 r) + 100 * o + g.
+# The SR base is the RTL sweep's, so both runs see the same channels.
+ITRX_ACQ_SR_SEED := 200000
+ITRX_ACQ_TDMR_SEED := 400000
+
+# Generate the gates of every point in parallel: folder, channel arguments, seed base
+define ITRX_ACQ_GENERATE
+	@mkdir -p $(1)
+	@rm -f $(1)/cases.list $(1)/commands.txt
+	@for r in $(ITRX_ACQ_RATIOS); do o_index=0; for o in $(ITRX_ACQ_OFFSETS); do \
+	  g=0; while [ $$g -lt $(ITRX_ACQ_GATES) ]; do \
+	    seed=$$(awk -v b=$(3) -v r=$$r -v o=$$o_index -v g=$$g \
+	      'BEGIN { printf "%d", b + 1000 * int(100 * r + 0.5) + 100 * o + g }'); \
+	    phase=$$(awk -v g=$$g -v n=$(ITRX_ACQ_GATES) 'BEGIN { printf "%.6f", (g + 0.5) / n }'); \
+	    name=$(1)/r$${r}_o$${o}_g$$g; \
+	    echo "$(PYTHON) $(ITR_GEN) $(2) --ratio $$r --offset $$o --phase $$phase --pattern $$((g % 4)) \
+	      --seed $$seed $(call ITR_GAINS,$$r) --bits 1200 --out $$name" >> $(1)/commands.txt; \
+	    echo $$name >> $(1)/cases.list; \
+	    g=$$((g + 1)); \
+	  done; o_index=$$((o_index + 1)); done; done
+	@echo "itrx-acq: generating $$(wc -l < $(1)/cases.list) gates in $(1)"
+	@xargs -P $(ITRX_ACQ_JOBS) -I {} sh -c '{} > /dev/null || exit 255' < $(1)/commands.txt
+	@echo "itrx-acq: gates generated"
+endef
+
+# SR channel of the acquisition target on the RTL sweep's gates and gains
+.PHONY: itrx-acq-sr
+itrx-acq-sr: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(BUILD)/itrx_acq_sr,,$(ITRX_ACQ_SR_SEED))
+	@echo "itrx-acq-sr: running the bit-exact model, log in $(BUILD)/itrx_acq_sr/model.log"
+	@$(ITRX_ACQ_TOOL) --readers 1 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq_sr/cases.list) \
+	  > $(BUILD)/itrx_acq_sr/model.log; status=$$?; \
+	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq_sr/model.log; exit $$status
+
+# Two readers, reader 0 alone with the recommended gains, then both readers with KP and KI one higher
 .PHONY: itrx-acq-tdmr
-itrx-acq-tdmr: $(BUILD)/model/bin/itrx_acq
-	@mkdir -p $(ITRX_ACQ_DIR)
-	@rm -f $(ITRX_ACQ_DIR)/cases.list
-	@for r in $(ITRX_ACQ_RATIOS); do for o in 0 1; do g=0; while [ $$g -lt $(ITRX_ACQ_GATES) ]; do \
-	  offset=$$([ $$o = 0 ] && echo 0.003 || echo -0.003); \
-	  seed=$$(awk -v r=$$r -v o=$$o -v g=$$g 'BEGIN {print $(ITRX_ACQ_SEED) + 1000 * int(100 * r + 0.5) + 100 * o + g}'); \
-	  phase=$$(awk -v g=$$g 'BEGIN {printf "%.4f", (g + 0.5) / $(ITRX_ACQ_GATES)}'); \
-	  name=$(ITRX_ACQ_DIR)/r$${r}_o$${o}_g$$g; \
-	  $(PYTHON) dv/gen/channel.py $(ITRX_ACQ_CHANNEL) --ratio $$r --offset $$offset --phase $$phase \
-	    --pattern $$((g % 4)) --seed $$seed --out $$name > /dev/null || exit 1; \
-	  echo $$name >> $(ITRX_ACQ_DIR)/cases.list; echo "itrx-acq-tdmr: case $$name"; \
-	  g=$$((g + 1)); done; done; done
-	@echo "itrx-acq-tdmr: reader 0 alone"
-	@$(BUILD)/model/bin/itrx_acq --readers 2 --both 0 $$(cat $(ITRX_ACQ_DIR)/cases.list) | tee $(ITRX_ACQ_DIR)/alone.log
-	@echo "itrx-acq-tdmr: both readers, KP and KI one higher"
-	@$(BUILD)/model/bin/itrx_acq --readers 2 --both 1 $$(cat $(ITRX_ACQ_DIR)/cases.list) | tee $(ITRX_ACQ_DIR)/both.log
+itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(BUILD)/itrx_acq,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
+	@echo "itrx-acq-tdmr: reader 0 alone, log in $(BUILD)/itrx_acq/alone.log"
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 0 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	  > $(BUILD)/itrx_acq/alone.log; status=$$?; \
+	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/alone.log; exit $$status
+	@echo "itrx-acq-tdmr: both readers, log in $(BUILD)/itrx_acq/both.log"
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
+	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status

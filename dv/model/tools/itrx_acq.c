@@ -136,27 +136,46 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: itrx_acq --readers N [--both 0|1] PREFIX...\n"
+          "usage: itrx_acq --readers N [--both 0|1] [--group G] PREFIX...\n"
           "  PREFIX names the .samples, .zone and .truth files of dv/gen/channel.py. --both\n"
           "  overrides BOTH_READERS in row 0, and --both 1 also raises KP and KI by one.\n"
-          "  Each gate is judged on its own rms over bits 96 to 1119.\n");
+          "  Each gate is judged on its own rms over bits 96 to 1119. --group G takes every G\n"
+          "  consecutive gates as one point and prints its worst gate, its gates at or above\n"
+          "  4%% and its pooled rms.\n");
   exit(2);
 }
 
+// Name of a point: the prefix of its first gate without the gate suffix
+static void point_name(const char *prefix, char *name, size_t size) {
+  const char *slash = strrchr(prefix, '/');
+  const char *suffix;
+  snprintf(name, size, "%s", slash ? slash + 1 : prefix);
+  suffix = strrchr(name, '_');
+  if (suffix != NULL && suffix[1] == 'g') name[suffix - name] = 0;
+}
+
 int main(int argc, char **argv) {
-  int readers = 1, both = -1, over = 0, cases = 0;
-  double worst = 0.0;
+  int readers = 1, both = -1, group = 0, over = 0, cases = 0;
+  int points = 0, points_missed = 0, point_gates = 0, point_over = 0;
+  double worst = 0.0, point_worst = 0.0, point_square = 0.0;
+  long point_instants = 0;
+  char name[256] = "";
   itrx_tables_init();
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
       readers = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--both") && i + 1 < argc) {
       both = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--group") && i + 1 < argc) {
+      group = atoi(argv[++i]);
+      if (group < 1) usage();
     } else if (argv[i][0] == '-') {
       usage();
     } else {
       int measured;
-      double rms = run_case(argv[i], readers, both, &measured);
+      double rms;
+      if (readers < 1 || readers > 2) usage();
+      rms = run_case(argv[i], readers, both, &measured);
       if (measured < 900) fail("too few instants measured in", argv[i]);
       printf("itrx_acq: %s rms %.2f%% of a bit over %d instants%s\n", argv[i], 100.0 * rms, measured,
              rms >= TARGET ? " OVER" : "");
@@ -164,9 +183,32 @@ int main(int argc, char **argv) {
       over += rms >= TARGET;
       if (rms > worst) worst = rms;
       cases++;
+
+      // Close a point after its last gate
+      if (group == 0) continue;
+      if (point_gates == 0) point_name(argv[i], name, sizeof name);
+      point_gates++;
+      point_over += rms >= TARGET;
+      if (rms > point_worst) point_worst = rms;
+      point_square += rms * rms * measured;
+      point_instants += measured;
+      if (point_gates < group) continue;
+      printf("itrx_acq: point %s worst %.2f%% over %d of %d pooled %.2f%%%s\n", name,
+             100.0 * point_worst, point_over, point_gates, 100.0 * sqrt(point_square / point_instants),
+             point_over ? " MISSED" : "");
+      fflush(stdout);
+      points++;
+      points_missed += point_over != 0;
+      point_gates = 0;
+      point_over = 0;
+      point_worst = 0.0;
+      point_square = 0.0;
+      point_instants = 0;
     }
   }
   if (readers < 1 || readers > 2 || cases == 0) usage();
+  if (point_gates != 0) fail("gates left over after the last point, last gate", argv[argc - 1]);
   printf("itrx_acq: %d gates, worst %.2f%%, %d at or above %.0f%%\n", cases, 100.0 * worst, over, 100.0 * TARGET);
+  if (group != 0) printf("itrx_acq: %d points of %d gates, %d missed\n", points, group, points_missed);
   return 0;
 }
