@@ -42,7 +42,7 @@ static void parse_row(const char *text, uint32_t row[4]) {
 // Rms distance of the first gate's instants to their nearest true centres, bits 96 to 1119
 static double run_case(const char *prefix, int readers, int both, int *measured) {
   char name[1024];
-  char line[256];
+  char line[4096];
   FILE *file;
   int cycles = 0, gate = -1, stop = -1, bits = 0;
   double period = 0.0;
