@@ -62,7 +62,7 @@ static void parse_row(const char *text, uint32_t row[4]) {
 // Read the sample and zone files of one case
 static void load_case(case_t *item, int readers) {
   char name[sizeof item->prefix + 16];
-  char line[256];
+  char line[4096];
   FILE *file;
   int rows = 0;
 
