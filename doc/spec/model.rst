@@ -525,6 +525,18 @@ in *L* + 6 only when *L* + 6 < *s*. A gate that stops earlier drops the
 frequency, the step or both, and it never reaches tracking because its
 tracked windows would start at *L* + 7.
 
+The model registers the end of the acquisition span *A* in the cycle in which
+it adds the step into ``mu``, from that window's bit count and the row's
+``ACQ_LEN``, and flags every later window of the gate that is laid before *s*
+with a bit count below *A*. The flag is kept with the window's error, so the
+phase correction and the integrator update formed from that error both take
+the acquisition pair of the row in use in their own cycle. *A* and the flags
+in flight are cleared by reset only. With ``ACQ_LEN`` = 0 the model gives
+the same instants as before these fields, which ``make itrx-acq-sr`` shows on
+rows without them. ``itrx_vectors`` prints each gate's ``ACQ_LEN``, its
+number of acquisition windows and whether the span ended inside the gate or
+was still open at the stop, and it counts the three kinds at the end.
+
 *F* saturates to 24 bits on the integrator update and *φ* to 27 bits. The
 limit of *φ* cannot be seen at the ports, because the clamp of ``mu`` gives
 the same result without it. A run at ``KP`` 0 to 5 (``lownoise``, seed 6130,
@@ -561,7 +573,12 @@ with the known masks. A case is the prefix of a channel case from
 under random zone rows (ratios 1.02 to 2.4, ``KP`` 10 to 12, ``KI`` 18 to 20,
 ``TAP`` −64 to 63, ``THRESHOLD`` 0 to 60, and ``HANDOVER`` and
 ``READER_DELAY`` over their whole range), with gates of 64 to 400 cycles that open *GAP* to 40 cycles
-after the previous stop. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
+after the previous stop. ``KP_ACQ`` and ``KI_ACQ`` are drawn from the same
+ranges as ``KP`` and ``KI``, the four mantissas from 0 to 3, and ``ACQ_LEN``
+is 0 in about a quarter of the gates and 1 to 255 in the others, so that
+spans end both inside the gate and after its stop. The acquisition fields
+come from a second generator of the seed, which leaves the draws of the other
+fields as they were. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
 from 10 to 22 instead, and ``lownoise`` draws ``KP`` from 0 to 5 and ``KI``
 from 0 to 9. Every case starts with a reset of four cycles
 (``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at

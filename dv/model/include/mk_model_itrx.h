@@ -41,6 +41,11 @@ typedef struct {
   int kp_frac;
   int ki_frac;
   int both_readers;
+  int kp_acq;
+  int ki_acq;
+  int kp_acq_frac;
+  int ki_acq_frac;
+  int acq_len;
 } itrx_row_t;
 
 // Inputs of one cycle
@@ -111,6 +116,9 @@ typedef struct {
   long long phase_e;
   long long step;
   long long step_bit;
+  long long step_cycle;
+  long long acq_windows;
+  int acq_last;
   int freq_dropped;
   int step_dropped;
   int stop_marked;
@@ -151,6 +159,10 @@ typedef struct {
   long long freq;
   long long phase;
   long long error;
+  int error_acq;
+
+  // End of the acquisition span, a bit count
+  long long acq_end;
 
   // Interpolator pipeline, one window per cycle
   itrx_baud_t pipe[ITRX_INTERP_LATENCY + 1][ITRX_LANES];
@@ -163,6 +175,7 @@ typedef struct {
   long long stream_z_prev[ITRX_READERS];
   int stream_d_prev[ITRX_READERS];
   long long error_due[8];
+  int acq_due[8];
 
   // Elastic buffer and output register
   itrx_baud_t fifo[ITRX_DEPTH];

@@ -57,11 +57,14 @@ static void reset_state(itrx_t *model) {
   model->freq = 0;
   model->phase = 0;
   model->error = 0;
+  model->error_acq = 0;
+  model->acq_end = 0;
   memset(model->pipe_count, 0, sizeof model->pipe_count);
   model->stream_fill = 0;
   memset(model->stream_z_prev, 0, sizeof model->stream_z_prev);
   memset(model->stream_d_prev, 0, sizeof model->stream_d_prev);
   memset(model->error_due, 0, sizeof model->error_due);
+  memset(model->acq_due, 0, sizeof model->acq_due);
   model->level = 0;
   model->out.valid = 0;
   model->out.start = 0;
@@ -298,6 +301,8 @@ static void nco_cycle(itrx_t *model) {
   long long phase_next;
   long long freq = model->freq;
   long long error;
+  int acq;
+  int acquiring;
   long long terms = 0;
   long long position;
   int count = 0;
@@ -317,12 +322,16 @@ static void nco_cycle(itrx_t *model) {
   }
   gate = gate_at(model, model->nco_gate);
 
-  // Form the next phase correction and error from the window five cycles back
+  // Form the next phase correction and error from the window five cycles back, on the gain pair
+  // that its acquisition flag chooses
   error = model->error_due[c % 8];
+  acq = model->acq_due[c % 8];
   model->error_due[c % 8] = 0;
+  model->acq_due[c % 8] = 0;
   {
     const itrx_row_t *row = row_in_use(model, c);
-    long long value = gain(error, row->kp, row->kp_frac);
+    long long value =
+        acq ? gain(error, row->kp_acq, row->kp_acq_frac) : gain(error, row->kp, row->kp_frac);
     if (value < -PHASE_MAX - 1 || value > PHASE_MAX) model->phase_saturated++;
     phase_next = switching ? 0 : clamp(value, -PHASE_MAX - 1, PHASE_MAX);
   }
@@ -334,6 +343,12 @@ static void nco_cycle(itrx_t *model) {
     mu = 0;
     bits = 0;
   }
+
+  // Flag the windows after the step and before the stop whose bit count is below the span end
+  acquiring = gate != NULL && c >= gate->nco_start && c < gate->nco_stop && gate->step_cycle >= 0 &&
+              c > gate->step_cycle && bits < model->acq_end;
+  if (acquiring) gate->acq_windows++;
+  if (gate != NULL && c >= gate->nco_start && c < gate->nco_stop) gate->acq_last = acquiring;
 
   // Lay the instants
   position = mu;
@@ -372,6 +387,7 @@ static void nco_cycle(itrx_t *model) {
   model->pipe_count[c % PIPE] = count;
   model->window_sizes[count]++;
   model->error_due[(c + ITRX_ERROR_LATENCY) % 8] = wrap_signed(terms, 16);
+  model->acq_due[(c + ITRX_ERROR_LATENCY) % 8] = acquiring;
 
   // Sample the bit count for the step
   if (gate != NULL && gate->issue >= 0 && c == gate->issue + 2) {
@@ -387,8 +403,13 @@ static void nco_cycle(itrx_t *model) {
   {
     long long next = position - 8 * ONE + phase;
     if (gate != NULL && gate->issue >= 0 && c == gate->issue + 6) {
-      if (c < gate->nco_stop) next += gate->step;
-      else gate->step_dropped = 1;
+      if (c < gate->nco_stop) {
+        next += gate->step;
+        gate->step_cycle = c;
+        model->acq_end = (bits + 8LL * row_in_use(model, c)->acq_len) & ((1LL << 17) - 1);
+      } else {
+        gate->step_dropped = 1;
+      }
     }
     if (next < 0) model->mu_clamped++;
     model->mu = clamp(next, 0, MU_MAX);
@@ -402,15 +423,19 @@ static void nco_cycle(itrx_t *model) {
     model->period = clamp(period, ONE, PERIOD_MAX);
   }
 
-  // Integrate the registered error, then register the next phase correction and error
+  // Integrate the registered error on its window's gain pair, then register the next phase
+  // correction, error and flag
   {
     const itrx_row_t *row = row_in_use(model, c);
-    long long sum = freq + gain(model->error, row->ki, row->ki_frac);
+    long long step = model->error_acq ? gain(model->error, row->ki_acq, row->ki_acq_frac)
+                                      : gain(model->error, row->ki, row->ki_frac);
+    long long sum = freq + step;
     if (sum < -FREQ_MAX - 1 || sum > FREQ_MAX) model->freq_saturated++;
     model->freq = clamp(sum, -FREQ_MAX - 1, FREQ_MAX);
   }
   model->phase = phase_next;
   model->error = error;
+  model->error_acq = acq;
 
   // Load the estimate only while the gate is open at the NCO
   if (gate != NULL && c == gate->issue) {
@@ -472,6 +497,7 @@ void itrx_step(itrx_t *model, const itrx_in_t *in) {
     gate->record = in->record;
     gate->issue = -1;
     gate->step_bit = -1;
+    gate->step_cycle = -1;
     gate->level_min = ITRX_DEPTH;
     gate->level_max = -1;
     model->est_gate = model->gate_count++;

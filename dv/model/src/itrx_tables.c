@@ -75,6 +75,11 @@ itrx_row_t itrx_row_decode(const uint32_t word[4]) {
   row.kp_frac = (int)field(word, 89, 2);
   row.ki_frac = (int)field(word, 91, 2);
   row.both_readers = (int)field(word, 93, 1);
+  row.kp_acq = (int)field(word, 94, 5);
+  row.ki_acq = (int)field(word, 99, 5);
+  row.kp_acq_frac = (int)field(word, 104, 2);
+  row.ki_acq_frac = (int)field(word, 106, 2);
+  row.acq_len = (int)field(word, 108, 8);
   return row;
 }
 

@@ -39,6 +39,20 @@ static void parse_row(const char *text, uint32_t row[4]) {
   }
 }
 
+// Field of a 128-bit row, least significant word first
+static unsigned get_field(const uint32_t row[4], int low, int width) {
+  unsigned value = 0;
+  for (int i = 0; i < width; i++) value |= ((row[(low + i) / 32] >> ((low + i) % 32)) & 1u) << i;
+  return value;
+}
+
+static void set_field(uint32_t row[4], int low, int width, unsigned value) {
+  for (int i = 0; i < width; i++) {
+    uint32_t bit = 1u << ((low + i) % 32);
+    row[(low + i) / 32] = (row[(low + i) / 32] & ~bit) | (((value >> i) & 1u) ? bit : 0u);
+  }
+}
+
 // Rms distance of the first gate's instants to their nearest true centres, bits 96 to 1119
 static double run_case(const char *prefix, int readers, int both, int *measured) {
   char name[1024];
@@ -77,11 +91,12 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
     break;
   }
   fclose(file);
-  // Raise KP and KI by one with both readers, because the summed terms double the loop gain
-  if (both >= 0) row[2] = (row[2] & ~(1u << 29)) | ((uint32_t)both << 29);
+  // Raise every gain exponent by one with both readers, because the summed terms double the
+  // loop gain
+  if (both >= 0) set_field(row, 93, 1, (unsigned)both);
   if (both == 1) {
-    uint32_t kp = (row[1] >> 16) & 31, ki = (row[1] >> 21) & 31;
-    row[1] = (row[1] & ~(1023u << 16)) | ((kp + 1) << 16) | ((ki + 1) << 21);
+    static const int exponents[] = {48, 53, 94, 99};
+    for (int e = 0; e < 4; e++) set_field(row, exponents[e], 5, get_field(row, exponents[e], 5) + 1);
   }
 
   // True bit centres of the first gate
@@ -138,7 +153,8 @@ static void usage(void) {
   fprintf(stderr,
           "usage: itrx_acq --readers N [--both 0|1] [--group G] PREFIX...\n"
           "  PREFIX names the .samples, .zone and .truth files of dv/gen/channel.py. --both\n"
-          "  overrides BOTH_READERS in row 0, and --both 1 also raises KP and KI by one.\n"
+          "  overrides BOTH_READERS in row 0, and --both 1 also raises KP, KI, KP_ACQ and\n"
+          "  KI_ACQ by one.\n"
           "  Each gate is judged on its own rms over bits 96 to 1119. --group G takes every G\n"
           "  consecutive gates as one point and prints its worst gate, its gates at or above\n"
           "  4%% and its pooled rms.\n");

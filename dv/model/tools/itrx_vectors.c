@@ -160,6 +160,7 @@ static long long draw_gain(uint64_t *state, int gains, int integral) {
 
 static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int min_gap) {
   uint64_t state = seed * 0x9e3779b97f4a7c15ull + 1;
+  uint64_t acq_state = seed * 0x9e3779b97f4a7c15ull + 2;
   int cycle = ROW_LEAD + 2;
   item->data = calloc(CYCLES_MAX, sizeof *item->data);
   item->gates = gates;
@@ -188,9 +189,18 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int mi
 
     // Both readers in the estimator and the loop on about half of the gates
     high |= (uint64_t)draw_range(&state, 0, 1) << 29;
+
+    // Acquisition gains from a generator of their own, so the other fields keep their draws.
+    // A quarter of the gates have ACQ_LEN 0, and the others end the span inside or after the gate.
+    high |= (uint64_t)draw_gain(&acq_state, gains, 0) << 30;
+    high |= (uint64_t)draw_gain(&acq_state, gains, 1) << 35;
+    high |= (uint64_t)draw_range(&acq_state, 0, 3) << 40;
+    high |= (uint64_t)draw_range(&acq_state, 0, 3) << 42;
+    if (draw_range(&acq_state, 0, 3) != 0) high |= (uint64_t)draw_range(&acq_state, 1, 255) << 44;
     word[0] = (uint32_t)low;
     word[1] = (uint32_t)(low >> 32);
     word[2] = (uint32_t)high;
+    word[3] = (uint32_t)(high >> 32);
     memcpy(item->row[g], word, sizeof word);
     item->gate_cycle[g] = cycle;
     item->stop_cycle[g] = cycle + length;
@@ -247,6 +257,7 @@ int main(int argc, char **argv) {
   long long known = 0;
   long long last_reported = 0;
   int failures = 0;
+  long long spans[3] = {0, 0, 0};
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
@@ -382,12 +393,15 @@ int main(int argc, char **argv) {
     for (long long g = first_gate; g < model->gate_count; g++) {
       const itrx_gate_t *gate = &model->gates[g % ITRX_GATES];
       int complete = item->abort_at < 0;
+      const char *span = gate->acq_windows == 0 ? "none" : (gate->acq_last ? "past the stop" : "inside");
       printf("itrx_vectors: gate %lld ratio %.6f issue g+%lld stop g+%lld step bit %lld F %lld "
-             "step %lld terms %lld elastic %lld to %lld windows 0x%02x%s%s\n",
+             "step %lld terms %lld elastic %lld to %lld windows 0x%02x ACQ_LEN %d acquisition "
+             "windows %lld (%s)%s%s\n",
              g, gate->row.ratio / 4194304.0, gate->issue >= 0 ? gate->issue - gate->nco_start : -1,
              gate->nco_stop < (1LL << 62) ? gate->nco_stop - gate->nco_start : -1, gate->step_bit, gate->freq, gate->step, gate->terms, gate->level_min,
-             gate->level_max, gate->window_mask, gate->freq_dropped ? ", frequency dropped" : "",
-             gate->step_dropped ? ", step dropped" : "");
+             gate->level_max, gate->window_mask, gate->row.acq_len, gate->acq_windows, span,
+             gate->freq_dropped ? ", frequency dropped" : "", gate->step_dropped ? ", step dropped" : "");
+      spans[gate->acq_windows == 0 ? 0 : (gate->acq_last ? 2 : 1)]++;
       if (complete && model_checks && (gate->issue < 0 || gate->step_bit < 0 || gate->terms == 0)) {
         printf("itrx_vectors: FAIL gate %lld never reached tracking\n", g);
         failures++;
@@ -412,6 +426,8 @@ int main(int argc, char **argv) {
          "%lld times, phase saturated %lld times, elastic level 15 in %lld cycles\n",
          model->mu_clamped, model->period_clamped, model->freq_saturated, model->phase_saturated,
          model->full_levels);
+  printf("itrx_vectors: acquisition spans: none %lld, ending inside the gate %lld, past the stop %lld\n",
+         spans[0], spans[1], spans[2]);
   if (model->overflow) {
     printf("itrx_vectors: FAIL elastic buffer overflowed %d times\n", model->overflow);
     failures++;
