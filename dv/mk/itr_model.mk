@@ -34,7 +34,7 @@ ITRM_CASES := \
   late:--ratio=1.2:--offset=-0.003:--phase=0.85:--pattern=2:--seed=$(ITRM_SEED_LATE):--bits=1200:--handover=100:--kp=10:--ki=17:--acq-gains:9:2:16:1:25 \
   sector:--ratio=1.02:--offset=0.003:--phase=0.1:--pattern=0:--seed=$(ITRM_SEED_SECTOR):--bits=39100 \
   tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1:--acq-gains:11:2:19:1:32 \
-  pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25 \
+  pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25:--acq-gains:12:3:19:3:60 \
   both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1:--acq-gains:12:2:20:1:24
 
 # Generate every channel case
@@ -103,11 +103,12 @@ $(BUILD)/itr_model_short/vectors.txt: $(BUILD)/itr_model_short/cases.done $(BUIL
 $(eval $(call vtest,itr_model_short,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_short: $(BUILD)/itr_model_short/vectors.txt
 
-# Two readers with one-cycle resets, one of them inside a gate
+# Two readers with one-cycle resets, one of them inside a gate's acquisition span
 $(eval $(call vtest,itr_model_reset,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
 build-itr_model_reset: $(BUILD)/itr_model_reset/vectors.txt
 
-# Gates whose stop falls on each side of the frequency load and of the step
+# Gates whose stop falls on each side of the frequency load and of the step, with acquisition
+# gains, so that some stop one window after the step
 ITRM_EDGE_CASES := \
   edge24a:--ratio=2.4:--bits=49 edge24b:--ratio=2.4:--bits=50 \
   edge24c:--ratio=2.4:--bits=69 edge24d:--ratio=2.4:--bits=70 \
@@ -115,7 +116,7 @@ ITRM_EDGE_CASES := \
   edge17c:--ratio=1.7:--bits=60 edge17d:--ratio=1.7:--bits=61 \
   edge10c:--ratio=1.02:--bits=53 edge10d:--ratio=1.02:--bits=56
 ITRM_EDGE_COMMON := --offset=-0.003 --phase=0.5 --pattern=1 --seed=$(ITRM_SEED_SHORT) \
-  --next-ratio=1.02 --next-offset=0.003 --next-phase=0.2 --next-pattern=3 --gap=64
+  --next-ratio=1.02 --next-offset=0.003 --next-phase=0.2 --next-pattern=3 --gap=64 --acq-gains 11 2 19 3 32
 
 $(BUILD)/itr_model_edge/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
 	@mkdir -p $(BUILD)/itr_model_edge
