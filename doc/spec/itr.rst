@@ -669,52 +669,52 @@ only 17 samples at a ratio of 1.02.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.66%
-     - 4.98%
-     - 0 and 2
-     - 2.76%
-     - 2.85%
+     - 3.53%
+     - 4.69%
+     - 0 and 1
+     - 2.35%
+     - 2.49%
    * - 1.20
-     - 3.65%
-     - 3.01%
+     - 3.50%
+     - 3.37%
      - 0 and 0
-     - 2.16%
-     - 2.04%
+     - 1.87%
+     - 1.80%
    * - 1.35
-     - 3.64%
-     - 2.47%
+     - 3.09%
+     - 2.52%
      - 0 and 0
-     - 2.11%
-     - 1.86%
+     - 1.99%
+     - 1.79%
    * - 1.50
-     - 3.30%
-     - 2.90%
+     - 3.11%
+     - 2.73%
      - 0 and 0
-     - 1.84%
-     - 1.88%
+     - 1.76%
+     - 1.83%
    * - 1.80
-     - 3.07%
-     - 3.33%
-     - 0 and 0
-     - 1.71%
-     - 1.68%
-   * - 2.10
-     - 2.31%
+     - 2.67%
      - 2.78%
      - 0 and 0
-     - 1.47%
-     - 1.74%
+     - 1.59%
+     - 1.57%
+   * - 2.10
+     - 1.94%
+     - 2.68%
+     - 0 and 0
+     - 1.38%
+     - 1.49%
    * - 2.40
-     - 3.31%
-     - 4.65%
-     - 0 and 1
-     - 1.68%
-     - 1.83%
+     - 2.92%
+     - 3.26%
+     - 0 and 0
+     - 1.49%
+     - 1.59%
 
 
-With the flags, two of the 14 points miss the target (1.02 with −0.3% at
-4.98% and 2.4 with −0.3% at 4.65%), and 3 of the 448 gates are at or above
-4%. ``make test-itr_acq`` runs one gate per point at six ratios in CI, and
+With the flags, one of the 14 points misses the target (1.02 with −0.3% at
+4.69%), and 1 of the 448 gates is at or above 4%, against 2 points and 3
+gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq`` runs one gate per point at six ratios in CI, and
 each of its twelve gates is under 4%.
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
@@ -964,14 +964,15 @@ the earlier fits in the model).
 Known limitations
 -----------------
 
-* The acquisition target is not met. Judged per gate over 32 gates per
-  point, the RTL with the erasure flags clear misses 2 of 14 points (worst
-  gate 5.09% at 2.4 with +0.3%, and 4.54% at 1.02 with −0.3%), with 2 of 448
-  gates at or above 4%. With the testbench's erasure flags it misses 2 points
-  (worst gate 4.98%) with 3 gates over. The model misses 1 point on the sweep
-  seeds (worst gate 4.55%) and 1 on the second set (4.05%). The gates that
-  miss start tracking with a frequency error of up to about 0.1% from the
-  preamble fit.
+* The acquisition target is not met after the second loop design. Judged
+  per gate over 32 gates per point, the RTL with the erasure flags clear
+  misses 1 of 14 points (worst gate 4.83% at 2.4 with +0.3%), with 1 of 448
+  gates at or above 4%. With the testbench's erasure flags it misses 1 point
+  (worst gate 4.69% at 1.02 with −0.3%) with 1 gate over. The model misses 1
+  point on the sweep seeds (worst gate 4.23%, 1 gate over) and none on the
+  second set (worst gate 3.70%). The first redesigned loop gave 5.09% (RTL)
+  and 4.55% (model). The gates that miss start tracking with a frequency
+  error of up to about 0.1% from the preamble fit.
 * The estimator leaves isolated erased samples out of their windows, which
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after

@@ -617,16 +617,16 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        of 39,100 bits at 1.02 with +0.3% (elastic level 7 to 15), a switch
        from 1.5 to 1.02 one cycle after the stop, and 24 random gates
        (``noise``, with 170 cycles at the period clamp)
-     - Pass, 35 gates, 80,146 baud samples
+     - Pass, 35 gates, 83,514 baud samples
    * - ``make test-itr_model_tdmr``
      - Two readers, the committed case at 2.4 with −0.3% and a reader delay
        of 1.5, then 1.02 with +0.3% and a delay of −1.25 with a reset inside
        the gate, and 12 random gates
-     - Pass, 15 gates, 36,480 baud samples
+     - Pass, 16 gates, 39,692 baud samples
    * - ``make test-itr_model_wide``
      - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
        gains
-     - Pass, 24 gates, 26,900 baud samples, *F* saturated in 898 cycles
+     - Pass, 24 gates, 28,892 baud samples, *F* saturated in 983 cycles
    * - ``make test-itr_model_short``
      - A gate of 52 bits at 2.4 that stops after the frequency load and
        before the step, one of 20 bits that stops before the frequency load,
@@ -638,7 +638,7 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        and 2.4 and 12 random gates, which leave windows 0 and 1 or window 0
        out of the fit (masks 0x3C and 0x3E, and 0x1C where a random flag
        also drops window 5)
-     - Pass, 15 gates, 20,344 baud samples
+     - Pass, 15 gates, 21,816 baud samples
    * - ``make test-itr_model_edge``
      - Gates at 2.4 and 1.7 whose stop window is *s* = *L*, *L* + 1,
        *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
@@ -650,7 +650,10 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
 The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from
-the six-window estimator. With the earlier three-window estimator, and not
+the six-window estimator and the loop with acquisition gains, which the
+channel cases of ``high``, ``switch``, ``late``, ``tight``, ``both`` and
+``pair`` and every random gate program (``ACQ_LEN`` = 0 in about a quarter of
+the random gates). With the earlier three-window estimator, and not
 run again since, random runs with 12 gates each on seeds 1 to 12 passed for
 one and for two readers, ``widenoise`` on seeds 1 to 3 and ``lownoise`` on
 seeds 1 to 5 and 6130 passed for one reader, ``itr_model_reset`` passed on
