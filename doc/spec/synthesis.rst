@@ -330,11 +330,11 @@ leave out the two multiplexers per bit that went with each flop.
      - 1,164.7
      - AGC output sample to the AGC gain update
    * - ``make synth-itr``
-     - 107,804
-     - 13,548
+     - 107,320
+     - 13,528
      - 4
-     - 214.8
-     - 214.8
+     - 128.3
+     - 128.3
      - Slicer threshold through the Mueller-Muller sum and the phase gain to
        the phase correction
    * - ``make synth-frame``
@@ -395,18 +395,18 @@ leave out the two multiplexers per bit that went with each flop.
    * - Timing loop, NCO phase register around its loop (worst path from
        the gate restart flag)
      - ``make synth-itr``
-     - 438.9
+     - 355.2
    * - Timing loop, error register through the frequency gain to the
-       frequency word
+       frequency word (worst path from the acquisition flag)
      - ``make synth-itr``
-     - 396.6
+     - 453.7
    * - Timing loop, short equalizer output through the detector and the
        phase gain to the phase correction
      - ``make synth-itr``
-     - 214.8
+     - 128.3
    * - Timing loop, phase correction into the interpolator's position stage
      - ``make synth-itr``
-     - 528.6
+     - 485.5
    * - Slot store, owner map to the drop flag
      - ``make synth-slot``
      - 1,153.7
