@@ -583,9 +583,9 @@ equalizer, detector and gains in one cycle instead of two (one window
 sooner) reached 3.74% with one pair of gains. It was not synthesized. It
 would put the equalizer's
 ``TAP`` multiply and add in front of the slicer, the Mueller-Muller sum and
-the phase gain, which already form the unit's worst path (214.8 ps of slack
-in ``make synth-itr``), so it cannot meet 360 MHz without a new pipeline
-stage, which would undo it. A frequency re-estimate through the integrator
+the phase gain, which already form the unit's worst path (128.3 ps of slack
+in ``make synth-itr``, 214.8 ps before the acquisition gains), so it cannot
+meet 360 MHz without a new pipeline stage, which would undo it. A frequency re-estimate through the integrator
 alone (acquisition gains with the tracking phase gain) reached 3.78% below
 1.35 and 3.34% from 1.35 with the first redesigned loop's tracking gains, and
 it is the same hardware as the chosen structure with ``KP_ACQ`` equal to
@@ -714,8 +714,9 @@ only 17 samples at a ratio of 1.02.
 
 With the flags, one of the 14 points misses the target (1.02 with −0.3% at
 4.69%), and 1 of the 448 gates is at or above 4%, against 2 points and 3
-gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq`` runs one gate per point at six ratios in CI, and
-each of its twelve gates is under 4%.
+gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq``
+runs one gate per point at six ratios in CI, and each of its twelve gates is
+under 4% (worst 2.50%).
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.27% over bits 96 to 1,119
