@@ -949,8 +949,9 @@ corrupts the frequency estimate. The case
 holds. ``make itr-acq-review`` runs that scheme in the model with 4 cycles of
 interpolator and 3 of estimator latency. Its combined correction lands at bit
 95 at a ratio of 1.02, which leaves the tracking loop no time before bit 96,
-and the worst gate is 30% to 48% at every point (pooled 22% to 28%), with
-the seeds whose first step is large failing at 2.4 as the review predicted.
+and with the present gains the worst gate is 30% to 48% at every point
+(pooled 21% to 27%), with the seeds whose first step is large failing at 2.4
+as the review predicted.
 The design now feeds the estimator from the conditioned samples ahead of a
 34-cycle delay, removes the first step and applies one combined correction,
 which lands by bit 72 at every ratio. The delay lets the estimator see the
