@@ -8,7 +8,10 @@ and a 16-entry elastic buffer packs them into eight-sample beats. The loop
 starts each gate with one combined phase and frequency correction from a
 preamble estimator that reads the samples 34 cycles before the interpolator
 does, then a Mueller-Muller detector on a short path drives a second-order
-loop for the rest of the gate. The loop's phase correction reaches the
+loop for the rest of the gate. For a programmed number of bits after the
+combined correction the loop runs on a pair of acquisition gains, which
+remove the frequency error that the preamble fit leaves, and then on its
+tracking gains. The loop's phase correction reaches the
 interpolator's position stage as an offset on instants that are already laid,
 so it acts on the samples that leave the interpolator two cycles after the
 detector has formed it.
@@ -94,7 +97,11 @@ Cycle *c* below is the cycle in which the NCO lays the instants of window
      - *c* + 4
    * - Short equalizer output registered
      - *c* + 5
+   * - Acquisition flag of window *c* chooses the phase gain pair
+     - *c* + 5
    * - Phase correction *φ* and error *E* registered
+     - *c* + 6
+   * - Acquisition flag of window *c* chooses the frequency gain pair
      - *c* + 6
    * - *φ* offsets the positions of windows *c* + 5 and *c* + 6, and enters
        ``mu`` for window *c* + 7
@@ -164,19 +171,24 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* − 1
    * - ``HANDOVER`` (tracked flag)
      - *c*
+   * - ``ACQ_LEN`` (end of the acquisition gains, in the step cycle only)
+     - *c*
    * - ``READER_DELAY`` (interpolator positions)
      - *c* + 1
    * - ``TAP`` (short equalizer)
      - *c* + 4
    * - ``THRESHOLD`` (slicer), ``BOTH_READERS`` (sum of the terms)
      - *c* + 5
-   * - ``KP``, ``KP_FRAC`` (phase correction, registered at *c* + 6)
+   * - ``KP``, ``KP_FRAC``, ``KP_ACQ``, ``KP_ACQ_FRAC`` (phase correction,
+       registered at *c* + 6)
      - *c* + 5
-   * - ``KI``, ``KI_FRAC`` (frequency update, registered at *c* + 7)
+   * - ``KI``, ``KI_FRAC``, ``KI_ACQ``, ``KI_ACQ_FRAC`` (frequency update,
+       registered at *c* + 7)
      - *c* + 6
 
 Windows of the previous gate that are still in the pipeline at *g* therefore
-use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD`` and gains. Their tracked
+use the new ``READER_DELAY``, ``TAP``, ``THRESHOLD`` and gains, each window
+with the pair that its own acquisition flag chooses. Their tracked
 terms are not dropped either. With *s* the cycle of the previous gate's stop
 window (see "Combined correction"), its last tracked window is *s* − 1, its
 last *φ* and *E* are registered at cycle *s* + 5 and its last *F* update at
@@ -366,10 +378,17 @@ is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
 The loop then registers
 
-* *φ* = sat\ :sub:`27`\ (*G*\ (*E*, ``KP``, ``KP_FRAC``)) and *E* itself at
-  cycle *c* + 6,
-* *F* ← sat\ :sub:`24`\ (*F* + *G*\ (*E*, ``KI``, ``KI_FRAC``)) at cycle
-  *c* + 7, from the registered *E*.
+* *φ* = sat\ :sub:`27`\ (*G*\ (*E*, *K*\ :sub:`P`, *M*\ :sub:`P`)) and *E*
+  itself at cycle *c* + 6,
+* *F* ← sat\ :sub:`24`\ (*F* + *G*\ (*E*, *K*\ :sub:`I`, *M*\ :sub:`I`)) at
+  cycle *c* + 7, from the registered *E*,
+
+where (*K*\ :sub:`P`, *M*\ :sub:`P`, *K*\ :sub:`I`, *M*\ :sub:`I`) is
+(``KP_ACQ``, ``KP_ACQ_FRAC``, ``KI_ACQ``, ``KI_ACQ_FRAC``) when window *c* is
+an acquisition window (see "Acquisition gains") and (``KP``, ``KP_FRAC``,
+``KI``, ``KI_FRAC``) otherwise. Both gains of the terms of one window follow
+that window's flag, so the frequency update at *c* + 7 uses the pair of
+window *c* even when window *c* + 1 has the other one.
 
 The shift is arithmetic on the exact product, and sat\ :sub:`w` saturates to
 *w*-bit two's complement, so *F* stays within −2\ :sup:`23` to
@@ -381,12 +400,42 @@ the integrator update in its cycle, and the clear at a gate start wins over
 both.
 
 With 8-bit samples the magnitude of *E* stays below 10,240 with one reader
-and 20,480 with two, so *φ* cannot reach its limit at ``KP`` of 11 or more
-(12 with two readers), which includes every recommended gain. Smaller ``KP`` and ``KI`` are legal and can reach both limits. The other
+and 20,480 with two, so *φ* cannot reach its limit at a phase exponent
+(``KP`` or ``KP_ACQ``) of 11 or more (12 with two readers), which includes
+every recommended gain. Smaller exponents
+are legal and can reach both limits, and the saturation above then applies. The other
 terms of the ``mu`` recursion lie between 0 and 2\ :sup:`25` + 2\ :sup:`24`,
 so the clamp of ``mu`` gives the same result with the 27-bit *φ* as with an
 unlimited one. With both ``FRAC`` fields at 0 the gains are
 2\ :sup:`−KP` and 2\ :sup:`−KI`, as in earlier rows.
+
+Acquisition gains
+~~~~~~~~~~~~~~~~~
+
+Let *t* be the cycle in which the NCO adds the combined step into ``mu``
+(cycle *L* + 6, when the step is not dropped) and *b*\ :sub:`t` the bit count
+of the window laid in that cycle. At the end of cycle *t* the loop registers
+the end of the acquisition span
+
+  *A* = *b*\ :sub:`t` + 8 · ``ACQ_LEN``
+
+as a 17-bit unsigned value, with ``ACQ_LEN`` read from the row in cycle *t*.
+Window *c* is an acquisition window when it is laid after cycle *t* and
+before the cycle *s* of its gate's stop window, and its bit count
+*b*\ :sub:`c` (that of its first instant) is below *A*. These are the same
+cycles in which samples can be tracked, so the span counts from the first bit
+of the window that took the step, and ``HANDOVER`` does not move it. The flag
+travels with the window's samples and chooses the gain pair at *c* + 5 and
+*c* + 6 as the timing table gives.
+
+*A* is cleared by reset only. A gate start leaves it alone, and no window of
+the new gate is an acquisition window before that gate's own step. The bit
+count saturates at 65,535 and *A* holds up to 67,575, so the comparison never
+wraps. A gate without a step (a gate too short for its correction) has no
+acquisition window. With ``ACQ_LEN`` = 0 no window is an acquisition window,
+because *b*\ :sub:`c` ≥ *b*\ :sub:`t` after the step, and the loop behaves
+exactly as the first redesigned loop with the same ``KP``, ``KP_FRAC``,
+``KI`` and ``KI_FRAC``.
 
 Elastic buffer
 --------------
@@ -412,7 +461,8 @@ becomes current at the gate's first word. The estimator uses it from that
 word and the NCO side as described in "Gate start". Gates must be more than
 34 cycles apart, which the 64-cycle gate rule guarantees.
 
-A reset of one cycle is enough. Reset clears the loop (*φ*, *E* and *F*),
+A reset of one cycle is enough. Reset clears the loop (*φ*, *E*, *F*, the
+end of the acquisition span *A* and the acquisition flags in flight),
 the counters, the buffer, the NCO side's copy of the row, the period
 multiples and the valid flags of the interpolator, short path and estimator pipelines. The next copy
 of the row keeps its value. Until the first gate the NCO runs at a period of
@@ -449,77 +499,99 @@ shown for reference only and decides nothing.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.93%
-     - 4.55%
-     - 0 and 3
-     - 2.58%
-     - 2.73%
+     - 3.76%
+     - 4.23%
+     - 0 and 1
+     - 2.27%
+     - 2.19%
    * - 1.20
-     - 2.83%
-     - 2.77%
+     - 2.65%
+     - 2.73%
      - 0 and 0
-     - 2.09%
-     - 2.09%
-   * - 1.35
-     - 2.66%
-     - 2.80%
-     - 0 and 0
-     - 1.98%
-     - 1.87%
-   * - 1.50
-     - 2.83%
-     - 2.90%
-     - 0 and 0
-     - 1.78%
+     - 1.80%
      - 1.79%
+   * - 1.35
+     - 3.31%
+     - 2.47%
+     - 0 and 0
+     - 2.04%
+     - 1.79%
+   * - 1.50
+     - 2.72%
+     - 2.89%
+     - 0 and 0
+     - 1.75%
+     - 1.80%
    * - 1.80
-     - 3.15%
-     - 2.39%
+     - 2.35%
+     - 2.44%
      - 0 and 0
-     - 1.55%
-     - 1.67%
+     - 1.43%
+     - 1.60%
    * - 2.10
-     - 3.02%
-     - 1.93%
+     - 2.25%
+     - 1.92%
      - 0 and 0
-     - 1.58%
-     - 1.39%
+     - 1.47%
+     - 1.32%
    * - 2.40
-     - 2.03%
-     - 2.55%
+     - 2.01%
+     - 2.22%
      - 0 and 0
-     - 1.40%
-     - 1.65%
+     - 1.32%
+     - 1.42%
 
-One of the 14 points misses the target (1.02 with −0.3%), with 3 of the 448
-gates at or above 4%, and the worst gate is 4.55%. The model places the phase
-correction as the hardware does, on the positions of the two windows already
-laid and then in ``mu``, with the frequency correction at its cycle. The
-structure was chosen and the gains in the zone field table were tuned on a
-separate set of seeds (``itr_acq --seed-base 70000``), where every gate is
-under 4% (worst gate 3.87%, 1.02 with +0.3%). The seeds of this sweep
-(``200000 + 1000 * round(100 * ratio) + 100 * offset index + gate`` for the
-generator, ``100000 + ...`` in the model) were not part of that choice, and
-neither was a second set (``itr_acq --seed-base 50000``), which misses one
-point with one gate at 4.05% (1.5 with −0.3%). The model is not bit-exact,
-but it uses the RTL's latencies, the 32-phase interpolator and the same
-estimator and loop.
 
-The gates that failed in the earlier loop started tracking with a frequency
-error of 0.05% to 0.12% that the fit of the preamble leaves. The loop has to
-remove that error quickly, and its phase path sets how quickly. With the
-phase correction reaching ``mu`` 7 cycles after the window, as in the earlier
-loop, and plain gains of 2\ :sup:`−11` and 2\ :sup:`−19`, the tuning seeds
-give a worst gate of 9.88%. Placing the correction on the positions of the
-laid windows takes the same gains to 4.64%, and the mantissa brings the worst
-gate to 3.87%. The worst tuning gate changed by up to 1% between gains a
-quarter step apart, which is why the gains have a mantissa. On the tuning
-seeds, a loop with the short equalizer, detector and gains in one cycle
-instead of two (one window sooner) reached 3.74%, and higher gains for the
-first 64 to 256 bits after the step reached 3.76% at best. Neither margin
-justified the logic, so the loop has two cycles on the short path and one
-pair of gains per zone. With the frequency correction one cycle sooner the
-worst tuning gate was 3.89%, no better.
+One of the 14 points misses the target (1.02 with −0.3%), with 1 of the 448
+gates at or above 4%, and the worst gate is 4.23%. The first redesigned loop,
+with one pair of gains per zone, had a worst gate of 4.55% and 3 gates over on
+the same seeds. The model places the phase correction as the hardware does,
+on the positions of the two windows already laid and then in ``mu``, with the
+frequency correction at its cycle and the acquisition gains for the windows
+that the hardware flags. It is not bit-exact, but it uses the RTL's
+latencies, the 32-phase interpolator and the same estimator and loop.
+
+The structure and the gains in the zone field table were chosen on a
+separate set of seeds (``itr_acq --seed-base 70000``, with 96 gates per point
+for the search), by a rule fixed before any held-out run: among the
+structures that meet the clock, take the lowest worst gate over the 1,344
+tuning gates, and take a structure with more fields only when it improves the
+worst gate by at least 0.1% of a bit. On the usual 32 gates per point of that
+set every gate is under 4% (worst gate 3.39%, 1.02 with +0.3%, against 3.87%
+with one pair of gains), and on the 96 gates per point the worst gate is
+3.46% (3.92% before). The seeds of this sweep (``200000 + 1000 *
+round(100 * ratio) + 100 * offset index + gate`` for the generator, ``100000
++ ...`` in the model) were not part of that choice, and neither was a second
+set (``itr_acq --seed-base 50000``), where every gate is under 4% (worst
+gate 3.70%, 1.02 with +0.3%, against 4.05% with one gate over before).
+
+The gates that fail start tracking with a frequency error of 0.05% to 0.12%
+that the fit of the preamble leaves, and the fit is already within 1.2 to 1.4
+times the Cramér-Rao bound (see "Estimator bound"). The loop has to remove
+that error quickly, and a loop fast enough for that adds phase noise over the
+rest of the gate. The acquisition gains separate the two: on the tuning
+seeds a higher frequency gain (about 2\ :sup:`−18.2`) for the first 128 to
+256 bits removes the fit's error, and lower tracking gains than before then
+hold the phase. The phase gain is raised during acquisition as well, by
+half an octave below 1.35 and by one octave from 1.35.
+At ratios below 1.35 the worst tuning gate moved by up to 0.4% when
+``ACQ_LEN`` changed by 4 (32 bits) either way, so the optimum there is
+narrow.
+
+Two other structures were tried on the tuning seeds and not taken. The short
+equalizer, detector and gains in one cycle instead of two (one window
+sooner) reached 3.74% with one pair of gains. It was not synthesized. It
+would put the equalizer's
+``TAP`` multiply and add in front of the slicer, the Mueller-Muller sum and
+the phase gain, which already form the unit's worst path (128.3 ps of slack
+in ``make synth-itr``, 214.8 ps before the acquisition gains), so it cannot
+meet 360 MHz without a new pipeline stage, which would undo it. A frequency re-estimate through the integrator
+alone (acquisition gains with the tracking phase gain) reached 3.78% below
+1.35 and 3.34% from 1.35 with the first redesigned loop's tracking gains, and
+it is the same hardware as the chosen structure with ``KP_ACQ`` equal to
+``KP``. Earlier on the same seeds, placing the correction on the positions
+of the laid windows took the plain gains 2\ :sup:`−11` and 2\ :sup:`−19`
+from 9.88% to 4.64%, and the mantissa brought the worst gate to 3.87%.
 
 .. list-table:: RTL with erasure flags clear (``make itr-acq-rtl ITR_RTL_FLAGS=+clean``, 32 gates per point)
    :header-rows: 1
@@ -531,56 +603,56 @@ worst tuning gate was 3.89%, no better.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.39%
-     - 4.54%
-     - 0 and 1
-     - 2.59%
-     - 2.74%
+     - 3.07%
+     - 3.87%
+     - 0 and 0
+     - 2.20%
+     - 2.34%
    * - 1.20
-     - 3.70%
-     - 3.11%
+     - 3.60%
+     - 3.10%
      - 0 and 0
-     - 1.98%
-     - 1.95%
+     - 1.70%
+     - 1.68%
    * - 1.35
-     - 2.48%
-     - 2.35%
+     - 2.49%
+     - 2.51%
      - 0 and 0
-     - 1.97%
-     - 1.81%
+     - 1.90%
+     - 1.76%
    * - 1.50
-     - 2.61%
-     - 2.81%
+     - 2.59%
+     - 2.64%
      - 0 and 0
+     - 1.74%
      - 1.80%
-     - 1.85%
    * - 1.80
-     - 2.68%
-     - 2.82%
+     - 2.35%
+     - 2.41%
      - 0 and 0
-     - 1.65%
-     - 1.55%
+     - 1.56%
+     - 1.49%
    * - 2.10
-     - 2.52%
-     - 2.77%
+     - 2.14%
+     - 2.65%
      - 0 and 0
-     - 1.47%
-     - 1.54%
+     - 1.40%
+     - 1.38%
    * - 2.40
-     - 5.09%
-     - 3.21%
+     - 4.83%
+     - 2.40%
      - 1 and 0
-     - 1.66%
-     - 1.54%
+     - 1.53%
+     - 1.44%
 
 
 The RTL sweep uses channels from ``dv/gen/channel.py`` with the recommended
 gains, and the target is judged on this run, whose channel has no erasure
-flags as the target states. Two of its 14 points miss the target (1.02 with
-−0.3% at 4.54% and 2.4 with +0.3% at 5.09%), with one gate over 4% each, so
-2 of the 448 gates are at or above 4%. The gate at 2.4 started tracking with
-a frequency error of about 0.09% from the fit, and the integrator took about
-500 bits to remove it.
+flags as the target states. One of its 14 points misses the target (2.4 with
++0.3%, worst gate 4.83%), with 1 of the 448 gates at or above 4%. The first
+redesigned loop missed 2 points on the same gates (5.09% at 2.4 with +0.3%
+and 4.54% at 1.02 with −0.3%), with 2 gates over. The gate that still misses is
+gate 6 of its point (peak error 10.19%).
 
 The same gates with the testbench's erasure flags (about one sample in 32,
 see "Tests") are an extra figure. The estimator leaves an erased sample out of
@@ -597,62 +669,64 @@ only 17 samples at a ratio of 1.02.
      - Pooled +0.3%
      - Pooled −0.3%
    * - 1.02
-     - 3.66%
-     - 4.98%
-     - 0 and 2
-     - 2.76%
-     - 2.85%
+     - 3.53%
+     - 4.69%
+     - 0 and 1
+     - 2.35%
+     - 2.49%
    * - 1.20
-     - 3.65%
-     - 3.01%
+     - 3.50%
+     - 3.37%
      - 0 and 0
-     - 2.16%
-     - 2.04%
+     - 1.87%
+     - 1.80%
    * - 1.35
-     - 3.64%
-     - 2.47%
+     - 3.09%
+     - 2.52%
      - 0 and 0
-     - 2.11%
-     - 1.86%
+     - 1.99%
+     - 1.79%
    * - 1.50
-     - 3.30%
-     - 2.90%
+     - 3.11%
+     - 2.73%
      - 0 and 0
-     - 1.84%
-     - 1.88%
+     - 1.76%
+     - 1.83%
    * - 1.80
-     - 3.07%
-     - 3.33%
-     - 0 and 0
-     - 1.71%
-     - 1.68%
-   * - 2.10
-     - 2.31%
+     - 2.67%
      - 2.78%
      - 0 and 0
-     - 1.47%
-     - 1.74%
+     - 1.59%
+     - 1.57%
+   * - 2.10
+     - 1.94%
+     - 2.68%
+     - 0 and 0
+     - 1.38%
+     - 1.49%
    * - 2.40
-     - 3.31%
-     - 4.65%
-     - 0 and 1
-     - 1.68%
-     - 1.83%
+     - 2.92%
+     - 3.26%
+     - 0 and 0
+     - 1.49%
+     - 1.59%
 
 
-With the flags, two of the 14 points miss the target (1.02 with −0.3% at
-4.98% and 2.4 with −0.3% at 4.65%), and 3 of the 448 gates are at or above
-4%. ``make test-itr_acq`` runs one gate per point at six ratios in CI, and
-each of its twelve gates is under 4%.
+With the flags, one of the 14 points misses the target (1.02 with −0.3% at
+4.69%), and 1 of the 448 gates is at or above 4%, against 2 points and 3
+gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq``
+runs one gate per point at six ratios in CI, and each of its twelve gates is
+under 4% (worst 2.50%).
 
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
-39,100 bits in a gate of 4,971 cycles) measures 2.57% over bits 96 to 1,119
-and 2.54% from bit 96 to the end of the gate, with the elastic buffer level
+39,100 bits in a gate of 4,971 cycles) measures 2.27% over bits 96 to 1,119
+and 1.93% from bit 96 to the end of the gate, with the elastic buffer level
 between 7 and 15 throughout. Back-to-back gates (``make test-itr_b2b``)
-measure 1.33% at a ratio of 1.5 and 2.19% at 1.02 after the switch. Two
+measure 1.59% at a ratio of 1.5 and 1.68% at 1.02 after the switch. Two
 readers (``make test-itr_tdmr``) measure 1.23% on the committed case at 2.4
-with −0.3% (reader 0 alone and the gains that its case file carries), and
-2.09%, 0.90% and 1.15% on the gates that use both readers at 1.02, 1.5 and
+with −0.3% (reader 0 alone and the gains that its case file carries, with
+``ACQ_LEN`` = 0, the same figure as with the first redesigned loop), and
+2.37%, 0.84% and 1.31% on the gates that use both readers at 1.02, 1.5 and
 2.4. The sector and back-to-back runs use the recommended gains. The
 testbench measures the instants, with the loop's offset, against the true bit
 centres that ``dv/gen/channel.py`` writes, never against the RTL.
@@ -850,7 +924,7 @@ gate above 4% fails the test.
      - Gates that stop before their combined correction
    * - ``make test-itr_track``
      - The tracking path of a two-reader build alone against a loop model,
-       with random gains, mantissas and ``BOTH_READERS``
+       with random gains, mantissas, acquisition flags and ``BOTH_READERS``
    * - ``make formal``
      - Elastic buffer overflow, underflow, level and pointer invariants, and
        beat order (about 30 seconds)
@@ -875,8 +949,9 @@ corrupts the frequency estimate. The case
 holds. ``make itr-acq-review`` runs that scheme in the model with 4 cycles of
 interpolator and 3 of estimator latency. Its combined correction lands at bit
 95 at a ratio of 1.02, which leaves the tracking loop no time before bit 96,
-and the worst gate is 30% to 48% at every point (pooled 22% to 28%), with
-the seeds whose first step is large failing at 2.4 as the review predicted.
+and with the present gains the worst gate is 30% to 48% at every point
+(pooled 21% to 27%), with the seeds whose first step is large failing at 2.4
+as the review predicted.
 The design now feeds the estimator from the conditioned samples ahead of a
 34-cycle delay, removes the first step and applies one combined correction,
 which lands by bit 72 at every ratio. The delay lets the estimator see the
@@ -891,20 +966,23 @@ the earlier fits in the model).
 Known limitations
 -----------------
 
-* The acquisition target is not met. Judged per gate over 32 gates per
-  point, the RTL with the erasure flags clear misses 2 of 14 points (worst
-  gate 5.09% at 2.4 with +0.3%, and 4.54% at 1.02 with −0.3%), with 2 of 448
-  gates at or above 4%. With the testbench's erasure flags it misses 2 points
-  (worst gate 4.98%) with 3 gates over. The model misses 1 point on the sweep
-  seeds (worst gate 4.55%) and 1 on the second set (4.05%). The gates that
-  miss start tracking with a frequency error of up to about 0.1% from the
-  preamble fit.
+* The acquisition target is not met after the second loop design. Judged
+  per gate over 32 gates per point, the RTL with the erasure flags clear
+  misses 1 of 14 points (worst gate 4.83% at 2.4 with +0.3%), with 1 of 448
+  gates at or above 4%. With the testbench's erasure flags it misses 1 point
+  (worst gate 4.69% at 1.02 with −0.3%) with 1 gate over. The model misses 1
+  point on the sweep seeds (worst gate 4.23%, 1 gate over) and none on the
+  second set (worst gate 3.70%). The first redesigned loop gave 5.09% (RTL)
+  and 4.55% (model). The gates that miss start tracking with a frequency
+  error of up to about 0.1% from the preamble fit.
 * The estimator leaves isolated erased samples out of their windows, which
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
   it, and the frequency error grows with it. ``make test-itr_erase_head``
-  erases and saturates the first 32 samples of three gates, and its gate at
-  1.5 with +0.3% measures 5.05%, so the test is a known failure.
+  erases and saturates the first 32 samples of three gates. With the
+  acquisition gains its gates measure 2.50%, 3.15% and 1.37% (1.02, 1.5 and
+  2.4), against 5.05% at 1.5 with the first redesigned loop. Three gates are
+  no sweep, so the margin of a longer asperity is not known.
 * Erased samples still reach the tracking detector. Leaving them out with the
   testbench's one flag in 32 raised ``make test-itr_acq`` at 1.8 with +0.3%
   from 3.45% to 4.49%, so the tracking path was left unchanged.
@@ -915,8 +993,13 @@ Known limitations
   signal-to-noise ratio would be better left out, which the zone can do only
   by clearing the flag.
 * The double-precision acquisition model has one reader, so the two-reader
-  loop has no sweep of its own. Its recommended gains follow from the loop
-  gain doubling, and only the gates of ``make test-itr_tdmr`` measure it.
+  loop has no sweep of its own. Its recommended gains, acquisition gains
+  included, follow from the loop gain doubling, and only the gates of
+  ``make test-itr_tdmr`` measure it.
+* The acquisition gains were chosen on the tuning seeds, where the worst
+  gate below a ratio of 1.35 moved by up to 0.4% when ``ACQ_LEN`` changed by
+  32 bits, so that optimum is narrow and a different channel may want a
+  different length.
 * A gate that opens by cycle *s* + 5 of the previous gate's stop window takes
   that gate's last loop updates (see "Gate start").
 * The acquisition model behind the figures above is double precision. The
