@@ -659,6 +659,117 @@ cycles before *L* to ten cycles after *L* + 6 matched the RTL. These
 tests do not measure the rms timing error, which the timing recovery
 testbench measures against the generator's true bit centres.
 
+Acquisition on the bit-exact model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make itrx-acq-sr`` runs the bit-exact model on the channel of the
+acquisition target (see the timing recovery specification, "Acquisition
+performance"), with the generator seeds and the recommended gains of
+``make itr-acq-rtl``: 32 gates per point at seven ratios and both offsets,
+each gate judged on its own rms over bits 96 to 1,119. It prints every gate,
+then the worst gate, the gates at or above 4% and the pooled rms of each
+point, and it gives figures only. The gates are generated two at a time
+(``ITRX_ACQ_JOBS``), and the run takes about five minutes. On the loop
+before the acquisition gains, with the RTL sweep's rows, it gave the same
+worst gate and pooled rms at all 14 points as the RTL sweep with the erasure
+flags clear.
+
+.. list-table:: Bit-exact model with the acquisition gains (``make itrx-acq-sr``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.07%
+     - 3.87%
+     - 0 and 0
+     - 2.20%
+     - 2.34%
+   * - 1.20
+     - 3.60%
+     - 3.10%
+     - 0 and 0
+     - 1.70%
+     - 1.68%
+   * - 1.35
+     - 2.49%
+     - 2.51%
+     - 0 and 0
+     - 1.90%
+     - 1.76%
+   * - 1.50
+     - 2.59%
+     - 2.64%
+     - 0 and 0
+     - 1.74%
+     - 1.80%
+   * - 1.80
+     - 2.35%
+     - 2.41%
+     - 0 and 0
+     - 1.56%
+     - 1.49%
+   * - 2.10
+     - 2.14%
+     - 2.65%
+     - 0 and 0
+     - 1.40%
+     - 1.38%
+   * - 2.40
+     - 4.83%
+     - 2.40%
+     - 1 and 0
+     - 1.53%
+     - 1.44%
+
+One of the 14 points misses the target (2.4 with +0.3%), with 1 of the 448
+gates at or above 4%. The loop before the acquisition gains missed 2 points
+on the same gates (5.09% on this gate and 4.54% at 1.02 with −0.3%). The gate
+that misses starts tracking with a frequency error of about 0.07% from the
+preamble fit.
+
+``make itrx-acq-tdmr`` runs the same 448 gate positions on a two-reader
+channel with the cross-track offsets and side reading of the TDMR round trips
+(offsets of +0.15 and −0.15 pitch, side reading of 0.05, reader delay of
+0.75 samples), from the seed base 400000. It runs reader 0 alone with the
+recommended gains and then both readers with every gain exponent one higher,
+as the zone description recommends, in about seven minutes. Every point
+misses the target in both runs.
+
+.. list-table:: Bit-exact model on the two-reader channel (``make itrx-acq-tdmr``, 448 gates)
+   :header-rows: 1
+
+   * - Loop
+     - Readers
+     - Worst gate
+     - Gates at or above 4%
+   * - Before the acquisition gains
+     - Reader 0 alone
+     - 34.86%
+     - 262
+   * - Before the acquisition gains
+     - Both
+     - 35.61%
+     - 183
+   * - With the acquisition gains
+     - Reader 0 alone
+     - 35.47%
+     - 235
+   * - With the acquisition gains
+     - Both
+     - 35.21%
+     - 155
+
+The failures come from the offsets and the side reading together. On six
+gates at 1.5 with +0.3% and the loop before the acquisition gains, reader 0
+alone had a worst gate of 2.56% without offsets or side reading, 2.27% with
+the side reading alone, 4.59% with the offsets alone and 13.45% with both.
+The cause within the loop has not been found.
+
 LDPC and detector model
 -----------------------
 
