@@ -735,7 +735,8 @@ preamble fit.
 ``make itrx-acq-tdmr`` runs the same 448 gate positions on a two-reader
 channel with the cross-track offsets and side reading of the TDMR round trips
 (offsets of +0.15 and −0.15 pitch, side reading of 0.05, reader delay of
-0.75 samples), from the seed base 400000. It runs reader 0 alone with the
+0.75 samples) at the target's electronics SNR of 26 dB, from the seed base
+400000. It runs reader 0 alone with the
 recommended gains and then both readers with every gain exponent one higher,
 as the zone description recommends, in about seven minutes. Every point
 misses the target in both runs.
@@ -764,11 +765,14 @@ misses the target in both runs.
      - 35.21%
      - 155
 
-The failures come from the offsets and the side reading together. On six
-gates at 1.5 with +0.3% and the loop before the acquisition gains, reader 0
-alone had a worst gate of 2.56% without offsets or side reading, 2.27% with
-the side reading alone, 4.59% with the offsets alone and 13.45% with both.
-The cause within the loop has not been found.
+A probe of six gates at 1.5 with +0.3% points at the offsets and the side
+reading together, which lower the signal and add the adjacent tracks' data as
+interference. With the loop before the acquisition gains, reader 0 alone had
+a worst gate of 2.56% without offsets or side reading, 2.27% with the side
+reading alone, 4.59% with the offsets alone and 13.45% with both. With the
+acquisition gains and both impairments at the round trips' SNR of 30 dB, the
+same six gates had a worst gate of 4.43%. Six gates are too few to rank the
+causes, and the loop has not been traced on these gates.
 
 LDPC and detector model
 -----------------------
