@@ -427,9 +427,9 @@ static void nco_cycle(itrx_t *model) {
   // correction, error and flag
   {
     const itrx_row_t *row = row_in_use(model, c);
-    long long step = model->error_acq ? gain(model->error, row->ki_acq, row->ki_acq_frac)
-                                      : gain(model->error, row->ki, row->ki_frac);
-    long long sum = freq + step;
+    long long update = model->error_acq ? gain(model->error, row->ki_acq, row->ki_acq_frac)
+                                        : gain(model->error, row->ki, row->ki_frac);
+    long long sum = freq + update;
     if (sum < -FREQ_MAX - 1 || sum > FREQ_MAX) model->freq_saturated++;
     model->freq = clamp(sum, -FREQ_MAX - 1, FREQ_MAX);
   }
