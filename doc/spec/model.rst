@@ -532,8 +532,9 @@ with a bit count below *A*. The flag is kept with the window's error, so the
 phase correction and the integrator update formed from that error both take
 the acquisition pair of the row in use in their own cycle. *A* and the flags
 in flight are cleared by reset only. With ``ACQ_LEN`` = 0 the model gives
-the same instants as before these fields, which ``make itrx-acq-sr`` shows on
-rows without them. ``itrx_vectors`` prints each gate's ``ACQ_LEN``, its
+the same instants as before these fields. Rerun on the 448 gates of each of
+``make itrx-acq-sr`` and ``make itrx-acq-tdmr`` as generated before the
+fields existed, it gave every gate's rms unchanged. ``itrx_vectors`` prints each gate's ``ACQ_LEN``, its
 number of acquisition windows and whether the span ended inside the gate or
 was still open at the stop, and it counts the three kinds at the end.
 
