@@ -34,13 +34,21 @@ The channel is built as ``mk_channel``. Two builds ship.
    * - ``RECOVERY_SLOTS``
      - 2
      - 2
-     - 2
+     - 1, 2
      - Slots owned by the recovery unit
    * - ``Z``
      - 256
      - 256
-     - 256 (smaller only in proofs)
+     - 256
      - Circulant size
+
+Elaboration stops with ``$fatal`` when ``READERS``, ``ENGINES``, ``SLOTS`` or
+``RECOVERY_SLOTS`` is outside its range. A simulation stops at time zero when
+``Z`` is not 256, because the write path encoder supports that size only.
+Besides the two builds, lint and elaboration also cover the size corners
+``ENGINES`` = 1 with ``SLOTS`` = 4, ``ENGINES`` = 4 with ``SLOTS`` = 16, and
+the TDMR build with ``ENGINES`` = 4. No channel build uses
+``RECOVERY_SLOTS`` = 1, which only the scheduler proof exercises.
 
 Ports
 -----
@@ -191,7 +199,10 @@ write gate still consumes its packet from the write stream (see
 `Write stream`_). A write gate that rises while the write path already holds
 eight write gates, or while an earlier dropped gate still waits for its
 packet, is dropped. It writes nothing, sets ``WGATE_DROPPED`` and still
-consumes its packet. The write path specification gives the exact cycles.
+consumes its packet. Up to 255 dropped gates can wait for their packets. A
+write gate that is dropped while 255 wait is lost. It sets ``WGATE_DROPPED``
+but consumes no packet and pushes no write status. The write path
+specification gives the exact cycles.
 
 The ADC word of the rising-edge cycle is the gate's first sample. The ADC
 word of the cycle in which the gate is seen low again is the first sample
@@ -490,9 +501,10 @@ transmitted codeword is *NB* · 256 − (*K* · 256 − 32,800) bits long.
 Write stream
 ------------
 
-Every accepted, ignored or refused write gate consumes exactly one packet from
-the write stream, the beats up to and including the first one with
-``i_ws_tlast``. A packet has 512 beats. ``i_ws_tuser`` on its first beat
+Every accepted, ignored, refused or dropped write gate consumes exactly one
+packet from the write stream, the beats up to and including the first one
+with ``i_ws_tlast``, and a lost write gate (see `Gates`_) consumes none. A
+packet has 512 beats. ``i_ws_tuser`` on its first beat
 carries the tag, which is compared with the gate's tag. The write path
 specification gives the packet rules and the cycle timing of ``o_ws_tready``.
 
@@ -676,15 +688,17 @@ Errors
    * - Gate rises while another gate is high
      - Later gate ignored, ``GATE_OVERLAP`` set
    * - No servo address mark in a servo gate
-     - No frame, counted in ``SERVO_MISS``
+     - No frame, counted in ``SERVO_MISS`` bits 15:0
    * - Servo gate falls before the frame's last word
-     - No frame, counted in ``SERVO_MISS``
+     - No frame, counted in ``SERVO_MISS`` bits 31:16
    * - Servo frame finds the servo FIFO full
      - Frame dropped whole, counted in ``SERVO_DROP``
    * - Write gate rises while eight write gates or a dropped gate wait for
        their statuses
      - Gate dropped, ``WGATE_DROPPED`` set, packet consumed, write status
        ``REFUSED`` and ``DROPPED``
+   * - Write gate dropped while 255 dropped gates wait for their packets
+     - Gate lost, ``WGATE_DROPPED`` set, no packet consumed, no write status
    * - Code fails the loader's checks
      - Code invalid, read and write gates refused until a valid code is loaded
    * - APB access outside the map

@@ -1,11 +1,12 @@
 Write status
 ~~~~~~~~~~~~
 
-Every accepted, ignored or refused write gate pushes exactly one write status
-entry, in the order of the gates, once its packet has been consumed and, for
-an accepted gate, its sector has ended on the media. The registers keep the
-entries in the write status FIFO. The exact push cycle is given in the write
-path specification.
+Every accepted, ignored, refused or dropped write gate pushes exactly one
+write status entry, in the order of the gates, once its packet has been
+consumed and, for an accepted gate, its sector has ended on the media. A lost
+write gate (see `Gates`_) pushes none. The registers keep the entries in the
+write status FIFO. The exact push cycle is given in the write path
+specification.
 
 .. list-table:: Write status entry
    :header-rows: 1
@@ -34,9 +35,10 @@ path specification.
      - The gate was ignored or refused, and its whole packet was discarded
    * - 21
      - ``DROPPED``
-     - The gate arrived while the write path held eight gates, so it was
-       dropped (see the write path specification, "Limits and reset").
-       ``REFUSED`` is set as well
+     - The gate arrived while the write path held eight gates or an earlier
+       dropped gate still waited for its packet, so it was dropped (see the
+       write path specification, "Limits and reset"). ``REFUSED`` is set as
+       well
 
 An entry with none of bits 21:16 set is a sector written completely from its
 own packet. ``LENGTH`` and ``TAG_MISMATCH`` are checked on every packet,
