@@ -44,7 +44,7 @@ with ``o_pslverr``. Access types are:
      - 0 ``LOAD``, 1 ``COMMIT``
    * - ``0x14``
      - ``CODE_SHAPE``
-     - RW during a load
+     - RW, written only during a load
      - 0
      - 4:0 ``MB``, 15:8 ``NB``
    * - ``0x18``
@@ -168,17 +168,20 @@ with ``o_pslverr``. Access types are:
 set ignores ``COMMIT``. ``COMMIT`` written outside a load, or while the checks
 of the previous ``COMMIT`` run, completes with ``o_pslverr``. ``CODE_SHAPE``
 can be written only during a load and before the first list entry, and any
-other write to it completes with ``o_pslverr``. ``CODE_STATUS.ERROR`` holds
-the number of the first failing loader check and is cleared by ``LOAD``.
-``DEC_COUNT`` and ``ENC_COUNT`` are the entries written since ``LOAD``.
-``CODE_PARAM`` gives *K* = *NB* − *MB*, the shift *x* of the first parity
-column and its middle layer *m*, as found by the checks.
+other write to it completes with ``o_pslverr``. A read of ``CODE_SHAPE``
+returns the shape written since the last accepted ``LOAD``, or zero if none
+was written. ``CODE_STATUS.ERROR`` holds the number of the first failing
+loader check and is cleared by ``LOAD``. ``DEC_COUNT`` and ``ENC_COUNT`` are
+the entries written since ``LOAD``. ``CODE_PARAM`` gives *K* = *NB* − *MB*,
+the shift *x* of the first parity column and its middle layer *m*, as found
+by the checks.
 
 The write status FIFO holds 8 entries and the statistics FIFO holds 16. An
 entry that arrives at a full FIFO is dropped and sets ``WSTAT_OVERFLOW`` or
 ``STATS_OVERFLOW``. A read of ``WSTAT`` returns the oldest entry with
 ``VALID`` set and removes it, or zero when the FIFO is empty. A statistics
-entry is one status beat (see `Read stream`_). Read ``STATS_LO`` first and
+entry is one status beat (see `Read stream`_), so the entry of a recovery
+result has ``Recovery result`` set. Read ``STATS_LO`` first and
 then ``STATS_HI``, which removes the entry. Both read as zero when the FIFO is
 empty.
 
@@ -207,15 +210,13 @@ entry. ``ERRORS`` bits 8 and 9 read as zero, and the same bits of
 
 The read-gate refusals counted in ``OVERRUN`` and the force-ends counted in
 ``FORCED`` come from the scheduler, and the statistics entries come from the
-commit unit. Until those units are connected, the counters stay at zero and the
-statistics FIFO stays empty.
+commit unit.
 
 ``CREDIT_CAP`` drives the scheduler's pool cap. A nonzero value replaces
 the default cap of (``SLOTS`` − ``ENGINES`` − 2) times the zone's ``BUDGET``
 (see the scheduler specification, "Credit pool"). The pool obeys a written
 cap from the second cycle after the write completes, so a pool above the new
 cap is brought down to it then, and a ``CREDIT`` read that follows the write
-already sees the result. ``CREDIT`` reads the pool
-as it is in the first access cycle, one cycle before ``o_pready``. It is 0 after reset and stays
-within −2\ :sup:`23` and the cap. A statistics entry of a recovery result has
-``RECOVERY`` set, as its status beat does.
+already sees the result. ``CREDIT`` reads the pool as it is in the first
+access cycle, one cycle before ``o_pready``. It is 0 after reset and stays
+within −2\ :sup:`23` and the cap.

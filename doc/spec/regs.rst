@@ -52,12 +52,13 @@ A cycle counter restarts at every accepted edge and saturates at 64. An edge
 that arrives while it is below 64 breaks the close rule. Reset holds the
 previous gate levels at zero until the cycle after the cycle reset rises, so
 a gate that is already high is seen rising in the first cycle after reset.
-The read gate's start event is also meant for the scheduler's record
+The read gate's start event also starts the scheduler's record
 allocation.
 
-The code loader is busy while ``o_edge`` or ``o_open`` is high or the write
-path reports ``o_busy``. A ``LOAD`` therefore never meets an edge accepted
-under the old code, and a gate can never be accepted under a code that is
+The code loader is busy while ``o_edge`` or ``o_open`` is high, while the
+write path reports ``o_busy``, and while the read path reports ``o_busy``
+(a read gate in the scheduler, or a sector in a slot, a recovery slot or an
+engine). A ``LOAD`` therefore never meets an edge accepted under the old code, and a gate can never be accepted under a code that is
 being replaced, because an accepted ``LOAD`` clears ``VALID`` for the next
 cycle.
 
