@@ -1,6 +1,6 @@
 .. _zone-det:
 
-Detector (rows 12 to 22)
+Detector (rows 12 to 23)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Rows 12 to 21 hold the fields of the 32 noise conditions. Read the ten rows as
@@ -26,7 +26,7 @@ field are given in the soft detector specification.
      - Two's complement, LSB 1/64
    * - 26:21
      - ``BIAS``, mean offset of the sample
-     - Q3.4 two's complement
+     - Two's complement, LSB 1/16 (one LSB of *y*)
    * - 34:27
      - ``WEIGHT``, branch metric weight
      - Unsigned

@@ -64,13 +64,13 @@ Timing recovery (row 0)
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
 rounded to nearest, because the channel has no divider. Bits 127:116 are
-reserved and must be written as 0. Both ``FRAC`` fields at 0 give the plain
-gains 2\ :sup:`−KP` and 2\ :sup:`−KI` of earlier rows. The acquisition
-gains have the same form as the tracking gains. They apply to the windows
-after the one that takes the combined correction whose first bit lies below
-that window's bit count plus 8 · ``ACQ_LEN`` (see the timing recovery
-specification, "Acquisition gains"). ``ACQ_LEN`` = 0 turns them off, which
-gives the loop of rows written before these fields existed. The recommended values are below, with ``HANDOVER`` = 48,
+reserved and must be written as 0. With both ``FRAC`` fields at 0 the gains
+are 2\ :sup:`−KP` and 2\ :sup:`−KI`. The acquisition gains have the same
+form as the tracking gains. They apply to the windows laid after the combined
+step, for the first 8 · ``ACQ_LEN`` bits counted from the first bit of the
+window that took the step (see the timing recovery specification,
+"Acquisition gains"). ``ACQ_LEN`` = 0 turns them off, so the tracking gains
+apply throughout. The recommended values are below, with ``HANDOVER`` = 48,
 ``TAP`` = −25 and ``THRESHOLD`` = 18 for a conditioned signal whose isolated
 transition peaks at 96.
 
