@@ -4,9 +4,9 @@ Equalizer (rows 4 to 8)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Rows 4 to 6 form one 384-bit value, row 4 in bits 127 to 0. Tap *j* of reader
-*r* is 12-bit two's complement Q4.8 at bits 12 · (16 · *r* + *j*) + 11 to
-12 · (16 · *r* + *j*) of that value, so the SR build uses rows 4 and part of
-5 and the TDMR build all three.
+*r* is 12-bit two's complement with LSB 1/256 at bits
+12 · (16 · *r* + *j*) + 11 to 12 · (16 · *r* + *j*) of that value, so the SR
+build uses rows 4 and part of 5 and the TDMR build all three.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,7 @@ Rows 4 to 6 form one 384-bit value, row 4 in bits 127 to 0. Tap *j* of reader
    * - 4 to 6
      - 383:0
      - ``TAP``\ [*r*][*j*], FIR taps
-     - Q4.8 two's complement
+     - Two's complement, LSB 1/256
    * - 7
      - 7:0
      - ``G1``, target tap 1

@@ -85,7 +85,8 @@ Lengths are in bits.
 The write path ignores ``SYNC_START``, ``SYNC_LEN``, ``SYNC_MARGIN``,
 ``SM1_TOL``, ``SM2_TOL``, ``QUAL_BREAKS`` and ``QUAL_EXT``, which only framing
 uses. A mark length above 32
-repeats the pattern, so mark bit *i* is pattern bit *i* mod 32. A preamble
+repeats the pattern, so mark bit *i* is pattern bit *i* mod 32, and framing
+then compares only the last 32 bits of the mark. A preamble
 shorter than 96 bits is written as programmed, but the read path needs at
 least 96 bits to acquire.
 

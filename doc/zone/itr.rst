@@ -33,8 +33,8 @@ Timing recovery (row 0)
      - ``THRESHOLD``, slicer threshold of the short equalizer output
      - Unsigned
    * - 88:81
-     - ``READER_DELAY``, reader 1 sampling delay behind reader 0, in samples
-     - Q3.5 two's complement
+     - ``READER_DELAY``, reader 1 sampling delay behind reader 0
+     - Two's complement, LSB 1/32 sample
    * - 90:89
      - ``KP_FRAC``, phase gain mantissa
      - Unsigned
