@@ -539,8 +539,8 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
      - Corrected bits, saturating at 65,535, zero in a record without data
    * - 63:48
      - Error energy of the equalizer (mean squared slicer error over the
-       gate's first 4,096 beats times 4,096, saturating at 65,535), zero in a
-       record without data
+       gate's first 4,096 beats, relative to a bit amplitude of 1.0, times
+       4,096, saturating at 65,535), zero in a record without data
 
 .. list-table:: Status codes
    :header-rows: 1
