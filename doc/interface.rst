@@ -47,8 +47,9 @@ Elaboration stops with ``$fatal`` when ``READERS``, ``ENGINES``, ``SLOTS`` or
 ``Z`` is not 256, because the write path encoder supports that size only.
 Besides the two builds, lint and elaboration also cover the size corners
 ``ENGINES`` = 1 with ``SLOTS`` = 4, ``ENGINES`` = 4 with ``SLOTS`` = 16, and
-the TDMR build with ``ENGINES`` = 4. No channel build uses
-``RECOVERY_SLOTS`` = 1, which only the scheduler proof exercises.
+the TDMR build with ``ENGINES`` = 4, and the two SR corners also run
+top-level tests. No channel build uses ``RECOVERY_SLOTS`` = 1, which only the
+scheduler's own proof and unit test exercise.
 
 Ports
 -----
