@@ -505,9 +505,9 @@ Write stream
 Every accepted, ignored, refused or dropped write gate consumes exactly one
 packet from the write stream, the beats up to and including the first one
 with ``i_ws_tlast``, and a lost write gate (see `Gates`_) consumes none. A
-packet has 512 beats. ``i_ws_tuser`` on its first beat
-carries the tag, which is compared with the gate's tag. The write path
-specification gives the packet rules and the cycle timing of ``o_ws_tready``.
+packet has 512 beats. ``i_ws_tuser`` on its first beat carries the tag, which
+is compared with the gate's tag. The write path specification gives the
+packet rules and the cycle timing of ``o_ws_tready``.
 
 .. include:: regs/write_status.rst
 
