@@ -127,3 +127,85 @@ tdmr-gain-search: $(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH
 	@cat $(TDMR_SEARCH)/results.txt
 	@awk '$$6 == 0 && $$7 <= 5 && $$9 == 1 && $$12 == 1 {print "tdmr-gain-search: chosen snr " $$2 " seed " $$4; found = 1; exit} \
 	  END {if (!found) {print "tdmr-gain-search: FAIL no point of the grid qualifies"; exit 1}}' $(TDMR_SEARCH)/results.txt
+
+# Timing variants of the gain search. Each reads the samples of every grid point above again,
+# with row 0 from dv/gen/rt_rows.py (READER_DELAY 1.25 samples, the generator's other fields) and
+# the variant's timing options: TWO for the runs of two readers, ONE for the run of reader 0 alone.
+# Besides statuses and LDPC iterations it counts the line detector's bit errors against the
+# written sector, and a failed sector with more than 5,000 of them counts as slipped. The choice
+# takes the rule of tdmr-gain-search on the variant's own results, and no test uses it.
+#   plain: the earlier gains of the search (12 and 20, no mantissa), reader 0 driving timing
+#   reader0: the zone description's gains below a ratio of 1.35 (12, 3, 20, 3), reader 0
+#   both: both readers driving timing, with those gains one step higher (13, 3, 21, 3) for the
+#   runs of two readers and the reader 0 gains for the run of one
+TDMR_VARIANTS := plain reader0 both
+TDMR_VARIANT_TWO_plain :=
+TDMR_VARIANT_ONE_plain :=
+TDMR_VARIANT_TWO_reader0 := --timing-gains 12 3 20 3
+TDMR_VARIANT_ONE_reader0 := --timing-gains 12 3 20 3
+TDMR_VARIANT_TWO_both := --both-readers --timing-gains 13 3 21 3
+TDMR_VARIANT_ONE_both := --timing-gains 12 3 20 3
+TDMR_SLIP_ERRORS := 5000
+
+# Rows of one variant and SNR: the joint set (2) and reader 0's set (9) for two readers, and
+# reader 0's set (10) for one
+define tdmr_variant_rows
+$(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt: $(TDMR_SEARCH)/fit_$(2)/rows.txt dv/gen/rt_rows.py
+	@mkdir -p $$(dir $$@)
+	$(PYTHON) dv/gen/rt_rows.py --set 2 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --reader-delay 1.25 \
+	  $(TDMR_VARIANT_TWO_$(1)) --eq $(TDMR_SEARCH)/fit_$(2)/eq.txt --out $$(dir $$@)rows2.txt
+	$(PYTHON) dv/gen/rt_rows.py --set 9 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --reader-delay 1.25 \
+	  $(TDMR_VARIANT_TWO_$(1)) --eq $(TDMR_SEARCH)/fit_$(2)/eq_alone.txt --out $$(dir $$@)rows9.txt
+	$(PYTHON) dv/gen/rt_rows.py --set 10 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --reader-delay 1.25 \
+	  $(TDMR_VARIANT_ONE_$(1)) --eq $(TDMR_SEARCH)/fit_$(2)/eq_alone.txt --out $$(dir $$@)rows10.txt
+	cat $$(dir $$@)rows2.txt $$(dir $$@)rows9.txt $$(dir $$@)rows10.txt > $$@
+endef
+
+# One point of a variant: variant, SNR, seed. The samples are those of the point in tdmr-gain-search.
+define tdmr_variant_point
+$(TDMR_SEARCH)_$(1)/$(2)_$(3)/result.txt: $(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt $(TDMR_SEARCH)/$(2)_$(3)/result.txt \
+	  dv/gen/line_errors.py
+	@mkdir -p $$(dir $$@)
+	@set -e; samples=$(TDMR_SEARCH)/$(2)_$(3)/gain.samples; \
+	set -- $$$$(sed -n 's/^# cycles [0-9]* readers 2 gate \([0-9]*\) stop \([0-9]*\)$$$$/\1 \2/p' $$$$samples); \
+	test -n "$$$$2" || { echo "tdmr-gain-search-$(1): no gate line in $$$$samples"; exit 1; }; \
+	first=$$$$1; last=$$$$(($$$$2 + 23)); \
+	printf 'snr %s seed %s' $(2) $(3) > $$@.tmp; \
+	for run in "2 2 both" "2 9 alone2" "1 10 alone1"; do \
+	  set -- $$$$run; \
+	  rm -f $$(dir $$@)$$$$3_0.llr; \
+	  $(TDMR_SEARCH_BIN)/read_chain --readers $$$$1 --code dv/tests/cases/codes code_23x152 \
+	    --rows $(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt --samples $$$$samples --gate $$$$first $$$$last $$$$2 0x6A11 \
+	    --reset-lead $(TDMR_SEARCH_LEAD) --llr-out $$(dir $$@)$$$$3_ > $$(dir $$@)$$$$3.model; \
+	  errors=$$$$($(PYTHON) dv/gen/line_errors.py --bits $(TDMR_SEARCH)/gain.bits --header 224 \
+	    --llr $$(dir $$@)$$$$3_0.llr --parity-rows 23 | sed -n 's/^errors //p'); \
+	  outcome=$$$$(awk '/^gate 0 /{print $$$$6, $$$$8}' $$(dir $$@)$$$$3.model); \
+	  test -n "$$$$errors" && test -n "$$$$outcome" || { echo "tdmr-gain-search-$(1): $$$$3 run of $(2) dB seed $(3) unparsed"; exit 1; }; \
+	  printf ' %s %s %s' $$$$3 "$$$$outcome" $$$$errors >> $$@.tmp; \
+	done; echo >> $$@.tmp; mv $$@.tmp $$@
+endef
+
+$(foreach v,$(TDMR_VARIANTS),$(foreach snr,$(TDMR_SEARCH_SNRS),$(eval $(call tdmr_variant_rows,$(v),$(snr)))))
+$(foreach v,$(TDMR_VARIANTS),$(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH_SEEDS),\
+	$(eval $(call tdmr_variant_point,$(v),$(snr),$(seed))))))
+
+# Every point of a variant, the failures and slips of each run, and the choice by the rule above
+define tdmr_variant
+.PHONY: tdmr-gain-search-$(1)
+tdmr-gain-search-$(1): $(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH_SEEDS),$(TDMR_SEARCH)_$(1)/$(snr)_$(seed)/result.txt))
+	@cat $$^ > $(TDMR_SEARCH)_$(1)/results.txt
+	@cat $(TDMR_SEARCH)_$(1)/results.txt
+	@awk -v name=$(1) -v slip=$(TDMR_SLIP_ERRORS) '{points++; \
+	    for (f = 5; f <= 13; f += 4) { \
+	      if ($$$$(f + 1) != 0) failed[$$$$f]++; \
+	      if ($$$$(f + 1) != 0 && $$$$(f + 3) > slip) slipped[$$$$f]++; \
+	      if ($$$$(f + 3) < 0) nosync[$$$$f]++; } \
+	    if (!chosen && $$$$6 == 0 && $$$$7 <= 5 && $$$$10 == 1 && $$$$14 == 1) chosen = "snr " $$$$2 " seed " $$$$4} \
+	  END {split("both alone2 alone1", runs, " "); \
+	    for (r = 1; r <= 3; r++) printf "tdmr-gain-search-%s: %s failed %d of %d, slipped %d, no codeword %d\n", \
+	      name, runs[r], failed[runs[r]], points, slipped[runs[r]], nosync[runs[r]]; \
+	    if (chosen) print "tdmr-gain-search-" name ": the rule would choose " chosen; \
+	    else print "tdmr-gain-search-" name ": no point of the grid qualifies"}' $(TDMR_SEARCH)_$(1)/results.txt
+endef
+
+$(foreach v,$(TDMR_VARIANTS),$(eval $(call tdmr_variant,$(v))))

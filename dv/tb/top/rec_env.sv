@@ -48,6 +48,9 @@ module rec_env;
   int readers = 1;
   localparam real TDMR_READER_DELAY = 1.25;
 
+  // Channel seed of the two-reader rendering, which a two-reader test may change
+  int tdmr_seed = SEED_CHANNEL;
+
   // Cycles from the reset rise to word 0 of the starved file at the pins, for the model, as
   // played for the copy held in each slot
   longint slot_lead[2] = '{0, 0};
@@ -111,7 +114,7 @@ module rec_env;
     if (readers == 2) begin
       td.render(
           "starved", $sformatf(
-          "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200", TDMR_READER_DELAY, SEED_CHANNEL
+          "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200", TDMR_READER_DELAY, tdmr_seed
           ));
       td.program_delay(SET_STARVED, "starved");
     end else begin

@@ -52,6 +52,33 @@ module rt_tdmr_rec_redecode_tb;
     alone_target = rows[3][15:0];
   endtask
 
+  // Drive timing recovery of the starved set from both readers with the gains of +rec_gains
+  task automatic program_both_readers();
+    string text;
+    int kp;
+    int kp_frac;
+    int ki;
+    int ki_frac;
+    logic [127:0] row;
+    if (!$value$plusargs("rec_gains=%s", text)) h.fail("missing +rec_gains=KP,KP_FRAC,KI,KI_FRAC");
+    if ($sscanf(text, "%d,%d,%d,%d", kp, kp_frac, ki, ki_frac) != 4)
+      h.fail($sformatf("unparsed +rec_gains=%s", text));
+    row = rt.zone_image[rec.SET_STARVED][ZROW_ITR];
+    row[52:48] = 5'(kp);
+    row[57:53] = 5'(ki);
+    row[90:89] = 2'(kp_frac);
+    row[92:91] = 2'(ki_frac);
+    row[93] = 1'b1;
+    rt.zone_write(rec.SET_STARVED, ZROW_ITR, row);
+    h.note($sformatf(
+           "rt_tdmr_rec_redecode: timing on both readers, KP %0d.%0d, KI %0d.%0d",
+           kp,
+           kp_frac,
+           ki,
+           ki_frac
+           ));
+  endtask
+
   // Take a result, compare it with the model's latest job and require the payload
   task automatic expect_result(input string name);
     logic [DATA_W-1:0] beats  [$];
@@ -96,8 +123,10 @@ module rt_tdmr_rec_redecode_tb;
     h.watchdog_limit = 3000000;
     h.reset(8);
     rec.readers = 2;
+    if (!$value$plusargs("rec_seed=%d", rec.tdmr_seed)) h.fail("missing +rec_seed=<channel seed>");
     read_alone_fit();
     rec.setup_starved();
+    program_both_readers();
 
     // Fail the sector at the line and hold it in slot 0
     rec.play_starved(rec.TAG, "line", line_status);
