@@ -1888,31 +1888,23 @@ in the second run, some sector is decoded after one, and the force-end
 count of each run must equal the model's. Both operating points were chosen
 with the model before the runs first ran in RTL.
 
-The first run uses the channel of ``TDMR_CHANNEL`` (``--cross 0.15 -0.15
---iti 0.05``) at 22 dB. At 21, 22 and 24 dB the sectors of this channel
-either converge within four iterations or fail with more than 900 corrected
-bits, so no global iteration rescues a sector. At 22 dB the model
-decodes 6 of the 12 sectors in 2 to 4 iterations and gives the other 6 two
-global iterations each, which end ``ITER``. The first-pass signs of each of
-these 6 sectors, compared with the written payload by a script outside the
-repository, are about half wrong from some bit of the codeword on, which is
-a slip of timing recovery, and a global iteration cannot repair that. The
-same 12 seeds on one reader at 20 dB (``rt_eq_fit.py`` rows, same zone)
-decode all 12 sectors, and two readers at 20 dB with offsets of ±0.1 pitch
-and no side reading lose 3 of 12 sectors, two to slips and one with about
-half of its first 6,000 bits wrong. At a ratio of 1.5 with +0.3% and the
-test's channel, 11 of 12 sectors slip at 22 dB and the twelfth finds no sync
-mark (seed 6,200). Timing recovery runs on reader 0 alone, which at an
-offset of +0.15 pitch reads the written track at 0.85 and track +1 at 0.2,
-so the combining that helps the detector does not reach the timing loop.
+Both runs drive timing recovery from both readers (``BOTH_READERS`` = 1), with
+``KP`` 13 and ``KI`` 21 and no mantissa, which is the loop of the plain gains
+12 and 20 on one reader. The first run uses the channel of ``TDMR_CHANNEL``
+(``--cross 0.15 -0.15 --iti 0.05``) at 22 dB, where the model decodes 11 of
+the 12 sectors in 3 iterations and gives the twelfth (tag ``0x6106``) two
+global iterations, which end ``ITER``. With timing recovery on reader 0
+alone the same run lost 6 of the 12 sectors to slips of the timing loop,
+which a global iteration cannot repair.
 
-The second run uses offsets of ±0.05 pitch and no side reading at 18 dB,
-where the model decodes one sector (tag ``0x6103``) after one global
-iteration, in 5 LDPC iterations with 783 corrected bits. It decodes one more
-in 3 iterations, ends one with 576 corrected bits after two global
-iterations, and loses the other 9 to slips. The last four sectors end
-``ITER`` after their first pass with no global iteration, and the credit
-pool falls to −4,867 during the run.
+The second run uses offsets of ±0.05 pitch and no side reading. Its SNR and
+first seed are chosen by ``make tdmr-rescue-search`` (see the testbench
+description), which picks 17 dB and seed 6,100. There the model decodes 9
+sectors, one of them (tag ``0x6100``) after one global iteration in 5 LDPC
+iterations with 671 corrected bits, and ends 3 sectors ``ITER`` after two
+global iterations each. No sector is force-ended. The earlier point of this
+run (18 dB, seed 6,100) decodes 11 sectors on the first pass and ends the
+twelfth ``ITER``, so it shows no rescue.
 
 ``make test-rt_weight_adapt`` plays 8 sectors at 21 dB on the SR build (seed
 5,500, 1,500 words between sectors) on a set with ``MU_WEIGHT`` 12 and
@@ -1935,12 +1927,12 @@ and the TDMR build only the two TDMR tests of ``dv/mk/tdmr_back.mk``
      - Cycles simulated
      - Result
    * - ``make test-rt_tdmr_back_global``
-     - 179,701
-     - Pass. First run: 6 records ``OK`` with their payloads and 6 ``ITER``
-       after two global iterations each (12 in all, as in the model). Second
-       run: 2 records ``OK``, one of them (``0x6103``) after one global
-       iteration, and 10 ``ITER`` (13 global iterations, as in the model).
-       No force-end, every status beat equal to the model
+     - 161,621
+     - Pass. First run: 11 records ``OK`` with their payloads and one
+       ``ITER`` after two global iterations (2 in all, as in the model).
+       Second run: 9 records ``OK``, one of them (``0x6100``) after one
+       global iteration, and 3 ``ITER`` (7 global iterations, as in the
+       model). No force-end, every status beat equal to the model
    * - ``make test-rt_weight_adapt``
      - 70,604
      - Pass. 8 records ``OK``, equal to the model, and 112 working-copy rows
@@ -2547,8 +2539,10 @@ specifications.
 
 ``make test-rt_tdmr_rec_redecode`` runs the same starved sector on the TDMR
 build with both readers rendered (``--cross 0.15 -0.15 --iti 0.05``, reader 1
-lagging by 1.25 samples, 27 dB) and the model run with ``--readers 2``. The
-line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
+lagging by 1.25 samples, 27 dB, channel seed 7,301) and the model run with
+``--readers 2``. Timing recovery of the starved set runs on both readers, with
+``KP`` 12, ``KI`` 20 and ``KI_FRAC`` 1, the zone description's gains for a
+ratio of 1.5 one step higher. The line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
 with the line pass's area, with reader 0's taps zero and reader 1's taps and
 the target from the fit to reader 0 alone (``tdmr_eq_fit.py --alone``), and
 with the same taps on reader 0 and reader 1's taps zero. Every result must
@@ -2556,7 +2550,11 @@ equal the model and carry the payload, and the model must decode each of
 them, so that each reader's kept samples alone decide a result. The SNR was
 chosen with the model on a sector of the same rate and channel before the
 test first ran: at 23 dB none of the three jobs decoded, and at 27 dB the
-line decode fails and all three jobs decode in two iterations. The results
+line decode fails and all three jobs decode in two iterations. With timing
+recovery on reader 0 alone and the gains of the round-trip rows, the
+redesigned loop left the re-decode from both readers ``ITER`` after 20
+iterations. ``make tdmr-rec-search`` checks the case on the model with both
+readers driving timing (see the testbench description) and keeps it. The results
 below were measured on the same builds as those of `Two-reader and
 weight-adapting runs`_.
 
@@ -2580,10 +2578,10 @@ weight-adapting runs`_.
      - Pass. The result after the reset equal to the model (17 corrected
        bits)
    * - ``make test-rt_tdmr_rec_redecode``
-     - 62,251
-     - Pass. Line record ``ITER``, then both readers ``OK`` in 2 iterations
-       and each reader alone ``OK`` in 3, all with 52 corrected bits and
-       equal to the model
+     - 61,995
+     - Pass. Line record ``ITER`` with 12 corrected bits, then both readers
+       ``OK`` in 2 iterations, reader 1 alone in 2 and reader 0 alone in 3,
+       all with 12 corrected bits and equal to the model
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~

@@ -150,7 +150,7 @@ TDMR_SLIP_ERRORS := 5000
 # Rows of one variant and SNR: the joint set (2) and reader 0's set (9) for two readers, and
 # reader 0's set (10) for one
 define tdmr_variant_rows
-$(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt: $(TDMR_SEARCH)/fit_$(2)/rows.txt dv/gen/rt_rows.py
+$(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt: $(TDMR_SEARCH)/fit_$(2)/rows.txt dv/gen/rt_rows.py dv/mk/tdmr.mk
 	@mkdir -p $$(dir $$@)
 	$(PYTHON) dv/gen/rt_rows.py --set 2 --ratio $(TDMR_SEARCH_RATIO) --seed 0x4A1E --reader-delay 1.25 \
 	  $(TDMR_VARIANT_TWO_$(1)) --eq $(TDMR_SEARCH)/fit_$(2)/eq.txt --out $$(dir $$@)rows2.txt
@@ -161,10 +161,11 @@ $(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt: $(TDMR_SEARCH)/fit_$(2)/rows.txt dv/gen/r
 	cat $$(dir $$@)rows2.txt $$(dir $$@)rows9.txt $$(dir $$@)rows10.txt > $$@
 endef
 
-# One point of a variant: variant, SNR, seed. The samples are those of the point in tdmr-gain-search.
+# One point of a variant: variant, SNR, seed. The samples are those of the point in tdmr-gain-search,
+# which is an order-only prerequisite, so that a new build of the model reads them again.
 define tdmr_variant_point
-$(TDMR_SEARCH)_$(1)/$(2)_$(3)/result.txt: $(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt $(TDMR_SEARCH)/$(2)_$(3)/result.txt \
-	  dv/gen/line_errors.py
+$(TDMR_SEARCH)_$(1)/$(2)_$(3)/result.txt: $(TDMR_SEARCH)_$(1)/fit_$(2)/rows.txt $(TDMR_SEARCH_BIN)/read_chain \
+	  dv/gen/line_errors.py | $(TDMR_SEARCH)/$(2)_$(3)/result.txt
 	@mkdir -p $$(dir $$@)
 	@set -e; samples=$(TDMR_SEARCH)/$(2)_$(3)/gain.samples; \
 	set -- $$$$(sed -n 's/^# cycles [0-9]* readers 2 gate \([0-9]*\) stop \([0-9]*\)$$$$/\1 \2/p' $$$$samples); \

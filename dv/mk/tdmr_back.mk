@@ -17,14 +17,18 @@ TDMR_RESCUE_SEED := 6100
 # Timing recovery on both readers, with the zone description's plain gains one step higher
 TDMR_BACK_TIMING := --both-readers --timing-gains 13 0 21 0
 
-# Folder, SNR, channel, first seed
+# Folder, SNR, channel, first seed, more prerequisites of the rendering. The fit and the rendering
+# are kept apart from the model run, and the write path tool is an order-only prerequisite, so that
+# a new build of the model reads the same samples again.
 define tdmr_back_run
-$(1)/expect.txt: $(MTOP_TOOLS) dv/gen/tdmr_eq_fit.py dv/mk/tdmr_back.mk
+$(1)/run.samples: dv/gen/rt_run.py dv/gen/channel.py dv/gen/tdmr_eq_fit.py $(5) | $(MTOP_BIN)/wpath_vectors
 	@mkdir -p $(1)
-	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(2) $(subst $(comma), ,$(3)) --out $(1)/eq.txt
+	$(PYTHON) dv/gen/tdmr_eq_fit.py --snr $(2) $(subst $(comma), ,$(3)) --out $(1)/eq.txt > $(1)/fit.log
 	$(PYTHON) dv/gen/rt_run.py --bin $(MTOP_BIN) --sectors $(TDMR_BACK_SECTORS) --snr $(2) \
 	  --seed $(or $(4),$(TDMR_BACK_SEED)) --tag 0x6100 --readers 2 --channel=$(3),--reader-delay,$(TDMR_BACK_DELAY) \
 	  --out $(1)/run > $(1)/run.log
+
+$(1)/expect.txt: $(1)/run.samples $(MTOP_BIN)/read_chain dv/gen/rt_rows.py dv/mk/tdmr_back.mk
 	$(PYTHON) dv/gen/rt_rows.py --set 0 $(MTOP_ZONE) --eq $(1)/eq.txt --iter-limit 4 --global-limit 2 \
 	  --reader-delay $(TDMR_BACK_DELAY) $(TDMR_BACK_TIMING) --out $(1)/rows.txt
 	$(MTOP_BIN)/read_chain --readers 2 --code dv/tests/cases/codes code_23x152 --rows $(1)/rows.txt \
@@ -35,8 +39,8 @@ $(1)/expect.txt: $(MTOP_TOOLS) dv/gen/tdmr_eq_fit.py dv/mk/tdmr_back.mk
 endef
 
 TDMR_BACK_DIR := $(BUILD)/rt_tdmr_back_global
-$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR),$(TDMR_BACK_SNR),$(TDMR_BACK_CHANNEL)))
-$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR)/rescue,$(TDMR_RESCUE_SNR),$(TDMR_RESCUE_CHANNEL),$(TDMR_RESCUE_SEED)))
+$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR),$(TDMR_BACK_SNR),$(TDMR_BACK_CHANNEL),,dv/mk/tdmr_back.mk))
+$(eval $(call tdmr_back_run,$(TDMR_BACK_DIR)/rescue,$(TDMR_RESCUE_SNR),$(TDMR_RESCUE_CHANNEL),$(TDMR_RESCUE_SEED),dv/mk/tdmr_back.mk))
 
 $(eval $(call toptest,rt_tdmr_back_global,tdmr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(TDMR_BACK_SNR) \
 	+outdir=$(abspath $(TDMR_BACK_DIR)) +eq=$(abspath $(TDMR_BACK_DIR)/eq.txt) \
@@ -85,11 +89,6 @@ TDMR_REC_SNR := 27
 TDMR_REC_SEED := 7301
 TDMR_REC_GAINS := 12,0,20,1
 
-# With the redesigned timing loop (reader 0 alone, the round-trip gains) the model's re-decode
-# from both readers ends ITER after 20 iterations, and the RTL equals it, so the test's
-# requirement that the both-reader re-decode is OK fails
-KNOWN_FAIL += rt_tdmr_rec_redecode
-
 # Re-decode case search, on the model alone, with the rule written before it first ran. Every point
 # is the test's starved sector (set 3, ratio 1.5, scrambler 0x1D2C, payload seed
 # 0x52D700EC0DE00001, reader 1 lagging by 1.25 samples, the channel of TDMR_BACK_CHANNEL) at one SNR
@@ -105,7 +104,7 @@ TDMR_REC_SEARCH := $(BUILD)/tdmr_rec_search
 TDMR_REC_LEAD := 30000
 
 # The starved sector, from the write path model
-$(TDMR_REC_SEARCH)/starved.bits: $(TDMR_SEARCH_BIN)/wpath_vectors dv/mk/tdmr_back.mk
+$(TDMR_REC_SEARCH)/starved.bits: | $(TDMR_SEARCH_BIN)/wpath_vectors
 	@mkdir -p $(dir $@)
 	$(TDMR_SEARCH_BIN)/wpath_vectors dv/tests/cases/codes code_23x152 0x600000 200 24 \
 	  0x6D9C37 0 0 0 32 0xC3A5 0 0x1D2C 0x52D700EC0DE00001 $(TDMR_REC_SEARCH)/starved > /dev/null
@@ -120,17 +119,20 @@ $(TDMR_REC_SEARCH)/fit_%/rows.txt: dv/gen/tdmr_eq_fit.py dv/gen/rt_rows.py dv/ge
 	$(PYTHON) dv/gen/rt_rows.py --set 3 --ratio 1.5 --seed 0x1D2C --iter-limit 1 --reader-delay 1.25 \
 	  $(TDMR_REC_TIMING) --eq $(dir $@)eq.txt --out $@
 
-# One point: SNR_SEED
+# One point: SNR_SEED. The rendering is kept apart from the model run.
 define tdmr_rec_point
-$(TDMR_REC_SEARCH)/$(1)_$(2)/result.txt: $(TDMR_REC_SEARCH)/fit_$(1)/rows.txt $(TDMR_REC_SEARCH)/starved.bits $(TDMR_SEARCH_BIN)/read_chain
+$(TDMR_REC_SEARCH)/$(1)_$(2)/starved.samples: $(TDMR_REC_SEARCH)/starved.bits dv/gen/channel.py
 	@mkdir -p $$(dir $$@)
 	$(PYTHON) dv/gen/channel.py --bits-file $(TDMR_REC_SEARCH)/starved.bits --readers 2 \
 	  $(subst $(comma), ,$(TDMR_BACK_CHANNEL)) --ratio 1.5 --reader-delay 1.25 --seed $(2) --tail 200 \
 	  --snr $(1) --out $$(dir $$@)starved > $$(dir $$@)gen.log
-	@set -e; set -- $$$$(sed -n 's/^# cycles [0-9]* readers 2 gate \([0-9]*\) stop \([0-9]*\)$$$$/\1 \2/p' $$(dir $$@)starved.samples); \
-	test -n "$$$$2" || { echo "tdmr-rec-search: no gate line in $$(dir $$@)starved.samples"; exit 1; }; \
+
+$(TDMR_REC_SEARCH)/$(1)_$(2)/result.txt: $(TDMR_REC_SEARCH)/$(1)_$(2)/starved.samples $(TDMR_REC_SEARCH)/fit_$(1)/rows.txt \
+	  $(TDMR_SEARCH_BIN)/read_chain
+	@set -e; set -- $$$$(sed -n 's/^# cycles [0-9]* readers 2 gate \([0-9]*\) stop \([0-9]*\)$$$$/\1 \2/p' $$<); \
+	test -n "$$$$2" || { echo "tdmr-rec-search: no gate line in $$<"; exit 1; }; \
 	$(TDMR_SEARCH_BIN)/read_chain --readers 2 --code dv/tests/cases/codes code_23x152 \
-	  --rows $(TDMR_REC_SEARCH)/fit_$(1)/rows.txt --samples $$(dir $$@)starved.samples \
+	  --rows $(TDMR_REC_SEARCH)/fit_$(1)/rows.txt --samples $$< \
 	  --gate $$$$1 $$$$(($$$$2 + 23)) 3 0xEC01 --rec-jobs $(TDMR_REC_SEARCH)/fit_$(1)/jobs.txt $$(dir $$@)job \
 	  --reset-lead $(TDMR_REC_LEAD) > $$(dir $$@)model.txt
 	@awk -v snr=$(1) -v seed=$(2) '/^gate 0 / {line = $$$$6; iterations = $$$$8} \
