@@ -874,12 +874,12 @@ erasure event on reader 0, reader 1 or both when ``--dropout`` or
      - Pass. Both records ``OK``, the frame equal to the servo model of
        reader 0's wedge
    * - ``make test-rt_tdmr_back_global``
-     - 179,701
-     - Pass. 12 back-to-back sectors on two engines at 22 dB (6 ``OK``, 12
-       global iterations) and at 18 dB with small offsets (2 ``OK``, one of
+     - 161,621
+     - Pass. 12 back-to-back sectors on two engines at 22 dB (11 ``OK``, 2
+       global iterations) and at 17 dB with small offsets (9 ``OK``, one of
        them after a global iteration), no force-end
    * - ``make test-rt_tdmr_rec_redecode``
-     - 62,251
+     - 61,995
      - Pass. Line ``ITER``, re-decodes ``OK`` from both readers and from each
        reader alone
 
@@ -891,6 +891,104 @@ Seeds 1 and 2 at 19.5 dB were run on the model by hand before the rule was
 written; the rule picks seed 2 either way. ``rt_tdmr_gain`` keeps the first
 combining case (seed 1), which the model decoded with both readers before the
 six-window acquisition and no longer does, as a comparison with the model.
+
+``rt_tdmr_back_global`` and ``rt_tdmr_rec_redecode`` drive timing recovery
+from both readers (``BOTH_READERS`` = 1) with the gains one step higher than
+for one reader. The other two-reader tests keep timing on reader 0. The cases
+of both tests are chosen on the model by the targets below, whose rules are
+written in ``dv/mk/tdmr_back.mk`` and were fixed before their first run.
+Each target renders its samples once and runs the model again when the model
+changes.
+
+``make tdmr-rescue-search`` chooses the rescue run of
+``rt_tdmr_back_global``. A point is that run as the test makes it (12 sectors,
+offsets of ±0.05 pitch, no side reading, the joint fit at the point's SNR)
+at one SNR and first seed. It qualifies when some sector fails its first pass
+and is committed ``OK`` after a global iteration. The points are taken from
+the highest SNR down, then from the lowest seed up, and the first that
+qualifies is chosen. It picks 17 dB with seed 6,100.
+
+.. list-table:: Rescue search, sectors ``OK`` and rescued of 12
+   :header-rows: 1
+
+   * - SNR (dB)
+     - Seed 6,100
+     - Seed 6,200
+     - Seed 6,300
+   * - 18
+     - 11, 0
+     - 11, 0
+     - 10, 0
+   * - 17.5
+     - 11, 0
+     - 9, 0
+     - 9, 0
+   * - 17
+     - 9, 1
+     - 6, 2
+     - 4, 0
+   * - 16.5
+     - 5, 5
+     - 2, 2
+     - 3, 3
+   * - 16
+     - 0, 0
+     - 0, 0
+     - 0, 0
+
+``make tdmr-rec-search`` checks the starved sector of
+``rt_tdmr_rec_redecode`` at 27 to 30 dB with channel seeds 7,301 to 7,306. A
+point qualifies when the line decode of one LDPC iteration fails and the
+three jobs of the test (both readers, reader 1 alone, reader 0 alone) all
+end ``OK``. The lowest SNR is taken first, then the lowest seed. It picks the
+test's earlier case, 27 dB with seed 7,301, where the jobs decode in 2, 2
+and 3 iterations. Every point of the grid decodes all three jobs, and the
+line decode fails at every point but seed 7,306 at 29 and 30 dB. The model
+runs of this search use a reset lead of 30,000 cycles, and the test's own
+model runs, at the lead the test played, gave the same outcomes.
+
+``make tdmr-gain-search-plain``, ``tdmr-gain-search-reader0`` and
+``tdmr-gain-search-both`` read the samples of every point of ``make
+tdmr-gain-search`` again with other timing rows, and no test uses their
+choice. ``plain`` has the search's own gains (``KP`` 12 and ``KI`` 20 with no
+mantissa) and gives the same statuses as the search. ``reader0`` has the
+zone description's gains below a ratio of 1.35 (12, 3, 20 and 3) on reader 0.
+``both`` drives timing from both readers with those gains one step higher in
+the runs of two readers, and keeps the ``reader0`` row for the run of reader 0
+alone. Each also compares the line detector's first-pass decisions with the
+written sector (``dv/gen/line_errors.py`` on ``read_chain --llr-out``), and a
+failed sector with more than 5,000 wrong bits counts as slipped, as in
+``make accuracy-kinds``.
+
+.. list-table:: Failed and slipped sectors of the 24 points of the gain search
+   :header-rows: 1
+
+   * - Target
+     - Joint set, two readers
+     - Reader 0 set, two readers
+     - Reader 0 alone
+     - Rule's choice
+   * - ``tdmr-gain-search-plain``
+     - 7, 6 slipped
+     - 9, 6 slipped
+     - 9, 6 slipped
+     - 19.5 dB, seed 2
+   * - ``tdmr-gain-search-reader0``
+     - 13, 6 slipped
+     - 17, 6 slipped
+     - 17, 6 slipped
+     - 19.5 dB, seed 2
+   * - ``tdmr-gain-search-both``
+     - 0
+     - 3, none slipped
+     - 17, 6 slipped
+     - 19.5 dB, seed 1
+
+With both readers driving timing no sector of the joint set slips or fails.
+In the ``reader0`` runs 7 of the 13 failures of the joint set are not slips,
+and four of them have fewer than 1,000 wrong bits in the first pass but still
+end ``ITER`` after 20 iterations. One sector of the ``reader0`` runs and one
+of the ``both`` runs of the reader 0 set find no sync mark.
 
 Model comparison benches
 ------------------------
