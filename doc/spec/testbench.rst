@@ -987,8 +987,8 @@ failed sector with more than 5,000 wrong bits counts as slipped, as in
 With both readers driving timing no sector of the joint set slips or fails.
 In the ``reader0`` runs 7 of the 13 failures of the joint set are not slips,
 and four of them have fewer than 1,000 wrong bits in the first pass but still
-end ``ITER`` after 20 iterations. One sector of the ``reader0`` runs and one
-of the ``both`` runs of the reader 0 set find no sync mark.
+end ``ITER`` after 20 iterations. In ``reader0`` and ``both`` one of the
+failures of each reader 0 run is a sector that finds no sync mark.
 
 Model comparison benches
 ------------------------
