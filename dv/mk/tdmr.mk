@@ -135,16 +135,25 @@ tdmr-gain-search: $(foreach snr,$(TDMR_SEARCH_SNRS),$(foreach seed,$(TDMR_SEARCH
 # written sector, and a failed sector with more than 5,000 of them counts as slipped. The choice
 # takes the rule of tdmr-gain-search on the variant's own results, and no test uses it.
 #   plain: the earlier gains of the search (12 and 20, no mantissa), reader 0 driving timing
-#   reader0: the zone description's gains below a ratio of 1.35 (12, 3, 20, 3), reader 0
+#   reader0: the gains recommended below a ratio of 1.35 before the acquisition gains (12, 3, 20,
+#   3), reader 0 driving timing
 #   both: both readers driving timing, with those gains one step higher (13, 3, 21, 3) for the
 #   runs of two readers and the reader 0 gains for the run of one
-TDMR_VARIANTS := plain reader0 both
+#   reader0-acq: the zone description's tracking and acquisition gains below a ratio of 1.35,
+#   reader 0 driving timing
+#   both-acq: both readers driving timing, with KP, KI, KP_ACQ and KI_ACQ of those gains one step
+#   higher for the runs of two readers, and the reader0-acq row for the run of one
+TDMR_VARIANTS := plain reader0 both reader0-acq both-acq
 TDMR_VARIANT_TWO_plain :=
 TDMR_VARIANT_ONE_plain :=
 TDMR_VARIANT_TWO_reader0 := --timing-gains 12 3 20 3
 TDMR_VARIANT_ONE_reader0 := --timing-gains 12 3 20 3
 TDMR_VARIANT_TWO_both := --both-readers --timing-gains 13 3 21 3
 TDMR_VARIANT_ONE_both := --timing-gains 12 3 20 3
+TDMR_VARIANT_TWO_reader0-acq := --timing-gains 12 1 21 3 --acq-gains 12 3 19 3 16
+TDMR_VARIANT_ONE_reader0-acq := --timing-gains 12 1 21 3 --acq-gains 12 3 19 3 16
+TDMR_VARIANT_TWO_both-acq := --both-readers --timing-gains 13 1 22 3 --acq-gains 13 3 20 3 16
+TDMR_VARIANT_ONE_both-acq := --timing-gains 12 1 21 3 --acq-gains 12 3 19 3 16
 TDMR_SLIP_ERRORS := 5000
 
 # Rows of one variant and SNR: the joint set (2) and reader 0's set (9) for two readers, and

@@ -14,7 +14,8 @@ TDMR_RESCUE_CHANNEL := --cross,0.05,-0.05,--iti,0
 TDMR_RESCUE_SNR := 17
 TDMR_RESCUE_SEED := 6100
 
-# Timing recovery on both readers, with the zone description's plain gains one step higher
+# Timing recovery on both readers with KP 13 and KI 21, no mantissa and no acquisition gains, which
+# is the loop of the plain gains 12 and 20 on one reader
 TDMR_BACK_TIMING := --both-readers --timing-gains 13 0 21 0
 
 # Folder, SNR, channel, first seed, more prerequisites of the rendering. The fit and the rendering
@@ -84,10 +85,12 @@ tdmr-rescue-search: $(foreach snr,$(TDMR_RESCUE_SNRS),$(foreach seed,$(TDMR_RESC
 	  $(TDMR_RESCUE_SEARCH)/results.txt
 
 # Recovery on the two-reader build: the starved sector of the recovery tests, read by both readers
-# with timing recovery on both, at the zone description's gains for a ratio of 1.5 one step higher
+# with timing recovery on both. The gains are those the zone description recommends from a ratio of
+# 1.35, with KP, KI, KP_ACQ and KI_ACQ one step higher for two readers, in the order KP, KP_FRAC,
+# KI, KI_FRAC, KP_ACQ, KP_ACQ_FRAC, KI_ACQ, KI_ACQ_FRAC, ACQ_LEN.
 TDMR_REC_SNR := 27
 TDMR_REC_SEED := 7301
-TDMR_REC_GAINS := 12,0,20,1
+TDMR_REC_GAINS := 13,2,21,2,12,2,20,3,32
 
 # Re-decode case search, on the model alone, with the rule written before it first ran. Every point
 # is the test's starved sector (set 3, ratio 1.5, scrambler 0x1D2C, payload seed
@@ -97,7 +100,8 @@ TDMR_REC_GAINS := 12,0,20,1
 # the line decode fails and all three jobs (both readers, reader 1 alone, reader 0 alone) end OK.
 # The points are taken from the lowest SNR up, and at one SNR from the lowest seed up, and the
 # first that qualifies is chosen. The grid starts at the case the test held before.
-TDMR_REC_TIMING := --both-readers --timing-gains $(subst $(comma), ,$(TDMR_REC_GAINS))
+TDMR_REC_TIMING := --both-readers --timing-gains $(wordlist 1,4,$(subst $(comma), ,$(TDMR_REC_GAINS))) \
+	--acq-gains $(wordlist 5,9,$(subst $(comma), ,$(TDMR_REC_GAINS)))
 TDMR_REC_SNRS := 27 28 29 30
 TDMR_REC_SEEDS := 7301 7302 7303 7304 7305 7306
 TDMR_REC_SEARCH := $(BUILD)/tdmr_rec_search

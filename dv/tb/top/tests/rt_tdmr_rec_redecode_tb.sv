@@ -52,31 +52,41 @@ module rt_tdmr_rec_redecode_tb;
     alone_target = rows[3][15:0];
   endtask
 
-  // Drive timing recovery of the starved set from both readers with the gains of +rec_gains
+  // Drive timing recovery of the starved set from both readers with the tracking gains, the
+  // acquisition gains and the acquisition length of +rec_gains
   task automatic program_both_readers();
     string text;
-    int kp;
-    int kp_frac;
-    int ki;
-    int ki_frac;
+    int gain[9];
     logic [127:0] row;
-    if (!$value$plusargs("rec_gains=%s", text)) h.fail("missing +rec_gains=KP,KP_FRAC,KI,KI_FRAC");
-    if ($sscanf(text, "%d,%d,%d,%d", kp, kp_frac, ki, ki_frac) != 4)
+    if (!$value$plusargs("rec_gains=%s", text))
+      h.fail("missing +rec_gains=KP,KP_FRAC,KI,KI_FRAC,KP_ACQ,KP_ACQ_FRAC,KI_ACQ,KI_ACQ_FRAC,ACQ_LEN");
+    if ($sscanf(
+            text,
+            "%d,%d,%d,%d,%d,%d,%d,%d,%d",
+            gain[0],
+            gain[1],
+            gain[2],
+            gain[3],
+            gain[4],
+            gain[5],
+            gain[6],
+            gain[7],
+            gain[8]
+        ) != 9)
       h.fail($sformatf("unparsed +rec_gains=%s", text));
     row = rt.zone_image[rec.SET_STARVED][ZROW_ITR];
-    row[52:48] = 5'(kp);
-    row[57:53] = 5'(ki);
-    row[90:89] = 2'(kp_frac);
-    row[92:91] = 2'(ki_frac);
+    row[52:48] = 5'(gain[0]);
+    row[90:89] = 2'(gain[1]);
+    row[57:53] = 5'(gain[2]);
+    row[92:91] = 2'(gain[3]);
     row[93] = 1'b1;
+    row[98:94] = 5'(gain[4]);
+    row[105:104] = 2'(gain[5]);
+    row[103:99] = 5'(gain[6]);
+    row[107:106] = 2'(gain[7]);
+    row[115:108] = 8'(gain[8]);
     rt.zone_write(rec.SET_STARVED, ZROW_ITR, row);
-    h.note($sformatf(
-           "rt_tdmr_rec_redecode: timing on both readers, KP %0d.%0d, KI %0d.%0d",
-           kp,
-           kp_frac,
-           ki,
-           ki_frac
-           ));
+    h.note($sformatf("rt_tdmr_rec_redecode: timing on both readers, gains %s", text));
   endtask
 
   // Take a result, compare it with the model's latest job and require the payload
