@@ -1906,8 +1906,8 @@ count of each run must equal the model's. Both operating points were chosen
 with the model before the runs first ran in RTL.
 
 Both runs drive timing recovery from both readers (``BOTH_READERS`` = 1), with
-``KP`` 13 and ``KI`` 21 and no mantissa, which is the loop of the plain gains
-12 and 20 on one reader. The first run uses the channel of ``TDMR_CHANNEL``
+``KP`` 13 and ``KI`` 21, no mantissa and no acquisition gains (``ACQ_LEN``
+0), which is the loop of the plain gains 12 and 20 on one reader. The first run uses the channel of ``TDMR_CHANNEL``
 (``--cross 0.15 -0.15 --iti 0.05``) at 22 dB, where the model decodes 11 of
 the 12 sectors in 3 iterations and gives the twelfth (tag ``0x6106``) two
 global iterations, which end ``ITER``. With timing recovery on reader 0
@@ -2557,9 +2557,10 @@ specifications.
 ``make test-rt_tdmr_rec_redecode`` runs the same starved sector on the TDMR
 build with both readers rendered (``--cross 0.15 -0.15 --iti 0.05``, reader 1
 lagging by 1.25 samples, 27 dB, channel seed 7,301) and the model run with
-``--readers 2``. Timing recovery of the starved set runs on both readers, with
-``KP`` 12, ``KI`` 20 and ``KI_FRAC`` 1, the zone description's gains for a
-ratio of 1.5 one step higher. The line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
+``--readers 2``. Timing recovery of the starved set runs on both readers with
+the tracking and acquisition gains that the zone description recommends for
+a ratio of 1.5, ``KP``, ``KI``, ``KP_ACQ`` and ``KI_ACQ`` one step higher.
+The line decode must fail with one LDPC iteration. Slot 0 is then re-decoded
 with the line pass's area, with reader 0's taps zero and reader 1's taps and
 the target from the fit to reader 0 alone (``tdmr_eq_fit.py --alone``), and
 with the same taps on reader 0 and reader 1's taps zero. Every result must
@@ -2595,10 +2596,10 @@ weight-adapting runs`_.
      - Pass. The result after the reset equal to the model (17 corrected
        bits)
    * - ``make test-rt_tdmr_rec_redecode``
-     - 61,995
-     - Pass. Line record ``ITER`` with 12 corrected bits, then both readers
+     - 62,120
+     - Pass. Line record ``ITER`` with 8 corrected bits, then both readers
        ``OK`` in 2 iterations, reader 1 alone in 2 and reader 0 alone in 3,
-       all with 12 corrected bits and equal to the model
+       all with 8 corrected bits and equal to the model
 
 Erased-bit count
 ~~~~~~~~~~~~~~~~

@@ -879,7 +879,7 @@ erasure event on reader 0, reader 1 or both when ``--dropout`` or
        global iterations) and at 17 dB with small offsets (9 ``OK``, one of
        them after a global iteration), no force-end
    * - ``make test-rt_tdmr_rec_redecode``
-     - 61,995
+     - 62,120
      - Pass. Line ``ITER``, re-decodes ``OK`` from both readers and from each
        reader alone
 
@@ -894,7 +894,10 @@ six-window acquisition and no longer does, as a comparison with the model.
 
 ``rt_tdmr_back_global`` and ``rt_tdmr_rec_redecode`` drive timing recovery
 from both readers (``BOTH_READERS`` = 1) with the gains one step higher than
-for one reader. The other two-reader tests keep timing on reader 0. The cases
+for one reader. ``rt_tdmr_rec_redecode`` takes the zone description's
+tracking and acquisition gains, and ``rt_tdmr_back_global`` keeps the plain
+gains and no acquisition. The other two-reader tests keep timing on reader 0.
+The cases
 of both tests are chosen on the model by the targets below, whose rules are
 written in ``dv/mk/tdmr_back.mk`` and were fixed before their first run.
 Each target renders its samples once and runs the model again when the model
