@@ -950,15 +950,17 @@ line decode fails at every point but seed 7,306 at 29 and 30 dB. The model
 runs of this search use a reset lead of 30,000 cycles, and the test's own
 model runs, at the lead the test played, gave the same outcomes.
 
-``make tdmr-gain-search-plain``, ``tdmr-gain-search-reader0`` and
-``tdmr-gain-search-both`` read the samples of every point of ``make
-tdmr-gain-search`` again with other timing rows, and no test uses their
-choice. ``plain`` has the search's own gains (``KP`` 12 and ``KI`` 20 with no
-mantissa) and gives the same statuses as the search. ``reader0`` has the
-zone description's gains below a ratio of 1.35 (12, 3, 20 and 3) on reader 0.
-``both`` drives timing from both readers with those gains one step higher in
-the runs of two readers, and keeps the ``reader0`` row for the run of reader 0
-alone. Each also compares the line detector's first-pass decisions with the
+The variants of ``make tdmr-gain-search`` (``make tdmr-gain-search-NAME``)
+read the samples of every point of the search again with other timing rows,
+and no test uses their choice. ``plain`` has the search's own gains (``KP``
+12 and ``KI`` 20 with no mantissa) and gives the same statuses as the search.
+``reader0`` has the gains recommended below a ratio of 1.35 before the
+acquisition gains were added (12, 3, 20 and 3) on reader 0, and
+``reader0-acq`` the zone description's tracking and acquisition gains below
+1.35. ``both`` and ``both-acq`` drive timing from both readers, with ``KP``,
+``KI``, ``KP_ACQ`` and ``KI_ACQ`` of the matching reader 0 variant one step
+higher in the runs of two readers, and keep that variant's row for the run of
+reader 0 alone. Each also compares the line detector's first-pass decisions with the
 written sector (``dv/gen/line_errors.py`` on ``read_chain --llr-out``), and a
 failed sector with more than 5,000 wrong bits counts as slipped, as in
 ``make accuracy-kinds``.
@@ -986,8 +988,24 @@ failed sector with more than 5,000 wrong bits counts as slipped, as in
      - 3, none slipped
      - 17, 6 slipped
      - 19.5 dB, seed 1
+   * - ``tdmr-gain-search-reader0-acq``
+     - 6, 4 slipped
+     - 8, 4 slipped
+     - 8, 4 slipped
+     - 19.5 dB, seed 4
+   * - ``tdmr-gain-search-both-acq``
+     - 1, 1 slipped
+     - 2, 1 slipped
+     - 8, 4 slipped
+     - None
 
-With both readers driving timing no sector of the joint set slips or fails.
+With both readers driving timing at the earlier gains no sector of the joint
+set slips or fails. At the zone description's gains the joint set slips on
+the sector of ``rt_tdmr_gain`` (19.5 dB, seed 1), which the earlier
+both-reader gains decode in 2 iterations. No point qualifies there, because
+the reader 0 set read with both readers driving timing decodes every point
+but two: seed 1 at 19.5 dB, where the joint set fails too, and seed 2, where
+it finds no sync mark.
 In the ``reader0`` runs 7 of the 13 failures of the joint set are not slips,
 and four of them have fewer than 1,000 wrong bits in the first pass but still
 end ``ITER`` after 20 iterations. In ``reader0`` and ``both`` one of the
