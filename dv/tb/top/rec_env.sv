@@ -114,8 +114,7 @@ module rec_env;
     if (readers == 2) begin
       td.render(
           "starved", $sformatf(
-          "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200", TDMR_READER_DELAY, tdmr_seed
-          ));
+          "--ratio 1.5 --reader-delay %0.5f --seed %0d --tail 200", TDMR_READER_DELAY, tdmr_seed));
       td.program_delay(SET_STARVED, "starved");
     end else begin
       rt.render(

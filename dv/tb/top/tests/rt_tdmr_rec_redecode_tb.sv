@@ -59,7 +59,8 @@ module rt_tdmr_rec_redecode_tb;
     int gain[9];
     logic [127:0] row;
     if (!$value$plusargs("rec_gains=%s", text))
-      h.fail("missing +rec_gains=KP,KP_FRAC,KI,KI_FRAC,KP_ACQ,KP_ACQ_FRAC,KI_ACQ,KI_ACQ_FRAC,ACQ_LEN");
+      h.fail(
+          "missing +rec_gains=KP,KP_FRAC,KI,KI_FRAC,KP_ACQ,KP_ACQ_FRAC,KI_ACQ,KI_ACQ_FRAC,ACQ_LEN");
     if ($sscanf(
             text,
             "%d,%d,%d,%d,%d,%d,%d,%d,%d",
