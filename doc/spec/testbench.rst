@@ -897,11 +897,10 @@ from both readers (``BOTH_READERS`` = 1) with the gains one step higher than
 for one reader. ``rt_tdmr_rec_redecode`` takes the zone description's
 tracking and acquisition gains, and ``rt_tdmr_back_global`` keeps the plain
 gains and no acquisition. The other two-reader tests keep timing on reader 0.
-The cases
-of both tests are chosen on the model by the targets below, whose rules are
-written in ``dv/mk/tdmr_back.mk`` and were fixed before their first run.
-Each target renders its samples once and runs the model again when the model
-changes.
+The cases of both tests are chosen on the model by the targets below, whose
+rules are written in ``dv/mk/tdmr_back.mk`` and were fixed before their
+first run. Each target renders its samples once and runs the model again
+when the model changes.
 
 ``make tdmr-rescue-search`` chooses the rescue run of
 ``rt_tdmr_back_global``. A point is that run as the test makes it (12 sectors,
