@@ -727,9 +727,138 @@ every simulation. The assertions that check the engines' and the commit
 unit's handshakes (a completion only from a busy engine, abort-done only
 after an abort, commit done only during a commit) are left out of the
 proofs, which leave those inputs free, and run in simulation only. The serial numbers are ghost state that exists only
-outside synthesis. The proofs show safety only. That every admitted record
-is eventually committed depends on the environment delivering its events
-and is checked by the testbench at the end of every run.
+outside synthesis. These three proofs show safety only. The fourth proof,
+below, shows that every record commits in time when the units around the
+scheduler answer within fixed bounds.
+
+Commit in time
+--------------
+
+``dv/formal/sched_live.sby`` proves that every record that enters the ring
+commits by its deadline plus the commit time, whatever its outcome (decoded,
+failed at its deadline, force-ended, without sync mark or truncated), with
+both engines and both recovery slots in use. The harness
+``mk_sched_live_formal`` keeps an age per ring entry, cleared when the gate
+opens the record and again at every sync mark that starts or restarts its
+line pass, and asserts ``live_commit_bound``:
+
+  *age* ≤ *offset* + *commit time*, with *offset* = (``SLOTS`` - 1) x
+  *sector time* - *commit time*
+
+for every open record. A record therefore receives ``i_commit_done`` no later
+than its deadline plus the zone's commit time. A record without a sync mark
+has no deadline, and its age counts from its gate.
+
+The engines, recovery requests and releases, CRC results, budget, cap,
+global cost and limit stay free, so engines may finish, fail, run jobs or
+never finish, and every job may be aborted. The harness shapes the other
+inputs into the environment below. Each bound is a parameter of the harness,
+and elaboration stops when the parameters break the relations that the bound
+needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Parameter
+     - Proof value
+   * - The zone's sector time and commit time are fixed
+     - ``SECTOR_TIME``, ``COMMIT_TIME``
+     - 7, 3
+   * - Gate edges are at least ``SPACING`` cycles apart and at least
+       ``SPACING`` cycles after a sync mark, and no gate starts while a
+       record waits for its sync mark or in the cycle of a sync mark
+     - ``SPACING``
+     - 3
+   * - Sync marks are at least ``SPACING`` cycles apart, name the newest
+       record and do not come in the first two cycles after the start
+     - ``SPACING``
+     - 3
+   * - A sync mark or a no-sync comes within ``SYNC_WINDOW`` cycles of the
+       gate
+     - ``SYNC_WINDOW``
+     - 2
+   * - The line end comes within ``LINE_TIME`` cycles of the last sync mark
+     - ``LINE_TIME``
+     - 3
+   * - The parameter write ends within ``LINE_TIME`` + ``PARAM_TIME``
+       cycles of the last sync mark
+     - ``PARAM_TIME``
+     - 2
+   * - ``i_commit_done`` comes by the ``COMMIT_LATENCY``-th cycle of a
+       commit
+     - ``COMMIT_LATENCY``
+     - 2
+   * - Completions come only from an engine that is not idle, and
+       abort-done only from an aborting engine (the scheduler ignores the
+       others)
+     -
+     -
+
+The bound needs *offset* ≥ ``LINE_TIME`` + ``PARAM_TIME`` + 1, ``COMMIT_TIME``
+≥ ``COMMIT_LATENCY`` + 1 and ``SPACING`` ≥ ``COMMIT_LATENCY`` + 1. At the
+proof values the offset is 18 cycles and the bound 21 cycles, and up to eight
+records are open at once, so sync marks find every slot held. The bound is
+exact at these values, and the simulation below commits records at an age of
+21 cycles.
+
+The proof is a k-induction of length 1 with the ``smtbmc`` engine and
+Bitwuzla at ``SLOTS`` 4, ``ENGINES`` 2 and ``RECOVERY_SLOTS`` 2. The
+scheduler's own assertions are assumptions here, because ``sched_e3.sby``
+proves them at the same sizes with every input free, which includes every
+input sequence of this harness. The proof runs in ``make formal``. Its helper
+invariants are listed below. Each holds in the cycle it is checked, and the
+harness also assumes all of them for the previous cycle, so a single
+invariant can be proved alone by removing the others with ``chformal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Invariant
+   * - ``live_stages``
+     - A waiting record is the newest and at most ``SYNC_WINDOW`` cycles old,
+       a record in its line pass at most ``LINE_TIME``, in its parameter
+       write at most ``LINE_TIME`` + ``PARAM_TIME``, and a ready or decoding
+       record at most the offset
+   * - ``live_armed``
+     - For each buffer armed since reset, the scheduler's elapsed time is
+       the harness's count since the arming plus 1 minus the offset, and the
+       expired flag is set exactly when that count reaches the offset
+   * - ``live_holders``, ``live_expired``
+     - A record's buffer was armed at the record's last sync mark, so its
+       count equals the record's age, and the expired flag follows the age
+   * - ``live_chain``
+     - Each open record is at least ``SPACING`` cycles younger than the one
+       ahead of it in the ring, and the newest is no younger than the last
+       gate edge or sync mark
+   * - ``live_head``
+     - A decided head is at least ``COMMIT_LATENCY`` cycles inside the
+       bound, and a committing head finishes inside it
+   * - ``live_offset``
+     - The deadline offset pipeline holds the fixed zone fields from the
+       second cycle on
+
+The same assertions are concurrent assertions in simulation.
+``make test-sched_live`` drives the harness at the proof's sizes with random
+inputs for 200,000 cycles, with a reset in mid-traffic, and
+``make test-sched_live_wide`` at ``SLOTS`` 8 with a sector time of 40
+cycles, a commit time of 12, a spacing of 12, a sync window of 8, a line time
+of 30, a parameter time of 5 and a commit latency of 10 (offset 268, bound
+280) for 400,000 cycles with slow engines. Each run fails unless it commits
+sectors with each of the statuses ``DEADLINE``, ``FORCED`` and ``NOSYNC``,
+hands a force-ended buffer to recovery, dispatches a recovery job, aborts an
+engine at a deadline and commits a sector at the largest age the
+environment allows (*offset* + ``COMMIT_LATENCY`` + 1). The run at the
+proof's sizes must also see a ready record reach its deadline.
+``make proof-sched_live_cover`` (outside CI) shows with covers that the
+proof's environment reaches a commit at the bound, a deadline abort, a
+force-end handed to recovery and a recovery job beside open records.
+
+The proof does not reach a full ring. Under its rules a ninth gate would
+find the oldest record past the bound, so no gate is refused. Zone fields
+that change between sectors, sync marks closer than the spacing and sync
+marks for an older record are outside the environment as well.
 
 Tests
 -----

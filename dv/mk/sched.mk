@@ -40,3 +40,21 @@ $(eval $(call sched_replay,sched_replay_global,dv/tests/cases/sched/global.run,+
 # and dispatched again, granted global iterations, finished and released
 $(eval $(call sched_replay,sched_replay_rjob,dv/tests/cases/sched/rjob.run,+need_out_of_order=0 \
 	+need=job_request:job_dispatch:abort_job_load:job_redispatch:grant_job:job_done:release))
+
+# Commit in time at the proof's sizes and at the default ring, against random traffic that keeps to
+# the proof's environment (dv/formal/sched_live.sby)
+$(eval $(call vtest,sched_live,mk_sched_live_tb,dv/tb/sched/mk_sched_live_tb.f,,+cycles=200000))
+$(eval $(call vtest,sched_live_wide,mk_sched_live_tb,dv/tb/sched/mk_sched_live_tb.f,-GSLOTS=8 -GSECTOR_TIME=40 \
+	-GCOMMIT_TIME=12 -GSPACING=12 -GSYNC_WINDOW=8 -GLINE_TIME=30 -GPARAM_TIME=5 -GCOMMIT_LATENCY=10 -GAGE_W=9,+cycles=400000 +done=3 +gate=20 +need_ready=0))
+
+# Every record commits by its deadline plus the commit time, at small sizes
+FORMAL += dv/formal/sched_live.sby
+
+# Covers of that proof's environment, outside CI for their run time
+.PHONY: proof-sched_live_cover
+proof-sched_live_cover:
+	@mkdir -p $(BUILD)/formal
+	@$(SBY) -f -d $(BUILD)/formal/sched_live_cover dv/formal/sched_live_cover.sby \
+	  > $(BUILD)/formal/sched_live_cover.log 2>&1 || true
+	@$(PYTHON) dv/formal/report.py sched_live_cover dv/formal/sched_live_cover.sby \
+	  $(BUILD)/formal/sched_live_cover.log || { tail -20 $(BUILD)/formal/sched_live_cover.log; exit 1; }
