@@ -797,10 +797,10 @@ needs.
 
 The bound needs *offset* ≥ ``LINE_TIME`` + ``PARAM_TIME`` + 1, ``COMMIT_TIME``
 ≥ ``COMMIT_LATENCY`` + 1 and ``SPACING`` ≥ ``COMMIT_LATENCY`` + 1. At the
-proof values the offset is 18 cycles and the bound 21 cycles, and up to eight
-records are open at once, so sync marks find every slot held. The bound is
-exact at these values, and the simulation below commits records at an age of
-21 cycles.
+proof values the offset is 18 cycles and the bound 21 cycles. Sync marks can
+find every slot held, and the simulation below ends sectors that way. The
+bound is exact at these values, and the simulation commits records at an age
+of 21 cycles.
 
 The proof is a k-induction of length 1 with the ``smtbmc`` engine and
 Bitwuzla at ``SLOTS`` 4, ``ENGINES`` 2 and ``RECOVERY_SLOTS`` 2. The
@@ -851,9 +851,11 @@ hands a force-ended buffer to recovery, dispatches a recovery job, aborts an
 engine at a deadline and commits a sector at the largest age the
 environment allows (*offset* + ``COMMIT_LATENCY`` + 1). The run at the
 proof's sizes must also see a ready record reach its deadline.
-``make proof-sched_live_cover`` (outside CI) shows with covers that the
-proof's environment reaches a commit at the bound, a deadline abort, a
-force-end handed to recovery and a recovery job beside open records.
+``make proof-sched_live_cover`` (outside CI, 751 s on a loaded machine)
+shows with covers to depth 30 that the proof's environment reaches a
+recovery job beside three open records (step 19), a deadline abort (step
+25), a force-end handed to recovery (step 27) and a commit at the bound
+(step 28).
 
 The proof does not reach a full ring. Under its rules a ninth gate would
 find the oldest record past the bound, so no gate is refused. Zone fields
