@@ -583,7 +583,14 @@ resume flag equals the decoder's. ``a_stop_syndrome`` and
 ``a_shortened_positive`` stay bounded, because an induction step for them
 needs invariants over the datapath (the stored signs and messages against the
 APP values, and the shortened lanes through both rotators) that the design
-does not carry. Writing the store takes four cycles, so the first read is at
+does not carry. A k-induction of length 8 with ``smtbmc`` and Yices, at the
+harness's Z of 4 and with the hazard proof's assertions as hypotheses, fails
+its induction step in under a minute. The step starts from a decoder that has
+stopped as converged with a full streak while the APP columns hold a word
+with odd checks, because no invariant ties the streak of satisfied layers to
+the stored signs, and from a layer count above ``MB_MAX``. A streak invariant
+would have to follow the signs that the write pipeline has not yet written
+back, so the proof stays bounded. Writing the store takes four cycles, so the first read is at
 step 6 at the earliest, and depth 32 covers about two iterations of a code of
 up to four blocks.
 
