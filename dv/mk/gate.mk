@@ -62,7 +62,8 @@ gate-$(1): $(BUILD)/gate/servo_sim/sim $(BUILD)/$(1)/wedge.samples
 endef
 $(foreach t,$(GATE_SERVO_TESTS),$(eval $(call gate_servo_case,$(t))))
 
-# SR round trips with the write path and the commit unit taken from their netlists
+# SR round trips with the write path and the commit unit taken from their netlists. The SNR is
+# looked up when the recipe runs, because roundtrip.mk is read after this file.
 GATE_TOP_TESTS := rt_write_model rt_write_read
 GATE_RTL := $(BUILD)/gate/top_sr/rtl.f
 
@@ -87,7 +88,7 @@ gate-$(1): $(BUILD)/gate/top_sr/sim $(BUILD)/$(1)/rt_eq.txt $(BUILD)/model/bin/r
 	@mkdir -p $(BUILD)/gate/$(1)
 	cd $(BUILD)/gate/$(1) && $(abspath $(BUILD))/gate/top_sr/sim +test=$(1) \
 	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +root=$(CURDIR) +python=$(PYTHON) \
-	  +snr=$(call rt_snr,$(1)) +outdir=$(abspath $(BUILD)/gate/$(1)) +eq=$(abspath $(BUILD)/$(1)/rt_eq.txt) \
+	  +snr=$$(call rt_snr,$(1)) +outdir=$(abspath $(BUILD)/gate/$(1)) +eq=$(abspath $(BUILD)/$(1)/rt_eq.txt) \
 	  +model_status +model_bin=$(abspath $(BUILD))/model/bin
 endef
 $(foreach t,$(GATE_TOP_TESTS),$(eval $(call gate_top_case,$(t))))
@@ -109,9 +110,23 @@ gate-x-$(1): $(call gate_netlist,$(1))
 endef
 $(foreach u,$(GATE_X_UNITS),$(eval $(call gate_x_case,$(u))))
 
-.PHONY: gate gate-servo gate-top gate-x
+# Write path tests on the same build, with the arguments of their RTL runs
+GATE_WPATH_TESTS := write_basic write_errors write_random write_drop
+
+define gate_wpath_case
+.PHONY: gate-$(1)
+gate-$(1): $(BUILD)/gate/top_sr/sim $(BUILD)/$(1)/parity_check
+	@mkdir -p $(BUILD)/gate/$(1)
+	cd $(BUILD)/gate/$(1) && $(abspath $(BUILD))/gate/top_sr/sim +test=$(1) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +codes=$$(MODELW_CODES) \
+	  +parity=$(abspath $(BUILD)/$(1)/parity_check)
+endef
+$(foreach t,$(GATE_WPATH_TESTS),$(eval $(call gate_wpath_case,$(t))))
+
+.PHONY: gate gate-servo gate-top gate-x gate-wpath
 gate-servo: $(addprefix gate-,$(GATE_SERVO_TESTS))
 gate-top: $(addprefix gate-,$(GATE_TOP_TESTS))
+gate-wpath: $(addprefix gate-,$(GATE_WPATH_TESTS))
 gate-x: $(addprefix gate-x-,$(GATE_X_UNITS))
 
 # Synthesize the netlists, then run every check and stop on the first failure
