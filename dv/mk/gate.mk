@@ -137,4 +137,5 @@ gate:
 	@$(MAKE) --no-print-directory synth-commit
 	@$(MAKE) --no-print-directory gate-x
 	@$(MAKE) --no-print-directory gate-servo
+	@$(MAKE) --no-print-directory gate-wpath
 	@$(MAKE) --no-print-directory gate-top
