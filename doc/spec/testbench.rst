@@ -1187,9 +1187,14 @@ when an instance asks for others.
 The SR round trips ``rt_write_model`` and ``rt_write_read``
 (``make gate-top``, or ``make gate-rt_write_model``) run on one top-level
 build in which ``mk_wpath`` and ``mk_commit`` are their rewritten netlists
-and the rest of the channel is RTL. The build (``build/gate/top_sr``) costs
-as much as a top-level configuration, so you run no other top-level build
-beside it.
+and the rest of the channel is RTL. The write path's tests ``write_basic``,
+``write_errors``, ``write_random`` and ``write_drop`` (``make gate-wpath``,
+or ``make gate-write_basic`` and so on) run on the same build with the
+arguments of their RTL runs. The build (``build/gate/top_sr``) costs as much
+as a top-level configuration, and it took 72 minutes at ``TOP_VJOBS=2`` on a
+machine shared with other builds, so you run no other top-level build beside
+it. The write path netlist is the full-size unit (``Z`` 256) with 48,921
+cells and 12 register-file macros, and the commit netlist has 14,970 cells.
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1203,9 +1208,22 @@ beside it.
        output queue's storage, which is not reset)
    * - ``make gate-servo`` (all nine servo tests)
      - Pass, with the same wedges and seeds as the RTL runs
+   * - ``make gate-x-wpath``, ``make gate-x-commit`` on the current RTL
+     - Pass (rerun on the netlists of the gate-level top-level build below)
    * - ``make gate-top``
-     - Not run to completion. The build of the top level around the two
-       netlists was stopped unfinished, while the machine was shared
+     - Pass. ``rt_write_read`` commits its three sectors with status beats
+       equal to the model, and ``rt_write_model`` writes four sectors whose
+       bits equal the write path model and commits them with status beats
+       equal to the model. An earlier version of the target passed an empty
+       SNR to both tests, because the round-trip fragment that defines it is
+       read after the gate-level one
+   * - ``make gate-wpath``
+     - Pass, all four tests. The write path model's comparison covered 21
+       writes in ``write_basic``, 36 in ``write_errors`` (with 50 error
+       cases reported as expected), 18 in ``write_random`` (16 random
+       sectors, seed 0x4a4d00017eaff1c0) and 4 in ``write_drop``
+
+The gate-level top-level runs took 1 to 9 minutes each on that machine.
 
 Planted datapath assertion bugs
 ------------------------------
