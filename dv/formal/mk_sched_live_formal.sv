@@ -303,7 +303,6 @@ module mk_sched_live_formal
   // Commit bound and its helper invariants
   logic live_ok;
   logic stages_ok;
-  logic deadlines_ok;
   logic armed_ok;
   logic holders_ok;
   logic expired_ok;
@@ -344,7 +343,6 @@ module mk_sched_live_formal
             && u_sched.u_credit.expired_r[b] == (32'(armed_age_r[b]) >= OFFSET);
       end
     end
-    deadlines_ok = armed_ok && holders_ok && expired_ok;
 
     // Each record is at least the spacing younger than the one ahead of it
     chain_ok = 1'b1;
@@ -408,8 +406,12 @@ module mk_sched_live_formal
   // Helper invariants
   live_stages :
   assert property (@(posedge i_clk) !i_rst_n || stages_ok);
-  live_deadlines :
-  assert property (@(posedge i_clk) !i_rst_n || deadlines_ok);
+  live_armed :
+  assert property (@(posedge i_clk) !i_rst_n || armed_ok);
+  live_holders :
+  assert property (@(posedge i_clk) !i_rst_n || holders_ok);
+  live_expired :
+  assert property (@(posedge i_clk) !i_rst_n || expired_ok);
   live_chain :
   assert property (@(posedge i_clk) !i_rst_n || chain_ok);
   live_head :
