@@ -806,7 +806,8 @@ The proof is a k-induction of length 1 with the ``smtbmc`` engine and
 Bitwuzla at ``SLOTS`` 4, ``ENGINES`` 2 and ``RECOVERY_SLOTS`` 2. The
 scheduler's own assertions are assumptions here, because ``sched_e3.sby``
 proves them at the same sizes with every input free, which includes every
-input sequence of this harness. The proof runs in ``make formal``. Its helper
+input sequence of this harness. The proof runs in ``make formal`` and took
+22 s to 84 s of wall-clock time on a machine shared with other builds. Its helper
 invariants are listed below. Each holds in the cycle it is checked, and the
 harness also assumes all of them for the previous cycle, so a single
 invariant can be proved alone by removing the others with ``chformal``.
