@@ -796,7 +796,9 @@ needs.
      -
 
 The bound needs *offset* ≥ ``LINE_TIME`` + ``PARAM_TIME`` + 1, ``COMMIT_TIME``
-≥ ``COMMIT_LATENCY`` + 1 and ``SPACING`` ≥ ``COMMIT_LATENCY`` + 1. At the
+≥ ``COMMIT_LATENCY`` + 1 and ``SPACING`` ≥ ``COMMIT_LATENCY`` + 1, and the
+harness also needs ``SYNC_WINDOW`` below ``SPACING`` and a bound that fits its
+``AGE_W``-bit counters. At the
 proof values the offset is 18 cycles and the bound 21 cycles. Sync marks can
 find every slot held, and the simulation below ends sectors that way. The
 bound is exact at these values, and the simulation commits records at an age
