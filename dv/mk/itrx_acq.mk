@@ -55,3 +55,70 @@ itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
 	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
+
+# Probe of the two-reader channel, one impairment or one setting at a time, 8 gates per point
+ITRX_PROBE_DIR := $(BUILD)/itrx_probe
+ITRX_PROBE_RATIOS := 1.02 1.50 2.40
+ITRX_PROBE_GATES := 8
+
+# Run the model on one probe channel with the given options: channel, options
+define ITRX_PROBE_RUN
+	@echo "itrx-acq-tdmr-probe: channel $(1), options $(2)"
+	@$(ITRX_ACQ_TOOL) --readers 2 $(2) --detail --group $(ITRX_PROBE_GATES) $$(cat $(ITRX_PROBE_DIR)/$(1)/cases.list) \
+	  > $(ITRX_PROBE_DIR)/$(1)/model.log; status=$$?; \
+	  grep -E "gates, worst|estimator|FAIL" $(ITRX_PROBE_DIR)/$(1)/model.log; exit $$status
+endef
+
+.PHONY: itrx-acq-tdmr-probe
+itrx-acq-tdmr-probe: ITRX_ACQ_RATIOS := $(ITRX_PROBE_RATIOS)
+itrx-acq-tdmr-probe: ITRX_ACQ_GATES := $(ITRX_PROBE_GATES)
+itrx-acq-tdmr-probe: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/clean,--readers 2 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/offsets,--readers 2 --cross 0.15 -0.15 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/side,--readers 2 --iti 0.05 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr_no_delay,--readers 2 --cross 0.15 -0.15 --iti 0.05,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr_30db,$(ITRX_ACQ_TDMR_CHANNEL) --snr 30,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/clean_20db,--readers 2 --reader-delay 0.75 --snr 20,$(ITRX_ACQ_TDMR_SEED))
+
+# Impairments one at a time, reader 0 alone and both readers
+	$(call ITRX_PROBE_RUN,clean,--both 0)
+	$(call ITRX_PROBE_RUN,clean,--both 1)
+	$(call ITRX_PROBE_RUN,offsets,--both 0)
+	$(call ITRX_PROBE_RUN,offsets,--both 1)
+	$(call ITRX_PROBE_RUN,side,--both 0)
+	$(call ITRX_PROBE_RUN,side,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr_no_delay,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr_no_delay,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr_30db,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr_30db,--both 1)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 0)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 1)
+
+# Amplitude of a reader at 0.85 of the track, and the gain and threshold that AGC would give
+	$(call ITRX_PROBE_RUN,clean,--both 0 --gain 0.85)
+	$(call ITRX_PROBE_RUN,clean,--both 1 --gain 0.85)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --gain 1.17647)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --gain 1.17647)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --threshold 15)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --threshold 15)
+
+# Loop alone with the true frequency or phase in place of the estimate
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle phase)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle phase)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle both)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle both)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 0 --oracle both)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 1 --oracle both)
+
+# Pull-in of the loop on the clean channel from a known frequency error
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.1)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.15)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.2)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias -0.2)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.3)
+	@echo "itrx-acq-tdmr-probe: done"

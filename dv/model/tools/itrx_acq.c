@@ -19,6 +19,17 @@ static uint64_t data[CYCLES_MAX][ITRX_READERS];
 static long long trace[TRACE_MAX];
 static double centre[LAST_BIT + 2];
 
+// Diagnosis options
+static int detail;
+static int threshold_override = -1;
+static int tap_override = -999;
+static double sample_gain = 1.0;
+static int oracle;
+static double oracle_bias;
+static double estimate_square;
+static double estimate_worst;
+static int estimate_over;
+
 static void fail(const char *text, const char *name) {
   printf("itrx_acq: FAIL %s %s\n", text, name);
   exit(1);
@@ -61,6 +72,8 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
   int cycles = 0, gate = -1, stop = -1, bits = 0;
   double period = 0.0;
   uint32_t row[4] = {0, 0, 0, 0};
+  int estimated = 0;
+  long long estimate_d = 0;
   static itrx_t model;
 
   // Samples of the case
@@ -98,6 +111,25 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
     static const int exponents[] = {48, 53, 94, 99};
     for (int e = 0; e < 4; e++) set_field(row, exponents[e], 5, get_field(row, exponents[e], 5) + 1);
   }
+  if (threshold_override >= 0) set_field(row, 73, 8, (unsigned)threshold_override);
+  if (tap_override != -999) set_field(row, 65, 8, (unsigned)tap_override & 0xffu);
+
+  // Scale both readers' samples as a fixed gain in front of the timing loop would
+  if (sample_gain != 1.0) {
+    for (int c = 0; c < cycles; c++) {
+      for (int r = 0; r < ITRX_READERS; r++) {
+        uint64_t word = 0;
+        for (int lane = 0; lane < ITRX_LANES; lane++) {
+          int x = (int8_t)((data[c][r] >> (8 * lane)) & 0xff);
+          long y = lround(sample_gain * x);
+          if (y > 127) y = 127;
+          if (y < -128) y = -128;
+          word |= (uint64_t)(y & 0xff) << (8 * lane);
+        }
+        data[c][r] = word;
+      }
+    }
+  }
 
   // True bit centres of the first gate
   snprintf(name, sizeof name, "%s.truth", prefix);
@@ -131,33 +163,81 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
       }
     }
     itrx_step(&model, &in);
+
+    // Keep the estimator's frequency, then replace the estimate by the truth when asked
+    if (!estimated && model.gate_count > 0 && model.gates[0].issue >= 0) {
+      itrx_gate_t *first = &model.gates[0];
+      double ratio = ldexp((double)get_field(row, 0, 24), -22);
+      long long frequency = llround(ldexp(period / ratio - 1.0 + oracle_bias, 22));
+      estimate_d = first->error_d;
+      if (oracle & 1) {
+        first->error_d = frequency;
+        first->freq = itrx_round_shift((long long)(first->row.ratio >> 8) * frequency, 14);
+      }
+      if (oracle & 2) first->phase_e = llround(ldexp(fmod(centre[ITRX_PHASE_BIT] / ratio, 1.0), 16)) & 0xffff;
+      estimated = 1;
+    }
   }
 
   // Measure every instant whose nearest centre is in the span
   {
     double square = 0.0;
+    double block_square[4] = {0.0, 0.0, 0.0, 0.0};
+    int block_count[4] = {0, 0, 0, 0};
     int n = 0;
     for (long i = 0; i < model.trace_count; i++) {
       double t = ldexp((double)model.trace[i], -ITRX_FRAC);
       long k = lround((t - centre[0]) / period);
+      double error;
       if (k < FIRST_BIT || k > LAST_BIT) continue;
-      square += ((t - centre[k]) / period) * ((t - centre[k]) / period);
+      error = (t - centre[k]) / period;
+      square += error * error;
+      block_square[(k - FIRST_BIT) / 256] += error * error;
+      block_count[(k - FIRST_BIT) / 256]++;
       n++;
     }
     *measured = n;
+
+    // Print the estimate against the truth and the rms of four spans of 256 bits
+    if (detail) {
+      const itrx_gate_t *first = &model.gates[0];
+      double ratio = ldexp((double)get_field(row, 0, 24), -22);
+      double truth = ratio / period - 1.0;
+      double phase = ldexp((double)first->phase_e, -16);
+      double estimate_error = fabs(ldexp((double)estimate_d, -22) - (period / ratio - 1.0));
+      estimate_square += estimate_error * estimate_error;
+      if (estimate_error > estimate_worst) estimate_worst = estimate_error;
+      estimate_over += estimate_error > 0.001;
+      printf("itrx_acq: %s estimate %+.3f%% truth %+.3f%% phase %.3f first %.3f final loop %+.3f%% "
+             "spans %.2f%% %.2f%% %.2f%% %.2f%%\n",
+             prefix, 100.0 * ldexp((double)estimate_d, -22), 100.0 * truth, phase,
+             fmod(centre[ITRX_PHASE_BIT] / ratio, 1.0), 100.0 * ldexp((double)model.freq, -22) / ratio,
+             100.0 * sqrt(block_square[0] / (block_count[0] ? block_count[0] : 1)),
+             100.0 * sqrt(block_square[1] / (block_count[1] ? block_count[1] : 1)),
+             100.0 * sqrt(block_square[2] / (block_count[2] ? block_count[2] : 1)),
+             100.0 * sqrt(block_square[3] / (block_count[3] ? block_count[3] : 1)));
+    }
     return n ? sqrt(square / n) : 1.0;
   }
 }
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: itrx_acq --readers N [--both 0|1] [--group G] PREFIX...\n"
+          "usage: itrx_acq --readers N [--both 0|1] [--group G] [diagnosis options] PREFIX...\n"
           "  PREFIX names the .samples, .zone and .truth files of dv/gen/channel.py. --both\n"
           "  overrides BOTH_READERS in row 0, and --both 1 also raises KP, KI, KP_ACQ and\n"
           "  KI_ACQ by one.\n"
           "  Each gate is judged on its own rms over bits 96 to 1119. --group G takes every G\n"
           "  consecutive gates as one point and prints its worst gate, its gates at or above\n"
-          "  4%% and its pooled rms.\n");
+          "  4%% and its pooled rms.\n"
+          "Diagnosis options, which change what the model sees and never its algorithm:\n"
+          "  --detail          print each gate's estimate against the truth and the rms of four\n"
+          "                    spans of 256 bits, and the estimator's frequency error at the end\n"
+          "  --threshold T     write THRESHOLD T into row 0\n"
+          "  --tap T           write TAP T into row 0\n"
+          "  --gain X          scale every sample by X before the model, saturating to 8 bits\n"
+          "  --oracle WHAT     replace the estimator's frequency, phase or both by the truth\n"
+          "  --oracle-bias P   add P%% of the bit rate to the oracle frequency\n");
   exit(2);
 }
 
@@ -182,6 +262,23 @@ int main(int argc, char **argv) {
       readers = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--both") && i + 1 < argc) {
       both = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--oracle") && i + 1 < argc) {
+      i++;
+      oracle = !strcmp(argv[i], "frequency") ? 1 : !strcmp(argv[i], "phase") ? 2 : !strcmp(argv[i], "both") ? 3 : 0;
+      if (oracle == 0) usage();
+    } else if (!strcmp(argv[i], "--oracle-bias") && i + 1 < argc) {
+      oracle_bias = atof(argv[++i]) / 100.0;
+    } else if (!strcmp(argv[i], "--detail")) {
+      detail = 1;
+    } else if (!strcmp(argv[i], "--threshold") && i + 1 < argc) {
+      threshold_override = atoi(argv[++i]);
+      if (threshold_override < 0 || threshold_override > 255) usage();
+    } else if (!strcmp(argv[i], "--tap") && i + 1 < argc) {
+      tap_override = atoi(argv[++i]);
+      if (tap_override < -128 || tap_override > 127) usage();
+    } else if (!strcmp(argv[i], "--gain") && i + 1 < argc) {
+      sample_gain = atof(argv[++i]);
+      if (sample_gain <= 0.0) usage();
     } else if (!strcmp(argv[i], "--group") && i + 1 < argc) {
       group = atoi(argv[++i]);
       if (group < 1) usage();
@@ -226,5 +323,9 @@ int main(int argc, char **argv) {
   if (point_gates != 0) fail("gates left over after the last point, last gate", argv[argc - 1]);
   printf("itrx_acq: %d gates, worst %.2f%%, %d at or above %.0f%%\n", cases, 100.0 * worst, over, 100.0 * TARGET);
   if (group != 0) printf("itrx_acq: %d points of %d gates, %d missed\n", points, group, points_missed);
+  if (detail) {
+    printf("itrx_acq: estimator frequency error rms %.3f%%, worst %.3f%%, %d gates above 0.1%%\n",
+           100.0 * sqrt(estimate_square / cases), 100.0 * estimate_worst, estimate_over);
+  }
   return 0;
 }
