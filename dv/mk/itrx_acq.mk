@@ -48,13 +48,13 @@ itrx-acq-sr: $(ITRX_ACQ_TOOL)
 itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	$(call ITRX_ACQ_GENERATE,$(BUILD)/itrx_acq,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
 	@echo "itrx-acq-tdmr: reader 0 alone, log in $(BUILD)/itrx_acq/alone.log"
-	@$(ITRX_ACQ_TOOL) --readers 2 --both 0 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 0 --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/alone.log; status=$$?; \
-	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/alone.log; exit $$status
+	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/alone.log; exit $$status
 	@echo "itrx-acq-tdmr: both readers, log in $(BUILD)/itrx_acq/both.log"
-	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
-	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
+	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
 
 # Probe of the two-reader channel, one impairment or one setting at a time, 8 gates per point
 ITRX_PROBE_DIR := $(BUILD)/itrx_probe
@@ -122,3 +122,24 @@ itrx-acq-tdmr-probe: $(ITRX_ACQ_TOOL)
 	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias -0.2)
 	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.3)
 	@echo "itrx-acq-tdmr-probe: done"
+
+# Direction of the acquisition gains with both readers, on tuning seeds apart from both sweeps.
+# The fields are written after --both 1, so KI_ACQ 19 is one octave faster than its recommended 20.
+ITRX_PROBE_TUNING_SEED := 700000
+
+.PHONY: itrx-acq-tdmr-gains
+itrx-acq-tdmr-gains: ITRX_ACQ_RATIOS := $(ITRX_PROBE_RATIOS)
+itrx-acq-tdmr-gains: ITRX_ACQ_GATES := $(ITRX_PROBE_GATES)
+itrx-acq-tdmr-gains: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tuning,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_PROBE_TUNING_SEED))
+	$(call ITRX_PROBE_RUN,tuning,--both 1)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:19)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:19 --field 108:8:48)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:18 --field 108:8:48)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:18 --field 106:2:0 --field 108:8:64)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:21)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 108:8:0)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14 --field 94:5:14)
+	@echo "itrx-acq-tdmr-gains: done"

@@ -24,6 +24,9 @@ static int detail;
 static int threshold_override = -1;
 static int tap_override = -999;
 static double sample_gain = 1.0;
+static int field_count;
+static int field_low[8], field_width[8];
+static unsigned field_value[8];
 static int oracle;
 static double oracle_bias;
 static double estimate_square;
@@ -111,6 +114,7 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
     static const int exponents[] = {48, 53, 94, 99};
     for (int e = 0; e < 4; e++) set_field(row, exponents[e], 5, get_field(row, exponents[e], 5) + 1);
   }
+  for (int f = 0; f < field_count; f++) set_field(row, field_low[f], field_width[f], field_value[f]);
   if (threshold_override >= 0) set_field(row, 73, 8, (unsigned)threshold_override);
   if (tap_override != -999) set_field(row, 65, 8, (unsigned)tap_override & 0xffu);
 
@@ -235,6 +239,7 @@ static void usage(void) {
           "                    spans of 256 bits, and the estimator's frequency error at the end\n"
           "  --threshold T     write THRESHOLD T into row 0\n"
           "  --tap T           write TAP T into row 0\n"
+          "  --field L:W:V     write V into bits L to L + W - 1 of row 0, after --both (up to 8)\n"
           "  --gain X          scale every sample by X before the model, saturating to 8 bits\n"
           "  --oracle WHAT     replace the estimator's frequency, phase or both by the truth\n"
           "  --oracle-bias P   add P%% of the bit rate to the oracle frequency\n");
@@ -268,6 +273,14 @@ int main(int argc, char **argv) {
       if (oracle == 0) usage();
     } else if (!strcmp(argv[i], "--oracle-bias") && i + 1 < argc) {
       oracle_bias = atof(argv[++i]) / 100.0;
+    } else if (!strcmp(argv[i], "--field") && i + 1 < argc) {
+      if (field_count == 8 ||
+          sscanf(argv[++i], "%d:%d:%u", &field_low[field_count], &field_width[field_count],
+                 &field_value[field_count]) != 3 ||
+          field_low[field_count] < 0 || field_width[field_count] < 1 ||
+          field_low[field_count] + field_width[field_count] > 116)
+        usage();
+      field_count++;
     } else if (!strcmp(argv[i], "--detail")) {
       detail = 1;
     } else if (!strcmp(argv[i], "--threshold") && i + 1 < argc) {
