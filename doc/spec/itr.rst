@@ -992,6 +992,35 @@ Known limitations
   the estimator and in the detector. A reader with a much worse
   signal-to-noise ratio would be better left out, which the zone can do only
   by clearing the flag.
+* On the two-reader channel of the TDMR round trips (readers 0.15 pitch off
+  track, side reading 0.05, 26 dB) every point misses the target on the
+  bit-exact model, with 155 of 448 gates at or above 4% with both readers and
+  235 with reader 0 alone (``make itrx-acq-tdmr``). The adjacent tracks' data
+  lies in the band of the preamble's fundamental, so the six-window fit's
+  frequency error grows to 0.067% rms with both readers and 0.080% with
+  reader 0 alone, with worst gates of 0.224% and 0.297%. On the clean channel
+  the loop with the recommended acquisition gains pulls in 0.1% with every
+  gate under 4%, while from 0.2% a third or more of the gates miss, and the
+  gates with the largest errors misacquire (rms near 30%). With the true
+  frequency in place of the estimate, both readers have no misacquisition
+  but still 23 gates over (worst 10.03%) from the side reading in the
+  tracking detector. Changing one acquisition or tracking gain by an octave
+  does not help. The amplitude loss of an off-track reader, ``THRESHOLD``
+  and the reader delay are not the cause. The model specification
+  ("Acquisition on the bit-exact model") gives the probe. The changes below
+  would address the two parts, and none of them is specified, built or
+  measured:
+
+  * a better frequency estimate before the loop takes over, such as a
+    second frequency estimate from the summed detector terms over the first
+    acquisition span, added to *F* once, or a fit over more of the preamble
+    when the format writes more than 96 bits (the TDMR round trips write
+    200). A longer fit moves the step past bit 96, so it cannot serve the
+    target as worded;
+  * a tracking detector fed from a combination of the readers that reduces
+    the side reading, because the loop gains alone cannot trade the
+    interference against the pull-in.
+
 * The double-precision acquisition model has one reader, so the two-reader
   loop has no sweep of its own. Its recommended gains, acquisition gains
   included, follow from the loop gain doubling, and only the gates of

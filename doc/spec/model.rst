@@ -742,7 +742,8 @@ channel with the cross-track offsets and side reading of the TDMR round trips
 0.75 samples) at the target's electronics SNR of 26 dB, from the seed base
 400000. It runs reader 0 alone with the
 recommended gains and then both readers with every gain exponent one higher,
-as the zone description recommends, in about seven minutes. Every point
+as the zone description recommends, in about seven minutes. Both logs give
+each gate's estimate against the truth (``--detail``, below). Every point
 misses the target in both runs.
 
 .. list-table:: Bit-exact model on the two-reader channel (``make itrx-acq-tdmr``, 448 gates)
@@ -769,14 +770,206 @@ misses the target in both runs.
      - 35.21%
      - 155
 
-A probe of six gates at 1.5 with +0.3% points at the offsets and the side
-reading together, which lower the signal and add the adjacent tracks' data as
-interference. With the loop before the acquisition gains, reader 0 alone had
-a worst gate of 2.56% without offsets or side reading, 2.27% with the side
-reading alone, 4.59% with the offsets alone and 13.45% with both. With the
-acquisition gains and both impairments at the round trips' SNR of 30 dB, the
-same six gates had a worst gate of 4.43%. Six gates are too few to rank the
-causes, and the loop has not been traced on these gates.
+The gates that miss are misacquisitions. Their rms is near 30%, about the
+value of instants spread evenly over a bit. With both readers, the 25 gates
+at or above 20% start from an estimated frequency 0.141% off on average
+(0.034% on the gates under 4%), and the loop's frequency at the end of the
+gate is still 0.092% off on average (0.005% on the gates under 4%).
+
+``make itrx-acq-tdmr-probe`` separates the causes. It runs the first eight
+seeds of each point at ratios of 1.02, 1.5 and 2.4 (48 gates, from the same
+seed base) and changes one impairment or one setting at a time. It takes
+about eight minutes. Its tool options change what the model sees and leave
+the model's algorithm alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--gain X``
+     - Scales every sample by *X* ahead of the model, saturating to 8 bits
+   * - ``--threshold T``, ``--tap T``, ``--field L:W:V``
+     - Rewrite fields of row 0 after ``--both``
+   * - ``--oracle frequency``, ``phase`` or ``both``
+     - Replaces the estimator's *D* and *F*, its *e*, or all three by the
+       truth in the cycle in which the estimate is formed, so the loop runs
+       alone
+   * - ``--oracle-bias P``
+     - Adds *P*\% of the bit rate to the true frequency
+   * - ``--detail``
+     - Prints each gate's estimate against the truth and the rms of four
+       spans of 256 bits, and then the rms of the estimator's frequency error
+
+.. list-table:: Probe of the two-reader channel (``make itrx-acq-tdmr-probe``, 48 gates, worst gate and gates at or above 4%)
+   :header-rows: 1
+
+   * - Channel and options
+     - Reader 0 alone
+     - Both readers
+     - Estimator frequency error, rms (reader 0, both)
+   * - No offset or side reading
+     - 3.65%, 0
+     - 3.21%, 0
+     - 0.039%, 0.029%
+   * - Offsets alone
+     - 32.24%, 21
+     - 28.66%, 10
+     - 0.086%, 0.065%
+   * - Side reading alone
+     - 5.23%, 1
+     - 4.47%, 1
+     - 0.050%, 0.043%
+   * - Offsets and side reading (the channel of ``make itrx-acq-tdmr``)
+     - 37.20%, 31
+     - 32.25%, 28
+     - 0.106%, 0.090%
+   * - The same without reader delay
+     - 37.20%, 31
+     - 33.30%, 28
+     - 0.106%, 0.088%
+   * - The same at 30 dB
+     - 33.92%, 25
+     - 35.52%, 16
+     - 0.100%, 0.085%
+   * - No offset or side reading at 20 dB
+     - 32.07%, 33
+     - 33.88%, 15
+     - 0.068%, 0.048%
+   * - No offset or side reading, ``--gain 0.85``
+     - 4.79%, 1
+     - 2.99%, 0
+     - 0.039%, 0.030%
+   * - Offsets and side reading, ``--gain 1.17647``
+     - 35.05%, 34
+     - 33.71%, 18
+     - 0.106%, 0.089%
+   * - Offsets and side reading, ``--threshold 15``
+     - 34.30%, 31
+     - 32.42%, 21
+     - 0.106%, 0.090%
+   * - Offsets and side reading, ``--oracle frequency``
+     - 10.84%, 14
+     - 5.82%, 8
+     - (replaced)
+   * - Offsets and side reading, ``--oracle phase``
+     - 37.20%, 31
+     - 32.06%, 24
+     - 0.106%, 0.090%
+   * - Offsets and side reading, ``--oracle both``
+     - 10.84%, 11
+     - 7.24%, 5
+     - (replaced)
+   * - No offset or side reading at 20 dB, ``--oracle both``
+     - 10.59%, 25
+     - 7.45%, 4
+     - (replaced)
+
+The signal amplitude is not the cause. At an offset of 0.15 pitch a reader
+sees 0.85 of its track, and that scale alone (``--gain 0.85`` on the clean
+channel) leaves every gate but one under 4%. Restoring the amplitude as AGC
+would (``--gain 1.17647``) or scaling ``THRESHOLD`` to the reader's peak of 82
+(``--threshold 15``) leaves the misacquisitions in place. On the 448 gates of
+``make itrx-acq-tdmr`` the gain gives 254 gates over with reader 0 alone and
+135 with both readers, and the threshold gives 154 with both readers. The
+tool passes the samples without conditioning, as the TDMR round trips
+program it (gain 1.0, loops off), so it shows the loop the amplitude that
+those tests do. The reader delay plays no part either.
+
+The cause is the adjacent tracks' read-back. With the offsets each reader
+sees 0.15 of its near track (0.20 with the side reading), and this random
+data lies in the band of the preamble's fundamental. The estimator's
+frequency error grows from 0.03% to 0.04% rms on the clean channel to about
+0.09% to 0.11%, more than on the clean channel at 20 dB, and a higher SNR
+does not bring it back. Summing the readers helps little, because the near
+track of reader 0 is the far track of reader 1. On the 448 gates the rms
+error is 0.080% with reader 0 alone and 0.067% with both readers, with a
+worst gate of 0.297% and 0.224%.
+
+The loop with the recommended acquisition gains cannot pull in such an
+error. With the true phase and a known frequency error added, the clean
+channel gives these results for reader 0 alone:
+
+.. list-table:: Pull-in of the loop (``make itrx-acq-tdmr-probe``, clean channel, reader 0 alone, 48 gates)
+   :header-rows: 1
+
+   * - Frequency error
+     - Worst gate
+     - Gates at or above 4%
+   * - +0.10%
+     - 3.25%
+     - 0
+   * - +0.15%
+     - 5.29%
+     - 2
+   * - +0.20%
+     - 28.54%
+     - 18
+   * - −0.20%
+     - 7.39%
+     - 20
+   * - +0.30%
+     - 30.82%
+     - 42
+
+With the true frequency in place of the estimate no gate with both readers
+misacquires. On the 448 gates, ``--oracle both`` leaves 23 gates over with
+both readers (worst 10.03%, 8 of 14 points missed) and 118 with reader 0
+alone (worst 31.72%). The true phase alone changes nothing. The
+misacquisitions therefore come from the preamble fit's frequency error on
+this channel, and the gates that remain over come from the side reading in
+the tracking detector, which hurts reader 0 alone most. Both are limits of
+the algorithm on this channel, not of the test setup, and the timing
+recovery specification lists them with the changes that would address them
+("Known limitations").
+
+The zone's gains do not get around them. ``make itrx-acq-tdmr-gains`` runs
+the same channel on 48 tuning gates (seed base 700000, apart from both
+sweeps) with both readers, changing one gain at a time by an octave or two
+from the recommended two-reader row. None of these rows was chosen as a
+setting, and they show only the direction:
+
+.. list-table:: Two-reader gains on tuning seeds (``make itrx-acq-tdmr-gains``, both readers, 48 gates)
+   :header-rows: 1
+
+   * - Row 0 after ``--both 1``
+     - Worst gate
+     - Gates at or above 4%
+   * - Recommended (``KI_ACQ`` 20)
+     - 25.40%
+     - 17
+   * - True frequency in place of the estimate
+     - 9.01%
+     - 2
+   * - ``KI_ACQ`` 19
+     - 13.58%
+     - 16
+   * - ``KI_ACQ`` 19, ``ACQ_LEN`` 48
+     - 27.68%
+     - 22
+   * - ``KI_ACQ`` 18, ``ACQ_LEN`` 48
+     - 33.47%
+     - 38
+   * - ``KI_ACQ`` 18, ``KI_ACQ_FRAC`` 0, ``ACQ_LEN`` 64
+     - 32.74%
+     - 25
+   * - ``KI_ACQ`` 21
+     - 29.47%
+     - 22
+   * - ``ACQ_LEN`` 0 (no acquisition gains)
+     - 29.86%
+     - 26
+   * - ``KP`` 14
+     - 29.11%
+     - 22
+   * - ``KP`` 14, ``KP_ACQ`` 14
+     - 31.21%
+     - 34
+
+A faster frequency gain during acquisition lowers the worst gate but not the
+count, because the detector's terms carry the side reading as well, and
+slower gains leave more gates over. The estimate has to improve before the
+loop takes over.
 
 LDPC and detector model
 -----------------------
