@@ -183,6 +183,8 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
     }
   }
 
+  if ((oracle || detail) && !estimated) fail("no estimate formed in", prefix);
+
   // Measure every instant whose nearest centre is in the span
   {
     double square = 0.0;
