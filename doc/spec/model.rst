@@ -771,7 +771,7 @@ misses the target in both runs.
      - 155
 
 The gates that miss are misacquisitions. Their rms is near 30%, about the
-value of instants spread evenly over a bit. With both readers, the 25 gates
+value of instants spread evenly over a bit. With both readers (``both.log``), the 25 gates
 at or above 20% start from an estimated frequency 0.141% off on average
 (0.034% on the gates under 4%), and the loop's frequency at the end of the
 gate is still 0.092% off on average (0.005% on the gates under 4%).
@@ -870,8 +870,10 @@ sees 0.85 of its track, and that scale alone (``--gain 0.85`` on the clean
 channel) leaves every gate but one under 4%. Restoring the amplitude as AGC
 would (``--gain 1.17647``) or scaling ``THRESHOLD`` to the reader's peak of 82
 (``--threshold 15``) leaves the misacquisitions in place. On the 448 gates of
-``make itrx-acq-tdmr`` the gain gives 254 gates over with reader 0 alone and
-135 with both readers, and the threshold gives 154 with both readers. The
+``make itrx-acq-tdmr``, ``make itrx-acq-tdmr-check`` runs the same options,
+and the gain gives 254 gates over with reader 0 alone and 135 with both
+readers (worst gates 37.32% and 33.70%), while the threshold gives 154 with
+both readers. The
 tool passes the samples without conditioning, as the TDMR round trips
 program it (gain 1.0, loops off), so it shows the loop the amplitude that
 those tests do. The reader delay plays no part either.
@@ -913,9 +915,10 @@ channel gives these results for reader 0 alone:
      - 42
 
 With the true frequency in place of the estimate no gate with both readers
-misacquires. On the 448 gates, ``--oracle both`` leaves 23 gates over with
-both readers (worst 10.03%, 8 of 14 points missed) and 118 with reader 0
-alone (worst 31.72%). The true phase alone changes nothing. The
+misacquires. On the 448 gates (``make itrx-acq-tdmr-check``), ``--oracle
+both`` leaves 23 gates over with both readers (worst 10.03%, 8 of 14 points
+missed) and 118 with reader 0 alone (worst 31.72%). The true phase alone
+changes little. The
 misacquisitions therefore come from the preamble fit's frequency error on
 this channel, and the gates that remain over come from the side reading in
 the tracking detector, which hurts reader 0 alone most. Both are limits of

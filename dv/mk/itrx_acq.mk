@@ -56,6 +56,22 @@ itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
 	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
 
+# Settings and the true estimate on the gates that itrx-acq-tdmr generated
+ITRX_ACQ_TDMR_RUN = @echo "itrx-acq-tdmr-check: $(1)"; \
+	$(ITRX_ACQ_TOOL) --readers 2 $(1) --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	  > $(BUILD)/itrx_acq/check.log; status=$$?; \
+	  grep -E "gates, worst|missed|estimator|FAIL" $(BUILD)/itrx_acq/check.log; exit $$status
+
+.PHONY: itrx-acq-tdmr-check
+itrx-acq-tdmr-check: $(ITRX_ACQ_TOOL)
+	@test -s $(BUILD)/itrx_acq/cases.list || { echo "itrx-acq-tdmr-check: FAIL no gates, run make itrx-acq-tdmr first"; exit 1; }
+	$(call ITRX_ACQ_TDMR_RUN,--both 0 --gain 1.17647)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --gain 1.17647)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --threshold 15)
+	$(call ITRX_ACQ_TDMR_RUN,--both 0 --oracle both)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --oracle both)
+	@echo "itrx-acq-tdmr-check: done"
+
 # Probe of the two-reader channel, one impairment or one setting at a time, 8 gates per point
 ITRX_PROBE_DIR := $(BUILD)/itrx_probe
 ITRX_PROBE_RATIOS := 1.02 1.50 2.40
