@@ -998,23 +998,23 @@ Known limitations
   235 with reader 0 alone (``make itrx-acq-tdmr``). The adjacent tracks' data
   lies in the band of the preamble's fundamental, so the six-window fit's
   frequency error grows to 0.067% rms with both readers and 0.080% with
-  reader 0 alone, with worst gates of 0.224% and 0.297%. On the clean channel
-  the loop with the recommended acquisition gains pulls in 0.1% with every
-  gate under 4%, while from 0.2% a third or more of the gates miss, and the
-  gates with the largest errors misacquire (rms near 30%). With the true
-  frequency in place of the estimate, both readers have no misacquisition
-  but still 23 gates over (worst 10.03%) from the side reading in the
-  tracking detector. Changing one acquisition or tracking gain by an octave
-  does not help. The amplitude loss of an off-track reader, ``THRESHOLD``
-  and the reader delay are not the cause. The model specification
-  ("Acquisition on the bit-exact model") gives the probe. The changes below
-  would address the two parts, and none of them is specified, built or
-  measured:
+  reader 0 alone, with worst gates of 0.224% and 0.297%. On the clean
+  channel the loop with the recommended acquisition gains pulls in 0.1%
+  with every gate under 4%, while from 0.2% a third or more of the gates
+  miss, and the gates with the largest errors misacquire (rms near 30%).
+  With the true frequency and phase in place of the estimate, both readers
+  have no misacquisition but still 23 gates over (worst 10.03%) from the
+  side reading in the tracking detector. Changing one acquisition or
+  tracking gain by an octave does not lower the number of gates over. The
+  amplitude loss of an off-track reader, ``THRESHOLD`` and the reader delay
+  are not the cause. The model specification ("Acquisition on the bit-exact
+  model") gives the probe. The changes below would address the two parts,
+  and none of them is specified, built or measured:
 
   * a better frequency estimate before the loop takes over, such as a
     second frequency estimate from the summed detector terms over the first
     acquisition span, added to *F* once, or a fit over more of the preamble
-    when the format writes more than 96 bits (the TDMR round trips write
+    when the format writes more than 96 bits (the round-trip rows write
     200). A longer fit moves the step past bit 96, so it cannot serve the
     target as worded;
   * a tracking detector fed from a combination of the readers that reduces
