@@ -48,10 +48,114 @@ itrx-acq-sr: $(ITRX_ACQ_TOOL)
 itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	$(call ITRX_ACQ_GENERATE,$(BUILD)/itrx_acq,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
 	@echo "itrx-acq-tdmr: reader 0 alone, log in $(BUILD)/itrx_acq/alone.log"
-	@$(ITRX_ACQ_TOOL) --readers 2 --both 0 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 0 --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/alone.log; status=$$?; \
-	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/alone.log; exit $$status
+	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/alone.log; exit $$status
 	@echo "itrx-acq-tdmr: both readers, log in $(BUILD)/itrx_acq/both.log"
-	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
-	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
+	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
+
+# Settings and the true estimate on the gates that itrx-acq-tdmr generated
+ITRX_ACQ_TDMR_RUN = @echo "itrx-acq-tdmr-check: $(1)"; \
+	$(ITRX_ACQ_TOOL) --readers 2 $(1) --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
+	  > $(BUILD)/itrx_acq/check.log; status=$$?; \
+	  grep -E "gates, worst|missed|estimator|FAIL" $(BUILD)/itrx_acq/check.log; exit $$status
+
+.PHONY: itrx-acq-tdmr-check
+itrx-acq-tdmr-check: $(ITRX_ACQ_TOOL)
+	@test -s $(BUILD)/itrx_acq/cases.list || { echo "itrx-acq-tdmr-check: FAIL no gates, run make itrx-acq-tdmr first"; exit 1; }
+	$(call ITRX_ACQ_TDMR_RUN,--both 0 --gain 1.17647)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --gain 1.17647)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --threshold 15)
+	$(call ITRX_ACQ_TDMR_RUN,--both 0 --oracle both)
+	$(call ITRX_ACQ_TDMR_RUN,--both 1 --oracle both)
+	@echo "itrx-acq-tdmr-check: done"
+
+# Probe of the two-reader channel, one impairment or one setting at a time, 8 gates per point
+ITRX_PROBE_DIR := $(BUILD)/itrx_probe
+ITRX_PROBE_RATIOS := 1.02 1.50 2.40
+ITRX_PROBE_GATES := 8
+
+# Run the model on one probe channel with the given options: channel, options
+define ITRX_PROBE_RUN
+	@echo "itrx-acq-tdmr-probe: channel $(1), options $(2)"
+	@$(ITRX_ACQ_TOOL) --readers 2 $(2) --detail --group $(ITRX_PROBE_GATES) $$(cat $(ITRX_PROBE_DIR)/$(1)/cases.list) \
+	  > $(ITRX_PROBE_DIR)/$(1)/model.log; status=$$?; \
+	  grep -E "gates, worst|estimator|FAIL" $(ITRX_PROBE_DIR)/$(1)/model.log; exit $$status
+endef
+
+.PHONY: itrx-acq-tdmr-probe
+itrx-acq-tdmr-probe: ITRX_ACQ_RATIOS := $(ITRX_PROBE_RATIOS)
+itrx-acq-tdmr-probe: ITRX_ACQ_GATES := $(ITRX_PROBE_GATES)
+itrx-acq-tdmr-probe: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/clean,--readers 2 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/offsets,--readers 2 --cross 0.15 -0.15 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/side,--readers 2 --iti 0.05 --reader-delay 0.75,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr_no_delay,--readers 2 --cross 0.15 -0.15 --iti 0.05,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tdmr_30db,$(ITRX_ACQ_TDMR_CHANNEL) --snr 30,$(ITRX_ACQ_TDMR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/clean_20db,--readers 2 --reader-delay 0.75 --snr 20,$(ITRX_ACQ_TDMR_SEED))
+
+# Impairments one at a time, reader 0 alone and both readers
+	$(call ITRX_PROBE_RUN,clean,--both 0)
+	$(call ITRX_PROBE_RUN,clean,--both 1)
+	$(call ITRX_PROBE_RUN,offsets,--both 0)
+	$(call ITRX_PROBE_RUN,offsets,--both 1)
+	$(call ITRX_PROBE_RUN,side,--both 0)
+	$(call ITRX_PROBE_RUN,side,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr_no_delay,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr_no_delay,--both 1)
+	$(call ITRX_PROBE_RUN,tdmr_30db,--both 0)
+	$(call ITRX_PROBE_RUN,tdmr_30db,--both 1)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 0)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 1)
+
+# Amplitude of a reader at 0.85 of the track, and the gain and threshold that AGC would give
+	$(call ITRX_PROBE_RUN,clean,--both 0 --gain 0.85)
+	$(call ITRX_PROBE_RUN,clean,--both 1 --gain 0.85)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --gain 1.17647)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --gain 1.17647)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --threshold 15)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --threshold 15)
+
+# Loop alone with the true frequency or phase in place of the estimate
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle phase)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle phase)
+	$(call ITRX_PROBE_RUN,tdmr,--both 0 --oracle both)
+	$(call ITRX_PROBE_RUN,tdmr,--both 1 --oracle both)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 0 --oracle both)
+	$(call ITRX_PROBE_RUN,clean_20db,--both 1 --oracle both)
+
+# Pull-in of the loop on the clean channel from a known frequency error
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.1)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.15)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.2)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias -0.2)
+	$(call ITRX_PROBE_RUN,clean,--both 0 --oracle both --oracle-bias 0.3)
+	@echo "itrx-acq-tdmr-probe: done"
+
+# Direction of the acquisition gains with both readers, on tuning seeds apart from both sweeps.
+# The fields are written after --both 1, so KI_ACQ 19 is one octave faster than its recommended 20.
+ITRX_PROBE_TUNING_SEED := 700000
+
+.PHONY: itrx-acq-tdmr-gains
+itrx-acq-tdmr-gains: ITRX_ACQ_RATIOS := $(ITRX_PROBE_RATIOS)
+itrx-acq-tdmr-gains: ITRX_ACQ_GATES := $(ITRX_PROBE_GATES)
+itrx-acq-tdmr-gains: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(ITRX_PROBE_DIR)/tuning,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_PROBE_TUNING_SEED))
+	$(call ITRX_PROBE_RUN,tuning,--both 1)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --oracle frequency)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:19)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:19 --field 108:8:48)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:18 --field 108:8:48)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:18 --field 106:2:0 --field 108:8:64)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 99:5:21)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 108:8:0)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14)
+	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14 --field 94:5:14)
+	@echo "itrx-acq-tdmr-gains: done"
