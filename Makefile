@@ -150,6 +150,7 @@ define toptest
 TESTS += $(1)
 TOP_LEVEL_TESTS += $(1)
 TOP_USED += $(2)
+TOP_CONFIG_$(1) := $(2)
 BUILT_BY_$(1) := build-$(1)
 .PHONY: build-$(1) run-$(1) test-$(1)
 build-$(1): build-top-$(2)

@@ -1,27 +1,69 @@
-# Line and toggle coverage of the RTL, outside CI, in its own build folder
+# Line and toggle coverage of the RTL over the tests of CI, outside CI, in its own build folder
 
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-toggle
-COV_VJOBS ?= 2
+COV_UNIT_JOBS ?= 1
+COV_TOP_JOBS ?= 2
+COV_WAIVERS := dv/coverage_waivers.tsv
 
-# Unit tests by default; COV_TESTS narrows the run, and the report names every test it merged
+# The top-level configurations also carry the covergroups, so that one run gives both figures. They
+# are built without toggle coverage, which more than doubles their build time, so the toggle figure
+# of a unit comes from its unit tests alone.
+COV_TOP_FLAGS := --coverage-line --coverage-user +define+MK_FUNC_COVER
+
+# Every test of CI that runs a Verilator build: the unit tests with a build of their own, and the
+# top-level tests of both configurations. COV_TESTS narrows a run, and the report reads every test
+# of COV_ALL_TESTS that left data.
 COV_UNIT_TESTS = $(foreach t,$(filter-out $(TOP_LEVEL_TESTS),$(TESTS)),$(if $(VKEY_$(t)),$(t)))
-COV_TESTS ?= $(COV_UNIT_TESTS)
+COV_TOP_TESTS = $(filter $(TEST_ORDER),$(TOP_LEVEL_TESTS))
+COV_ALL_TESTS = $(COV_UNIT_TESTS) $(COV_TOP_TESTS)
+COV_TESTS ?= $(COV_ALL_TESTS)
+COV_RUN_UNIT = $(filter $(COV_TESTS),$(COV_UNIT_TESTS))
+COV_RUN_TOP = $(filter $(COV_TESTS),$(COV_TOP_TESTS))
+COV_CONFIGS = $(sort $(foreach t,$(COV_RUN_TOP),$(TOP_CONFIG_$(t))))
 
-.PHONY: coverage
+.PHONY: coverage coverage-run coverage-run-unit coverage-run-top coverage-report
 coverage:
-	@mkdir -p $(COV_BUILD)
-	@rm -f $(COV_BUILD)/*/coverage.dat $(COV_BUILD)/merged.* $(COV_BUILD)/tests.txt
-	@for t in $(COV_TESTS); do \
-	  echo "coverage: running $$t"; \
-	  if $(MAKE) --no-print-directory BUILD=$(COV_BUILD) COVERAGE_FLAGS="$(COV_FLAGS)" VJOBS=$(COV_VJOBS) \
-	    test-$$t > $(COV_BUILD)/$$t.log 2>&1; then status=pass; else status=fail; fi; \
-	  if [ -f $(COV_BUILD)/$$t/coverage.dat ]; then echo "$$t $$status" >> $(COV_BUILD)/tests.txt; \
-	  else echo "coverage: $$t wrote no coverage.dat ($$status)"; echo "$$t none" >> $(COV_BUILD)/tests.txt; fi; \
+	@$(MAKE) --no-print-directory coverage-run
+	@$(MAKE) --no-print-directory coverage-report
+
+# Clear the data of the tests to run, then run the unit and top-level parts side by side, on
+# COV_UNIT_JOBS and COV_TOP_JOBS jobs
+coverage-run:
+	@mkdir -p $(COV_BUILD)/results
+	@for t in $(COV_TESTS); do rm -f $(COV_BUILD)/$$t/coverage.dat $(COV_BUILD)/results/$$t.status; done
+	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD) -j$(COV_TOP_JOBS) model > /dev/null
+	@$(if $(COV_RUN_UNIT),$(MAKE) --no-print-directory coverage-run-unit,true) & \
+	  $(if $(COV_RUN_TOP),$(MAKE) --no-print-directory coverage-run-top,true); wait
+
+coverage-run-unit:
+	@echo "coverage: $(words $(COV_RUN_UNIT)) unit tests, $(COV_UNIT_JOBS) at a time"
+	@$(MAKE) -k --no-print-directory BUILD=$(COV_BUILD) COVERAGE_FLAGS="$(COV_FLAGS)" -j$(COV_UNIT_JOBS) \
+	  VJOBS=1 $(addprefix result-,$(filter $(COV_RUN_UNIT),$(TEST_ORDER))) || true
+
+# Build each configuration once on all the top-level jobs, then run its tests side by side
+coverage-run-top:
+	@for c in $(COV_CONFIGS); do \
+	  echo "coverage: building top-level configuration $$c"; \
+	  $(MAKE) --no-print-directory BUILD=$(COV_BUILD) TOP_EXTRA_FLAGS="$(COV_TOP_FLAGS)" \
+	    TOP_VJOBS=$(COV_TOP_JOBS) build-top-$$c || exit 1; \
 	done
-	@ls $(COV_BUILD)/*/coverage.dat > /dev/null 2>&1 || { echo "coverage: FAIL no coverage data"; exit 1; }
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/*/coverage.dat
+	@echo "coverage: $(words $(COV_RUN_TOP)) top-level tests, $(COV_TOP_JOBS) at a time"
+	@$(MAKE) -k --no-print-directory BUILD=$(COV_BUILD) TOP_EXTRA_FLAGS="$(COV_TOP_FLAGS)" -j$(COV_TOP_JOBS) \
+	  VJOBS=1 TOP_VJOBS=$(COV_TOP_JOBS) $(addprefix result-,$(filter $(COV_RUN_TOP),$(TEST_ORDER))) || true
+
+# Merge what the runs left, list every test with its result, and report each unit
+coverage-report:
+	@rm -f $(COV_BUILD)/merged.* $(COV_BUILD)/merged_* $(COV_BUILD)/tests.txt
+	@for t in $(COV_ALL_TESTS); do \
+	  status=$$(cat $(COV_BUILD)/results/$$t.status 2> /dev/null || echo not-run); \
+	  if [ -f $(COV_BUILD)/$$t/coverage.dat ]; then echo "$$t $$status"; else echo "$$t $$status no-data"; fi; \
+	done > $(COV_BUILD)/tests.txt
+	@files=$$(for t in $(COV_ALL_TESTS); do [ -f $(COV_BUILD)/$$t/coverage.dat ] && echo $(COV_BUILD)/$$t/coverage.dat; done); \
+	  [ -n "$$files" ] || { echo "coverage: FAIL no coverage data"; exit 1; }; \
+	  verilator_coverage --write $(COV_BUILD)/merged.dat $$files
 	verilator_coverage --filter-type line --write-info $(COV_BUILD)/merged_line.info $(COV_BUILD)/merged.dat
+	verilator_coverage --filter-type branch --write-info $(COV_BUILD)/merged_branch.info $(COV_BUILD)/merged.dat
 	verilator_coverage --filter-type toggle --write-info $(COV_BUILD)/merged_toggle.info $(COV_BUILD)/merged.dat
-	$(PYTHON) dv/coverage.py --line $(COV_BUILD)/merged_line.info --toggle $(COV_BUILD)/merged_toggle.info \
-	  --tests $(COV_BUILD)/tests.txt --target 90
+	$(PYTHON) dv/coverage.py --line $(COV_BUILD)/merged_line.info --branch $(COV_BUILD)/merged_branch.info \
+	  --toggle $(COV_BUILD)/merged_toggle.info --tests $(COV_BUILD)/tests.txt --waivers $(COV_WAIVERS) --target 90

@@ -34,6 +34,8 @@ module mk_tb_cover;
   int servo_sign;
   int erase_reader;
   int erase_kind;
+  int mark_kind;
+  int qual_timing;
 
   covergroup cg_gate;
     kind: coverpoint gate_kind {
@@ -139,6 +141,14 @@ module mk_tb_cover;
     reader_kind: cross reader, kind;
   endgroup
 
+  covergroup cg_mark;
+    found: coverpoint mark_kind {bins sm1 = {1}; bins sm2 = {2};}
+  endgroup
+
+  covergroup cg_qual;
+    timing: coverpoint qual_timing {bins before_window = {0}; bins late = {1};}
+  endgroup
+
   cg_gate cover_gate = new;
   cg_zone cover_zone = new;
   cg_overlap cover_overlap = new;
@@ -153,6 +163,8 @@ module mk_tb_cover;
   cg_servo cover_servo = new;
   cg_servo_sign cover_servo_sign = new;
   cg_erase cover_erase = new;
+  cg_mark cover_mark = new;
+  cg_qual cover_qual = new;
 
   // Events of the bound probes
   int unexplained = 0;
@@ -178,6 +190,16 @@ module mk_tb_cover;
     erase_reader = reader;
     erase_kind = kind;
     cover_erase.sample();
+  endfunction
+
+  function automatic void mark_event(input int kind);
+    mark_kind = kind;
+    cover_mark.sample();
+  endfunction
+
+  function automatic void qual_event(input int late);
+    qual_timing = late;
+    cover_qual.sample();
   endfunction
 
   // Shadow of the programmed zone rows 0 to 3 and of the code shape, from APB writes
@@ -553,6 +575,62 @@ module mk_tb_cover_cond
   end
 
 endmodule
+
+// Framing probe: the mark of each gate's first candidate, and whether the preamble qualified only
+// after the SM1 window had opened. Neither shows at a specified port, so the probe reads the
+// framing's own stage registers and would need updating if they were renamed.
+module mk_tb_cover_frame
+  import mk_pkg::*;
+  import mk_frame_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic       [1:0] state_r,
+    input logic             take1,
+    input logic             take2,
+    input logic             s2_valid_r,
+    input mark_t            s2_mark_r,
+    input logic             s2_qual_r,
+    input logic [POS_W-1:0] s2_base_r,
+    input logic [POS_W-1:0] start1_r
+);
+
+  localparam logic [1:0] HUNT = 2'd1;
+
+  bit qualified = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qualified <= 1'b0;
+    end else begin
+      // Count the first candidate of a gate by its mark
+      if (state_r == HUNT && take1) mk_tb_top.cov.mark_event(1);
+      else if (state_r == HUNT && take2) mk_tb_top.cov.mark_event(2);
+
+      // Sort the first qualified beat of a gate by where the SM1 window opened
+      if (s2_valid_r && s2_mark_r.start) begin
+        qualified <= 1'b0;
+      end else if (s2_valid_r && s2_qual_r && !qualified) begin
+        qualified <= 1'b1;
+        mk_tb_top.cov.qual_event(start1_r < s2_base_r ? 1 : 0);
+      end
+    end
+  end
+
+endmodule
+
+bind mk_frame mk_tb_cover_frame cover_frame (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .state_r   (state_r),
+    .take1     (take1),
+    .take2     (take2),
+    .s2_valid_r(s2_valid_r),
+    .s2_mark_r (s2_mark_r),
+    .s2_qual_r (s2_qual_r),
+    .s2_base_r (s2_base_r),
+    .start1_r  (start1_r)
+);
 
 bind mk_sched mk_tb_cover_sched #(
     .SLOTS         (SLOTS),
