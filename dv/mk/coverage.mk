@@ -41,16 +41,12 @@ coverage-run-unit:
 	@$(MAKE) -k --no-print-directory BUILD=$(COV_BUILD) COVERAGE_FLAGS="$(COV_FLAGS)" -j$(COV_UNIT_JOBS) \
 	  VJOBS=1 $(addprefix result-,$(filter $(COV_RUN_UNIT),$(TEST_ORDER))) || true
 
-# Build each configuration once on all the top-level jobs, then run its tests side by side
+# Build each configuration once, one thread a build, and run each test as soon as its build is done
 coverage-run-top:
-	@for c in $(COV_CONFIGS); do \
-	  echo "coverage: building top-level configuration $$c"; \
-	  $(MAKE) --no-print-directory BUILD=$(COV_BUILD) TOP_EXTRA_FLAGS="$(COV_TOP_FLAGS)" \
-	    TOP_VJOBS=$(COV_TOP_JOBS) build-top-$$c || exit 1; \
-	done
-	@echo "coverage: $(words $(COV_RUN_TOP)) top-level tests, $(COV_TOP_JOBS) at a time"
+	@echo "coverage: $(words $(COV_RUN_TOP)) top-level tests in $(COV_CONFIGS), $(COV_TOP_JOBS) at a time"
 	@$(MAKE) -k --no-print-directory BUILD=$(COV_BUILD) TOP_EXTRA_FLAGS="$(COV_TOP_FLAGS)" -j$(COV_TOP_JOBS) \
-	  VJOBS=1 TOP_VJOBS=$(COV_TOP_JOBS) $(addprefix result-,$(filter $(COV_RUN_TOP),$(TEST_ORDER))) || true
+	  VJOBS=1 TOP_VJOBS=1 $(addprefix build-top-,$(COV_CONFIGS)) \
+	  $(addprefix result-,$(filter $(COV_RUN_TOP),$(TEST_ORDER))) || true
 
 # Merge what the runs left, list every test with its result, and report each unit
 coverage-report:
@@ -65,5 +61,13 @@ coverage-report:
 	verilator_coverage --filter-type line --write-info $(COV_BUILD)/merged_line.info $(COV_BUILD)/merged.dat
 	verilator_coverage --filter-type branch --write-info $(COV_BUILD)/merged_branch.info $(COV_BUILD)/merged.dat
 	verilator_coverage --filter-type toggle --write-info $(COV_BUILD)/merged_toggle.info $(COV_BUILD)/merged.dat
-	$(PYTHON) dv/coverage.py --line $(COV_BUILD)/merged_line.info --branch $(COV_BUILD)/merged_branch.info \
-	  --toggle $(COV_BUILD)/merged_toggle.info --tests $(COV_BUILD)/tests.txt --waivers $(COV_WAIVERS) --target 90
+	@mkdir -p $(COV_BUILD)/func
+	@for t in $(COV_TOP_TESTS); do \
+	  if [ -f $(COV_BUILD)/$$t/coverage.dat ]; then mkdir -p $(COV_BUILD)/func/$$t; \
+	    cp $(COV_BUILD)/$$t/coverage.dat $(COV_BUILD)/func/$$t/; else rm -rf $(COV_BUILD)/func/$$t; fi; \
+	done
+	@$(PYTHON) dv/coverage.py --line $(COV_BUILD)/merged_line.info --branch $(COV_BUILD)/merged_branch.info \
+	  --toggle $(COV_BUILD)/merged_toggle.info --tests $(COV_BUILD)/tests.txt --waivers $(COV_WAIVERS) \
+	  --target 90; status=$$?; \
+	  $(MAKE) --no-print-directory COVER_FUNC_BUILD=$(COV_BUILD)/func coverage-func-report || status=1; \
+	  exit $$status
