@@ -1009,6 +1009,14 @@ specifications list, and they report to ``cov``:
   as an asperity when the last row 1 enabled only ``TA_EN`` and as a drop-out
   when it enabled only ``DROP_EN``. The reader is the index in the instance
   path, which the probe prints at time zero.
+* ``mk_tb_cover_frame`` on ``mk_frame`` is the only probe that reads internal
+  registers, because no specified signal shows which mark framing matched or
+  when it qualified the preamble. It counts the mark of each gate's first
+  candidate (``take1`` or ``take2`` while the state is ``ST_HUNT``), and it
+  sorts the first qualified beat of each gate (``s2_qual_r`` set) as late when
+  the SM1 window had already opened before that beat (``start1_r`` below
+  ``s2_base_r``). You must update its connections when those registers are
+  renamed.
 
 .. list-table::
    :header-rows: 1
@@ -1066,14 +1074,19 @@ specifications list, and they report to ``cov``:
    * - ``cg_erase``
      - Asperity and drop-out flags of reader 0 and reader 1
      - Each run of flagged words at a conditioning output
+   * - ``cg_mark``
+     - First candidate of a gate on SM1 and on SM2
+     - Each first candidate in ``mk_frame``
+   * - ``cg_qual``
+     - Preamble qualified before the SM1 window opened, and late (the window
+       opened in an earlier beat)
+     - The first qualified beat of each gate in ``mk_frame``
 
 The bit-rate offset is not seen at the pins. ``rt_env`` records the
 ``--offset`` that it gives the channel generator in ``h.adc_offset``, and
-runs that do not go through ``rt.render`` play at the nominal rate. Which
-mark framing matched and the cycle in which it qualified the preamble are
-not shown by any signal of the specifications, so ``cg_sync`` separates SM1
-from SM2 only by ``SM2_EN``, and there is no bin for a late preamble
-qualification. The test plan lists what is not hit.
+runs that do not go through ``rt.render`` play at the nominal rate.
+``cg_sync`` separates SM1 from SM2 by ``SM2_EN`` of the record's set, while
+``cg_mark`` counts the mark that framing actually matched.
 
 ``make coverage-func`` was not run to its end. Each top-level build with
 coverage took about 26 minutes on a loaded machine, so the tests ran from the
@@ -1348,51 +1361,37 @@ simulation.
 Coverage
 --------
 
-``make coverage`` runs outside CI. It rebuilds the unit tests with
-``--coverage-line --coverage-toggle`` in ``build/cov``, runs them one at a
-time, merges every ``coverage.dat`` with ``verilator_coverage`` and reports
-line and toggle coverage for each folder under ``rtl/``. The toggle figure
-counts source lines as ``verilator_coverage`` writes them to lcov, not single
-bits. The target is 90% line coverage in every unit, and a unit without data
-fails it. ``COV_TESTS`` narrows the run, and the report lists every test that
-was merged with its result. Uncovered lines go to
-``build/cov/merged_line_missed.txt``. The top-level tests and the TDMR build
-are not part of the target yet.
+``make coverage`` runs outside CI, because it rebuilds every test and takes
+well over the time of CI. In ``build/cov`` it builds each unit test of CI
+that has a Verilator build with ``--coverage-line --coverage-toggle``, and
+both top-level configurations (``sr`` and ``tdmr``) once each with
+``--coverage-line``, ``--coverage-user`` and ``+define+MK_FUNC_COVER``. The
+top-level builds leave out toggle coverage, which roughly doubles their build
+time, so the toggle figure of a unit comes from its unit tests alone. The
+unit tests run on ``COV_UNIT_JOBS`` jobs (1 by default) beside the top-level
+builds and tests on ``COV_TOP_JOBS`` jobs (2), and each top-level test starts
+as soon as its configuration is built. The steps have targets of their own:
+``make coverage-run`` runs the tests (``COV_TESTS`` narrows it and clears only
+the data of the tests named), and ``make coverage-report`` merges whatever
+the runs left.
 
-The only run so far merged eight unit tests (``COV_TESTS`` of
-``eq_model``, ``det_adapt_model``, ``det_model``, ``cond_erase``,
-``front_chain``, ``frame_sm2``, ``sched_random`` and ``ldpc_small``, all
-passing). It was stopped while it built ``engine_global``, and the merge and
-report commands of the target were then run by hand on the eight results.
+The report merges every ``coverage.dat`` with ``verilator_coverage``, lists
+each test with its result (``no-data`` where a test left no file and
+``not-run`` where it never started), and
+prints line, branch and toggle coverage for each folder under ``rtl/``
+(``dv/coverage.py``). Line and branch figures are given twice, with every
+point and with the points of ``dv/coverage_waivers.tsv`` left out. The toggle
+figure counts source lines as ``verilator_coverage`` writes them to lcov, not
+single bits. The target is 90% line coverage in every unit after the waivers,
+and a unit without data fails it. The same merge gives the functional
+coverage report of the top-level tests (see "Functional coverage"), so one
+run gives both figures. Uncovered lines and branches that are not waived go
+to ``build/cov/merged_line_missed.txt`` and
+``build/cov/merged_branch_missed.txt``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Line
-     - Toggle (lines)
-   * - ``common``
-     - 43.5% (10 of 23), below the target
-     - 100%
-   * - ``cond``
-     - 93.0%
-     - 98.6%
-   * - ``det``
-     - 97.8%
-     - 99.6%
-   * - ``eq``
-     - 100%
-     - 98.8%
-   * - ``frame``
-     - 100%
-     - 100%
-   * - ``ldpc``
-     - 99.3%
-     - 98.6%
-   * - ``sched``
-     - 99.6%
-     - 99.4%
-
-``commit``, ``engine``, ``itr``, ``recovery``, ``regs``, ``servo``, ``slot``,
-``top`` and ``wpath`` were not measured, so the target is not met. The
-uncovered lines of the measured units are not yet listed with their reasons.
+Each row of the waiver table names a file, a line range, the text of the
+first line and the reason. The report fails when the first line no longer
+holds that text, so a waiver never drifts onto other code after an edit. A
+waiver is only for code that cannot run in any build that is shipped or
+tested (an elaboration-time check or constant function, the ``default`` arm of
+a case that lists every state), never for code that a test could reach.
