@@ -69,7 +69,7 @@ def read_waivers(path):
                 continue
             fields = raw.rstrip("\n").split("\t")
             if len(fields) != 4 or not fields[3].strip():
-                raise SystemExit(f"coverage: FAIL waiver row {number} needs file, lines, text and reason")
+                raise SystemExit(f"coverage: FAIL waiver on line {number} needs file, lines, text and reason")
             source, span, text, reason = fields
             first, _, last = span.partition("-")
             first, last = int(first), int(last or first)
@@ -77,9 +77,9 @@ def read_waivers(path):
                 with open(source, encoding="utf-8") as rtl:
                     lines = rtl.read().splitlines()
             except OSError as error:
-                raise SystemExit(f"coverage: FAIL waiver row {number}: {error}") from error
+                raise SystemExit(f"coverage: FAIL waiver on line {number}: {error}") from error
             if first > len(lines) or text.strip() not in lines[first - 1]:
-                raise SystemExit(f"coverage: FAIL waiver row {number}: line {first} of {source} "
+                raise SystemExit(f"coverage: FAIL waiver on line {number}: line {first} of {source} "
                                  f"no longer holds '{text.strip()}'")
             waivers.append((source, first, last, reason, number))
     return waivers
@@ -157,7 +157,8 @@ def main():
     print(f"{'all':10} " + " ".join(f"{figure(t, 'all'):>{20 if t is toggle_plain else 18}}" for t in tables))
     for source, first, last, _, number in waivers:
         if number not in used:
-            print(f"coverage: waiver row {number} ({source} {first}-{last}) matches no coverage point")
+            print(f"coverage: waiver on line {number} of the table ({source} {first}-{last}) matches no "
+                  "coverage point of the tests merged")
 
     # List what is left uncovered, by file
     for name, points in (("line", lines), ("branch", branches)):
