@@ -365,12 +365,17 @@ is written with the unit.
        backpressure, servo fields and erasures of each reader, every bin
        printed with its count (the bins not hit are listed in the testbench
        guide, "Functional coverage", with the test each needs)
-     - ``make coverage-func`` (outside CI, 67 of 92 bins over 22 of the 47
-       top-level tests)
+     - ``make coverage`` or ``make coverage-func`` (outside CI, 78 of 96
+       bins over the 37 ``sr`` top-level tests)
      - requirements
-   * - Sync found on SM2 at the top level, and a late preamble
-       qualification (no specified signal shows either)
-     -
+   * - Line coverage of at least 90% in every unit under ``rtl/``, with
+       branch and toggle figures beside it and every waived line listed with
+       its reason
+     - ``make coverage`` (outside CI)
+     - requirements
+   * - Sync found on SM2 at the top level (``cg_mark``, not hit), and a late
+       preamble qualification (``cg_qual``, hit)
+     - ``make coverage``
      - framing
    * - A force-end with both recovery slots held, and a sector ended at its
        own sync mark, at the top level

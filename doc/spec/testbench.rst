@@ -1088,45 +1088,40 @@ runs that do not go through ``rt.render`` play at the nominal rate.
 ``cg_sync`` separates SM1 from SM2 by ``SM2_EN`` of the record's set, while
 ``cg_mark`` counts the mark that framing actually matched.
 
-``make coverage-func`` was not run to its end. Each top-level build with
-coverage took about 26 minutes on a loaded machine, so the tests ran from the
-two builds with ``make result-NAME BUILD=build/cov-func
-TOP_EXTRA_FLAGS="+define+MK_FUNC_COVER --coverage-user"`` until time ran out,
-and ``make coverage-func-report`` merged what they left. These 22 of the 47
-top-level tests ran and passed: ``top_gates``, ``top_loader``, ``top_regs``,
-``top_credit``, ``rec_b2b``, ``rec_redecode``, ``rec_reset``, ``rt_held``,
-``rt_global``, ``rt_offset``, ``rt_deadline``, ``rt_servo``,
-``rt_backpressure``, ``rt_nosync``, ``rt_dropout``, ``rt_asperity``,
-``rt_b2b``, ``rt_trunc``, ``rt_reset``, ``rt_false_sync``, ``write_errors``
-and ``rt_tdmr_erase``. They hit 67 of the 92 bins. The other 25 tests were
-not run with coverage. This figure was taken before the ratio band was made
-to accept the Q2.22 roundings of 1.02 and 2.4, so the gates of ``rt_offset``
-are missing from ``cg_ratio``. No refusal was left without a mirrored
-reason, and the reader index was 0 in the SR build and 0 and 1 in the TDMR
-build.
+``make coverage`` gives the same bins from its own run, merged over the
+top-level tests that it ran (see "Coverage"), and ``make coverage-func``
+remains for a run of the bins alone. The last figure comes from
+``make coverage``. Its ``sr`` build ran all 37 ``sr`` top-level tests of CI,
+and all passed. The ``tdmr`` build was stopped unfinished to leave time for
+the tests, so the 10 ``tdmr`` tests did not run with coverage. The 37 tests
+hit 78 of the 96 bins. No refusal was left without a mirrored reason, and
+the conditioning probe found only reader 0, as the ``sr`` build has one
+reader. ``make coverage-func`` itself was not run.
 
 .. list-table::
    :header-rows: 1
 
    * - Bins not hit
      - Test that needs to hit them
-   * - ``cg_ratio``, every bin of 1.02 to 1.2 and 1.5 to 2.4, and both
-       offsets
-     - ``test-rt_offset`` after the band fix. Only ``rt_offset`` gives
-       ``rt.render`` an offset. The runs of ``rt_run.py`` play at its
-       default offset of 0.003, which the bench does not learn, so the
-       negative offset at 1.02 to 1.2 and both offsets at 1.2 to 1.5 need a
-       new round trip
-   * - ``cg_erase`` of reader 1
-     - ``test-rt_tdmr_erase`` ran and hit none, because its set enables both
-       detectors and a run is counted only when one is enabled. A TDMR
-       round trip with one detector enabled is needed
-   * - ``cg_globals`` two and more, ``cg_grant`` refused by the pool and by
-       several conditions
-     - ``test-rt_tdmr_back_global`` and ``test-rt_adapt_global`` were not
-       run. A pool refusal needs a run of hard sectors with a small
-       ``BUDGET`` (the scheduler bench shows it in
-       ``test-sched_replay_global``)
+   * - ``cg_erase`` of reader 1 (three bins)
+     - A ``tdmr`` round trip with one erasure detector enabled. The ``tdmr``
+       tests did not run with coverage, and ``test-rt_tdmr_erase`` enables
+       both detectors, which the probe does not count
+   * - ``cg_ratio`` 1.02 to 1.2 with a negative offset, 1.2 to 1.5 with
+       either offset, and 1.5 to 2.4 with a positive offset
+     - Only ``test-rt_offset`` gives ``rt.render`` an offset, and its gates
+       hit the other two crosses. A round trip over the missing band and
+       offset pairs is needed
+   * - ``cg_servo_sign`` negative PES and positive QPES
+     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) did not run with
+       coverage. A servo frame at a negative offset in ``sr`` is needed
+   * - ``cg_globals`` three or more
+     - Every round trip of CI programs a global limit of 2. A run with a
+       limit of 3 or more (``test-rt_range_global`` has one, outside CI) is
+       needed
+   * - ``cg_grant`` refused by several conditions
+     - A run of hard sectors with a small ``BUDGET`` whose grants also meet
+       the deadline or the limit. No test yet
    * - ``cg_forced`` with no free recovery slot and at the sector's own
        sync mark
      - No top-level test. The scheduler benches show both
@@ -1136,16 +1131,13 @@ build.
        No test yet
    * - ``cg_overlap`` servo gate rising in an open gate
      - A gate rule case in ``test-top_gates``. Not written yet
-   * - ``cg_recovery`` error ``CODE``
-     - Cannot occur at the channel, because a code load is refused while a
-       slot holds a buffer. ``test-recovery`` shows it on the unit
-   * - ``cg_servo_sign`` negative PES and positive QPES
-     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) was not run. A servo
-       frame at a negative offset in SR is needed
-   * - ``cg_sync`` with ``SM2_EN`` set
+   * - ``cg_mark`` on SM2 and ``cg_sync`` with ``SM2_EN`` set
      - A top-level read with SM2 enabled and a damaged SM1. ``read_chain``
        does not model SM2 yet, so the expected values would come from the
        framing vectors of ``test-front_chain``
+   * - ``cg_recovery`` error ``CODE``
+     - Cannot occur at the channel, because a code load is refused while a
+       slot holds a buffer. ``test-recovery`` shows it on the unit
 
 Gate-level checks
 -----------------
