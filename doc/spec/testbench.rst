@@ -1358,8 +1358,8 @@ well over the time of CI. In ``build/cov`` it builds each unit test of CI
 that has a Verilator build with ``--coverage-line --coverage-toggle``, and
 both top-level configurations (``sr`` and ``tdmr``) once each with
 ``--coverage-line``, ``--coverage-user`` and ``+define+MK_FUNC_COVER``. The
-top-level builds leave out toggle coverage, which roughly doubles their build
-time, so the toggle figure of a unit comes from its unit tests alone. The
+top-level builds leave out toggle coverage to keep their build time down, so
+the toggle figure of a unit comes from its unit tests alone. The
 unit tests run on ``COV_UNIT_JOBS`` jobs (1 by default) beside the top-level
 builds and tests on ``COV_TOP_JOBS`` jobs (2), and each top-level test starts
 as soon as its configuration is built. The steps have targets of their own:

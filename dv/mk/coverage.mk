@@ -7,8 +7,8 @@ COV_TOP_JOBS ?= 2
 COV_WAIVERS := dv/coverage_waivers.tsv
 
 # The top-level configurations also carry the covergroups, so that one run gives both figures. They
-# are built without toggle coverage, which more than doubles their build time, so the toggle figure
-# of a unit comes from its unit tests alone.
+# are built without toggle coverage to keep their build time down, so the toggle figure of a unit
+# comes from its unit tests alone.
 COV_TOP_FLAGS := --coverage-line --coverage-user +define+MK_FUNC_COVER
 
 # Every test of CI that runs a Verilator build: the unit tests with a build of their own, and the
