@@ -436,8 +436,9 @@ recovery sits between the two and is not modelled.
      - Two tracking gates on different sets, one with both loops held, one
        where every clamp and saturation occurs at once, the gain clamped low,
        the asymmetry sum saturated in each direction, the baseline clamped with
-       the gain held, the gain clamped high with the baseline held, and a reset
-       in the middle of a gate followed by a tracking gate
+       the gain held, the gain clamped high with the baseline held, a reset
+       in the middle of a gate followed by a tracking gate, and the baseline
+       clamped at its low limit with the gain held
 
 With the window made one bit longer or shorter in a copy of the model, the
 mark of one of the last three sets moves by a beat and both chain tests fail

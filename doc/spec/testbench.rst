@@ -1368,8 +1368,9 @@ the data of the tests named), and ``make coverage-report`` merges whatever
 the runs left.
 
 The report merges every ``coverage.dat`` with ``verilator_coverage``, lists
-each test with its result (``no-data`` where a test left no file and
-``not-run`` where it never started), and
+each test with its result (``no-data`` where a test left no file, as a
+test that stops on ``$fatal`` does, and ``not-run`` where it never started),
+and
 prints line, branch and toggle coverage for each folder under ``rtl/``
 (``dv/coverage.py``). Line and branch figures are given twice, with every
 point and with the points of ``dv/coverage_waivers.tsv`` left out. The toggle

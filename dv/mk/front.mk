@@ -9,7 +9,7 @@ $(eval $(call vtest,front_chain,mk_front_chain_tb,dv/tb/front/mk_front_chain_tb.
 # The same chain with two readers, as in the TDMR build
 $(eval $(call vtest,front_chain_tdmr,mk_front_chain_tb,dv/tb/front/mk_front_chain_tb.f,-GREADERS=2,+vectors=.))
 
-# Conditioning alone over nine gates with different row-1 fields
+# Conditioning alone over twelve gates with different row-1 fields
 $(eval $(call vtest,front_cond,mk_front_cond_tb,dv/tb/front/mk_front_cond_tb.f,,+vectors=.))
 
 # Write each test's vectors next to its simulator

@@ -894,6 +894,8 @@ static int cond(const char *dir, int erase) {
       {"reset in mid-gate", 3, 0x0a0a, 4, 1, -12, 64, 40, 11, 1, 800, 18.0, 5.0, 0.02, 8, 300, 0, 0, 0, 0, 0, 0, 0, 0},
       {"tracking after the reset", 4, 0x0a0b, 2, 1, 25, 100, 56, 9, 1, 600, 12.0, -7.0, -0.03, 8,
        0, 0, 0, 0, 0, 0, 0, 0, 0},
+      {"baseline loop clamps low, gain held", 12, 0x0a0c, 0, 1, 0, 16, 0, 0, 0, 600, 10.0, -20.0,
+       0.0, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0},
   };
   const cond_gate_t *table = erase ? erase_gates : gates;
   int gate_count = erase ? (int)(sizeof(erase_gates) / sizeof(erase_gates[0]))
