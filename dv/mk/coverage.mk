@@ -1,4 +1,5 @@
-# Line and toggle coverage of the RTL over the tests of CI, outside CI, in its own build folder
+# Line, branch and toggle coverage of the RTL and the top-level covergroups over the tests of CI,
+# outside CI, in its own build folder
 
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-toggle
