@@ -1,5 +1,4 @@
-# Line, branch and toggle coverage of the RTL and the top-level covergroups over the tests of CI,
-# outside CI, in its own build folder
+# Code and functional coverage, outside CI
 
 COV_BUILD := $(BUILD)/cov
 COV_FLAGS := --coverage-line --coverage-toggle
