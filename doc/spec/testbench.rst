@@ -1388,3 +1388,164 @@ holds that text, so a waiver never drifts onto other code after an edit. A
 waiver is only for code that cannot run in any build that is shipped or
 tested (an elaboration-time check or constant function, the ``default`` arm of
 a case that lists every state), never for code that a test could reach.
+
+The figures below come from one run on a machine shared with other builds
+(load 20 to 35 on 8 cores). The ``sr`` top-level build with coverage took
+about 48 minutes with two threads. The ``tdmr`` build was stopped unfinished
+so that the ``sr`` tests and the unit tests could run in the time left, so
+the 10 ``tdmr`` top-level tests are not in the figures. The unit tests ran
+through their ``result-NAME`` targets with the coverage flags, with the
+two-reader and parameter variants first, and ``test-front_cond`` ran again
+after its twelfth gate was added. ``make coverage-report`` then merged 107
+of the 121 tests: all 37 ``sr`` top-level tests (all passing) and 70 of the
+74 unit tests (all passing). The other four unit tests are known failures
+(``det_adapt_fit``, ``eq_lms_tdmr``, ``eq_lms_joint`` and
+``itr_erase_head``), which stop on ``$fatal`` and left no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line
+     - Line, waived
+     - Branch
+     - Branch, waived
+     - Toggle (lines)
+   * - ``commit``
+     - 36 of 37, 97.3%
+     - 100.0%
+     - 96.3%
+     - 96.3%
+     - 94.4%
+   * - ``common``
+     - 33 of 59, 55.9%
+     - 100.0%
+     - 87.2%
+     - 98.4%
+     - 100.0%
+   * - ``cond``
+     - 129 of 129, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+   * - ``det``
+     - 473 of 475, 99.6%
+     - 99.6%
+     - 98.1%
+     - 98.1%
+     - 100.0%
+   * - ``engine``
+     - 134 of 134, 100.0%
+     - 100.0%
+     - 95.1%
+     - 95.1%
+     - 100.0%
+   * - ``eq``
+     - 217 of 217, 100.0%
+     - 100.0%
+     - 95.9%
+     - 95.9%
+     - 100.0%
+   * - ``frame``
+     - 128 of 128, 100.0%
+     - 100.0%
+     - 92.6%
+     - 92.6%
+     - 100.0%
+   * - ``itr``
+     - 409 of 409, 100.0%
+     - 100.0%
+     - 95.7%
+     - 95.7%
+     - 100.0%
+   * - ``ldpc``
+     - 285 of 285, 100.0%
+     - 100.0%
+     - 97.3%
+     - 97.3%
+     - 99.3%
+   * - ``recovery``
+     - 118 of 118, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+   * - ``regs``
+     - 343 of 343, 100.0%
+     - 100.0%
+     - 99.4%
+     - 99.4%
+     - not measured
+   * - ``sched``
+     - 250 of 251, 99.6%
+     - 99.6%
+     - 96.3%
+     - 96.3%
+     - 99.8%
+   * - ``servo``
+     - 237 of 237, 100.0%
+     - 100.0%
+     - 99.2%
+     - 99.2%
+     - 100.0%
+   * - ``slot``
+     - 94 of 94, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - not measured
+   * - ``top``
+     - 124 of 126, 98.4%
+     - 98.4%
+     - 96.0%
+     - 96.0%
+     - not measured
+   * - ``wpath``
+     - 258 of 287, 89.9%
+     - 100.0%
+     - 95.3%
+     - 99.6%
+     - 100.0%
+   * - All units
+     - 3,268 of 3,329, 98.2%
+     - 99.8%
+     - 95.2%
+     - 96.9%
+     - 99.7%
+
+Every unit meets the target after the waivers. ``common`` and ``wpath`` are
+below it without them, because their waived lines are constant functions
+that only elaboration evaluates. ``regs``, ``slot`` and ``top`` have no unit
+test, so they have no toggle figure. ``rtl/itr`` is being redesigned, so its
+figure will change with the new timing loop.
+
+The waiver table holds five rows: the shape functions of ``mk_ram_1p`` and
+``mk_ram_1r1w``, the network functions of ``mk_wpath_crc`` and
+``mk_wpath_scrambler``, and the ``default`` arm of the state case of
+``mk_commit``, which lists all four states of a two-bit state register. That
+arm is dead code in the RTL.
+
+The lines left uncovered after the waivers are listed below. None of them
+puts its unit below the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - What they do
+     - Test that needs to reach them
+   * - ``mk_det_bm_lane.sv`` 67 to 68
+     - Prediction error clamped at +511
+     - A detector vector whose noise sample lies more than 511 above its
+       prediction (``test-det_model``). Whether the ranges of the detector's
+       input and predictor allow such an error has not been worked out. If
+       they do not, the clamp is dead code
+   * - ``mk_sched_credit.sv`` 100
+     - Credit pool saturated at its negative limit (−2\ :sup:`23`)
+     - A scheduler case with a small ``BUDGET`` that keeps the engines busy
+       for about 8.4 million cycles more than the budgets added
+   * - ``mk_read_back.sv`` 516 to 517
+     - A normal record's commit held while the commit unit is not ready
+     - A recovery result committed in the cycles in which a normal record
+       becomes ready. ``test-rec_b2b`` does not meet it
