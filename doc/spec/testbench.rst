@@ -1127,6 +1127,14 @@ specifications list, and they report to ``cov``:
   as an asperity when the last row 1 enabled only ``TA_EN`` and as a drop-out
   when it enabled only ``DROP_EN``. The reader is the index in the instance
   path, which the probe prints at time zero.
+* ``mk_tb_cover_frame`` on ``mk_frame`` is the only probe that reads internal
+  registers, because no specified signal shows which mark framing matched or
+  when it qualified the preamble. It counts the mark of each gate's first
+  candidate (``take1`` or ``take2`` while the state is ``ST_HUNT``), and it
+  sorts the first qualified beat of each gate (``s2_qual_r`` set) as late when
+  the SM1 window had already opened before that beat (``start1_r`` below
+  ``s2_base_r``). You must update its connections when those registers are
+  renamed.
 
 .. list-table::
    :header-rows: 1
@@ -1184,54 +1192,54 @@ specifications list, and they report to ``cov``:
    * - ``cg_erase``
      - Asperity and drop-out flags of reader 0 and reader 1
      - Each run of flagged words at a conditioning output
+   * - ``cg_mark``
+     - First candidate of a gate on SM1 and on SM2
+     - Each first candidate in ``mk_frame``
+   * - ``cg_qual``
+     - Preamble qualified before the SM1 window opened, and late (the window
+       opened in an earlier beat)
+     - The first qualified beat of each gate in ``mk_frame``
 
 The bit-rate offset is not seen at the pins. ``rt_env`` records the
 ``--offset`` that it gives the channel generator in ``h.adc_offset``, and
-runs that do not go through ``rt.render`` play at the nominal rate. Which
-mark framing matched and the cycle in which it qualified the preamble are
-not shown by any signal of the specifications, so ``cg_sync`` separates SM1
-from SM2 only by ``SM2_EN``, and there is no bin for a late preamble
-qualification. The test plan lists what is not hit.
+runs that do not go through ``rt.render`` play at the nominal rate.
+``cg_sync`` separates SM1 from SM2 by ``SM2_EN`` of the record's set, while
+``cg_mark`` counts the mark that framing actually matched.
 
-``make coverage-func`` was not run to its end. Each top-level build with
-coverage took about 26 minutes on a loaded machine, so the tests ran from the
-two builds with ``make result-NAME BUILD=build/cov-func
-TOP_EXTRA_FLAGS="+define+MK_FUNC_COVER --coverage-user"`` until time ran out,
-and ``make coverage-func-report`` merged what they left. These 22 of the 47
-top-level tests ran and passed: ``top_gates``, ``top_loader``, ``top_regs``,
-``top_credit``, ``rec_b2b``, ``rec_redecode``, ``rec_reset``, ``rt_held``,
-``rt_global``, ``rt_offset``, ``rt_deadline``, ``rt_servo``,
-``rt_backpressure``, ``rt_nosync``, ``rt_dropout``, ``rt_asperity``,
-``rt_b2b``, ``rt_trunc``, ``rt_reset``, ``rt_false_sync``, ``write_errors``
-and ``rt_tdmr_erase``. They hit 67 of the 92 bins. The other 25 tests were
-not run with coverage. This figure was taken before the ratio band was made
-to accept the Q2.22 roundings of 1.02 and 2.4, so the gates of ``rt_offset``
-are missing from ``cg_ratio``. No refusal was left without a mirrored
-reason, and the reader index was 0 in the SR build and 0 and 1 in the TDMR
-build.
+``make coverage`` gives the same bins from its own run, merged over the
+top-level tests that it ran (see "Coverage"), and ``make coverage-func``
+remains for a run of the bins alone. The last figure comes from
+``make coverage``. Its ``sr`` build ran all 37 ``sr`` top-level tests of CI,
+and all passed. The ``tdmr`` build was stopped unfinished to leave time for
+the tests, so the 10 ``tdmr`` tests did not run with coverage. The 37 tests
+hit 78 of the 96 bins. No refusal was left without a mirrored reason, and
+the conditioning probe found only reader 0, as the ``sr`` build has one
+reader. ``make coverage-func`` itself was not run.
 
 .. list-table::
    :header-rows: 1
 
    * - Bins not hit
      - Test that needs to hit them
-   * - ``cg_ratio``, every bin of 1.02 to 1.2 and 1.5 to 2.4, and both
-       offsets
-     - ``test-rt_offset`` after the band fix. Only ``rt_offset`` gives
-       ``rt.render`` an offset. The runs of ``rt_run.py`` play at its
-       default offset of 0.003, which the bench does not learn, so the
-       negative offset at 1.02 to 1.2 and both offsets at 1.2 to 1.5 need a
-       new round trip
-   * - ``cg_erase`` of reader 1
-     - ``test-rt_tdmr_erase`` ran and hit none, because its set enables both
-       detectors and a run is counted only when one is enabled. A TDMR
-       round trip with one detector enabled is needed
-   * - ``cg_globals`` two and more, ``cg_grant`` refused by the pool and by
-       several conditions
-     - ``test-rt_tdmr_back_global`` and ``test-rt_adapt_global`` were not
-       run. A pool refusal needs a run of hard sectors with a small
-       ``BUDGET`` (the scheduler bench shows it in
-       ``test-sched_replay_global``)
+   * - ``cg_erase`` of reader 1 (three bins)
+     - A ``tdmr`` round trip with one erasure detector enabled. The ``tdmr``
+       tests did not run with coverage, and ``test-rt_tdmr_erase`` enables
+       both detectors, which the probe does not count
+   * - ``cg_ratio`` 1.02 to 1.2 with a negative offset, 1.2 to 1.5 with
+       either offset, and 1.5 to 2.4 with a positive offset
+     - Only ``test-rt_offset`` gives ``rt.render`` an offset, and its gates
+       hit the other two crosses. A round trip over the missing band and
+       offset pairs is needed
+   * - ``cg_servo_sign`` negative PES and positive QPES
+     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) did not run with
+       coverage. A servo frame at a negative offset in ``sr`` is needed
+   * - ``cg_globals`` three or more
+     - Every round trip of CI programs a global limit of 2. A run with a
+       limit of 3 or more (``test-rt_range_global`` has one, outside CI) is
+       needed
+   * - ``cg_grant`` refused by several conditions
+     - A run of hard sectors with a small ``BUDGET`` whose grants also meet
+       the deadline or the limit. No test yet
    * - ``cg_forced`` with no free recovery slot and at the sector's own
        sync mark
      - No top-level test. The scheduler benches show both
@@ -1241,16 +1249,13 @@ build.
        No test yet
    * - ``cg_overlap`` servo gate rising in an open gate
      - A gate rule case in ``test-top_gates``. Not written yet
-   * - ``cg_recovery`` error ``CODE``
-     - Cannot occur at the channel, because a code load is refused while a
-       slot holds a buffer. ``test-recovery`` shows it on the unit
-   * - ``cg_servo_sign`` negative PES and positive QPES
-     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) was not run. A servo
-       frame at a negative offset in SR is needed
-   * - ``cg_sync`` with ``SM2_EN`` set
+   * - ``cg_mark`` on SM2 and ``cg_sync`` with ``SM2_EN`` set
      - A top-level read with SM2 enabled and a damaged SM1. ``read_chain``
        does not model SM2 yet, so the expected values would come from the
        framing vectors of ``test-front_chain``
+   * - ``cg_recovery`` error ``CODE``
+     - Cannot occur at the channel, because a code load is refused while a
+       slot holds a buffer. ``test-recovery`` shows it on the unit
 
 Gate-level checks
 -----------------
@@ -1484,51 +1489,199 @@ simulation.
 Coverage
 --------
 
-``make coverage`` runs outside CI. It rebuilds the unit tests with
-``--coverage-line --coverage-toggle`` in ``build/cov``, runs them one at a
-time, merges every ``coverage.dat`` with ``verilator_coverage`` and reports
-line and toggle coverage for each folder under ``rtl/``. The toggle figure
-counts source lines as ``verilator_coverage`` writes them to lcov, not single
-bits. The target is 90% line coverage in every unit, and a unit without data
-fails it. ``COV_TESTS`` narrows the run, and the report lists every test that
-was merged with its result. Uncovered lines go to
-``build/cov/merged_line_missed.txt``. The top-level tests and the TDMR build
-are not part of the target yet.
+``make coverage`` runs outside CI, because it rebuilds every test and takes
+well over the time of CI. In ``build/cov`` it builds each unit test of CI
+that has a Verilator build with ``--coverage-line --coverage-toggle``, and
+both top-level configurations (``sr`` and ``tdmr``) once each with
+``--coverage-line``, ``--coverage-user`` and ``+define+MK_FUNC_COVER``. The
+top-level builds leave out toggle coverage to keep their build time down, so
+the toggle figure of a unit comes from its unit tests alone. The
+unit tests run on ``COV_UNIT_JOBS`` jobs (1 by default) beside the top-level
+builds and tests on ``COV_TOP_JOBS`` jobs (2), and each top-level test starts
+as soon as its configuration is built. The steps have targets of their own:
+``make coverage-run`` runs the tests (``COV_TESTS`` narrows it and clears only
+the data of the tests named), and ``make coverage-report`` merges whatever
+the runs left.
 
-The only run so far merged eight unit tests (``COV_TESTS`` of
-``eq_model``, ``det_adapt_model``, ``det_model``, ``cond_erase``,
-``front_chain``, ``frame_sm2``, ``sched_random`` and ``ldpc_small``, all
-passing). It was stopped while it built ``engine_global``, and the merge and
-report commands of the target were then run by hand on the eight results.
+The report merges every ``coverage.dat`` with ``verilator_coverage``, lists
+each test with its result (``no-data`` where a test left no file, as a
+test that stops on ``$fatal`` does, and ``not-run`` where it never started),
+and
+prints line, branch and toggle coverage for each folder under ``rtl/``
+(``dv/coverage.py``). Line and branch figures are given twice, with every
+point and with the points of ``dv/coverage_waivers.tsv`` left out. The toggle
+figure counts source lines as ``verilator_coverage`` writes them to lcov, not
+single bits. The target is 90% line coverage in every unit after the waivers,
+and a unit without data fails it. The same merge gives the functional
+coverage report of the top-level tests (see "Functional coverage"), so one
+run gives both figures. Uncovered lines and branches that are not waived go
+to ``build/cov/merged_line_missed.txt`` and
+``build/cov/merged_branch_missed.txt``.
+
+Each row of the waiver table names a file, a line range, the text of the
+first line and the reason. The report fails when the first line no longer
+holds that text, so a waiver never drifts onto other code after an edit. A
+waiver is only for code that cannot run in any build that is shipped or
+tested (an elaboration-time check or constant function, the ``default`` arm of
+a case that lists every state), never for code that a test could reach.
+
+The figures below come from one run on a machine shared with other builds
+(load 20 to 35 on 8 cores). The ``sr`` top-level build with coverage took
+about 48 minutes with two threads. The ``tdmr`` build was stopped unfinished
+so that the ``sr`` tests and the unit tests could run in the time left, so
+the 10 ``tdmr`` top-level tests are not in the figures. The unit tests ran
+through their ``result-NAME`` targets with the coverage flags, with the
+two-reader and parameter variants first, and ``test-front_cond`` ran again
+after its twelfth gate was added. ``make coverage-report`` then merged 107
+of the 121 tests: all 37 ``sr`` top-level tests (all passing) and 70 of the
+74 unit tests (all passing). The other four unit tests are known failures
+(``det_adapt_fit``, ``eq_lms_tdmr``, ``eq_lms_joint`` and
+``itr_erase_head``), which stop on ``$fatal`` and left no data.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Line
+     - Line, waived
+     - Branch
+     - Branch, waived
      - Toggle (lines)
+   * - ``commit``
+     - 36 of 37, 97.3%
+     - 100.0%
+     - 96.3%
+     - 96.3%
+     - 94.4%
    * - ``common``
-     - 43.5% (10 of 23), below the target
-     - 100%
+     - 33 of 59, 55.9%
+     - 100.0%
+     - 87.2%
+     - 98.4%
+     - 100.0%
    * - ``cond``
-     - 93.0%
-     - 98.6%
+     - 129 of 129, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
    * - ``det``
-     - 97.8%
+     - 473 of 475, 99.6%
      - 99.6%
+     - 98.1%
+     - 98.1%
+     - 100.0%
+   * - ``engine``
+     - 134 of 134, 100.0%
+     - 100.0%
+     - 95.1%
+     - 95.1%
+     - 100.0%
    * - ``eq``
-     - 100%
-     - 98.8%
+     - 217 of 217, 100.0%
+     - 100.0%
+     - 95.9%
+     - 95.9%
+     - 100.0%
    * - ``frame``
-     - 100%
-     - 100%
+     - 128 of 128, 100.0%
+     - 100.0%
+     - 92.6%
+     - 92.6%
+     - 100.0%
+   * - ``itr``
+     - 409 of 409, 100.0%
+     - 100.0%
+     - 95.7%
+     - 95.7%
+     - 100.0%
    * - ``ldpc``
+     - 285 of 285, 100.0%
+     - 100.0%
+     - 97.3%
+     - 97.3%
      - 99.3%
-     - 98.6%
-   * - ``sched``
-     - 99.6%
+   * - ``recovery``
+     - 118 of 118, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+   * - ``regs``
+     - 343 of 343, 100.0%
+     - 100.0%
      - 99.4%
+     - 99.4%
+     - not measured
+   * - ``sched``
+     - 250 of 251, 99.6%
+     - 99.6%
+     - 96.3%
+     - 96.3%
+     - 99.8%
+   * - ``servo``
+     - 237 of 237, 100.0%
+     - 100.0%
+     - 99.2%
+     - 99.2%
+     - 100.0%
+   * - ``slot``
+     - 94 of 94, 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - not measured
+   * - ``top``
+     - 124 of 126, 98.4%
+     - 98.4%
+     - 96.0%
+     - 96.0%
+     - not measured
+   * - ``wpath``
+     - 258 of 287, 89.9%
+     - 100.0%
+     - 95.3%
+     - 99.6%
+     - 100.0%
+   * - All units
+     - 3,268 of 3,329, 98.2%
+     - 99.8%
+     - 95.2%
+     - 96.9%
+     - 99.7%
 
-``commit``, ``engine``, ``itr``, ``recovery``, ``regs``, ``servo``, ``slot``,
-``top`` and ``wpath`` were not measured, so the target is not met. The
-uncovered lines of the measured units are not yet listed with their reasons.
+Every unit meets the target after the waivers. ``common`` and ``wpath`` are
+below it without them, because their waived lines are constant functions
+that only elaboration evaluates. ``regs``, ``slot`` and ``top`` have no unit
+test, so they have no toggle figure. ``rtl/itr`` is being redesigned, so its
+figure will change with the new timing loop.
+
+The waiver table holds five rows: the shape functions of ``mk_ram_1p`` and
+``mk_ram_1r1w``, the network functions of ``mk_wpath_crc`` and
+``mk_wpath_scrambler``, and the ``default`` arm of the state case of
+``mk_commit``, which lists all four states of a two-bit state register. That
+arm is dead code in the RTL.
+
+The lines left uncovered after the waivers are listed below. None of them
+puts its unit below the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - What they do
+     - Test that needs to reach them
+   * - ``mk_det_bm_lane.sv`` 67 to 68
+     - Prediction error clamped at +511
+     - A detector vector whose noise sample lies more than 511 above its
+       prediction (``test-det_model``). Whether the ranges of the detector's
+       input and predictor allow such an error has not been worked out. If
+       they do not, the clamp is dead code
+   * - ``mk_sched_credit.sv`` 100
+     - Credit pool saturated at its negative limit (−2\ :sup:`23`)
+     - A scheduler case with a small ``BUDGET`` that keeps the engines busy
+       for about 8.4 million cycles more than the budgets added
+   * - ``mk_read_back.sv`` 516 to 517
+     - A normal record's commit held while the commit unit is not ready
+     - A recovery result committed in the cycles in which a normal record
+       becomes ready. ``test-rec_b2b`` does not meet it
