@@ -129,6 +129,7 @@ module mk_ldpc_tb
   int early_cases;
   int stuck_cases;
   int stuck_test = 0;
+  int resume_misuse = 0;
   int model_failures;
   int check_failures;
   longint unsigned cycles_total;
@@ -145,6 +146,7 @@ module mk_ldpc_tb
   // Code as loaded, in list order
   int code_column[NNZ_MAX];
   int code_shift[NNZ_MAX];
+  int code_value[NNZ_MAX];
   int layer_start[MB_MAX+1];
 
   // Reference decoder state, written from the specification
@@ -304,6 +306,7 @@ module mk_ldpc_tb
     for (int i = 0; i < blocks; i++) begin
       expect_keyword("e");
       if ($fscanf(fd, "%h", value) != 1) $fatal(1, "ldpc: bad entry %0d", i);
+      code_value[i]  = value;
       code_column[i] = value & 'hff;
       code_shift[i]  = (value >> 8) & 'hff;
       if (((value >> 16) & 1) != 0) begin
@@ -606,6 +609,61 @@ module mk_ldpc_tb
     stuck_cases++;
   endtask
 
+  // Drive resumes that break the interface rule, each preceded by the event that must make the
+  // decoder refuse it, and one legal resume. Only a_resume_after_done sees them; the make target
+  // requires it to fail in exactly the cycles printed here.
+  task automatic misuse_resume();
+    longint unsigned cycles;
+    @(negedge clk);
+    for (int c = 0; c < nb; c++) begin
+      load_valid = 1'b1;
+      load_column = COL_W'(c);
+      load_llr = '0;
+      @(negedge clk);
+    end
+    load_valid = 1'b0;
+
+    // Resume after reset and a code load, with no decode yet
+    $display("ldpc: illegal resume at %0t after reset and a code load", $time);
+    run_decode(1, 1'b1, cycles);
+    repeat (4) @(negedge clk);
+
+    // Resume right after a decode that ended with done
+    $display("ldpc: legal resume at %0t after done", $time);
+    run_decode(1, 1'b1, cycles);
+    repeat (4) @(negedge clk);
+
+    // Resume after an abort
+    start = 1'b1;
+    iter_limit = ITER_W'(8);
+    @(negedge clk);
+    start = 1'b0;
+    repeat (20) @(negedge clk);
+    if (done || abort_done) $fatal(1, "ldpc: misuse decode ended before its abort");
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    while (!abort_done) @(negedge clk);
+    repeat (4) @(negedge clk);
+    $display("ldpc: illegal resume at %0t after an abort", $time);
+    run_decode(1, 1'b1, cycles);
+    repeat (4) @(negedge clk);
+
+    // Resume after a code write that follows a done
+    run_decode(1, 1'b0, cycles);
+    repeat (4) @(negedge clk);
+    code_we = 1'b1;
+    code_addr = '0;
+    code_entry = ENTRY_W'(code_value[0]);
+    @(negedge clk);
+    code_we = 1'b0;
+    repeat (4) @(negedge clk);
+    $display("ldpc: illegal resume at %0t after a code write", $time);
+    run_decode(1, 1'b1, cycles);
+    repeat (4) @(negedge clk);
+    $display("ldpc: resume misuse: 3 illegal and 1 legal resumes driven");
+  endtask
+
   // Run one case and compare it with the model and the reference
   task automatic run_case(output bit more);
     int index;
@@ -785,6 +843,7 @@ module mk_ldpc_tb
     void'($value$plusargs("replay_test=%d", replay_test));
     void'($value$plusargs("model_check=%d", model_check));
     void'($value$plusargs("stuck_test=%d", stuck_test));
+    void'($value$plusargs("resume_misuse=%d", resume_misuse));
     if (model_check == 0) begin
       $display("ldpc: model lines are read but not compared, the reference decoder checks values");
     end
@@ -804,58 +863,70 @@ module mk_ldpc_tb
     // Reset, then run every file
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    foreach (files[f]) begin
-      path = files[f];
+    // Drive only the misuse sequence on the first file's code
+    if (resume_misuse != 0) begin
+      path = files[0];
       fd   = $fopen(path, "r");
       if (fd == 0) $fatal(1, "ldpc: cannot open vector file %s", path);
-      $display("ldpc: vectors from %s", path);
       @(negedge clk);
       load_code();
-      file_cases = 0;
-      few_iterations = 0;
-      many_iterations = 0;
-      converged_cycles = 0;
-      converged_iterations = 0;
-      converged_count = 0;
-      more = 1'b1;
-      while (more) run_case(more);
       $fclose(fd);
-      if (stuck_test != 0) begin
-        check_port_timing();
-        stuck_word(1'b0);
-        stuck_word(1'b1);
+      misuse_resume();
+      $finish;
+    end else begin
+      foreach (files[f]) begin
+        path = files[f];
+        fd   = $fopen(path, "r");
+        if (fd == 0) $fatal(1, "ldpc: cannot open vector file %s", path);
+        $display("ldpc: vectors from %s", path);
+        @(negedge clk);
+        load_code();
+        file_cases = 0;
+        few_iterations = 0;
+        many_iterations = 0;
+        converged_cycles = 0;
+        converged_iterations = 0;
+        converged_count = 0;
+        more = 1'b1;
+        while (more) run_case(more);
+        $fclose(fd);
+        if (stuck_test != 0) begin
+          check_port_timing();
+          stuck_word(1'b0);
+          stuck_word(1'b1);
+        end
+
+        // Report the cost of one more iteration and of a converged decode
+        if (many_iterations > few_iterations) begin
+          $display("ldpc: %s: %0d cycles per iteration (%0d iterations in %0d cycles, %0d in %0d)",
+                   path, (many_cycles - few_cycles) / longint'(many_iterations - few_iterations),
+                   many_iterations, many_cycles, few_iterations, few_cycles);
+        end
+        if (converged_count != 0) begin
+          $display("ldpc: %s: %0d converged decodes, mean %0.1f cycles and %0.2f iterations",
+                   path, converged_count, real'(converged_cycles) / real'(converged_count),
+                   real'(converged_iterations) / real'(converged_count));
+        end
       end
 
-      // Report the cost of one more iteration and of a converged decode
-      if (many_iterations > few_iterations) begin
-        $display("ldpc: %s: %0d cycles per iteration (%0d iterations in %0d cycles, %0d in %0d)",
-                 path, (many_cycles - few_cycles) / longint'(many_iterations - few_iterations),
-                 many_iterations, many_cycles, few_iterations, few_cycles);
+      if (cases == 0) $fatal(1, "ldpc: no cases in %s", path);
+      repeat (4) @(negedge clk);
+      if (done_pulses != normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases ||
+          abort_pulses != aborted_cases) begin
+        $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d decodes", done_pulses,
+               abort_pulses,
+               normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases,
+               aborted_cases);
       end
-      if (converged_count != 0) begin
-        $display("ldpc: %s: %0d converged decodes, mean %0.1f cycles and %0.2f iterations",
-                 path, converged_count, real'(converged_cycles) / real'(converged_count),
-                 real'(converged_iterations) / real'(converged_count));
+      $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d full-confidence words, %0d iterations in %0d cycles",
+               cases, resumed_cases, replayed_cases, stuck_cases, iterations_total, cycles_total);
+      if (model_failures != 0 || check_failures != 0) begin
+        $fatal(1, "ldpc: %0d mismatches with the model, %0d failed checks", model_failures,
+               check_failures);
       end
+      $display("ldpc: PASS");
+      $finish;
     end
-
-    if (cases == 0) $fatal(1, "ldpc: no cases in %s", path);
-    repeat (4) @(negedge clk);
-    if (done_pulses != normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases ||
-        abort_pulses != aborted_cases) begin
-      $fatal(1, "ldpc: %0d done and %0d abort-done pulses for %0d and %0d decodes", done_pulses,
-             abort_pulses,
-             normal_cases + resumed_cases + replayed_cases + early_cases + stuck_cases,
-             aborted_cases);
-    end
-    $display("ldpc: %0d cases, %0d resumed, %0d replayed, %0d full-confidence words, %0d iterations in %0d cycles",
-             cases, resumed_cases, replayed_cases, stuck_cases, iterations_total, cycles_total);
-    if (model_failures != 0 || check_failures != 0) begin
-      $fatal(1, "ldpc: %0d mismatches with the model, %0d failed checks", model_failures,
-             check_failures);
-    end
-    $display("ldpc: PASS");
-    $finish;
   end
 
 endmodule
