@@ -128,8 +128,18 @@ def main():
             print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {tests}")
         sys.exit(0)
     print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
-    # Start the rows that build a top-level configuration first, because they take longest
-    order = sorted(selected, key=lambda r: all(c is None for c in r["configs"].values()))
+    # Start the slowest rows first: a two-reader build before a one-reader build before unit
+    # builds. A row expected to survive runs every test to its end, and it goes first within its
+    # build, while a killed row is judged by its first test alone.
+    def cost(row):
+        survives = row["id"] in waived | known
+        tests = row["tests"] if survives else row["tests"][:1]
+        configs = {row["configs"][test] for test in tests}
+        build = 2 if "tdmr" in configs else 1 if configs - {None} else 0
+        return (-build, not survives)
+
+    order = sorted(selected, key=cost)
+    print(f"mutants: start order {' '.join(row['id'] for row in order)}", flush=True)
     bad = 0
     started = time.monotonic()
 
