@@ -265,10 +265,13 @@ test-builds:
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
 	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
+# Each result line gives the test's wall-clock seconds, which set the order of TEST_FIRST
 result-%:
-	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
-	  then echo pass > $(BUILD)/results/$*.status; echo "test: PASS $*"; \
-	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $*"; tail -25 $(BUILD)/results/$*.log; fi
+	@start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
+	  then echo pass > $(BUILD)/results/$*.status; echo "test: PASS $* in $$(( $$(date +%s) - start )) s"; \
+	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $* in $$(( $$(date +%s) - start )) s"; \
+	  tail -25 $(BUILD)/results/$*.log; fi
 
 # Prove every formal target, side by side
 formal:
