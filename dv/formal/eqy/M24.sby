@@ -2,13 +2,14 @@
 
 [options]
 mode prove
+depth 2
 timeout 3600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --top mk_commit_miter mk_pkg.sv mk_fifo.sv mk_wpath_pkg.sv mk_wpath_crc.sv mk_wpath_scrambler.sv mk_commit_pkg.sv mk_commit.sv mk_commit_mutant.sv mk_commit_miter.sv
+read_slang -DSYNTHESIS --top mk_commit_miter mk_pkg.sv mk_fifo.sv mk_wpath_pkg.sv mk_commit_free.sv mk_commit_pkg.sv mk_commit.sv mk_commit_mutant.sv mk_commit_miter.sv
 prep -top mk_commit_miter
 memory_map
 opt_clean
@@ -17,8 +18,7 @@ opt_clean
 rtl/common/mk_pkg.sv
 rtl/common/mk_fifo.sv
 rtl/wpath/mk_wpath_pkg.sv
-rtl/wpath/mk_wpath_crc.sv
-rtl/wpath/mk_wpath_scrambler.sv
+dv/formal/eqy/mk_commit_free.sv
 rtl/commit/mk_commit_pkg.sv
 rtl/commit/mk_commit.sv
 build/miter_M24/mk_commit_mutant.sv

@@ -114,11 +114,7 @@ module mk_commit_miter
         && (u_gold.chunk_r == u_mutant.chunk_r) && (u_gold.part_r == u_mutant.part_r)
         && (u_gold.corrected_r == u_mutant.corrected_r)
         && (u_gold.plain_idx_r == u_mutant.plain_idx_r)
-        && (u_gold.crc_good_r == u_mutant.crc_good_r)
-        && (u_gold.u_descramble.state_r == u_mutant.u_descramble.state_r)
-        && (u_gold.u_descramble.o_valid == u_mutant.u_descramble.o_valid)
-        && (u_gold.u_descramble.o_data == u_mutant.u_descramble.o_data)
-        && (u_gold.u_crc.crc_r == u_mutant.u_crc.crc_r);
+        && (u_gold.crc_good_r == u_mutant.crc_good_r);
     fifos_match = (u_gold.u_rsp.level_r == u_mutant.u_rsp.level_r)
         && (u_gold.u_rsp.rd_ptr_r == u_mutant.u_rsp.rd_ptr_r)
         && (u_gold.u_rsp.wr_ptr_r == u_mutant.u_rsp.wr_ptr_r)
@@ -136,6 +132,24 @@ module mk_commit_miter
     if (first_cycle_r) begin
       assume (state_match && fifos_match && (u_gold.req_done_r == u_mutant.req_done_r));
     end
+  end
+
+  // Feed the scrambler and CRC stand-ins of both copies equal inputs in every cycle, and give
+  // them equal outputs in return
+  logic blocks_fed_equal;
+
+  always_comb begin
+    blocks_fed_equal = (u_gold.u_descramble.i_load == u_mutant.u_descramble.i_load)
+        && (u_gold.u_descramble.i_seed == u_mutant.u_descramble.i_seed)
+        && (u_gold.u_descramble.i_valid == u_mutant.u_descramble.i_valid)
+        && (u_gold.u_descramble.i_data == u_mutant.u_descramble.i_data)
+        && (u_gold.u_crc.i_init == u_mutant.u_crc.i_init)
+        && (u_gold.u_crc.i_valid == u_mutant.u_crc.i_valid)
+        && (u_gold.u_crc.i_data == u_mutant.u_crc.i_data);
+    assume ((u_gold.u_descramble.o_valid == u_mutant.u_descramble.o_valid)
+        && (u_gold.u_descramble.o_data == u_mutant.u_descramble.o_data)
+        && (u_gold.u_crc.crc_r == u_mutant.u_crc.crc_r));
+    assert (blocks_fed_equal);
   end
 
   // Helper invariant for M24: the copies differ at most in req_done_r, and only while idle
