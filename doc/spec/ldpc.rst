@@ -710,6 +710,12 @@ codeword.
    * - ``make test-ldpc_resume``
      - The codes of ``test-ldpc_small`` with self-checked resumes, replays
        and full-confidence words
+   * - ``make test-ldpc_resume_rule``
+     - The small build after reset and a code load, then three resumes that
+       break the resume rule (before any decode, after an abort, after a
+       code write that follows a done) and one legal resume right after a
+       done. ``a_resume_after_done`` must fail in exactly the three illegal
+       start cycles, and no other assertion may fail
 
 A cycles-per-iteration figure is the difference in cycles between the
 converged decodes with the most and the fewest iterations of a vector file,
