@@ -197,9 +197,10 @@ then asserts that both copies feed each stand-in equal inputs in every cycle
 and assumes that the stand-ins return equal outputs, which the real module
 gives, because it is the same logic on the same inputs. This keeps wide XOR
 networks and RAMs out of the solver. abc pdr on the whole commit unit
-stayed undecided. Each miter below is proved by k-induction
-(smtbmc with yices) at depth 2, and each was also run against a row that is
-not equivalent, where it fails within a few cycles.
+stayed undecided. Each miter below is proved by k-induction at depth 2
+(smtbmc with yices, and with bitwuzla for M47, where yices had not finished
+the base case after 15 minutes), and each was also run as a bounded check
+against a row that is not equivalent, where it fails within a few cycles.
 
 .. list-table:: Miters of surviving rows
    :header-rows: 1
@@ -228,7 +229,7 @@ not equivalent, where it fails within a few cycles.
        is compared in every cycle
      - Every register matches, and ``ldpc_aborted_r`` differs only outside
        the abort state
-     - Not run
+     - M46 fails at step 3
 
 The table's first 30 rows run in CI with ``make mutants``. The 20 rows of the
 second draw (M31 to M50, listed in ``dv/mutants/extra.txt``) run with
@@ -263,7 +264,8 @@ already a row is skipped.
    * - M45, M46
      - Killed by ``ldpc_engine``
    * - M47
-     - Survives ``ldpc_engine``, ``engine_global`` not finished
+     - Survives ``ldpc_engine`` and ``engine_global``, proved equivalent by
+       ``make miter-M47``
    * - M48, M49, M50
      - Killed by ``eq_model``
 
