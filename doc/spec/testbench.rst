@@ -198,9 +198,10 @@ and assumes that the stand-ins return equal outputs, which the real module
 gives, because it is the same logic on the same inputs. This keeps wide XOR
 networks and RAMs out of the solver. abc pdr on the whole commit unit
 stayed undecided. Each miter below is proved by k-induction at depth 2
-(smtbmc with yices, and with bitwuzla for M47, where yices had not finished
-the base case after 15 minutes), and each was also run as a bounded check
-against a row that is not equivalent, where it fails within a few cycles.
+unless the table says otherwise (smtbmc with yices, and with bitwuzla for M22
+and M47, where yices had not finished the base case of M47 after 15
+minutes), and each was also run as a bounded check against a copy that is
+not equivalent, where it fails within a few cycles.
 
 .. list-table:: Miters of surviving rows
    :header-rows: 1
@@ -219,6 +220,18 @@ against a row that is not equivalent, where it fails within a few cycles.
        no column is written
      - M22 fails in its first cycles, because it reads buffers that no
        reader owns
+   * - ``make miter-M22``
+     - ``mk_ram_1p_read.sv`` for every RAM, at two buffers and one engine,
+       in ``mk_slot_store_read_miter.sv``. Each RAM keeps its last read, and
+       equal reads in both copies return equal words. Writes must match
+       exactly, and a data output must match in the cycle in which its
+       reader takes the word of its own read (two cycles after an engine
+       read, with ``o_com_rsp_valid`` for commit). The readers are assumed
+       to keep the rules that the slot store asserts: an engine or commit
+       reads only while it holds exactly one buffer, and recovery ports and
+       result reads meet a recovery buffer
+     - Every register matches (depth 4)
+     - A copy whose engine reads go to address zero fails at step 3
    * - ``make miter-M24``
      - ``mk_commit_free.sv`` for the descrambler and the CRC
      - Every register matches, and ``req_done_r`` differs only while idle

@@ -19,7 +19,7 @@ $(addprefix eqy-,$(EQY_MUTANTS)): eqy-%: dv/formal/eqy/%.eqy dv/formal/eqy/apply
 # Sequential miters of surviving mutants, outside CI: the mutant copy is renamed and run beside the
 # original with equal inputs, and every handshake and valid payload must match from reset. Each
 # row's .sby file names its engine (abc pdr or k-induction).
-MITER_MUTANTS := M21 M24 M47
+MITER_MUTANTS := M21 M22 M24 M47
 
 .PHONY: miter-mutants $(addprefix miter-,$(MITER_MUTANTS))
 miter-mutants: $(addprefix miter-,$(MITER_MUTANTS))
