@@ -226,10 +226,12 @@ not equivalent, where it fails within a few cycles.
        equal reads in both copies return equal words. Writes must match
        exactly, and a data output must match in the cycle in which its
        reader takes the word of its own read (two cycles after an engine
-       read, with ``o_com_rsp_valid`` for commit). The readers are assumed
-       to keep the rules that the slot store asserts: an engine or commit
-       reads only while it holds exactly one buffer, and recovery ports and
-       result reads meet a recovery buffer
+       read, with ``o_com_rsp_valid`` for commit). The inputs are assumed
+       to keep the rules that the slot store asserts (an engine and commit
+       hold at most one buffer each, commit reads only while it holds one,
+       result reads and recovery writes meet a recovery buffer) and two
+       that nothing asserts: an engine reads only while it holds a buffer,
+       and recovery area reads meet a recovery buffer
      - Every register matches (depth 4)
      - A copy whose engine reads go to address zero fails at step 3
    * - ``make miter-M24``
