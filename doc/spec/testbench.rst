@@ -166,10 +166,10 @@ of unit tests. Within each group the rows listed in ``known.txt``,
 ``waived.txt`` or ``equivalent.txt`` start first, because a surviving row runs
 every test to its end, while a killed row is placed by the configuration of
 its first test alone. ``run.py`` prints the start order. Row M05 runs
-``write_drop`` before ``write_random``, because the mutated intake ends a
-packet at its first beat, so the first drained gate of ``write_drop`` already
-differs from the model, where ``write_random`` only reaches its cycle
-watchdog after 660,000 cycles.
+``write_drop`` before ``write_random``. The mutated intake drops
+``o_ws_tready`` after the first beat of a packet, so either test stalls in its
+first packet and ends on its cycle watchdog, which ``write_drop`` sets at
+200,000 cycles and ``write_random`` at 660,000.
 
 The top-level tests include two shared pieces from ``dv/tb/top``:
 ``rt_record.svh`` finds a record's beats on the read stream for ``rt_env``
