@@ -609,9 +609,9 @@ module mk_ldpc_tb
     stuck_cases++;
   endtask
 
-  // Drive resumes that break the interface rule, each preceded by the event that must make the
-  // decoder refuse it, and one legal resume. Only a_resume_after_done sees them; the make target
-  // requires it to fail in exactly the cycles printed here.
+  // Drive three resumes that break the resume rule and one legal resume. The decoder does not
+  // check the rule itself, so only a_resume_after_done sees them, and the make target requires it
+  // to fail after exactly the three illegal starts printed here.
   task automatic misuse_resume();
     longint unsigned cycles;
     @(negedge clk);
