@@ -265,7 +265,7 @@ test-builds:
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
 	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
-# Each result line gives the test's wall-clock seconds, which set the order of TEST_FIRST
+# Each result line gives the test's wall-clock seconds, so that TEST_FIRST can follow measured times
 result-%:
 	@start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
