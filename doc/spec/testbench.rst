@@ -160,6 +160,17 @@ A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
 configuration that the row's tests use is built once in the copy. Rows that
 must exercise the two-reader build name ``rt_tdmr_write_read`` first.
 
+The runner starts the slowest rows first. A row that builds the ``tdmr``
+configuration starts before one that builds ``sr``, which starts before a row
+of unit tests. Within each group the rows listed in ``known.txt``,
+``waived.txt`` or ``equivalent.txt`` start first, because a surviving row runs
+every test to its end, while a killed row is placed by the configuration of
+its first test alone. ``run.py`` prints the start order. Row M05 runs
+``write_drop`` before ``write_random``. The mutated intake drops
+``o_ws_tready`` after the first beat of a packet, so either test stalls in its
+first packet and ends on its cycle watchdog, which ``write_drop`` sets at
+200,000 cycles and ``write_random`` at 660,000.
+
 The top-level tests include two shared pieces from ``dv/tb/top``:
 ``rt_record.svh`` finds a record's beats on the read stream for ``rt_env``
 and ``rt_tdmr_env``, and ``model_result.svh`` reads the model's gate lines
@@ -172,13 +183,68 @@ a scratch copy of the table instead of ``mutants.tsv``.
 
 A surviving row can be compared with the original instead. ``make eqy-M10``
 runs eqy on the row's file and the original. ``make miter-M24`` renames the
-mutated module, instantiates it beside the original with the same inputs in
-``dv/formal/eqy/mk_commit_miter.sv``. Both copies power up in the same
-arbitrary state and are reset in the first cycle. abc pdr must then prove
+mutated module and instantiates it beside the original with the same inputs
+in ``dv/formal/eqy/mk_commit_miter.sv``. Both copies power up in the same
+arbitrary state and are reset in the first cycle. The proof must then show
 that every handshake output matches, that every payload matches while it is
 valid, and a helper invariant that the copies differ at most in
-``req_done_r`` and only while idle. The target fails on a counterexample, on
-a time-out of one hour and on any other undecided end.
+``req_done_r`` and only while idle. A target fails on a counterexample, on a
+time-out of one hour and on any other undecided end.
+
+A miter can replace the submodules that the mutated line does not touch by
+stand-ins whose outputs are registers loaded with free values. The miter
+then asserts that both copies feed each stand-in equal inputs in every cycle
+and assumes that the stand-ins return equal outputs, which the real module
+gives, because it is the same logic on the same inputs. This keeps wide XOR
+networks and RAMs out of the solver. abc pdr on the whole commit unit
+stayed undecided. Each miter below is proved by k-induction at depth 2
+unless the table says otherwise (smtbmc with yices, and with bitwuzla for M22
+and M47, where yices had not finished the base case of M47 after 15
+minutes), and each was also run as a bounded check against a copy that is
+not equivalent, where it fails within a few cycles.
+
+.. list-table:: Miters of surviving rows
+   :header-rows: 1
+
+   * - Target
+     - Stand-ins and size
+     - Helper invariant
+     - Check that it can fail
+   * - ``make miter-M21``
+     - ``mk_ram_1p_free.sv`` for every RAM of the slot store, at two buffers
+       and one engine. The RAM read word is free in each copy, so the miter
+       compares the RAM transactions instead (enables always, the address
+       while enabled, the word while written), the other outputs and the
+       registered buffer selects of the read data
+     - Every register matches, and the staging addresses differ only while
+       no column is written
+     - M22 fails in its first cycles, because it reads buffers that no
+       reader owns
+   * - ``make miter-M22``
+     - ``mk_ram_1p_read.sv`` for every RAM, at two buffers and one engine,
+       in ``mk_slot_store_read_miter.sv``. Each RAM keeps its last read, and
+       equal reads in both copies return equal words. Writes must match
+       exactly, and a data output must match in the cycle in which its
+       reader takes the word of its own read (two cycles after an engine
+       read, with ``o_com_rsp_valid`` for commit). The inputs are assumed
+       to keep the rules that the slot store asserts (an engine and commit
+       hold at most one buffer each, commit reads only while it holds one,
+       result reads and recovery writes meet a recovery buffer) and two
+       that nothing asserts: an engine reads only while it holds a buffer,
+       and recovery area reads meet a recovery buffer
+     - Every register matches (depth 4)
+     - A copy whose engine reads go to address zero fails at step 3
+   * - ``make miter-M24``
+     - ``mk_commit_free.sv`` for the descrambler and the CRC
+     - Every register matches, and ``req_done_r`` differs only while idle
+     - M23 fails at step 3
+   * - ``make miter-M47``
+     - ``mk_engine_free.sv`` for the decoder, the detector pass, the update
+       stage and both RAMs, at the default sizes. Every output of the engine
+       is compared in every cycle
+     - Every register matches, and ``ldpc_aborted_r`` differs only outside
+       the abort state
+     - M46 fails at step 3
 
 The table's first 30 rows run in CI with ``make mutants``. The 20 rows of the
 second draw (M31 to M50, listed in ``dv/mutants/extra.txt``) run with
@@ -201,7 +267,9 @@ already a row is skipped.
    * - M36, M37, M38, M40
      - Killed by ``ldpc_small``
    * - M39
-     - Survives ``ldpc_small`` and ``ldpc_codes``, a fault in checker logic
+     - Killed by ``ldpc_resume_rule``, which drives illegal resumes that the
+       mutated checker lets pass (the row survives ``ldpc_small`` and
+       ``ldpc_codes``)
    * - M41
      - Killed by ``servo_offsets``
    * - M42, M44
@@ -211,7 +279,8 @@ already a row is skipped.
    * - M45, M46
      - Killed by ``ldpc_engine``
    * - M47
-     - Survives ``ldpc_engine``, ``engine_global`` not finished
+     - Survives ``ldpc_engine`` and ``engine_global``, proved equivalent by
+       ``make miter-M47``
    * - M48, M49, M50
      - Killed by ``eq_model``
 
