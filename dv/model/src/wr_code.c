@@ -159,10 +159,10 @@ int mkw_code_check(mkw_code_t *code) {
   code->x = x;
   code->m = middle;
 
-  // Check 5, encoder list framing
+  // Check 5, encoder list framing and zero bits 7:5
   ends = 0;
   for (int i = 0; i < code->enc_count; i++) {
-    if ((int)(code->enc[i] & 0x1f) >= mb) return 5;
+    if ((int)(code->enc[i] & 0x1f) >= mb || (code->enc[i] & 0xe0)) return 5;
     ends += (code->enc[i] >> 16) & 1;
   }
   if (code->enc_count == 0 || ends != k || !((code->enc[code->enc_count - 1] >> 16) & 1)) return 5;

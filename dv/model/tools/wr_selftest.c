@@ -156,6 +156,16 @@ int main(int argc, char **argv) {
     expect(mkw_code_check(&swapped) == 8, "two encoder blocks trading their shifts fail check 8");
   }
 
+  // An encoder entry with any of bits 7:5 set fails check 5
+  static mkw_code_t reserved;
+  for (int bit = 5; bit <= 7; bit++) {
+    char what[128];
+    if (mkw_code_read(&reserved, argv[1], "code_17x152")) return 2;
+    reserved.enc[reserved.enc_count / 2] |= 1u << bit;
+    snprintf(what, sizeof what, "encoder entry with bit %d set fails check 5", bit);
+    expect(mkw_code_check(&reserved) == 5, what);
+  }
+
   // A layer of 64 blocks passes and one of 65 fails check 9
   static mkw_code_t long_code;
   long_layer_code(&long_code, 62);
