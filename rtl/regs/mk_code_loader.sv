@@ -112,6 +112,8 @@ module mk_code_loader
   logic                                  dec_parity;
   logic [         COL_W-1:0]             parity_j;
   logic                                  enc_info;
+  logic                                  enc_zero_bad;
+  logic [       ENTRY_W-1:0]             enc_store_entry;
 
   // Checksum pipeline
   logic                                  sum_valid_r;
@@ -148,6 +150,7 @@ module mk_code_loader
   assign dec_parity = !dec_info && (dec_col < nb_r);
   assign parity_j = dec_col - k_r;
   assign enc_info = enc_col_r < k_r;
+  assign enc_zero_bad = i_entry[ENC_ZERO_MSB:ENC_ZERO_LSB] != '0;
 
   // Load, commit and result
   always_ff @(posedge i_clk) begin
@@ -256,7 +259,7 @@ module mk_code_loader
       if (entry_end && (enc_col_r != '1)) begin
         enc_col_r <= enc_col_r + 1'b1;
       end
-      if ((entry_layer >= mb_r) || !enc_info) begin
+      if ((entry_layer >= mb_r) || !enc_info || enc_zero_bad) begin
         enc_bad_r <= 1'b1;
       end
     end
@@ -442,6 +445,12 @@ module mk_code_loader
   end
 
   // Forward entries to the code stores
+  assign enc_store_entry = {
+    i_entry[ENTRY_W-1:ENC_ZERO_MSB+1],
+    (ENC_ZERO_MSB - ENC_ZERO_LSB + 1)'(0),
+    i_entry[ENC_ZERO_LSB-1:0]
+  };
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dec_we <= 1'b0;
@@ -459,7 +468,7 @@ module mk_code_loader
     end
     if (i_enc_we) begin
       o_enc_addr  <= enc_count_r;
-      o_enc_entry <= i_entry;
+      o_enc_entry <= enc_store_entry;
     end
   end
 
@@ -499,6 +508,13 @@ module mk_code_loader
   a_list_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(dec_count_r) <= NNZ_MAX) && (int'(enc_count_r) <= NNZ_MAX));
+
+  // An encoder entry with bits 7:5 set fails check 5 and is stored without them
+  a_enc_zero_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enc_we && enc_zero_bad |=> enc_bad_r);
+  a_enc_store_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enc_we |-> (o_enc_entry[ENC_ZERO_MSB:ENC_ZERO_LSB] == '0));
 
   // A valid code is never being loaded
   a_valid_idle :

@@ -92,6 +92,8 @@ package mk_regs_pkg;
   // Code list entry fields
   localparam int ENTRY_W = 17;
   localparam int ENTRY_END = 16;
+  localparam int ENC_ZERO_LSB = 5;
+  localparam int ENC_ZERO_MSB = 7;
   localparam logic [31:0] CHECKSUM_FACTOR = 32'd2654435761;
 
   // Smallest information column count that holds the payload
