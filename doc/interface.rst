@@ -452,7 +452,7 @@ address map.
      - The parity part is dual-diagonal as stated above
    * - 5
      - The encoder list has exactly *K* column ends, the last entry ends a
-       column, and every layer is below *MB*
+       column, every layer is below *MB* and bits 7:5 of every entry are zero
    * - 6
      - Every information column has 3 to 5 blocks in the decoder list
    * - 7

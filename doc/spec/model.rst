@@ -188,7 +188,8 @@ because reset is synchronous, so the reset check starts one cycle later.
      - Contents
    * - ``make test-model_w``
      - CRC check value, scrambler recurrence and period, zero seed, loader
-       checks of both codes, one encoded sector per code through
+       checks of both codes, an encoder entry with each of bits 7:5 set
+       failing check 5, one encoded sector per code through
        ``parity_check``, one flipped bit that ``parity_check`` must catch,
        and the committed codes compared with a fresh run of the generator
    * - ``make test-write_basic``

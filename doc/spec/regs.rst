@@ -183,7 +183,12 @@ while it is 64 sets a sticky flag. The two values must be kept equal, because
 a longer layer would overrun the decoder's block FIFO.
 
 Every accepted list entry is forwarded one cycle later on the code store
-write bus, with its index. ``o_code_mb``, ``o_code_nb``, ``o_code_k``,
+write bus, with its index. The test of bits 7:5 of an encoder entry sets the
+same per-entry flag as the layer range test, so check 5 catches it in the
+existing stage. Encoder entries are forwarded with bits 7:5 cleared, because
+a failed list is still written to the code store and the write path asserts
+that its encoder list never holds those bits. A decoder entry has no zero
+bits below bit 17. ``o_code_mb``, ``o_code_nb``, ``o_code_k``,
 ``o_code_x`` and ``o_code_m`` hold the loaded code's parameters while
 ``o_code_valid`` is high.
 
@@ -267,9 +272,10 @@ Verification
        load, gates high through reset and rising with reset
    * - ``make test-top_loader``
      - Both target codes accepted with *K*, *x*, *m* and the code store
-       writes checked, 18 damaged codes each failing its expected check
-       (including encoder lists that differ from the decoder list in layer
-       counts, block count or shift), a generated 23 x 152 code whose layer 5
+       writes checked, 21 damaged codes each failing its expected check
+       with ``VALID`` never set (including encoder lists that differ from the
+       decoder list in layer counts, block count or shift, and encoder
+       entries with bit 5 or bit 7 set), a generated 23 x 152 code whose layer 5
        holds 64 blocks accepted and the same code with 65 and 131 blocks in
        that layer failing check 9, list write errors, and a load refused
        while a read gate is open, while a write is in progress, in the cycle

@@ -41,17 +41,26 @@ module top_loader_tb;
   task automatic load_expect(input mk_tb_pkg::mk_tb_code code, input int check,
                              input string scenario);
     logic [31:0] status;
+    logic [31:0] enc_store[$];
+    longint valid_before;
     dec_seen = {};
     enc_seen = {};
+    valid_before = valid_cycle;
     h.load_code(code, status);
     if (status[0] !== (check == 0) || int'(status[7:4]) != check) begin
       h.fail($sformatf("%s: CODE_STATUS 0x%08x, expected error %0d", scenario, status, check));
+    end
+    if (check != 0 && (valid_cycle != valid_before || h.dut.code_valid !== 1'b0)) begin
+      h.fail($sformatf("%s: VALID rose during a failing load", scenario));
     end
     if (int'(status[17:8]) != code.dec.size() || int'(status[27:18]) != code.enc.size()) begin
       h.fail($sformatf("%s: CODE_STATUS counts 0x%08x", scenario, status));
     end
     h.read_expect(16'h0014, {16'd0, 8'(code.nb), 3'd0, 5'(code.mb)});
-    if (dec_seen != code.dec || enc_seen != code.enc) begin
+
+    // Expect encoder entries stored with bits 7:5 cleared
+    foreach (code.enc[i]) enc_store.push_back(code.enc[i] & ~ENC_ZERO_MASK);
+    if (dec_seen != code.dec || enc_seen != enc_store) begin
       h.fail($sformatf("%s: code store writes differ from the lists", scenario));
     end
     h.note($sformatf("%s: CODE_STATUS 0x%08x as expected", scenario, status));
@@ -73,7 +82,8 @@ module top_loader_tb;
     return weight;
   endfunction
 
-  localparam int DAMAGES = 19;
+  localparam int DAMAGES = 21;
+  localparam logic [31:0] ENC_ZERO_MASK = 32'h0000_00E0;
   localparam int LONG_LAYER = 5;
 
   // Build a 23 x 152 code whose layer LONG_LAYER holds the given number of information blocks
@@ -263,6 +273,18 @@ module top_loader_tb;
         {bad.enc[index][15:8], bad.enc[index+1][15:8]} = {bad.enc[index+1][15:8], bad.enc[index][15:8]};
         check = 8;
         name  = "check 8, two encoder blocks of a column trade shifts";
+      end
+      19: begin
+        foreach (bad.enc[i]) if (int'(bad.enc[i][4:0]) == 1 && index < 0) index = i;
+        if (index < 0) h.fail("no encoder block in layer 1 found");
+        bad.enc[index][7:5] = 3'b001;
+        check = 5;
+        name = "check 5, encoder entry for layer 33, read as layer 1 from bits 4:0";
+      end
+      20: begin
+        bad.enc[bad.enc.size()-1][7:5] = 3'b100;
+        check = 5;
+        name = "check 5, bit 7 set in the last encoder entry";
       end
       default: begin
         // Drop the first parity column's block in layer 0, keeping the layer end
