@@ -66,7 +66,10 @@ Constraints
    * - Clock
      - ``i_clk``, 2,778 ps, ideal
    * - Inputs and outputs
-     - 556 ps (20% of the period) maximum and 0 ps minimum delay
+     - 556 ps (20% of the period) maximum and 278 ps (10%) minimum delay.
+       Every port meets a flop of the same clock tree in a neighbouring unit,
+       so the earliest change arrives one insertion delay and one clock to
+       output after the edge, which the minimum stands for
    * - Reset
      - No path is timed from ``i_rst_n`` in synthesis, because the reset net
        is not buffered before placement. Layout times it as any other input
@@ -612,7 +615,7 @@ other input, because the flow buffers the reset net at placement.
      - Reason
    * - ``CORE_UTILIZATION``
      - 40%
-     - Room for the hold buffers that the 0 ps minimum port delays need
+     - Room for hold buffers and the repair of long nets
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's default
@@ -660,6 +663,17 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - DRC / antenna
      - Power WC / BC (mW)
      - Result
+   * - ``make pnr UNIT=commit``
+     - 14,908
+     - 41.9%
+     - +757.3 / 0
+     - +1,837.1 / 0
+     - +98.5 / 0
+     - +49.3 / 0
+     - 0 / 0
+     - 4.68 / 7.71
+     - Pass, at the second attempt. All 15,366 nets routed. The run took
+       1 h 53 min with 4 cores on a machine shared with other builds
    * - ``make pnr UNIT=sched``
      - Not finished
      -
@@ -673,6 +687,14 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
        iteration, after about two hours on a machine shared with other
        builds. No figure is given for it
 
+The commit unit's first attempt stopped in clock tree synthesis. With a
+minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
+response buffer ``u_rsp``) missed hold at the fast corner by up to 167 ps,
+which is the unit's own clock insertion delay, and hold repair reached the
+flow's limit of buffers. A port of a unit is driven by a flop of the same
+clock tree, so the minimum input delay is now 10% of the period (see
+"Constraints"), and the second attempt needed no hold buffer at all.
+
 Not laid out
 ~~~~~~~~~~~~
 
@@ -681,12 +703,9 @@ Not laid out
 
    * - Unit
      - Reason
-   * - Commit unit (``commit``)
-     - Next in the order, not started, because the scheduler's run did not
-       finish. 14,970 cells (``make synth-commit``)
    * - Servo demodulator (``servo``)
-     - Not started. 30,578 cells (``make synth-servo``), about an hour of
-       layout on an idle machine
+     - Started after the commit unit and not finished when these figures
+       were written. 30,578 cells (``make synth-servo``)
    * - Write path (``wpath``)
      - Not started. 49,084 cells (``make synth-wpath``), more than one run
        can route in the time that was left
