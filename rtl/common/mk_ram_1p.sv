@@ -81,7 +81,9 @@ module mk_ram_1p #(
 
   if (!USE_MACRO) begin : g_array
 
-    // Behavioural array
+    // Behavioural array. The attribute keeps it a memory in the elaboration check, which reads
+    // every other unpacked array as registers.
+    (* ram_style = "block" *)
     logic [WIDTH-1:0] mem_r  [DEPTH];
     logic [WIDTH-1:0] word_r;
 
