@@ -217,25 +217,30 @@ lint-format:
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
-# Elaborate both shipped builds side by side and look for latches, loops and driver faults. The
-# corners of the size range take longer and more memory than CI allows (over 6 GB and more than
-# 15 minutes each on a loaded machine), so they elaborate under make elab-range, outside CI.
+# Elaborate every shipped build, the corners of the size range included, and look for latches,
+# loops and driver faults. Unpacked arrays outside the RAM wrappers are read as registers
+# (--no-implicit-memories), as synthesis maps them. Read as memories, every element write in a loop
+# became a multiplexer over the whole array, and the check pass then took over 15 minutes and 6 GB
+# for each corner. The wrapper arrays carry a ram_style attribute and stay memories.
 ELAB_JOBS ?= 2
-ELAB_BUILDS := sr tdmr
-RANGE_BUILDS := $(filter-out $(ELAB_BUILDS),$(BUILDS))
+ELAB_BUILDS := $(BUILDS)
+RANGE_BUILDS := sr_e1s4 sr_e4s16 tdmr_e4
 elab:
 	@mkdir -p $(BUILD)/elab
 	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(ELAB_BUILDS))
 	@echo "elab: clean"
 
+# Elaborate the corners alone, one at a time
 elab-range:
 	@mkdir -p $(BUILD)/elab
 	@$(MAKE) --no-print-directory -k -j1 $(addprefix elab-,$(RANGE_BUILDS))
 	@echo "elab: clean"
 
 elab-%:
+	@mkdir -p $(BUILD)/elab
 	@echo "elab: yosys $*"
-	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top mk_channel -f $(BUILD_$*_F) $(BUILD_$*_P) -DSYNTHESIS; \
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --no-implicit-memories --top mk_channel \
+	  -f $(BUILD_$*_F) $(BUILD_$*_P) -DSYNTHESIS; \
 	  hierarchy -check -top mk_channel; proc; flatten; opt_clean; \
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" \
 	  || { echo "elab: FAIL $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
