@@ -167,7 +167,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units pnr
+.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
 
 all: ci
 
@@ -326,6 +326,21 @@ SYN_PARTS_det := det_lane
 SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 slot:1
 SYN_COPIES_engine := ldpc:1 det:1 det_lane:8
 SYN_COPIES_det := det_lane:8
+
+# The largest corner of the size range (four engines, 16 slots) takes the decoder, the detector and
+# the branch metric lane from the SR runs, and its own slot store and engine, whose record number
+# is one bit wider. make synth must have run in the same build folder.
+SYN_PARTS_channel_e4s16 := det det_lane slot_e4s16
+SYN_MODELS_channel_e4s16 := engine_s16
+SYN_WRITE_MODEL_engine_s16 := 1
+SYN_PARTS_engine_s16 := ldpc det det_lane
+SYN_COPIES_engine_s16 := ldpc:1 det:1 det_lane:8
+SYN_COPIES_channel_e4s16 := engine_s16:4 ldpc:4 det:5 det_lane:40 slot_e4s16:1
+
+synth-range:
+	@$(MAKE) --no-print-directory synth-slot_e4s16
+	@$(MAKE) --no-print-directory synth-engine_s16
+	@$(MAKE) --no-print-directory synth-channel_e4s16
 
 synth:
 	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot

@@ -65,6 +65,27 @@ export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
 export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
 endif
 
+# Largest corner of the size range (four engines, 16 slots), with the same
+# parts as the SR build. The slot store and the engine are synthesized at the
+# corner's sizes, because the record number is one bit wider with 32 records.
+TOP_channel_e4s16 := mk_channel
+FILES_channel_e4s16 := rtl/mk_channel_sr.f
+TOP_slot_e4s16 := mk_slot_store
+FILES_slot_e4s16 := rtl/slot/mk_slot_store.f
+TOP_engine_s16 := mk_engine
+FILES_engine_s16 := rtl/engine/mk_engine.f
+ifeq ($(UNIT),channel_e4s16)
+export VERILOG_TOP_PARAMS = READERS 1 ENGINES 4 SLOTS 16 RECOVERY_SLOTS 2 Z 256
+export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
+endif
+ifeq ($(UNIT),slot_e4s16)
+export VERILOG_TOP_PARAMS = READERS 1 ENGINES 4 BUFFERS 18 REC_W 5
+endif
+ifeq ($(UNIT),engine_s16)
+export VERILOG_TOP_PARAMS = REC_W 5
+export SYNTH_BLACKBOXES = mk_ldpc mk_det
+endif
+
 # Engine around the netlists of its decoder and detector, and the detector
 # around one branch metric lane, which all eight lanes share
 ifeq ($(UNIT),engine)
