@@ -172,7 +172,7 @@ KNOWN_FAIL +=
 all: ci
 
 # The proofs start at once, because ldpc_stop needs one core for longer than anything else, and
-# the two builds elaborate one after the other to keep memory low. Beside them the simulation
+# the five builds elaborate one after the other to keep memory low. Beside them the simulation
 # lints, builds everything, then runs the tests and the mutants side by side, so that the mutant
 # copies find the original's objects in the compiler cache. It runs at a lower priority, so that
 # its many jobs do not starve the single-threaded proofs. The summaries are repeated at the end.

@@ -1396,3 +1396,71 @@ report commands of the target were then run by hand on the eight results.
 ``commit``, ``engine``, ``itr``, ``recovery``, ``regs``, ``servo``, ``slot``,
 ``top`` and ``wpath`` were not measured, so the target is not met. The
 uncovered lines of the measured units are not yet listed with their reasons.
+
+Elaboration check
+-----------------
+
+``make elab`` reads every shipped build into Yosys with the slang frontend
+and fails on any combinational loop, undriven or multiply driven net
+(``check -assert``) and on any latch. The builds are ``sr`` and ``tdmr`` and
+the three corners of the size range, ``sr_e1s4`` (one engine, four slots),
+``sr_e4s16`` (four engines, 16 slots) and ``tdmr_e4`` (two readers, four
+engines), all at full size (Z = 256). ``make ci`` runs them one after another,
+and ``make elab-range`` runs the corners alone. Each build writes its log to
+``build/elab/<build>.log``.
+
+The frontend reads unpacked arrays as registers (``--no-implicit-memories``),
+which is how synthesis maps every array outside the RAM wrappers. The
+behavioural arrays of ``mk_ram_1p`` and ``mk_ram_1r1w`` carry a ``ram_style``
+attribute, so they stay memories. Read as memories, the other arrays cost
+far more. Every element write in a loop, such as the equalizer's LMS
+products, became a multiplexer over the whole array, and the check pass
+spends time in proportion to the square of a cell's width. The one-engine,
+four-slot corner then took 7.5 minutes and 3.5 GB even at Z = 32, and the
+16-slot corner at Z = 32 had not left the check pass after 22 minutes and
+6.2 GB. The circulant size was not the cause, because the widest cells sit
+in the equalizer's LMS and in the FIRs of the line equalizer and of every
+engine, which do not depend on Z.
+
+The table gives one run of each build under ``make elab-<build>``, one after
+another, on a machine shared with a synthesis run and other builds (load 25
+to 36 on 8 cores). Wall time under that load is about twice the CPU time.
+
+.. list-table:: Elaboration check, one build at a time
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``make elab-sr``
+     - 3 min 12 s
+     - 164 s
+     - 4.0 GB
+   * - ``make elab-tdmr``
+     - 3 min 30 s
+     - 175 s
+     - 4.1 GB
+   * - ``make elab-sr_e1s4``
+     - 2 min 6 s
+     - 95 s
+     - 2.8 GB
+   * - ``make elab-sr_e4s16``
+     - 5 min 1 s
+     - 222 s
+     - 5.8 GB
+   * - ``make elab-tdmr_e4``
+     - 4 min 26 s
+     - 224 s
+     - 5.6 GB
+
+Note that the two four-engine corners need close to 6 GB each, so ``make ci``
+elaborates the builds one at a time (``ELAB_JOBS=1``). Reducing the circulant
+size does not help, because the 16-slot corner at Z = 32 still peaked at
+5.2 GB.
+
+Both kinds of fault are still found. In a copy of the tree, a combinational
+loop through the credit pool (``pool_sum`` computed from ``pool_nxt`` in
+``mk_sched_credit``) failed the ``sr_e1s4`` check with 74 loop reports, and
+removing the default assignment of ``o_free`` in ``mk_sched_engines`` failed
+it with one.
