@@ -1415,10 +1415,10 @@ behavioural arrays of ``mk_ram_1p`` and ``mk_ram_1r1w`` carry a ``ram_style``
 attribute, so they stay memories. Read as memories, the other arrays cost
 far more. Every element write in a loop, such as the equalizer's LMS
 products, became a multiplexer over the whole array, and the check pass
-spends time in proportion to the square of a cell's width. The one-engine,
-four-slot corner then took 7.5 minutes and 3.5 GB even at Z = 32, and the
-16-slot corner at Z = 32 had not left the check pass after 22 minutes and
-6.2 GB. The circulant size was not the cause, because the widest cells sit
+spends time in proportion to the square of a cell's width. The SR build
+then took 9 min 39 s (525 s of CPU time) and 5.0 GB, the one-engine,
+four-slot corner took 7.5 minutes and 3.5 GB even at Z = 32, and the 16-slot
+corner at Z = 32 had not left the check pass after 22 minutes and 6.2 GB. The circulant size was not the cause, because the widest cells sit
 in the equalizer's LMS and in the FIRs of the line equalizer and of every
 engine, which do not depend on Z.
 
