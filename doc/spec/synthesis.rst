@@ -29,6 +29,10 @@ Running
        parameters of its unit testbench, for the gate-level check)
    * - ``make synth-units``
      - Every unit, two at a time
+   * - ``make synth-range``
+     - The corner with four engines and 16 slots: its slot store, its
+       engine, which writes its own boundary model, and then its channel,
+       taking the other parts from ``make synth`` in the same build folder
 
 Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
 count, the area, the macros, the worst slack before and after fanout repair,
@@ -254,13 +258,19 @@ constrained as above. The worst slack is taken after fanout repair, and the
 raw column is the worst slack of the netlist as Yosys wrote it. Area
 includes the macros.
 
-Every figure in the table was measured while the tiled path still kept its
-hold registers, and none of the runs has been repeated since. The
-``make synth-ldpc`` netlist of that RTL holds 9,259 hold flops, the sum of
+The rows of ``make synth-ldpc``, ``make synth-det_lane`` and
+``make synth-slot`` come from ``make synth`` on this RTL, after the tiled path
+lost its hold registers. Every other row was measured while the tiled path
+still kept them and has not been repeated. The ``make synth-ldpc`` netlist
+of that earlier RTL held 9,259 hold flops, the sum of
 the decoder's mapped word widths, all of them ``DFFHQx4_ASAP7_75t_R`` cells of
 0.3645 um2, which is 3,375 um2 of flops. For the SR build the 115,680 flops
 of the mapping table come to 42,165 um2 at the same cell area. Both figures
-leave out the two multiplexers per bit that went with each flop.
+leave out the two multiplexers per bit that went with each flop. The
+decoder's netlist now has 255,410 cells, 37,252 fewer than the 292,662
+before, with 26,407 flops, and 73,836 um2, 5,419 um2 less than the
+79,255 um2 before. The branch metric lane has no RAM wrapper and gives the
+same figures as before.
 
 .. list-table:: Units at 2,778 ps, slow corner, before placement
    :header-rows: 1
@@ -273,12 +283,13 @@ leave out the two multiplexers per bit that went with each flop.
      - Worst slack (ps)
      - Worst path
    * - ``make synth-ldpc``
-     - 292,662
-     - 79,255
+     - 255,410
+     - 73,836
      - 230
-     - -1,015.6
-     - 394.5
-     - Code store output to the APP memory's read row register
+     - -1,264.1
+     - -232.0 (448 endpoints failing)
+     - Code store output through the address logic to the read address of
+       all 64 APP tiles
    * - ``make synth-engine`` (with the decoder and the detector)
      - 2,153,386
      - 386,138
@@ -302,11 +313,11 @@ leave out the two multiplexers per bit that went with each flop.
      - 411.7
      - Input stage's level register into a branch metric lane
    * - ``make synth-slot``
-     - 175,495
-     - 415,382
+     - 201,428
+     - 420,153
      - 130
-     - 1,153.7
-     - 1,153.7
+     - 970.5
+     - 970.5
      - Owner map (``i_owner``) to ``o_dropped``
    * - ``make synth-sched``
      - 16,084
@@ -381,14 +392,14 @@ leave out the two multiplexers per bit that went with each flop.
      - Worst slack (ps)
    * - LDPC circulant rotation, read and write rotators
      - ``make synth-ldpc``
-     - 2,046.3 and 2,229.9
+     - 2,193.0 and 2,229.9
    * - LDPC minimum search over 256 lanes
      - ``make synth-ldpc``
-     - 2,090.0
+     - 2,089.0
    * - LDPC stop decision, block FIFO output through the layer check into
        the control registers
      - ``make synth-ldpc``
-     - 1,292.9
+     - 1,423.0
    * - Scheduler, every path including the two pickers over 16 records
      - ``make synth-sched``
      - 957.0
@@ -409,10 +420,10 @@ leave out the two multiplexers per bit that went with each flop.
      - 528.6
    * - Slot store, owner map to the drop flag
      - ``make synth-slot``
-     - 1,153.7
-   * - Slot store, owner map to the macro enables
+     - 970.5
+   * - Slot store, owner records to the macro enables
      - ``make synth-slot``
-     - 1,306.1
+     - 1,247.8
    * - Detector branch metric lane
      - ``make synth-det_lane``
      - 942.0
@@ -432,12 +443,22 @@ leave out the two multiplexers per bit that went with each flop.
 Failing paths
 -------------
 
-Every unit meets 2,778 ps after fanout repair in its own run. Before
-repair, the LDPC decoder fails by up to 1,015.6 ps on nets that drive many
-macro pins (the check-message read enable drives 95 tiles), and buffering
-alone closes them. Note that the figures carry no wire delay, so the
-detector's 411.7 ps and the equalizer's 536.0 ps in the channel are the
-margins most at risk after placement.
+The LDPC decoder of this RTL fails 2,778 ps after fanout repair, by
+232.0 ps at 448 endpoints, which are the seven read address pins of each of
+the APP memory's 64 tiles. Every failing path starts at the code store's
+output, which the decoder now reads in every cycle and takes in the cycle
+after the read. The worst one ends in an AOI21x1 gate that drives one address
+bit of all 64 tiles (320 fF, 4.4 ns slew), which ``repair_design`` did not
+buffer before placement. The run with the hold registers still in the tiled
+path met timing with 394.5 ps. The RTL has not been changed for it yet. The
+detector's store ports had the same kind of fault, and giving every store its
+own port registers fixed it, as described below. Every other unit in the
+table meets 2,778 ps after fanout repair in its own run. Before repair the
+decoder also fails on other nets that drive many macro pins (the
+check-message read enable drives 95 tiles), and buffering alone closes them.
+Note that the figures carry no wire delay, so the detector's 411.7 ps and the
+equalizer's 536.0 ps in the channel are the margins most at risk after
+placement.
 
 The detector meets timing with 411.7 ps of slack before and after repair, on
 the path from the input stage's level register into a branch metric lane.
@@ -576,6 +597,24 @@ enables) has 1,838.4 ps. The SR build then counts 7,094,517 cells,
 figures come from ``make synth-channel``'s steps run one at a time on the
 engine, detector, branch metric lane and slot store netlists of the same RTL
 (the engine's run was repeated to write its model).
+
+Four engines and 16 slots
+-------------------------
+
+``make synth-range`` synthesizes the largest corner of the size range (one
+reader, four engines, 16 slots, two recovery slots, Z = 256) in the same way
+as the SR build. With 32 records the record number is five bits wide, so the
+slot store (18 buffers, ``make synth-slot_e4s16``) and the engine
+(``REC_W`` = 5, ``make synth-engine_s16``) are synthesized again at the
+corner's sizes. The engine's run writes the boundary model that the channel's
+run (``make synth-channel_e4s16``) takes for each of its four engines. The
+decoder, the detector and the branch metric lane are the same in every
+build, so their netlists come from ``make synth``, which must have run in the
+same build folder. The corner's totals count the engine's own netlist and the
+decoder four times, the detector five times (the line detector and one per
+engine) and the branch metric lane 40 times.
+
+The corner has not been synthesized yet, so no figure is given for it.
 
 Layout
 ------
