@@ -220,9 +220,10 @@ lint-format:
 # Elaborate every shipped build, the corners of the size range included, and look for latches,
 # loops and driver faults. Unpacked arrays outside the RAM wrappers are read as registers
 # (--no-implicit-memories), as synthesis maps them. Read as memories, every element write in a loop
-# became a multiplexer over the whole array, and the check pass then took over 15 minutes and 6 GB
-# for each corner. The wrapper arrays carry a ram_style attribute and stay memories.
-ELAB_JOBS ?= 2
+# became a multiplexer over the whole array, and the check pass then took up to 22 minutes and
+# over 6 GB for a corner. The wrapper arrays carry a ram_style attribute and stay memories. The
+# four-engine corners still need close to 6 GB each, so the builds run one at a time by default.
+ELAB_JOBS ?= 1
 ELAB_BUILDS := $(BUILDS)
 RANGE_BUILDS := sr_e1s4 sr_e4s16 tdmr_e4
 elab:

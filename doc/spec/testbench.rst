@@ -1454,8 +1454,8 @@ to 36 on 8 cores). Wall time under that load is about twice the CPU time.
      - 224 s
      - 5.6 GB
 
-Note that the two four-engine corners need close to 6 GB each, so ``make ci``
-elaborates the builds one at a time (``ELAB_JOBS=1``). Reducing the circulant
+Note that the two four-engine corners need close to 6 GB each, so ``make elab``
+runs the builds one at a time unless you set ``ELAB_JOBS``. Reducing the circulant
 size does not help, because the 16-slot corner at Z = 32 still peaked at
 5.2 GB.
 
