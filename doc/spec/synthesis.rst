@@ -260,17 +260,19 @@ includes the macros.
 
 The rows of ``make synth-ldpc``, ``make synth-det_lane`` and
 ``make synth-slot`` come from ``make synth`` on this RTL, after the tiled path
-lost its hold registers. Every other row was measured while the tiled path
-still kept them and has not been repeated. The ``make synth-ldpc`` netlist
+lost its hold registers. Every other row, in this table and in the table of
+long paths below, was measured while the tiled path still kept them and has
+not been repeated. The ``make synth-ldpc`` netlist
 of that earlier RTL held 9,259 hold flops, the sum of
 the decoder's mapped word widths, all of them ``DFFHQx4_ASAP7_75t_R`` cells of
 0.3645 um2, which is 3,375 um2 of flops. For the SR build the 115,680 flops
 of the mapping table come to 42,165 um2 at the same cell area. Both figures
 leave out the two multiplexers per bit that went with each flop. The
-decoder's netlist now has 255,410 cells, 37,252 fewer than the 292,662
-before, with 26,407 flops, and 73,836 um2, 5,419 um2 less than the
-79,255 um2 before. The branch metric lane has no RAM wrapper and gives the
-same figures as before.
+decoder's netlist now has 255,410 cells (26,407 of them flops) and
+73,836 um2, which is 37,252 cells and 5,419 um2 less than before. The branch
+metric lane has no RAM wrapper and gives the same figures as before. The slot
+store has 25,933 cells and 4,771 um2 more than in its earlier run, and the
+difference has not been broken down.
 
 .. list-table:: Units at 2,778 ps, slow corner, before placement
    :header-rows: 1
