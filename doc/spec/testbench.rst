@@ -1455,9 +1455,10 @@ to 36 on 8 cores). Wall time under that load is about twice the CPU time.
      - 5.6 GB
 
 Note that the two four-engine corners need close to 6 GB each, so ``make elab``
-runs the builds one at a time unless you set ``ELAB_JOBS``. Reducing the circulant
-size does not help, because the 16-slot corner at Z = 32 still peaked at
-5.2 GB.
+runs the builds one at a time unless you set ``ELAB_JOBS``. For the 16-slot
+corner, reading the design takes 1.5 GB, ``proc`` raises that to 4.1 GB and
+the check pass to 5.8 GB. Reducing the circulant size does not help much,
+because the 16-slot corner at Z = 32 still peaked at 5.2 GB.
 
 Both kinds of fault are still found. In a copy of the tree, a combinational
 loop through the credit pool (``pool_sum`` computed from ``pool_nxt`` in
