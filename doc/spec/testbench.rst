@@ -1417,14 +1417,16 @@ far more. Every element write in a loop, such as the equalizer's LMS
 products, became a multiplexer over the whole array, and the check pass
 spends time in proportion to the square of a cell's width. The SR build
 then took 9 min 39 s (525 s of CPU time) and 5.0 GB, the one-engine,
-four-slot corner took 7.5 minutes and 3.5 GB even at Z = 32, and the 16-slot
-corner at Z = 32 had not left the check pass after 22 minutes and 6.2 GB. The circulant size was not the cause, because the widest cells sit
-in the equalizer's LMS and in the FIRs of the line equalizer and of every
-engine, which do not depend on Z.
+four-slot corner took 7.5 minutes and 3.5 GB even at Z = 32, and a run of
+the 16-slot corner at Z = 32 was stopped in the check pass after 22 minutes
+at 6.2 GB. The circulant size was not the cause, because the widest cells
+sit in the equalizer's LMS and in the FIRs of the line equalizer and of
+every engine, which do not depend on Z.
 
 The table gives one run of each build under ``make elab-<build>``, one after
 another, on a machine shared with a synthesis run and other builds (load 25
-to 36 on 8 cores). Wall time under that load is about twice the CPU time.
+to 36 on 8 cores). Wall time under that load was up to 1.4 times the CPU
+time.
 
 .. list-table:: Elaboration check, one build at a time
    :header-rows: 1
@@ -1460,8 +1462,10 @@ corner, reading the design takes 1.5 GB, ``proc`` raises that to 4.1 GB and
 the check pass to 5.8 GB. Reducing the circulant size does not help much,
 because the 16-slot corner at Z = 32 still peaked at 5.2 GB.
 
-Both kinds of fault are still found. In a copy of the tree, a combinational
-loop through the credit pool (``pool_sum`` computed from ``pool_nxt`` in
-``mk_sched_credit``) failed the ``sr_e1s4`` check with 74 loop reports, and
-removing the default assignment of ``o_free`` in ``mk_sched_engines`` failed
-it with one.
+The check still finds faults with arrays read this way. In a copy of the
+tree, a combinational loop through the credit pool (``pool_sum`` computed
+from ``pool_nxt`` in ``mk_sched_credit``) failed the ``sr_e1s4`` check with
+74 loop reports. Removing the default assignment of ``o_free`` in
+``mk_sched_engines`` failed it with one, which Yosys reported as a loop
+through ``o_free`` and not as a latch, so the latch selection itself was not
+exercised by these runs.
