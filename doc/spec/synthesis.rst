@@ -259,8 +259,10 @@ raw column is the worst slack of the netlist as Yosys wrote it. Area
 includes the macros.
 
 The rows of ``make synth-ldpc``, ``make synth-det_lane`` and
-``make synth-slot`` come from ``make synth`` on this RTL, after the tiled path
-lost its hold registers. Every other row, in this table and in the table of
+``make synth-slot`` come from the first three runs of a ``make synth`` on
+this RTL, after the tiled path lost its hold registers. That run was stopped
+in the detector's Yosys step, so the detector, engine and channel figures
+were not repeated. Every other row, in this table and in the table of
 long paths below, was measured while the tiled path still kept them and has
 not been repeated. The ``make synth-ldpc`` netlist
 of that earlier RTL held 9,259 hold flops, the sum of
