@@ -168,12 +168,12 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units pnr
+.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
 
 all: ci
 
 # The proofs start at once, because ldpc_stop needs one core for longer than anything else, and
-# the two builds elaborate one after the other to keep memory low. Beside them the simulation
+# the five builds elaborate one after the other to keep memory low. Beside them the simulation
 # lints, builds everything, then runs the tests and the mutants side by side, so that the mutant
 # copies find the original's objects in the compiler cache. It runs at a lower priority, so that
 # its many jobs do not starve the single-threaded proofs. The summaries are repeated at the end.
@@ -218,25 +218,31 @@ lint-format:
 	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
-# Elaborate both shipped builds side by side and look for latches, loops and driver faults. The
-# corners of the size range take longer and more memory than CI allows (over 6 GB and more than
-# 15 minutes each on a loaded machine), so they elaborate under make elab-range, outside CI.
-ELAB_JOBS ?= 2
-ELAB_BUILDS := sr tdmr
-RANGE_BUILDS := $(filter-out $(ELAB_BUILDS),$(BUILDS))
+# Elaborate every shipped build, the corners of the size range included, and look for latches,
+# loops and driver faults. Unpacked arrays outside the RAM wrappers are read as registers
+# (--no-implicit-memories), as synthesis maps them. Read as memories, every element write in a loop
+# became a multiplexer over the whole array, and the check pass then took up to 22 minutes and
+# over 6 GB for a corner. The wrapper arrays carry a ram_style attribute and stay memories. The
+# four-engine corners still need close to 6 GB each, so the builds run one at a time by default.
+ELAB_JOBS ?= 1
+ELAB_BUILDS := $(BUILDS)
+RANGE_BUILDS := sr_e1s4 sr_e4s16 tdmr_e4
 elab:
 	@mkdir -p $(BUILD)/elab
 	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) $(addprefix elab-,$(ELAB_BUILDS))
 	@echo "elab: clean"
 
+# Elaborate the corners alone, one at a time
 elab-range:
 	@mkdir -p $(BUILD)/elab
 	@$(MAKE) --no-print-directory -k -j1 $(addprefix elab-,$(RANGE_BUILDS))
 	@echo "elab: clean"
 
 elab-%:
+	@mkdir -p $(BUILD)/elab
 	@echo "elab: yosys $*"
-	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top mk_channel -f $(BUILD_$*_F) $(BUILD_$*_P) -DSYNTHESIS; \
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --no-implicit-memories --top mk_channel \
+	  -f $(BUILD_$*_F) $(BUILD_$*_P) -DSYNTHESIS; \
 	  hierarchy -check -top mk_channel; proc; flatten; opt_clean; \
 	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr" \
 	  || { echo "elab: FAIL $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; }
@@ -325,6 +331,21 @@ SYN_PARTS_det := det_lane
 SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 slot:1
 SYN_COPIES_engine := ldpc:1 det:1 det_lane:8
 SYN_COPIES_det := det_lane:8
+
+# The largest corner of the size range (four engines, 16 slots) takes the decoder, the detector and
+# the branch metric lane from the SR runs, and its own slot store and engine, whose record number
+# is one bit wider. make synth must have run in the same build folder.
+SYN_PARTS_channel_e4s16 := det det_lane slot_e4s16
+SYN_MODELS_channel_e4s16 := engine_s16
+SYN_WRITE_MODEL_engine_s16 := 1
+SYN_PARTS_engine_s16 := ldpc det det_lane
+SYN_COPIES_engine_s16 := ldpc:1 det:1 det_lane:8
+SYN_COPIES_channel_e4s16 := engine_s16:4 ldpc:4 det:5 det_lane:40 slot_e4s16:1
+
+synth-range:
+	@$(MAKE) --no-print-directory synth-slot_e4s16
+	@$(MAKE) --no-print-directory synth-engine_s16
+	@$(MAKE) --no-print-directory synth-channel_e4s16
 
 synth:
 	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot
