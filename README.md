@@ -27,8 +27,9 @@ The design is specified in `doc/`, starting with `doc/interface.rst`.
 The SR and TDMR builds run end to end, from ADC pins to read stream and from
 write stream to writer-driver pins, and both pass lint and elaboration. The
 corners of the size range (one engine with four slots, four engines with 16
-slots, and the TDMR build with four engines) pass lint in CI and run at the
-top level against the back-end model outside CI (`make test-range`). Two
+slots, and the TDMR build with four engines) pass lint and elaboration in
+CI and run at the top level against the back-end model outside CI
+(`make test-range`). Two
 engines decode, sectors that do not converge on the first pass get global
 iterations funded from the shared credit pool, and 48 back-to-back sectors at
 the fastest zone are delivered in order as the model decides
@@ -41,17 +42,17 @@ The table gives each unit and its verification.
 
 | Unit | Module | Built | Verified by |
 | --- | --- | --- | --- |
-| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO, the 64-blocks-per-layer check and a mixed checksum that catches blocks trading shifts | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
+| Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO, the 64-blocks-per-layer check, a mixed checksum that catches blocks trading shifts, and encoder entries with reserved bits refused | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
 | Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, `test-rt_write_model`, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout`, `test-rt_asperity` |
-| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out, phase correction on the laid positions two cycles after the detector, gains with a mantissa, both readers in the estimator and the loop when `BOTH_READERS` is set | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` and `test-itr_model_tdmr` among them) against the C model, elastic-buffer proof |
+| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out, phase correction on the laid positions two cycles after the detector, gains with a mantissa, a pair of acquisition gains for a programmed span after the step, both readers in the estimator and the loop when `BOTH_READERS` is set | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` and `test-itr_model_tdmr` among them) against the C model, elastic-buffer proof |
 | Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy, capture at the close or at a request before the line end | `test-eq_model` (SR and TDMR), `test-eq_model_request`, `test-eq_model_first_beat` and `test-front_chain` against the C model, `test-rt_eq_late_close`, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
 | Framing | `mk_frame` | yes, preamble qualification with up to `QUAL_BREAKS` breaks in a window of 32 + `QUAL_EXT` bits | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-frame_qual`, `test-rt_false_sync` |
 | Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof, datapath assertions shown to fail on planted bugs (`make planted-datapath`) |
 | Detector adaptation | `mk_det_adapt` | predictors, biases, weights and offsets | `test-det_adapt_model`, `test-det_adapt_model_seed7`, `test-det_adapt_model_weights` against the C model, `test-det_adapt`, `test-rt_adapt_converge`, `test-rt_adapt_global`, `test-rt_weight_adapt` |
 | LDPC decoder | `mk_ldpc` | yes | `test-ldpc_codes`, `test-ldpc_small`, `test-ldpc_resume` against the C model, hazard proof (k-induction), stop-rule proof (bounded), read-stage and rotator assertions shown to fail on planted bugs (`make planted-datapath`) |
 | Engine | `mk_engine` | first pass, global iterations, dispatch from samples | `test-engine_global` (SR and TDMR) and `test-ldpc_engine` against the C model, `test-rt_global`, `test-rt_adapt_global` |
-| Scheduler | `mk_sched` | yes, for 1 to 4 engines and 4 to 16 slots | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay`, `test-sched_replay_held`, `test-sched_replay_abort`, `test-sched_replay_global` and `test-sched_replay_rjob` against the C model, ordering and ownership proofs, picker and output assertions shown to fail on planted bugs (`make planted`), `test-rt_range_wide`, `test-rt_range_global` and `test-rt_range_forced` at the corners of the range (outside CI) |
+| Scheduler | `mk_sched` | yes, for 1 to 4 engines and 4 to 16 slots | `test-sched_directed`, `test-sched_random`, `test-sched_odd`, `test-sched_replay`, `test-sched_replay_held`, `test-sched_replay_abort`, `test-sched_replay_global` and `test-sched_replay_rjob` against the C model, ordering and ownership proofs, commit-in-time proof (`proof-sched_live`) and its assertions in `test-sched_live` and `test-sched_live_wide`, picker and output assertions shown to fail on planted bugs (`make planted`), `test-rt_range_wide`, `test-rt_range_global` and `test-rt_range_forced` at the corners of the range (outside CI) |
 | Slot store | `mk_slot_store` | yes | top-level round trips compared with the C model (`test-rt_*`, `test-rec_*`) |
 | Commit | `mk_commit` | yes | `test-commit_timing`, top-level round trips compared with the C model |
 | Recovery | `mk_recovery` | yes | `test-recovery`, `test-model_rec`, and `test-rec_redecode`, `test-rec_b2b`, `test-rec_reset`, `test-rt_tdmr_rec_redecode` against the C model |
@@ -66,26 +67,31 @@ The table gives each unit and its verification.
 | Four engines, 16 slots, 48 back-to-back sectors at 19 dB, budget of one sector time per engine | every sector the model decodes delivered in order, no overrun, all four engines in a global iteration at once | delivered: 38 of the 38 sectors the model decodes `OK` in order, 43 global iterations (the model's 43), no force-end; the model never has more than three engines busy at once in this run, so its four-at-once check fails (known failure). At 18 dB with a global limit of 3 all four engines run a global iteration at once (24 sectors, 57 global iterations as in the model) | `make test-rt_range_wide`, `make test-rt_range_global` (outside CI) |
 | One engine, 4 slots, 16 back-to-back sectors at 18 dB with the read stream held off | force-ends, failed statuses and recovery moves equal the model's, the stream never stalls | equal: 3 force-ends, 2 refused gates, 2 buffers passed to recovery, no status mismatch | `make test-rt_range_forced` (outside CI) |
 | Hard sectors at 18 dB with the controller reading (finding R7) | no force-end | none, 26 of 32 sectors ended at their deadline as the model decides (23 with the earlier timing loop) | `make test-rt_deadline` |
-| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after three attempts, the last a redesigned loop: worst gate 4.55%, 3 of 448 gates (32 per point) at or above 4%, 1 of 14 points missed (1.02 with −0.3%) in the double-precision loop model; a second untouched seed set misses one gate at 4.05%. The earlier loop gave 6.01% and 8 gates | `make itr-acq-model` |
-| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3%, channel without erasure flags as the timing specification states it | under 4% | not met: worst gate 5.09% (2.4 with +0.3%), 2 of 448 gates at or above 4%, 2 of 14 points missed (the other 4.54% at 1.02 with −0.3%). The earlier loop gave 8.28% and 6 gates | `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
-| Acquisition in RTL as above with the testbench's random erasure flags (extra row) | | worst gate 4.98%, 3 of 448 gates, 2 points (10.46% and 22 gates with the earlier loop) | `make itr-acq-rtl` |
-| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.57% over bits 96 to 1,119 | `make test-itr_sector` |
+| Acquisition, rms timing error after 96 preamble bits, ratios 1.02 to 2.4 at ±0.3%, every gate | under 4% | not met after four attempts, the last two redesigned loops: worst gate 4.23%, 1 of 448 gates (32 per point) at or above 4%, 1 of 14 points missed (1.02 with −0.3%) in the double-precision loop model with acquisition gains; a second untouched seed set has every gate under 4% (worst 3.70%). The first redesigned loop gave 4.55% and 3 gates, the loop before it 6.01% and 8 gates | `make itr-acq-model` |
+| Acquisition in RTL, every gate, 32 gates per point at 7 ratios and ±0.3%, channel without erasure flags as the timing specification states it | under 4% | not met: worst gate 4.83% (2.4 with +0.3%), 1 of 448 gates at or above 4%, 1 of 14 points missed. The bit-exact model gives the same figures (`make itrx-acq-sr`). The first redesigned loop gave 5.09% and 2 gates, the loop before it 8.28% and 6 gates | `make itr-acq-rtl ITR_RTL_FLAGS=+clean` |
+| Acquisition in RTL as above with the testbench's random erasure flags (extra row) | | worst gate 4.69% (1.02 with −0.3%), 1 of 448 gates, 1 point (4.98% and 3 gates with the first redesigned loop, 10.46% and 22 gates before it) | `make itr-acq-rtl` |
+| Acquisition in RTL, whole sector at ratio 1.02, +0.3% | under 4% | 2.27% over bits 96 to 1,119 | `make test-itr_sector` |
 | Preamble estimator against the Cramér-Rao bound of the 96-bit preamble at the specification's channel (extra row) | | rms frequency error 1.2 to 1.4 times the bound (0.038% against 0.031% at 1.02), phase error 1.3 to 1.7 times, at ratios 1.02 to 2.4 | `make itr-est-bound` |
 | LDPC cycles per iteration, loaded order | 600 to 800 | 478 (23 x 152), 558 (17 x 152), with stops inside an iteration counted as whole iterations | `make test-ldpc_codes` |
 | LDPC cycles to convergence, loaded order | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
-| Accuracy over the whole chain, bit-exact against double precision (conditioning, timing recovery, both adaptive loops, detector, LDPC with one global iteration per sector), 2,000 sectors per point at a sector failure rate of 1e-2 | within 0.25 dB | met with the redesigned timing loop: 0.228 dB (23 x 152) and −0.053 dB (17 x 152), spread of the gap about 0.11 dB over resampled sectors, each sector with its own noise. Earlier loops gave 0.286 and 0.200 dB, and 0.483 and 0.449 dB, with sectors that shared one noise sequence | `make accuracy` (outside CI, `doc/spec/model.rst`) |
+| Accuracy over the whole chain, bit-exact against double precision (conditioning, timing recovery, both adaptive loops, detector, LDPC with one global iteration per sector), 2,000 sectors per point at a sector failure rate of 1e-2 | within 0.25 dB | met with the first redesigned timing loop (the present loop with `ACQ_LEN` = 0, which the bit-exact model shows to give identical results): 0.228 dB (23 x 152) and −0.053 dB (17 x 152), spread of the gap about 0.11 dB over resampled sectors, each sector with its own noise. Earlier loops gave 0.286 and 0.200 dB, and 0.483 and 0.449 dB, with sectors that shared one noise sequence | `make accuracy` (outside CI, `doc/spec/model.rst`) |
 | Fixed point against double precision, decoder alone, 2,000 frames per point at FER 1e-2 (extra row) | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
 | Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point at 1e-2 (extra row) | within 0.25 dB over 2,000 sectors | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` with the sector count, failure rate and SNR points given in `doc/spec/model.rst` |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | decoded data and status beats equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, same sector at 19.5 dB, channel seed 2 (chosen on the model by `make tdmr-gain-search`) | | both readers `OK` in 3 iterations, reader 0 alone `ITER` after 20, equal to the model | `make test-rt_tdmr_combine` |
+| TDMR back end with both readers driving timing, rescue run at 17 dB, seed 6100 (chosen on the model by `make tdmr-rescue-search`) | | 9 of 12 `OK`, tag 0x6100 rescued by one global iteration, 7 global iterations, no force-end, every record equal to the model; the run at 22 dB decodes 11 of 12 | `make test-rt_tdmr_back_global` |
+| Back end commits every record in time (2 engines, 4 slots, 2 recovery slots, bounded environment) | | proved: every record commits by its deadline plus the commit time, k-induction of length 1 with eight helper invariants | `make proof-sched_live` (in `make formal`) |
 | Servo position error against the generator's true offset (test tolerance 0.03, not a requirement) | | worst 0.0115 (`test-servo_drift`, 22 dB), at most 0.0009 from the exact DFT of the same samples | `make test-servo_drift`, `test-servo_offsets` and the other `test-servo_*` targets |
 | Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | met, with each engine timed in its own run and taken by the channel as one cell of its boundary model: +411.7 ps, 0 of 364,709 endpoints failing, paths across the engine ports at least +1,014.5 ps; 7,094,517 cells, 1,584,335 µm², 2,362 macros with the parts counted per instance, on the RTL before the short phase path of timing recovery, the qualification window and the RAM read change, and not re-run since | `make synth-engine`, then `make synth-channel` (`doc/spec/synthesis.rst`, Channel) |
 | Detector alone, same conditions | no negative slack | met after two attempts: +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros (−1,105.2 ps after the first attempt, −7,217.8 ps before it) | `make synth-det` |
 | Engine with its decoder and detector netlists, same conditions | no negative slack | met after two attempts: +394.5 ps, 0 of 291,349 endpoints failing, 2,153,386 cells, 386,138 µm², 841 macros (−68.7 ps after the first attempt, −226.4 ps before it) | `make synth-engine` |
-| LDPC decoder and branch-metric lane, same conditions | no negative slack | met: +394.5 ps (decoder, 292,662 cells), +942.0 ps (lane, 102,578 cells), before the RAM wrappers lost their hold registers | `make synth-ldpc`, `make synth-det_lane` |
-| Timing recovery with the short phase path, same conditions | no negative slack | met: +214.8 ps, 107,804 cells, 13,548 µm², 4 macros (SR) | `make synth-itr` |
+| LDPC decoder and branch-metric lane, same conditions | no negative slack | lane met: +942.0 ps, 102,578 cells. Decoder missed by 232.0 ps (448 failing endpoints, 255,410 cells, 73,836 µm²) since the RAM wrappers lost their hold registers: one gate drives the read address of all 64 APP tiles, a net that the check before placement cannot buffer. It met with +394.5 ps and 292,662 cells before that change | `make synth-ldpc`, `make synth-det_lane` |
+| Timing recovery with the short phase path, same conditions | no negative slack | met with acquisition gains: +128.3 ps, 107,320 cells, 13,528 µm², 4 macros (SR), the gain choice adding about 86 ps to the worst path (+214.8 ps before) | `make synth-itr` |
 | Framing with the qualification window, servo demodulator, commit unit and write path, same conditions | no negative slack | met: framing +1,165.6 ps (14,952 cells), servo +1,104.7 ps (30,578 cells), commit +1,350.6 ps (14,970 cells), write path +1,660.5 ps (49,084 cells) | `make synth-frame`, `make synth-servo`, `make synth-commit`, `make synth-wpath` |
-| Gate-level check of the servo, write path and commit netlists on the ASAP7 cell models, started from X | every control output known after reset | met for all three; the nine servo unit tests pass on the servo netlist | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit`, `make gate-servo` (outside CI) |
+| Gate-level check of the servo, write path and commit netlists on the ASAP7 cell models, started from X | every control output known after reset | met for all three; the nine servo unit tests pass on the servo netlist, the four write tests on the write path netlist, and the SR round trips `rt_write_read` and `rt_write_model` on a channel with the write path and commit netlists | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit`, `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
+| Layout of the commit unit, ASAP7, 360 MHz, slow and fast corners | every net routed, no DRC, no negative setup or hold slack | met at the second attempt: 14,908 cells, 41.9% utilization, setup +757.3 ps (WC) and +1,837.1 ps (BC), hold +98.5 ps (WC) and +49.3 ps (BC), 0 DRC, 0 antenna, 4.68 mW (WC) | `make pnr UNIT=commit` (outside CI) |
+| Line coverage per unit over 107 of the 121 tests (the TDMR top-level tests not run with coverage) | 90% in every unit | met after the written waivers: every unit at 97.3% or more before them except `common` (55.9%) and `wpath` (89.9%), whose waived lines are constant functions, 98.2% of 3,329 lines in all (99.8% after them), branches 95.2% (96.9%) | `make coverage` (outside CI, `doc/spec/testbench.rst`, "Coverage") |
+| Functional coverage of the requirements' cases at the top level | every bin hit or listed | 78 of 96 bins hit over the 37 SR top-level tests; every other bin listed with the test it needs | `make coverage` (outside CI) |
 
 ## Test command
 
@@ -127,27 +133,28 @@ clone was not run for this landing.
 
 Features not built yet:
 
-- Layout. `make pnr UNIT=<unit>` (config `syn/pnr.mk`, report script
-  `syn/pnr_report.py`) is written but no unit has finished it: the
-  scheduler's run was stopped unfinished in detailed routing after about two
-  hours on a shared machine (setup slack +654 ps after placement, no setup or
-  hold violation after global routing, 4,849 violations after the first
-  detailed-routing pass), and the commit unit, servo demodulator and write
-  path were not started. The report script has not read a finished layout.
-  The scheduler and commit unit have no module of their own that holds just
-  the two, so they are laid out as two runs. The LDPC decoder at Z = 16
-  still has 81,439 cells (`make synth-ldpc_small`), more than one layout run
-  routes here.
-- The top-level round trip on the write path and commit netlists
-  (`make gate-top`) has not been run to its end.
-- Line and branch coverage (`make coverage`). The top-level functional
-  coverage (`make coverage-func`, outside CI) hit 67 of 92 bins over 22 of
-  the 47 top-level tests, measured before the ratio bands accepted the Q2.22
-  roundings of 1.02 and 2.4, and has not run over the whole set
-  (`doc/spec/testbench.rst`, "Functional coverage", lists every bin not hit
-  with the test it needs).
-- A proof or assertion that every record is committed within its deadline
-  plus the commit time.
+- Layout of every unit but the commit unit. `make pnr UNIT=<unit>` (config
+  `syn/pnr.mk`, report script `syn/pnr_report.py`) has laid out the commit
+  unit (see the results). The servo demodulator's run was started after it
+  and had not finished when this was written. The scheduler's earlier run was
+  stopped unfinished in detailed routing after about two hours on a shared
+  machine, and the write path and the LDPC decoder at Z = 16 (81,439 cells,
+  `make synth-ldpc_small`, more than one run routes here) were not started.
+  Timing recovery has 107,320 cells, also more than one run routes on a
+  24 GB machine. The scheduler and commit unit have no module of their own
+  that holds just the two, so they are laid out as two runs.
+- Synthesis of the four-engine, 16-slot corner (`make synth-range`) is
+  written but has not run, and the SR channel totals after the RAM wrappers
+  lost their hold registers were not measured, because the full `make synth`
+  started for them was stopped in the detector's step to leave the machine
+  to the layout and CI. Only the decoder, branch-metric lane and slot store
+  steps finished.
+- The top-level functional coverage has 18 of its 96 bins not hit, each
+  listed with the test it needs in `doc/spec/testbench.rst`, "Functional
+  coverage". The ten TDMR top-level tests were not run with coverage, so
+  reader 1's erasure bins and two servo bins wait for them. `make coverage`
+  was run in parts (unit tests, SR top-level tests, then the report), not as
+  one command.
 
 Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 
@@ -166,24 +173,6 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 - `test-det_adapt_fit`: predictor jitter at the tested step is 5.57 LSB
   against a tolerance of 4 (biases are within 0.87 of 1.5). A floating-point
   LMS at the same step gives 4.68 LSB.
-- `test-itr_erase_head`: with the first 32 samples of a gate erased, the
-  frequency fit keeps only the later windows, and the gate at ratio 1.5 with
-  +0.3% measures 5.05% against 4% (5.66% with the earlier loop). The RTL equals the fixed-point model on
-  this case, the fit keeps windows 2 to 5 at ratio 1.5, and no defect was
-  found; keeping partly erased windows would be a retune of the loop.
-- `test-rt_tdmr_back_global`: its runs now drive timing recovery from both
-  readers, as the two-reader build is meant to run. The run at 22 dB then
-  decodes 11 of its 12 sectors (5 with reader 0 alone), and equals the model,
-  but the rescue run at 18 dB also decodes 11 of 12 on the first pass and
-  the one sector given global iterations still fails, so the test's premise
-  that a global iteration rescues a sector is not met. A new rescue case has
-  not been chosen. With reader 0 alone and the new loop the model rescued no
-  sector either.
-- `test-rt_tdmr_rec_redecode`: with the redesigned timing loop (reader 0
-  driving timing, the round-trip gains) the model's re-decode of the starved
-  sector from both readers ends `ITER` after 20 iterations. The RTL record
-  equals the model's, but the test requires that re-decode to be `OK`. The
-  case was not re-chosen, and its rows were not moved to both-reader timing.
 - `test-rt_range_wide` (outside CI): every sector the model decodes is
   delivered in order with the model's global iterations, but at the design
   SNR the model itself never has more than three of the four engines busy at
@@ -192,30 +181,42 @@ Tests that fail, listed in `KNOWN_FAIL` so that they do not fail CI:
 
 Targets and checks not met or not yet run:
 
-- Acquisition misses 4% when each gate is judged on its own, after a third
-  attempt with a redesigned loop. The phase correction now reaches the
-  positions of the windows already laid two cycles after the detector (4
-  cycles of phase latency instead of 7), and the gains have a mantissa of
-  1 to 1.75. Over 32 gates per point, 1 of 14 points misses in the
-  double-precision model (worst gate 4.55%, `make itr-acq-model`) and 2 of
-  14 in RTL on the channel without erasure flags (worst gate 5.09%,
-  `make itr-acq-rtl ITR_RTL_FLAGS=+clean`). The failing gates start tracking
-  with a frequency error of about 0.09% to 0.12% from the preamble fit, and
-  the fit is already within 1.2 to 1.4 times the Cramér-Rao bound
-  (`make itr-est-bound`), so a better estimator over the same 96 bits gains
-  little. A gain shift after the step and a one-cycle detector reached 3.76%
-  and 3.74% on the tuning seeds and were not adopted
+- Acquisition misses 4% when each gate is judged on its own, after two
+  attempts at a redesigned loop (four attempts in all). The second design
+  runs the loop on a pair of acquisition gains for a programmed span after
+  the step (`ACQ_LEN`), chosen on tuning seeds by a rule written before any
+  held-out run. One gate of the 448 remains at or above 4%: 4.23% in the
+  double-precision model (`make itr-acq-model`), 4.83% in RTL and in the
+  bit-exact model on the channel without erasure flags
+  (`make itr-acq-rtl ITR_RTL_FLAGS=+clean`, `make itrx-acq-sr`). The failing
+  gates start tracking with a frequency error of about 0.07% to 0.12% from
+  the preamble fit, which is within 1.2 to 1.4 times the Cramér-Rao bound
+  (`make itr-est-bound`). Below a ratio of 1.35 the best acquisition span is
+  narrow: four units either way moved the worst tuning gate by up to 0.4%
   (`doc/spec/itr.rst`, "Acquisition performance").
 - Two-reader acquisition on the TDMR tests' channel (cross-track offsets of
-  ±0.15 with 0.05 side reading) misses 4% in 12 of 28 model gates with both
-  readers driving the loop, and 17 of 28 with reader 0 alone, with worst
-  gates of 34% to 38% that look like misacquisitions (`make itrx-acq-tdmr`,
-  two gates per point). The rule that both-reader gains are one step higher
-  follows from the doubled detector gain and has not been swept. In
-  `make tdmr-gain-search` the recommended single-reader gains leave 13 of 24
-  sectors undelivered against 8 of 24 before the redesign, so the gains tuned
-  for acquisition cost tracking at low SNR.
-- The accuracy target is met, but the 23 x 152 gap of 0.228 dB lies within
+  ±0.15 with 0.05 side reading, 26 dB) misses 4% at all 14 points in the
+  bit-exact model: 155 of 448 gates with both readers driving the loop and
+  235 with reader 0 alone, worst gates about 35% (`make itrx-acq-tdmr`,
+  32 gates per point). The adjacent track's read-back lies in the preamble's
+  band and raises the preamble fit's frequency error (worst 0.22% to 0.30%)
+  past the loop's pull-in of about 0.1%; with the true frequency and phase
+  both readers still leave 23 gates over 4% (worst 10.03%). Zone settings
+  do not repair it (`make itrx-acq-tdmr-probe`, `itrx-acq-tdmr-check`,
+  `itrx-acq-tdmr-gains`); it needs an estimator or detector change that is
+  described in `doc/spec/itr.rst`, "Known limitations", and not built.
+- In `make tdmr-gain-search` (reader 0 driving timing, plain gains 12 and 20)
+  7 of 24 sectors are not delivered, 6 of them slips; with the first
+  redesigned loop's gains (12 3 20 3) 13 (6 slips), and with both readers at
+  13 3 21 3 none (`make tdmr-gain-search-both`). With the present
+  recommended tracking and acquisition gains, one step higher for two
+  readers, the joint set slips on `rt_tdmr_gain`'s sector (19.5 dB, seed 1),
+  which the earlier both-reader gains decoded (`make tdmr-gain-search-both-acq`).
+- The accuracy target is met, but it was measured with the first redesigned
+  timing loop's gains (12 3 20 3, no acquisition gains), which the present
+  loop reproduces exactly with `ACQ_LEN` = 0, and not with the present
+  recommended gains. The double-precision chain has no acquisition gains.
+  The 23 x 152 gap of 0.228 dB lies within
   the sampling noise of the 0.25 dB limit (5% to 95% of the resampled gap:
   0.013 to 0.357 dB). The run stopped the 23 x 152 code after its first
   three points and ran the 17 x 152 code on 19.5 to 21.0 dB, to fit the time
@@ -237,6 +238,12 @@ Targets and checks not met or not yet run:
   lane, slot store, engine and detector netlists, not flat, because a flat
   run exceeds 12 GB.
   Before placement `repair_design` resizes drivers but inserts no buffers.
+  Since the RAM wrappers lost their hold registers the decoder misses by
+  232.0 ps before placement (`make synth-ldpc`): the code store's output
+  reaches the read address of all 64 APP tiles through one gate (7 pins a
+  tile, 320 fF). The RTL has not been changed for it; the engine's own
+  store had the same fault and was fixed by taking its read controls from
+  flops.
   Every RAM user now takes its word in the cycle after the read and the
   wrappers keep no hold registers, which removes 115,680 flops (about
   42,000 µm² of flop area) from the SR build by the macro mapping table of
@@ -251,12 +258,18 @@ Targets and checks not met or not yet run:
 - The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
   are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
   processor time). An unbounded abc pdr attempt ended undecided after 20
-  minutes, and no helper invariants over the datapath exist for an
-  induction step. The hazard proof itself is complete (k-induction of
+  minutes, and a k-induction attempt (length 8, Z = 4, the hazard proof's
+  assertions as hypotheses) fails its step, because no invariant ties the
+  streak of satisfied layers to the stored signs. Its counterexample also
+  holds `mb_r` above `MB_MAX`, which no helper invariant bounds. The hazard proof itself is complete (k-induction of
   length 8 at Z = 4, `make proof-ldpc_hazard`). The LDPC helper invariants
   are left out of `RAM_MACROS=1` simulations, because they read the
   behavioural RAM arrays.
-- The scheduler proofs cover safety only. The scheduler testbench's
+- Commit in time is proved only in a bounded environment (fixed zone
+  fields, gates and sync marks at least 3 cycles apart, sync marks for the
+  newest record, bounded line, parameter and commit latencies,
+  `make proof-sched_live`), and a full ring is not reached in it. The
+  scheduler testbench's
   cycle-by-cycle reference was written by the scheduler's designer; the
   replays against the C model now also cover aborts in every engine phase,
   global-iteration grants and refusals by pool, deadline and limit, and
@@ -283,8 +296,8 @@ Targets and checks not met or not yet run:
   where their neighbours decode in 3 iterations; this was not pursued.
   `test-rt_tdmr_gain` keeps its first case (seed 1) as a comparison with the
   model, because since the six-window acquisition the model fails that sector
-  with both readers too. Only `test-rt_tdmr_adapt`, `test-rt_tdmr_back_global`
-  and the both-reader gates of `test-itr_tdmr` and `test-itr_model_tdmr` set
+  with both readers too. Only `test-rt_tdmr_adapt`, `test-rt_tdmr_back_global`,
+  `test-rt_tdmr_rec_redecode` and the both-reader gates of `test-itr_tdmr` and `test-itr_model_tdmr` set
   `BOTH_READERS`; the other two-reader tests keep timing on reader 0.
 - `test-rt_tdmr_adapt` now drives timing from both readers (its three `ITER`
   sectors at 30 dB came from reader 0 reading the adjacent track at 0.20
@@ -296,21 +309,26 @@ Targets and checks not met or not yet run:
   servo amplitude words carry the CORDIC gain of about 1.647. At 22 dB the
   worst measured position error is 0.0115, and an unlucky seed could still
   pass 0.03.
-- Of the 30 rows in CI, one survives with an argument but neither a killing
-  test nor a proof in each of timing recovery (M08), framing (M14, not
-  equivalent in a netlist, but the product's loops never read outside an
-  array), the slot store (M21, M22) and commit (M24), listed in
-  `dv/mutants/known.txt`. The miter of `make miter-M24` stayed undecided. Two
-  rows are waived (M02, M06) and two are proved equivalent with eqy (M10,
-  M16, `make eqy-M10 eqy-M16`, outside CI; `eqy-M16` was not rerun after the
-  LDPC read change). Three rows (M09, M12, M17) run a TDMR round trip first.
-  A second draw of 20 rows (M31 to M50), committed before any run and
-  weighted to the detector, decoder, servo, engine and equalizer, runs under
-  `make mutants-extra`, outside CI for its time: 17 are killed, M32 is
-  proved equivalent (`make eqy-M32`), M39 survives because its line sits in
-  the decoder's checker block, which the draw script does not skip, and M47
-  was not classified (its `engine_global` run did not finish). Timing
-  recovery was left out of the second draw because it was being redesigned.
+- Of the 30 rows in CI, two survive with an argument but neither a killing
+  test nor a proof, listed in `dv/mutants/known.txt`: M08 (timing recovery)
+  and M14 (framing). M14 is not equivalent in a netlist, because the mutated
+  loop reads outside an array; every index of the product's framing is a
+  constant below the lane count or taken modulo it, so its RTL was not
+  changed. Two rows are waived (M02, M06). M10 and M16 are proved equivalent
+  with eqy (`make eqy-M10 eqy-M16`; `eqy-M16` was not rerun after the LDPC
+  read change), and M21, M22 and M24 by miters whose untouched submodules
+  are stand-ins with free but equal outputs (`make miter-M21 miter-M22
+  miter-M24`, outside CI). The M22 proof assumes two reader rules that no
+  assertion checks: an engine reads only while it holds a buffer, and a
+  recovery area read meets a recovery buffer. Row M05 now ends on
+  `write_drop`'s cycle watchdog before `write_random` runs, and the rows
+  start slowest first. Three rows (M09, M12, M17) run a TDMR round trip
+  first. The second draw of 20 rows (M31 to M50), committed before any run,
+  runs under `make mutants-extra`, outside CI for its time: 18 are killed
+  (M39 by `test-ldpc_resume_rule`, which requires the decoder's resume check
+  to fire on three illegal resumes), and M32 and M47 are proved equivalent
+  (`make eqy-M32`, `make miter-M47`). Timing recovery was left out of the
+  second draw because it was being redesigned.
 - The ninth-write-gate rule of the write-path model was written by the
   designer of the RTL change, from the specification text, so it is not an
   independent check of that rule.
@@ -386,14 +404,15 @@ Weaknesses found and left:
   accuracy chain's min-sum check covers only its kept-state setup. The slip
   counter (`dv/model/tools/itr_slip.c`) repeats the accuracy driver's write
   and render functions, and the three gate-level reset benches share their
-  clocking and checks; neither was merged.
+  clocking and checks; neither was merged. The slot-store miters of M21 and
+  M22 are two near copies, the miters' stand-ins repeat the port lists of
+  the modules they replace, and the commit-in-time harness repeats parts of
+  the scheduler's proof harness and testbench.
 - The servo position-error assertions check pair or burst 0 only.
 - With `SLOTS` at most `ENGINES` + 2 the default credit cap is zero, so no
   global iteration is granted unless software writes `CREDIT_CAP`. The
-  corners of the size range elaborate under `make elab-range`, outside CI,
-  because each takes over 6 GB and more than 15 minutes; only the one-engine,
-  four-slot build has been seen to pass it (the 16-slot build was stopped
-  for memory on a shared machine).
+  four-engine corners need 5.6 to 5.8 GB each for the elaboration check, so
+  `make elab` runs its five builds one at a time.
 - `RERROR` code `CODE` cannot occur in the channel, because a code load is
   refused while a recovery slot holds a buffer. Only `test-recovery` reaches
   it.
