@@ -190,6 +190,7 @@ typedef struct {
   long long period_clamped;
   long long freq_saturated;
   long long phase_saturated;
+  long long base_clamped[ITRX_READERS];
   long long full_levels;
 
   // Instants of the gate at the NCO as gate sample times in Q.22, when a trace buffer is given

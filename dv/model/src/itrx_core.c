@@ -195,6 +195,7 @@ static void interpolate(itrx_t *model, long long position, int reader, itrx_baud
   long long q = position + delay * (1LL << 17) + (1LL << 16);
   int phase = (int)(itrx_floor_shift(q, 17) & 31);
   long long base = clamp(itrx_floor_shift(q, ITRX_FRAC), ITRX_BASE_MIN, ITRX_BASE_MAX);
+  if (itrx_floor_shift(q, ITRX_FRAC) > ITRX_BASE_MAX) model->base_clamped[reader]++;
   long long window = model->cycle - ITRX_LINE_LATENCY;
   long long sum = 0;
   int known = 1;

@@ -426,6 +426,10 @@ int main(int argc, char **argv) {
          "%lld times, phase saturated %lld times, elastic level 15 in %lld cycles\n",
          model->mu_clamped, model->period_clamped, model->freq_saturated, model->phase_saturated,
          model->full_levels);
+  printf("itrx_vectors: laid instants with the interpolator base clamped at %d: %lld of reader 0",
+         ITRX_BASE_MAX, model->base_clamped[0]);
+  if (readers == 2) printf(", %lld of reader 1", model->base_clamped[1]);
+  printf("\n");
   printf("itrx_vectors: acquisition spans: none %lld, ending inside the gate %lld, past the stop %lld\n",
          spans[0], spans[1], spans[2]);
   if (model->overflow) {
