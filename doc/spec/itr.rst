@@ -917,7 +917,8 @@ gate above 4% fails the test.
        readers, zone switches, resets, random gates)
    * - ``make test-itr_model_wide``
      - Random samples under gains far above the recommended ones, which
-       saturate *F* and reach the period clamp
+       saturate *F*, reach the period clamp and clamp the interpolator base
+       of laid instants at 12
    * - ``make test-itr_model_reset``
      - Two readers with resets of one cycle
    * - ``make test-itr_model_short``

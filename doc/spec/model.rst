@@ -596,7 +596,8 @@ when a complete gate never reaches tracking, unless ``--skip-model-checks``
 is given for gates that are meant to stop early. At the end it counts the
 windows by their number of instants and the cycles in which ``mu`` was clamped
 at zero, the period was clamped, *F* or *φ* saturated and the elastic buffer
-held 15 entries. ``--trace`` prints the NCO state of every cycle and
+held 15 entries, and the laid instants of each reader whose interpolator base
+*m* was clamped at 12. ``--trace`` prints the NCO state of every cycle and
 the windows of every beat.
 
 ``mk_itr_model_tb`` drives ``mk_itr`` through its ports from such a file and
@@ -628,8 +629,10 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
      - Pass, 16 gates, 39,692 baud samples
    * - ``make test-itr_model_wide``
      - 12 random gates with ``widenoise`` gains and 12 with ``lownoise``
-       gains
-     - Pass, 24 gates, 28,892 baud samples, *F* saturated in 983 cycles
+       gains, whose phase corrections carry the interpolator base *m* of
+       laid instants past 12
+     - Pass, 24 gates, 28,892 baud samples, *F* saturated in 983 cycles,
+       *m* clamped at 12 on 1,675 laid instants
    * - ``make test-itr_model_short``
      - A gate of 52 bits at 2.4 that stops after the frequency load and
        before the step, one of 20 bits that stops before the frequency load,

@@ -73,7 +73,8 @@ $(BUILD)/itr_model_reset/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
 $(eval $(call vtest,itr_model,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model: $(BUILD)/itr_model/vectors.txt
 
-# Random samples with loop gains far above the recommended ones
+# Random samples with loop gains far above the recommended ones, whose phase corrections push
+# the interpolator base of laid instants past its upper clamp
 $(eval $(call vtest,itr_model_wide,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_wide: $(BUILD)/itr_model_wide/vectors.txt
 
