@@ -919,6 +919,11 @@ gate above 4% fails the test.
      - Random samples under gains far above the recommended ones, which
        saturate *F*, reach the period clamp and clamp the interpolator base
        of laid instants at 12
+   * - ``make test-itr_model_clamp``
+     - Channel gates at 2.4 with −0.3% and ``KP`` = 0 and at 1.02 with
+       +0.3% and ``KP`` = 2, whose phase corrections carry the interpolator
+       base of laid instants past 12. The vector step fails when the model
+       reports no such instant
    * - ``make test-itr_model_reset``
      - Two readers with resets of one cycle
    * - ``make test-itr_model_short``

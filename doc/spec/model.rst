@@ -633,6 +633,12 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        laid instants past 12
      - Pass, 24 gates, 28,892 baud samples, *F* saturated in 983 cycles,
        *m* clamped at 12 on 1,675 laid instants
+   * - ``make test-itr_model_clamp``
+     - Channel gates at 2.4 with −0.3% and ``KP`` = 0 and at 1.02 with
+       +0.3% and ``KP`` = 2 (``KI`` = 20 in both), which carry *m* of laid
+       instants past 12
+     - Pass, 2 gates, 2,932 baud samples, *m* clamped at 12 on 361 laid
+       instants
    * - ``make test-itr_model_short``
      - A gate of 52 bits at 2.4 that stops after the frequency load and
        before the step, one of 20 bits that stops before the frequency load,

@@ -145,3 +145,31 @@ $(BUILD)/itr_model_erased/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL
 
 $(eval $(call vtest,itr_model_erased,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_erased: $(BUILD)/itr_model_erased/vectors.txt
+
+# Channel gates at the smallest phase gain exponents, whose corrections push the interpolator base
+# of laid instants past its upper clamp: 2.4 with -0.3% at KP 0 and 1.02 with +0.3% at KP 2
+ITRM_SEED_CLAMP_HIGH := 6151
+ITRM_SEED_CLAMP_LOW := 6152
+ITRM_CLAMP_CASES := \
+  clamp24:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_CLAMP_HIGH):--bits=1200:--kp=0:--ki=20 \
+  clamp10:--ratio=1.02:--offset=0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_CLAMP_LOW):--bits=1200:--kp=2:--ki=20
+
+$(BUILD)/itr_model_clamp/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
+	@mkdir -p $(BUILD)/itr_model_clamp
+	@for c in $(ITRM_CLAMP_CASES); do \
+	  name=$${c%%:*}; args=$$(echo $${c#*:} | tr ':' ' '); \
+	  echo "itr_model_clamp: channel case $$name"; \
+	  $(PYTHON) $(ITRM_GEN) $$args --out $(BUILD)/itr_model_clamp/$$name > /dev/null || exit 1; \
+	done
+	@touch $@
+
+# Fail when no laid instant reaches the clamp, because the case would then test nothing new
+$(BUILD)/itr_model_clamp/vectors.txt: $(BUILD)/itr_model_clamp/cases.done $(ITRM_TOOL)
+	$(ITRM_TOOL) --readers 1 --out $@ $(BUILD)/itr_model_clamp/clamp24 $(BUILD)/itr_model_clamp/clamp10 \
+	  > $(BUILD)/itr_model_clamp/vectors.log || (cat $(BUILD)/itr_model_clamp/vectors.log; rm -f $@; false)
+	@cat $(BUILD)/itr_model_clamp/vectors.log
+	@grep -q "base clamped at 12: [1-9]" $(BUILD)/itr_model_clamp/vectors.log \
+	  || (echo "itr_model_clamp: FAIL no laid instant reached the base clamp"; rm -f $@; false)
+
+$(eval $(call vtest,itr_model_clamp,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_clamp: $(BUILD)/itr_model_clamp/vectors.txt
