@@ -45,7 +45,7 @@ The table gives each unit and its verification.
 | Registers, gates, code loader | `mk_regs`, `mk_regs_zone`, `mk_regs_erase`, `mk_gates`, `mk_code_loader` | yes, with the erasure statistics FIFO, the 64-blocks-per-layer check, a mixed checksum that catches blocks trading shifts, and encoder entries with reserved bits refused | `test-top_regs`, `test-top_gates`, `test-top_loader`, `test-top_credit`, `test-rt_erase_stat`, gate proof |
 | Write path | `mk_wpath` | yes | `test-write_basic`, `test-write_errors`, `test-write_random`, `test-write_drop` against the C model, `test-rt_write_model`, intake and rate proofs |
 | Conditioning | `mk_cond` | baseline, asymmetry, AGC, asperity and drop-out flags | `test-front_cond`, `test-front_cond_erase` against the C model, `test-cond_erase`, `test-rt_dropout`, `test-rt_asperity` |
-| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out, phase correction on the laid positions two cycles after the detector, gains with a mantissa, a pair of acquisition gains for a programmed span after the step, both readers in the estimator and the loop when `BOTH_READERS` is set | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased` and `test-itr_model_tdmr` among them) against the C model, elastic-buffer proof |
+| Timing recovery | `mk_itr` | yes, six-window acquisition that leaves erased samples out, phase correction on the laid positions two cycles after the detector, gains with a mantissa, a pair of acquisition gains for a programmed span after the step, both readers in the estimator and the loop when `BOTH_READERS` is set | `test-itr_acq`, `test-itr_sector`, `test-itr_b2b`, `test-itr_tdmr`, `test-itr_track`, `test-itr_model` and its variants (`test-itr_model_erased`, `test-itr_model_tdmr` and `test-itr_model_clamp` among them) against the C model, elastic-buffer proof |
 | Equalizer | `mk_eq`, `mk_eq_lms`, `mk_fir` | FIR, slicer, LMS of taps and target, error energy, capture at the close or at a request before the line end | `test-eq_model` (SR and TDMR), `test-eq_model_request`, `test-eq_model_first_beat` and `test-front_chain` against the C model, `test-rt_eq_late_close`, `test-eq_lms`, `test-eq_energy`, `test-rt_adapt_converge`, `test-rt_adapt_rules`, `test-rt_adapt_switch` |
 | Framing | `mk_frame` | yes, preamble qualification with up to `QUAL_BREAKS` breaks in a window of 32 + `QUAL_EXT` bits | `test-front_chain`, `test-front_chain_tdmr` against the C model, `test-frame_sm2`, `test-frame_qual`, `test-rt_false_sync` |
 | Soft detector | `mk_det` | yes | `test-det_model` and `test-det_chain` (channel-generator samples) against the C model, `test-det_ideal`, schedule proof, datapath assertions shown to fail on planted bugs (`make planted-datapath`) |
@@ -309,9 +309,9 @@ Targets and checks not met or not yet run:
   servo amplitude words carry the CORDIC gain of about 1.647. At 22 dB the
   worst measured position error is 0.0115, and an unlucky seed could still
   pass 0.03.
-- Of the 30 rows in CI, two survive with an argument but neither a killing
-  test nor a proof, listed in `dv/mutants/known.txt`: M08 (timing recovery)
-  and M14 (framing). M14 is not equivalent in a netlist, because the mutated
+- Of the 30 rows in CI, one survives with an argument but neither a killing
+  test nor a proof, listed in `dv/mutants/known.txt`: M14 (framing). It is
+  not equivalent in a netlist, because the mutated
   loop reads outside an array; every index of the product's framing is a
   constant below the lane count or taken modulo it, so its RTL was not
   changed. Two rows are waived (M02, M06). M10 and M16 are proved equivalent
@@ -320,7 +320,11 @@ Targets and checks not met or not yet run:
   are stand-ins with free but equal outputs (`make miter-M21 miter-M22
   miter-M24`, outside CI). The M22 proof assumes two reader rules that no
   assertion checks: an engine reads only while it holds a buffer, and a
-  recovery area read meets a recovery buffer. Row M05 now ends on
+  recovery area read meets a recovery buffer. M08 (the interpolator's base
+  clamp) is now killed by `test-itr_model_clamp`, two gates whose small
+  phase-gain exponents drive the clamp, compared with the bit-exact model;
+  the mutant's kill, like M14's survival, rests on a read outside an array.
+  Row M05 now ends on
   `write_drop`'s cycle watchdog before `write_random` runs, and the rows
   start slowest first. Three rows (M09, M12, M17) run a TDMR round trip
   first. The second draw of 20 rows (M31 to M50), committed before any run,
