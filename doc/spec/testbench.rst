@@ -1504,56 +1504,56 @@ log without a result or a run time fails the target.
    * - ``det_sched``
      - abc pdr
      - Unbounded
-     - 12 s
+     - 4 s
    * - ``elastic``
      - abc pdr
      - Unbounded
-     - 333 s
+     - 68 s
    * - ``gates``
      - abc pdr
      - Unbounded
-     - 55 s
+     - 14 s
    * - ``ldpc_hazard``
      - smtbmc yices
      - k-induction, length 8
-     - 283 s
+     - 45 s
    * - ``ldpc_stop``
      - abc bmc3
      - Bounded, depth 32
-     - Not finished, at step 21 after 30 min
+     - 1,212 s
    * - ``ldpc_hazard_cover``
      - smtbmc yices
      - Cover, depth 24
-     - Not finished after 22 min
+     - 226 s
    * - ``sched_e1``, ``sched_e2``, ``sched_e3``
      - smtbmc bitwuzla
      - k-induction, length 6
-     - Not started in this run
+     - 72 s, 115 s, 85 s
+   * - ``sched_live``
+     - smtbmc bitwuzla
+     - k-induction, length 1
+     - 48 s
    * - ``wpath_intake``
      - abc pdr
      - Unbounded
-     - Not started in this run
+     - 11 s
    * - ``wpath_rate``
      - smtbmc yices
      - k-induction, length 3
-     - 69 s
+     - 13 s
 
-The times are from ``make formal JOBS=2`` (``gates`` and ``wpath_rate`` from
-``make proof-gates proof-wpath_rate``) on a machine shared with other builds
-at a load of 27 to 40 on 8 cores, so they are wall-clock times well above
-the processor time of each proof (``wpath_rate`` took 69 s of wall-clock time
-and 10 s of processor time). The run was stopped before the bounded and cover
-proofs finished and before the scheduler and intake proofs started, so their
-rows give no time. Run ``make formal`` on an idle machine to fill them.
+The times are wall-clock times of the ``make formal`` step of a whole
+``.ci/run`` on 8 cores, with the lint, elaboration and test builds of that
+run beside it.
 
 The stop-rule assertions ``a_stop_syndrome`` and ``a_shortened_positive``
 stay bounded at depth 32. An abc pdr run of the same harness in prove mode
-ended undecided at its time-out of 20 min, and no helper invariants over
-the datapath exist yet for an induction step.
+ended undecided at its time-out of 20 min, and a k-induction attempt of
+length 8 at Z = 4 fails its step (see the LDPC decoder specification).
 
-There is no proof yet that every record entering the ring is committed within
-its deadline plus the commit time, and no concurrent assertion for it in
-simulation.
+Commit in time is proved by ``sched_live`` (the scheduler specification,
+"Commit in time"), and ``test-sched_live`` and ``test-sched_live_wide`` run
+the same property as a concurrent assertion.
 
 Coverage
 --------

@@ -129,6 +129,23 @@ classified as the table says. The new model-only tests `eq_lms_energy`,
 `rt_tdmr_adapt` were run on their own and pass. A whole `.ci/run` on a clean
 clone was not run for this landing.
 
+### Proofs in CI
+
+Run times are wall-clock seconds from the last `.ci/run` of this landing,
+on 8 cores shared with the rest of that run.
+
+| Proof | What it shows | Depth or induction length | Time |
+| --- | --- | --- | --- |
+| `sched_e1`, `sched_e2`, `sched_e3` | every synced sector committed exactly once and in order, no slot reused before commit or release (1, 2 and 3 engines) | unbounded, k-induction length 6 | 72 s, 115 s, 85 s |
+| `sched_live` | every record committed by its deadline plus the commit time, in a bounded environment | unbounded, k-induction length 1 | 48 s |
+| `elastic` | the elastic buffer neither overflows nor underflows, and loses, repeats or reorders nothing | unbounded, abc pdr | 68 s |
+| `ldpc_hazard` | no layer reads a column sum before the previous layer writes it (Z = 4) | unbounded, k-induction length 8 | 45 s |
+| `ldpc_hazard_cover` | the hazard harness reaches its bypass cases | cover, depth 24 | 226 s |
+| `ldpc_stop` | the stop rule and the shortened bits | bounded, depth 32 | 1,212 s |
+| `det_sched` | the detector's window schedule | unbounded, abc pdr | 4 s |
+| `gates` | gate rules | unbounded, abc pdr | 14 s |
+| `wpath_intake`, `wpath_rate` | write path intake and rate | unbounded, abc pdr and k-induction length 3 | 11 s, 13 s |
+
 ## Known issues
 
 Features not built yet:
