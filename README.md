@@ -99,9 +99,10 @@ The table gives each unit and its verification.
 make ci
 ```
 
-`make ci` starts `formal` (SymbiYosys) and `elab` (Yosys on both builds, no
-latch, loop or driver fault) at once. Beside them it runs `lint` (Verilator
-`-Wall`, slang and Verible formatting on both builds and on every unit),
+`make ci` starts `formal` (SymbiYosys) and `elab` (Yosys on all five shipped
+builds, the corners of the size range included, one at a time; no latch,
+loop or driver fault) at once. Beside them it runs `lint` (Verilator
+`-Wall`, slang and Verible formatting on every build and on every unit),
 builds every test, and then runs `test` (every registered test, closing with
 a `N passed, N failed` line) and `mutants` side by side. The summaries are
 repeated at the end. Top-level tests share one Verilator build per
@@ -110,24 +111,17 @@ builds go through ccache where it is installed (`doc/spec/testbench.rst`).
 CI calls it from `.ci/run`, which installs the Debian packages the build
 needs and checks that the HDL tools of the machine are present.
 `make formal` prints each proof's depth or induction length and its run
-time. The corners of the size range lint in CI and elaborate and run
-outside it (`make elab-range`, `make test-range`), and the second mutant draw
-runs under `make mutants-extra`.
-The last `make ci` before this landing ran on the integration tree with a
-cold compiler cache, on a machine shared with an accuracy run and other
-builds (load 10 to 40 on 8 cores), and had not finished its mutant rows
-after 67 minutes: lint and elaboration were clean, 125 tests gave 118 passes
-and 7 failures (the five known failures then listed, and `rt_tdmr_adapt`
-and `rt_tdmr_rec_redecode`, handled after it as the known issues say), and
-11 proofs passed, with `ldpc_stop` (depth 32, 1,421 s) and
-`ldpc_hazard_cover` (210 s) rerun on their own after an outside process
-stopped them. Under that load mutant row M05 timed out in `write_random`
-after 1,816 s (its test run passed the 600 s limit of one run, which is now
-1,200 s; a time-out is never counted as a kill), and the other 29 rows were
-classified as the table says. The new model-only tests `eq_lms_energy`,
-`eq_lms_joint_energy` and `det_adapt_jitter` and the changed
-`rt_tdmr_adapt` were run on their own and pass. A whole `.ci/run` on a clean
-clone was not run for this landing.
+time. The corners of the size range run their top-level tests outside CI
+(`make test-range`), and the second mutant draw runs under
+`make mutants-extra`.
+
+The last `.ci/run` before this landing ran on a clean clone of the landed
+tree with an empty `HOME` (so a cold compiler cache), on 8 cores shared with
+a layout run of 3 threads, and passed in 68 min 40 s: lint and the five
+elaborations clean, 12 proofs, 132 tests with 129 passes and the 3 listed
+known failures, and 30 mutant rows as classified (mutant stage 2,491 s,
+with rows M05 and M06 at about 2,150 s each setting its tail). Only this
+README and the proof tables of the testbench guide were changed after it.
 
 ### Proofs in CI
 
@@ -266,11 +260,13 @@ Targets and checks not met or not yet run:
   42,000 µm² of flop area) from the SR build by the macro mapping table of
   the synthesis specification. That saving is computed from the table, not
   measured, and the synthesis figures above predate it.
-- CI is over the 25 minutes aimed for. A clean `.ci/run` with a cold
-  compiler cache took 39 min 27 s on an unloaded 8-core machine before this
-  landing, with row M05 (`write_random` on a mutated write path, 1,381 s)
-  setting the tail, and this landing adds tests. Whether a shorter test
-  kills M05 was not shown, and the cold-cache time of this landing was not
+- CI is over the 25 minutes aimed for: 68 min 40 s for a clean `.ci/run`
+  with a cold compiler cache on 8 cores shared with a layout run, against
+  39 min 27 s on an unloaded machine before this landing. Row M05 now ends
+  on `write_drop`'s cycle watchdog and the slowest rows start first, but
+  M05 and the waived M06 still take about 2,150 s each under that load,
+  because each builds the SR top level from a cold cache and M06 runs
+  `write_random` to its end. The unloaded time of this landing was not
   measured.
 - The LDPC stop-rule assertions (`a_stop_syndrome`, `a_shortened_positive`)
   are proved only to depth 32 (`make proof-ldpc_stop`, about 13 minutes of
