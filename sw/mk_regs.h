@@ -79,6 +79,15 @@
 #define MK_SCRATCH_RESET    0x00000000u
 #define MK_SCRATCH_WMASK    0xFFFFFFFFu
 
+/* VERSION, read only, release 1.0 */
+#define MK_VERSION                0x0Cu
+#define MK_VERSION_RESET          0x00010000u
+#define MK_VERSION_WMASK          0x00000000u
+#define MK_VERSION_MINOR_SHIFT    0u
+#define MK_VERSION_MINOR_MASK     0x0000FFFFu
+#define MK_VERSION_MAJOR_SHIFT    16u
+#define MK_VERSION_MAJOR_MASK     0xFFFF0000u
+
 /* CODE_CTRL, write only */
 #define MK_CODE_CTRL              0x10u
 #define MK_CODE_CTRL_RESET        0x00000000u

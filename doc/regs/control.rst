@@ -37,6 +37,11 @@ with ``o_pslverr``. Access types are:
      - RW
      - 0
      - 31:0 free for software
+   * - ``0x0C``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - 15:0 ``MINOR``, 31:16 ``MAJOR`` of the release (1.0)
    * - ``0x10``
      - ``CODE_CTRL``
      - WO

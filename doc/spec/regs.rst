@@ -73,6 +73,11 @@ entries, FIFO removals, ``LOAD`` and ``COMMIT``). ``o_pready``,
 read that had to wait for the broadcast, described below. A flag that
 follows reset keeps the block from taking an access in the cycle reset rises.
 
+``ID``, ``CONFIG`` and ``VERSION`` are constants of the build. ``CONFIG`` is
+formed from the parameters, and ``VERSION`` holds ``VERSION_MAJOR`` in bits
+31:16 and ``VERSION_MINOR`` in bits 15:0, both from ``mk_regs_pkg``. This
+release reads 1.0 (``0x00010000``).
+
 An access to ``0x1000`` to ``0x1FFF`` that is aligned and, for a write, has
 every strobe bit set goes to the recovery unit in *S* + 1 (``o_rec_valid``
 with the write flag, the low 12 address bits and the data). The unit answers
@@ -256,7 +261,8 @@ Verification
    * - ``make test-top_regs``
      - Every register of ``sw/mk_regs.h`` (reset value, writable bits,
        ``o_pslverr`` on writes to read-only registers and on partial strobes),
-       all 38 gaps of the control block, unmapped regions, zone sets read and
+       ``VERSION`` against the release in the register map, all 37 gaps of
+       the control block, unmapped regions, zone sets read and
        written over APB, the broadcast of every row and its copy flag against a
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,

@@ -246,6 +246,10 @@ module mk_regs
             write_ok = 1'b1;
             rdata    = scratch_r;
           end
+          REG_VERSION: begin
+            read_ok = 1'b1;
+            rdata   = VERSION_VALUE;
+          end
           REG_CODE_CTRL: begin
             write_ok = (!i_pwdata[0] && i_pwdata[1]) ? (loading && !checking) : 1'b1;
           end

@@ -37,6 +37,7 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_ID = 8'h00;
   localparam logic [7:0] REG_CONFIG = 8'h04;
   localparam logic [7:0] REG_SCRATCH = 8'h08;
+  localparam logic [7:0] REG_VERSION = 8'h0C;
   localparam logic [7:0] REG_CODE_CTRL = 8'h10;
   localparam logic [7:0] REG_CODE_SHAPE = 8'h14;
   localparam logic [7:0] REG_CODE_STATUS = 8'h18;
@@ -66,6 +67,11 @@ package mk_regs_pkg;
   localparam logic [7:0] REG_ERASE_LEVEL = 8'h84;
 
   localparam logic [31:0] ID_VALUE = 32'h4D4B_5244;
+
+  // Release 1.0, major in the upper half
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // FIFO depths
   localparam int WSTAT_DEPTH = 8;

@@ -18,6 +18,7 @@ static const struct reg_line regs[] = {
     REG(ID, "RO"),
     REG(CONFIG, "RO"),
     REG(SCRATCH, "RW"),
+    REG(VERSION, "RO"),
     REG(CODE_CTRL, "WO"),
     REG(CODE_SHAPE, "RWL"),
     REG(CODE_STATUS, "RO"),

@@ -34,6 +34,12 @@ module top_regs_tb;
       16'hFFFC
   };
 
+  // Words of the control block that the register map leaves free
+  localparam int CONTROL_GAPS = 37;
+
+  // Release in the register map, major 1 and minor 0
+  localparam logic [31:0] VERSION_EXPECTED = 32'h0001_0000;
+
   reg_line_t regs[$];
   logic [31:0] zone_model[SETS][ZROWS][4];
   bit zone_known[SETS][ZROWS];
@@ -135,6 +141,9 @@ module top_regs_tb;
         h.write_err(16'(offset), 32'h1);
         gaps++;
       end
+    end
+    if (gaps != CONTROL_GAPS) begin
+      h.fail($sformatf("%0d gap addresses in the control block, the map has %0d", gaps, CONTROL_GAPS));
     end
     h.note($sformatf("%0d gap addresses of the control block give PSLVERR", gaps));
     foreach (UNMAPPED[i]) begin
@@ -415,6 +424,12 @@ module top_regs_tb;
 
     check_registers();
     check_gaps();
+
+    // Read the release number and try to overwrite it
+    h.read_expect(16'h000C, VERSION_EXPECTED);
+    h.write_err(16'h000C, 32'h0002_0001);
+    h.read_expect(16'h000C, VERSION_EXPECTED);
+    h.note("VERSION reads 1.0 and ignores a write");
 
     // Zone sets
     program_set(0);
