@@ -714,9 +714,12 @@ sampled low. From that cycle up to and including the cycle in which it rises,
 ``o_wr_enable`` and ``o_irq`` are low, ``o_wr_count`` is zero and every gate
 is ignored, so no port accepts a transfer. The cycle it rises is the first
 cycle in which ``i_rst_n`` is high, and the first cycle after reset is the
-one after it. One cycle of reset is enough. An
-APB access whose access phase begins in the cycle reset rises gets one extra
-wait state. Reset clears every control register, FIFO, counter, record and
+one after it. One cycle of reset is enough. The
+block takes an APB access, with its side effects, in the first cycle of the
+access phase in which ``i_rst_n`` is high and was high in the cycle before,
+and raises ``o_pready`` in the next cycle. Nothing is taken while reset lasts,
+so an access phase that begins in the cycle reset rises gets one extra wait
+state. Reset clears every control register, FIFO, counter, record and
 slot, marks the code invalid, and marks every adaptive zone row as written by
 software. It does not clear the zone sets or the code lists, which are RAMs,
 so software reloads a code after every reset and must program a set before a

@@ -72,6 +72,10 @@ entries, FIFO removals, ``LOAD`` and ``COMMIT``). ``o_pready``,
 ``o_pslverr`` and ``o_prdata`` come from registers, except the data of a zone
 read that had to wait for the broadcast, described below. A flag that
 follows reset keeps the block from taking an access in the cycle reset rises.
+The access is also qualified with ``i_rst_n``, so nothing is taken in the
+first cycle of a reset either. Without it a zone write in that cycle would
+reach the programmed copy, which reset does not clear, while every register
+write beside it is lost.
 
 ``ID``, ``CONFIG`` and ``VERSION`` are constants of the build. ``CONFIG`` is
 formed from the parameters, and ``VERSION`` holds ``VERSION_MAJOR`` in bits
@@ -269,7 +273,8 @@ Verification
        the statistics, write status and erasure FIFOs with overflow, an
        erasure entry that meets the read of a full FIFO,
        the counters, the interrupt, an access held through reset, an access
-       cut by reset, an access in the first cycle after reset, an access
+       cut by reset in its setup cycle and a zone write cut in its first
+       access cycle, an access in the first cycle after reset, an access
        phase that begins in the cycle reset rises, and a broadcast cut by reset
    * - ``make test-top_gates``
      - Start, stop and ignore events with their cycles, set and tag, the

@@ -196,9 +196,10 @@ module mk_regs
   logic                        adapt_eq_r;
   logic                        adapt_det_r;
 
-  // Decode the APB address
+  // Decode the APB address. An access phase that meets the first reset cycle is dropped,
+  // because its zone RAM write would land while every register write is lost.
   assign setup = run_r && i_psel && !i_penable;
-  assign access = run_r && i_psel && i_penable && !access_r;
+  assign access = run_r && i_rst_n && i_psel && i_penable && !access_r;
   assign offset = i_paddr[7:0];
   assign zone_set = i_paddr[12:9];
   assign zone_adaptive = ZROW_ADAPTIVE[zone_row];

@@ -720,6 +720,25 @@ module top_regs_tb;
     h.read_expect(16'h0008, 32'h0);
     h.note("access cut by reset took no effect, access right after reset completed");
 
+    // Reset that starts in the first access cycle of a zone write leaves the set untouched
+    @(posedge h.clk);
+    h.psel <= 1'b1;
+    h.penable <= 1'b0;
+    h.pwrite <= 1'b1;
+    h.paddr <= 16'h2000 + 16'(15 * 'h200 + 3 * 'h10 + 4);
+    h.pwdata <= ~zone_model[15][3][1];
+    h.pstrb <= 4'hF;
+    @(posedge h.clk);
+    h.penable <= 1'b1;
+    h.rst_n <= 1'b0;
+    @(posedge h.clk);
+    @(posedge h.clk);
+    h.psel <= 1'b0;
+    h.penable <= 1'b0;
+    h.reset(3);
+    h.read_expect(16'h2000 + 16'(15 * 'h200 + 3 * 'h10 + 4), zone_model[15][3][1]);
+    h.note("zone write cut by reset in its first access cycle took no effect");
+
     // Zone sets survive reset
     check_prog(5);
     h.read_expect(16'h0044, 32'h0000_FFFF);
