@@ -175,8 +175,11 @@ Ports
      - 1
      - Interrupt, level, high while any enabled cause is set
 
-Every output is driven from a register, except ``o_prdata``, ``o_pready``
-and ``o_pslverr``, which are valid in the APB access phase only.
+Every output is driven from a register, with two exceptions. ``o_prdata``,
+``o_pready`` and ``o_pslverr`` are valid in the APB access phase only. The
+read stream outputs leave the commit unit's four-entry output FIFO through its
+head multiplexer. ``o_rs_tvalid`` is the FIFO's level compared with zero, and
+``o_rs_tuser`` and ``o_rs_tlast`` are gated with it.
 
 Gates
 -----
@@ -357,9 +360,9 @@ outside the map.
    * - ``0x4000`` to ``0x5FFF``
      - Zone sets, working copy, same layout, read only
    * - ``0x8000`` to ``0x8BFF``
-     - Decoder code list, entry *i* at ``0x8000 + 4*i``
+     - Decoder code list, entry *i* at ``0x8000 + 4*i``, write only
    * - ``0xA000`` to ``0xABFF``
-     - Encoder code list, entry *i* at ``0xA000 + 4*i``
+     - Encoder code list, entry *i* at ``0xA000 + 4*i``, write only
 
 .. include:: regs/control.rst
 
@@ -425,9 +428,10 @@ slots included, holds a sector. A refused ``LOAD`` completes without
 ``CODE_STATUS.VALID`` at once, so every read and write gate is refused until a
 commit passes.
 
-A list write outside a load, a write to any entry other than the next one of
-its list, and a ``CODE_SHAPE`` write after the first entry complete with
-``o_pslverr`` and change nothing. Bits 31:17 of an entry are ignored. The
+A list write outside a load or while the checks of a ``COMMIT`` run, a write
+to any entry other than the next one of its list, and a ``CODE_SHAPE`` write
+after the first entry or while the checks run complete with ``o_pslverr`` and
+change nothing. A read of either list completes with ``o_pslverr``. Bits 31:17 of an entry are ignored. The
 loader checks each entry as it arrives and keeps counts, flags and a running
 checksum, so ``COMMIT`` takes a fixed time. ``CODE_STATUS.CHECKING`` is set
 while the checks run, and ``VALID`` and ``ERROR`` change 7 cycles after the

@@ -288,7 +288,8 @@ Verification
        decoder list in layer counts, block count or shift, and encoder
        entries with bit 5 or bit 7 set), a generated 23 x 152 code whose layer 5
        holds 64 blocks accepted and the same code with 65 and 131 blocks in
-       that layer failing check 9, list write errors, and a load refused
+       that layer failing check 9, list write errors, a list write and a
+       ``CODE_SHAPE`` write refused while the checks run, and a load refused
        while a read gate is open, while a write is in progress, in the cycle
        of a write-gate edge and while the write path drains a packet, and
        reset in the middle of a load and during the checks

@@ -17,6 +17,7 @@ module top_loader_tb;
   longint wr_start_cycle;
   longint valid_cycle;
   logic valid_q = 1'b0;
+  int checks_accesses = 0;
 
   // Capture the code store writes and the commit timing
   always @(negedge h.clk iff active) begin
@@ -33,6 +34,7 @@ module top_loader_tb;
       if (h.dut.u_regs.load_req) load_cycle = h.cycle;
       if (h.dut.wr_start) wr_start_cycle = h.cycle;
       if (h.dut.code_valid && !valid_q) valid_cycle = h.cycle;
+      if (h.dut.u_regs.access && h.dut.u_regs.checking) checks_accesses++;
       valid_q = h.dut.code_valid;
     end
   end
@@ -422,6 +424,32 @@ module top_loader_tb;
     h.read_expect(16'h0018, 32'h2, 32'h7);
     h.read_expect(16'h0020, 32'h0);
     load_expect(good[1], 0, "load with the gates closed");
+
+    // A list or shape write while the checks run is refused and leaves the load as it was
+    for (int target = 0; target < 2; target++) begin
+      logic [31:0] status;
+      dec_seen = {};
+      enc_seen = {};
+      h.write_ok(16'h0010, 32'h1);
+      h.write_ok(16'h0014, {16'd0, 8'(good[0].nb), 3'd0, 5'(good[0].mb)});
+      foreach (good[0].dec[i]) h.write_ok(16'h8000 + 16'(4 * i), good[0].dec[i]);
+      foreach (good[0].enc[i]) h.write_ok(16'hA000 + 16'(4 * i), good[0].enc[i]);
+      h.write_ok(16'h0010, 32'h2);
+      checks_accesses = 0;
+      if (target == 0) begin
+        h.write_err(16'h8000 + 16'(4 * good[0].dec.size()), good[0].dec[0]);
+      end else begin
+        h.write_err(16'h0014, 32'h0000_9811);
+      end
+      if (checks_accesses != 1) h.fail("the refused write did not meet the checks");
+      do h.read_ok(16'h0018, status); while (status[2:1] != 2'b00);
+      if (status[0] !== 1'b1 || status[7:4] != 4'd0 || int'(status[17:8]) != good[0].dec.size()) begin
+        h.fail($sformatf("write during the checks: CODE_STATUS 0x%08x", status));
+      end
+      h.read_expect(16'h0014, {16'd0, 8'(good[0].nb), 3'd0, 5'(good[0].mb)});
+      if (dec_seen != good[0].dec) h.fail("write during the checks reached the code store");
+    end
+    h.note("list and shape writes while the checks run give PSLVERR and change nothing");
 
     // Reset in the middle of a load leaves no code and no load
     dec_seen = {};
