@@ -95,7 +95,9 @@ other address of the region is unmapped.
    * - ``0x40 + 4*(16r + j)``
      - ``RTAP``
      - RW
-     - FIR tap *j* of reader *r* [11:0], as in zone rows 4 to 6
+     - FIR tap *j* of reader *r* [11:0], as in zone rows 4 to 6. Both
+       readers' taps are mapped in both builds, and the SR build keeps
+       reader 1's taps without using them
 
 The settings registers are reset to zero and keep their values across
 commands, so you write only what changes. A read returns zeros in the bits
