@@ -769,7 +769,8 @@ Meeting requests
    * - ``ERRORS`` clear in the cycle its cause fires again
      - The bit stays set
    * - FIFO entry arrives in the cycle software removes one
-     - Both take effect
+     - Both take effect, unless the FIFO was full. Then the entry is
+       dropped and its overflow bit set, and the removal does not make room
 
 Zone set fields
 ---------------

@@ -271,7 +271,8 @@ Verification
        model of the copy choice, ``ADAPT_CTRL``, write-back, ``RESTORE``, software-write marks, zone reads
        during a broadcast, ``mk_zone_hold`` on the bus, back-to-back accesses,
        the statistics, write status and erasure FIFOs with overflow, an
-       erasure entry that meets the read of a full FIFO,
+       erasure entry and a statistics entry that meet the removal of an
+       entry from a full FIFO,
        the counters, the interrupt, an access held through reset, an access
        cut by reset in its setup cycle and a zone write cut in its first
        access cycle, an access in the first cycle after reset, an access

@@ -551,7 +551,26 @@ module top_regs_tb;
       h.read_expect(16'h0020, 32'h20);
       h.read_expect(16'h0028, 32'h120);
       h.write_ok(16'h0020, 32'h20);
-      for (int i = 0; i < 16; i++) begin
+
+      // An entry that meets the pop of a full FIFO is still dropped
+      h.read_expect(16'h0060, beats[0][31:0]);
+      fork
+        h.read_expect(16'h0064, beats[0][63:32]);
+        begin
+          repeat (2) @(posedge h.clk);
+          @(negedge h.clk);
+          force h.dut.u_regs.i_stat_valid = 1'b1;
+          force h.dut.u_regs.i_stat = {next_random(), next_random()};
+          if (!h.dut.u_regs.stats_pop) h.fail("statistics push misses the cycle of the pop");
+          @(negedge h.clk);
+          release h.dut.u_regs.i_stat_valid;
+          release h.dut.u_regs.i_stat;
+        end
+      join
+      h.read_expect(16'h0020, 32'h20);
+      h.write_ok(16'h0020, 32'h20);
+      h.read_expect(16'h0068, 32'd15);
+      for (int i = 1; i < 16; i++) begin
         h.read_expect(16'h0060, beats[i][31:0]);
         h.read_expect(16'h0060, beats[i][31:0]);
         h.read_expect(16'h0064, beats[i][63:32]);
@@ -560,7 +579,7 @@ module top_regs_tb;
       h.read_expect(16'h0060, 32'h0);
       h.read_expect(16'h0064, 32'h0);
       h.read_expect(16'h0028, 32'h0);
-      h.note("statistics FIFO holds 16 entries, flags the 17th and pops on the high word");
+      h.note("statistics FIFO holds 16 entries, flags the 17th and one that meets a pop, and pops on the high word");
     end
 
     // Write-status FIFO: 8 entries, overflow flagged, each read pops
