@@ -16,6 +16,12 @@ is written with the unit.
    * - APB access rules, every register and gap, PSLVERR
      - ``test-top_regs``
      - interface
+   * - ``VERSION`` reads release 1.0 and refuses writes
+     - ``test-top_regs``
+     - interface
+   * - List and ``CODE_SHAPE`` writes refused while the loader checks run
+     - ``test-top_loader``
+     - interface
    * - Reset in mid-access and an access in the first cycle after reset
      - ``test-top_regs``
      - requirements
