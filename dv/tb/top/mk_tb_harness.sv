@@ -396,6 +396,8 @@ module mk_tb_harness
         logic [DATA_W-1:0] beats[$];
         logic [ TAG_W-1:0] tag;
         tag = ws_auto_tags.pop_front();
+        // Empty the queue first, because it is static and keeps the previous packet
+        beats = {};
         for (int i = 0; i < DATA_BEATS; i++) beats.push_back({tag, 16'(i), 32'(i)});
         ws_send(tag, beats);
       end
