@@ -16,6 +16,10 @@ is written with the unit.
    * - APB access rules, every register and gap, PSLVERR
      - ``test-top_regs``
      - interface
+   * - Every register's reset value and access type, gaps and unmapped
+       regions, checked from the documents without the RTL or the header
+     - ``test-top_regmap``
+     - interface
    * - ``VERSION`` reads release 1.0 and refuses writes
      - ``test-top_regs``
      - interface

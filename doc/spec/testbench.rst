@@ -1827,3 +1827,92 @@ from ``pool_nxt`` in ``mk_sched_credit``) failed the ``sr_e1s4`` check with
 ``mk_sched_engines`` failed it with one, which Yosys reported as a loop
 through ``o_free`` and not as a latch, so the latch selection itself was not
 exercised by these runs.
+
+Register map from the documents
+-------------------------------
+
+``make test-top_regmap`` checks the register map as the interface
+description ("Register map", "Control register map" and "Write status") and
+the recovery specification ("Registers" and "Commands") give it, in the
+``sr`` configuration. It is written from those documents alone, without the
+RTL or ``sw/mk_regs.h``, so it is independent of ``top_regs``, which reads
+its register list from the header. The expected table was typed by hand into
+``dv/tb/top/tests/top_regmap_tb.sv``, one entry per register with its
+address, access type, reset value and field mask, and no parser generates
+it. ``CONFIG`` is formed from its documented fields and the build
+parameters, and the test stops at once if that value differs from the
+documented SR value ``0x08020821``. The test logs every mismatch and carries
+on, so one run lists all of them, and it fails at the end if there was any.
+
+.. list-table:: ``top_regmap`` checks
+   :header-rows: 1
+
+   * - Part
+     - Checks
+   * - Reset values
+     - Every control register and every register of both recovery slots,
+       read before any write. ``VERSION`` must read 1.0 (``0x00010000``).
+   * - RW registers
+     - All ones, all zeros, a walking one and a walking zero, with bits
+       outside the fields reading zero, then a value of its own left in
+       each register. This covers both readers' 16 ``RTAP`` words per slot.
+   * - RO and RC registers
+     - Writes of ones and zeros complete with ``o_pslverr`` and change
+       nothing. An RC register reads zero while its FIFO is empty.
+   * - ``ERRORS`` (W1C)
+     - Ones and zeros with no cause pending leave it at zero. With
+       ``GATE_REFUSED`` set, zeros and every other bit leave the bit set,
+       and its own bit clears it.
+   * - WO registers
+     - A read completes with ``o_pslverr``. ``CODE_CTRL`` takes zero, and
+       ``COMMIT`` outside a load completes with ``o_pslverr`` and leaves
+       ``CODE_STATUS`` at zero. ``RCMD`` with ``OP`` 0 and with ``OP`` 3 on
+       an empty slot completes without ``o_pslverr``, ``RERROR`` then reads
+       ``EMPTY``, and the slot stays empty.
+   * - ``CODE_SHAPE``
+     - Writes outside a load complete with ``o_pslverr``, and it reads zero.
+   * - Zone sets
+     - All ones and all zeros in each of the 2,048 programmed words, a
+       walking one and a walking zero through the four words of rows 0 and
+       1 of set 15, and a distinct pattern in every word, read back after
+       the fill, after the refused accesses and after reset. Fixed rows of
+       the working copy read as the programmed copy, and writes to the
+       working copy complete with ``o_pslverr``. ``SW_WRITTEN`` stays
+       ``0x0000FFFF``.
+   * - Code lists
+     - Reads and writes of the first, second and last entry of both lists
+       complete with ``o_pslverr`` outside a load, and ``CODE_STATUS`` stays
+       zero.
+   * - Refused accesses
+     - The 37 gaps of the control block and every gap of both slots, read
+       and written. Sample words of the unmapped regions (``0x0100`` to
+       ``0x0FFF``, slots 2 to 15, ``0x6000`` to ``0x7FFF``, list entries 768
+       and above, and ``0xAC00`` upward), unaligned addresses in every
+       region, and the 15 partial strobes on four writable words. Every
+       register and every programmed zone word is read again afterwards. An
+       access with ``i_pprot`` at 7 behaves as one at 0.
+   * - Causes and interrupt
+     - A refused read gate, a refused write gate and a read and write gate
+       rising together, with the code not valid after reset. ``ERRORS``,
+       ``IRQ_STATUS``, ``o_irq``, the ``WSTAT`` entry with ``REFUSED`` and
+       ``WSTAT_LEVEL`` are checked, and ``OVERRUN`` stays zero.
+   * - Reset
+     - Every register returns to its reset value, and the zone sets keep
+       their contents.
+
+Every access must complete with one wait state, because the harness fails
+the test otherwise. The test also counts the write-stream beats of every
+packet at the pins and fails unless ``i_ws_tlast`` comes on beat 511, so a
+wrong write status entry can be told from a wrong packet.
+
+Some parts of the map are left out on purpose, because writing them would
+start something. ``CODE_CTRL.LOAD`` would start a code load, so
+``CODE_SHAPE`` is never written inside a load here, and ``RCMD`` is never
+written with ``OP`` 1 (re-decode) or 2 (release). ``top_loader`` and
+``rec_redecode`` write these. The working copy of an adaptive row holds no
+defined value before the first broadcast of its set, and a broadcast needs
+an accepted gate, so only the response to those reads is checked. The
+statistics and erasure FIFOs, ``OVERRUN``, ``FORCED``, ``SERVO_DROP``,
+``SERVO_MISS`` and ``CREDIT`` are seen only empty or at zero, and the
+``ERRORS`` bits other than ``GATE_OVERLAP`` and ``GATE_REFUSED`` are never
+set, because they need sectors on the media.
