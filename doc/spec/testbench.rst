@@ -297,7 +297,7 @@ Size-range configurations
 
 The ``e4s16`` and ``e1s4`` configurations build the channel at two corners of
 the scheduler's range (``dv/mk/rt_range.mk``). Each compiles one test file,
-and the file of ``e4s16`` serves two tests. Both
+and the file of ``e4s16`` serves three tests. The
 tests follow the model-checked runs of ``rt_model_env``: the generator
 renders back-to-back sectors at the fastest zone, ``read_chain`` runs the
 same gates with ``--backend SLOTS ENGINES 2`` and a budget of 4,951 cycles per
@@ -309,6 +309,34 @@ so ``rt_range_wide`` cannot see four engines in a global iteration at once and
 is listed in ``KNOWN_FAIL``. ``rt_range_global`` lowers the SNR and raises the
 global limit until the model has all four engines in a global iteration at
 once.
+
+``rt_range_wide_busy`` keeps everything of ``rt_range_wide`` except the
+channel seed and the first tag (``0x4C00``). It runs 48 back-to-back sectors
+at the design SNR of 19 dB in the fastest zone (ratio 1.02 with +0.3%), with
+an iteration limit of 4, a global limit of 2, a budget of one sector time
+(4,951 cycles) per engine, 16 slots, four engines and the read stream always
+ready. Its seed is picked by the following rule, which was fixed before any
+candidate was run:
+
+1. The candidates are the first channel seeds 10,000 + 48\ *k* for *k* = 0
+   to 39. Sector *i* of a run takes seed *s* + *i*, so no two candidates
+   share a sector.
+2. Each candidate is run through the model alone, with the rows and
+   equalizer of ``rt_range_wide`` and ``read_chain --backend 16 4 2
+   --trace``.
+3. In the trace an engine is in a global iteration from the cycle of its
+   ``i_global_start`` (the cycle of the ``global_start`` line plus one) up to
+   the cycle before its ``o_done``, its ``o_abort`` or its next dispatch. The
+   test counts the same span at the engine ports.
+4. The seed is the lowest candidate whose run has all four engines in a
+   global iteration in one cycle.
+5. If no candidate qualifies, the test is not added. The SNR, the zone, the
+   limits and the bound stay as stated here whatever the candidates give.
+
+``make range-wide-search`` runs the rule on the model only and prints each
+candidate's greatest number of engines in a global iteration at once. Two
+candidates run at a time in seed order, and the search stops once the lowest
+qualifying candidate is known.
 
 .. list-table::
    :header-rows: 1
