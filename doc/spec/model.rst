@@ -2071,7 +2071,8 @@ field that the scheduler latches, and −1 makes it follow the zone again.
 
 With ``--trace`` the tool prints, before its sector table, one ``be: sector``
 line per sector with the line end and the zone fields, and during the run one
-line per event, each with the cycle *t* of the decision.
+line per event, each with the cycle *t* of the decision. ``read_chain
+--backend ... --trace`` prints the same event lines ahead of its gate lines.
 
 .. list-table::
    :header-rows: 1

@@ -528,6 +528,7 @@ static void usage(void) {
   fprintf(stderr,
           "usage: read_chain --code DIR NAME --rows FILE --samples FILE (--gate FIRST LAST SET TAG | --gates FILE) ...\n"
           "                  [--reset-lead CYCLES] [--llr-out PREFIX] [--backend SLOTS ENGINES RECOVERY_SLOTS]\n"
+          "                  [--trace]\n"
           "                  [--ready MODE PERIOD HOLD] [--credit-cap CAP]\n"
           "                  [--engine-vectors FILE CASES] [--adapt ADAPT_CTRL FROM_GATE]\n"
           "                  [--rec-jobs FILE DATA_PREFIX] [--det-in PREFIX]\n"
@@ -535,7 +536,7 @@ static void usage(void) {
           "  FIRST and LAST are the first and last sample words inside a read gate. Word 0 is at\n"
           "  the pins CYCLES cycles after the cycle in which reset rises (0 by default). Without\n"
           "  --backend every engine run may take GLOBAL_LIMIT global iterations. ADAPT_CTRL applies\n"
-          "  from gate FROM_GATE on and is 0 before it.\n");
+          "  from gate FROM_GATE on and is 0 before it. --trace prints the back end's event lines.\n");
   exit(2);
 }
 
@@ -546,7 +547,7 @@ int main(int argc, char **argv) {
   const char *rec_path = NULL, *rec_prefix = NULL, *det_prefix = NULL;
   int engine_cases = 0;
   long reset_lead = 0;
-  int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2;
+  int backend = 0, be_slots = 8, be_engines = 2, be_recovery = 2, be_trace = 0;
   int ready_mode = 0, ready_period = 0;
   long ready_hold = 0, credit_cap = 0;
   static char path[1024];
@@ -590,6 +591,8 @@ int main(int argc, char **argv) {
       be_slots = atoi(argv[++i]);
       be_engines = atoi(argv[++i]);
       be_recovery = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--trace")) {
+      be_trace = 1;
     } else if (!strcmp(argv[i], "--ready") && i + 3 < argc) {
       ready_mode = atoi(argv[++i]);
       ready_period = atoi(argv[++i]);
@@ -998,6 +1001,7 @@ int main(int argc, char **argv) {
     cfg.slots = be_slots;
     cfg.engines = be_engines;
     cfg.recovery_slots = be_recovery;
+    cfg.trace = be_trace;
     cfg.param_latency = 8;
     cfg.commit_lead = 6;
     cfg.commit_queue = 4;
