@@ -39,6 +39,19 @@ $(eval $(call range_run,rt_range_forced,e1s4,$(RANGE_FORCED_SNR),16,$(MTOP_SEED_
 RANGE_GLOBAL_SNR := 18
 $(eval $(call range_run,rt_range_global,e4s16,$(RANGE_GLOBAL_SNR),24,$(MTOP_SEED_THROUGHPUT),0x2400,4,3,16,4,19804))
 
+# Seed search of the busy run below, on the model only: candidates 10,000 + 48k for k = 0 to 39,
+# each printed with its most engines in a global iteration at once, up to the lowest with all four
+RANGE_BUSY_DIR = $(BUILD)/range_wide_search
+.PHONY: range-wide-search
+range-wide-search: $(MTOP_TOOLS) dv/gen/range_search.py
+	@mkdir -p $(RANGE_BUSY_DIR)
+	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(DESIGN_SNR) --out $(RANGE_BUSY_DIR)/eq.txt
+	$(PYTHON) dv/gen/rt_rows.py --set 0 $(call RANGE_ZONE,19804) --eq $(RANGE_BUSY_DIR)/eq.txt \
+	  --iter-limit 4 --global-limit 2 --out $(RANGE_BUSY_DIR)/rows.txt
+	$(PYTHON) dv/gen/range_search.py --bin $(MTOP_BIN) --rows $(RANGE_BUSY_DIR)/rows.txt --snr $(DESIGN_SNR) \
+	  --sectors 48 --first-seed 10000 --step 48 --runs 40 --tag 0x4C00 --backend 16 4 2 \
+	  --reset-lead $(MTOP_RUN_LEAD) --jobs 2 --out $(RANGE_BUSY_DIR)
+
 # The design-SNR run never has more than three engines busy at once, in the model too, so its check
 # that all four engines run a global iteration at once fails (README, known issues)
 KNOWN_FAIL += rt_range_wide
