@@ -3,19 +3,16 @@
 module rt_range_wide_tb;
   import mk_pkg::*;
 
-  // Run only when selected, as one of the throughput runs or as the low-SNR run
+  // Run only when selected, as the throughput run or as the low-SNR run
   bit active = 1'b0;
   string name = "rt_range_wide";
   initial begin
     bit wide_run;
-    bit busy_run;
     bit global_run;
     wide_run = h.selected("rt_range_wide");
-    busy_run = h.selected("rt_range_wide_busy");
     global_run = h.selected("rt_range_global");
-    if (busy_run) name = "rt_range_wide_busy";
     if (global_run) name = "rt_range_global";
-    active = wide_run || busy_run || global_run;
+    active = wide_run || global_run;
     if (active) rt.active = 1'b1;
   end
 
