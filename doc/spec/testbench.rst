@@ -297,7 +297,7 @@ Size-range configurations
 
 The ``e4s16`` and ``e1s4`` configurations build the channel at two corners of
 the scheduler's range (``dv/mk/rt_range.mk``). Each compiles one test file,
-and the file of ``e4s16`` serves three tests. The
+and the file of ``e4s16`` serves two tests. Both
 tests follow the model-checked runs of ``rt_model_env``: the generator
 renders back-to-back sectors at the fastest zone, ``read_chain`` runs the
 same gates with ``--backend SLOTS ENGINES 2`` and a budget of 4,951 cycles per
@@ -310,12 +310,14 @@ is listed in ``KNOWN_FAIL``. ``rt_range_global`` lowers the SNR and raises the
 global limit until the model has all four engines in a global iteration at
 once.
 
-``rt_range_wide_busy`` keeps everything of ``rt_range_wide`` except the
-channel seed and the first tag (``0x4C00``). It runs 48 back-to-back sectors
-at the design SNR of 19 dB in the fastest zone (ratio 1.02 with +0.3%), with
-an iteration limit of 4, a global limit of 2, a budget of one sector time
-(4,951 cycles) per engine, 16 slots, four engines and the read stream always
-ready. Its seed is picked by the following rule, which was fixed before any
+A seed of the same run that has all four engines in a global iteration at
+once was searched for on the model. The candidates keep everything of
+``rt_range_wide`` except the channel seed and the first tag (``0x4C00``):
+48 back-to-back sectors at the design SNR of 19 dB in the fastest zone (ratio
+1.02 with +0.3%), an iteration limit of 4, a global limit of 2, a budget of
+one sector time (4,951 cycles) per engine, 16 slots, four engines and the read
+stream always ready. The chosen seed was to be played by a test
+``rt_range_wide_busy`` on the ``e4s16`` build. The rule was fixed before any
 candidate was run:
 
 1. The candidates are the first channel seeds 10,000 + 48\ *k* for *k* = 0
@@ -326,8 +328,8 @@ candidate was run:
    --trace``.
 3. In the trace an engine is in a global iteration from the cycle of its
    ``i_global_start`` (the cycle of the ``global_start`` line plus one) up to
-   the cycle before its ``o_done``, its ``o_abort`` or its next dispatch. The
-   test counts the same span at the engine ports.
+   the cycle before its ``o_done``, its ``o_abort`` or its next dispatch.
+   ``rt_range_wide`` counts the same span in the RTL.
 4. The seed is the lowest candidate whose run has all four engines in a
    global iteration in one cycle.
 5. If no candidate qualifies, the test is not added. The SNR, the zone, the
@@ -336,7 +338,38 @@ candidate was run:
 ``make range-wide-search`` runs the rule on the model only and prints each
 candidate's greatest number of engines in a global iteration at once. Two
 candidates run at a time in seed order, and the search stops once the lowest
-qualifying candidate is known.
+qualifying candidate is known. It exits with status 3 when no candidate
+qualifies.
+
+No candidate qualifies, so ``rt_range_wide_busy`` is not added and four
+engines in a global iteration at once at the design SNR remain unshown. Every
+candidate run commits all 48 sectors with no force-end, and the model decodes
+35 to 45 of them ``OK`` with 24 to 41 global starts. Every candidate was
+run. To finish in time on a loaded machine, candidates 27 to 39 ran in a
+second call of ``dv/gen/range_search.py`` beside the make target, which was
+stopped after candidate 27. Both calls gave candidate 27 the same figures.
+
+.. list-table:: Most engines in a global iteration at once, 40 candidates
+   :header-rows: 1
+
+   * - Engines
+     - Candidates
+     - First seeds
+   * - 4
+     - 0
+     -
+   * - 3
+     - 30
+     - The others
+   * - 2
+     - 10
+     - 10,000, 10,432, 10,720, 10,864, 10,912, 10,960, 11,392, 11,440,
+       11,584, 11,728
+
+The measure can reach four. On the stimulus of ``rt_range_global`` (24
+sectors at 18 dB, seed 4800, global limit 3) it finds all four engines in a
+global iteration for 64,612 cycles in 15 spans, and on that of
+``rt_range_wide`` (seed 4800) it finds at most two.
 
 .. list-table::
    :header-rows: 1
