@@ -39,8 +39,9 @@ $(eval $(call range_run,rt_range_forced,e1s4,$(RANGE_FORCED_SNR),16,$(MTOP_SEED_
 RANGE_GLOBAL_SNR := 18
 $(eval $(call range_run,rt_range_global,e4s16,$(RANGE_GLOBAL_SNR),24,$(MTOP_SEED_THROUGHPUT),0x2400,4,3,16,4,19804))
 
-# Seed search of the busy run below, on the model only: candidates 10,000 + 48k for k = 0 to 39,
-# each printed with its most engines in a global iteration at once, up to the lowest with all four
+# Search the model for a seed of the design-SNR run with all four engines in a global iteration at
+# once: candidates 10,000 + 48k for k = 0 to 39, each printed with its most engines at once, up to
+# the lowest with all four. None of the 40 reaches four, so no such run is registered.
 RANGE_BUSY_DIR = $(BUILD)/range_wide_search
 .PHONY: range-wide-search
 range-wide-search: $(MTOP_TOOLS) dv/gen/range_search.py
