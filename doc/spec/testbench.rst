@@ -310,6 +310,67 @@ is listed in ``KNOWN_FAIL``. ``rt_range_global`` lowers the SNR and raises the
 global limit until the model has all four engines in a global iteration at
 once.
 
+A seed of the same run that has all four engines in a global iteration at
+once was searched for on the model. The candidates keep everything of
+``rt_range_wide`` except the channel seed and the first tag (``0x4C00``):
+48 back-to-back sectors at the design SNR of 19 dB in the fastest zone (ratio
+1.02 with +0.3%), an iteration limit of 4, a global limit of 2, a budget of
+one sector time (4,951 cycles) per engine, 16 slots, four engines and the read
+stream always ready. The chosen seed was to be played by a test
+``rt_range_wide_busy`` on the ``e4s16`` build. The rule was fixed before any
+candidate was run:
+
+1. The candidates are the first channel seeds 10,000 + 48\ *k* for *k* = 0
+   to 39. Sector *i* of a run takes seed *s* + *i*, so no two candidates
+   share a sector.
+2. Each candidate is run through the model alone, with the rows and
+   equalizer of ``rt_range_wide`` and ``read_chain --backend 16 4 2
+   --trace``.
+3. In the trace an engine is in a global iteration from the cycle of its
+   ``i_global_start`` (the cycle of the ``global_start`` line plus one) up to
+   the cycle before its ``o_done``, its ``o_abort`` or its next dispatch.
+   ``rt_range_wide`` counts the same span in the RTL.
+4. The seed is the lowest candidate whose run has all four engines in a
+   global iteration in one cycle.
+5. If no candidate qualifies, the test is not added. The SNR, the zone, the
+   limits and the bound stay as stated here whatever the candidates give.
+
+``make range-wide-search`` runs the rule on the model only and prints each
+candidate's greatest number of engines in a global iteration at once. Two
+candidates run at a time in seed order, and the search stops once the lowest
+qualifying candidate is known. It exits with status 3 when no candidate
+qualifies.
+
+No candidate qualifies, so ``rt_range_wide_busy`` is not added and four
+engines in a global iteration at once at the design SNR remain unshown. Every
+candidate run commits all 48 sectors with no force-end, and the model decodes
+35 to 45 of them ``OK`` with 24 to 41 global starts. Every candidate was
+run. To finish in time on a loaded machine, candidates 27 to 39 ran in a
+second call of ``dv/gen/range_search.py`` beside the make target, which was
+stopped after candidate 27. Both calls gave candidate 27 the same figures.
+
+.. list-table:: Most engines in a global iteration at once, 40 candidates
+   :header-rows: 1
+
+   * - Engines
+     - Candidates
+     - First seeds
+   * - 4
+     - 0
+     -
+   * - 3
+     - 30
+     - The others
+   * - 2
+     - 10
+     - 10,000, 10,432, 10,720, 10,864, 10,912, 10,960, 11,392, 11,440,
+       11,584, 11,728
+
+The measure can reach four. On the stimulus of ``rt_range_global`` (24
+sectors at 18 dB, seed 4800, global limit 3) it finds all four engines in a
+global iteration for 64,612 cycles in 15 spans, and on that of
+``rt_range_wide`` (seed 4800) it finds at most two.
+
 .. list-table::
    :header-rows: 1
 
