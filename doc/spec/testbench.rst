@@ -150,6 +150,28 @@ there, and those files are left out of every other configuration. Every other
 test file is compiled into ``sr`` and ``tdmr``, so such a test must compile for
 both, even where it runs in one only. ``rt_env`` assumes one reader.
 
+The write-side build (``$(BUILD)/top_wside``, ``dv/mk/wside.mk``) compiles
+``mk_tb_top`` with the SR parameters, but with the idle read path of
+``dv/tb/wside/mk_read_path.sv`` in place of the real one, and holds only the
+tests in ``WSIDE_TESTS``. It builds and runs in a small part of the time of
+``sr``, so the mutant rows of the write path and the registers run their
+tests there first. The idle read path starts nothing on a read or servo gate,
+keeps its streams and events low and answers a recovery region access with an
+error, so a test that needs any of these cannot run in it. Each
+test keeps its run in ``sr``, and its write-side run is registered as
+``wside_NAME`` (for example ``make test-wside_write_drop``).
+
+.. list-table:: Write-side tests
+   :header-rows: 1
+
+   * - Test
+     - Runs
+   * - ``wside_write_basic``, ``wside_write_errors``, ``wside_write_random``,
+       ``wside_write_drop``
+     - The write tests of the same name, compared with the write path model
+   * - ``wside_top_loader``
+     - ``top_loader``, the code loader checks, refusals and resets
+
 A mutant row can name several tests, separated by commas. The mutant runner
 runs them in the row's order until one fails, and builds each test just
 before it runs. ``TOP_ONLY`` limits the copy's configuration to the row's
@@ -157,8 +179,11 @@ own top-level tests. The copies share the compiler cache in
 ``$(BUILD)/ccache`` when ccache is installed, and without it every object is
 compiled afresh.
 A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
-configuration that the row's tests use is built once in the copy. Rows that
-must exercise the two-reader build name ``rt_tdmr_write_read`` first.
+configuration that the row's tests use is built once in the copy. A row names
+a unit or write-side test first wherever one kills it, because a copy of a
+top-level configuration takes about half an hour to build in a loaded CI.
+The later tests of the row also kill the mutant, and they run only if the
+first test passes.
 
 The runner starts the slowest rows first. A row that builds the ``tdmr``
 configuration starts before one that builds ``sr``, which starts before a row
@@ -166,10 +191,10 @@ of unit tests. Within each group the rows listed in ``known.txt``,
 ``waived.txt`` or ``equivalent.txt`` start first, because a surviving row runs
 every test to its end, while a killed row is placed by the configuration of
 its first test alone. ``run.py`` prints the start order. Row M05 runs
-``write_drop`` before ``write_random``. The mutated intake drops
-``o_ws_tready`` after the first beat of a packet, so either test stalls in its
-first packet and ends on its cycle watchdog, which ``write_drop`` sets at
-200,000 cycles and ``write_random`` at 660,000.
+``wside_write_drop`` first. The mutated intake drops ``o_ws_tready`` after
+the first beat of a packet, so every write test stalls in its first packet
+and ends on its cycle watchdog, which ``write_drop`` sets at 200,000 cycles
+and ``write_random`` at 660,000.
 
 The top-level tests include two shared pieces from ``dv/tb/top``:
 ``rt_record.svh`` finds a record's beats on the read stream for ``rt_env``
