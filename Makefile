@@ -168,15 +168,17 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
+.PHONY: all ci ci-sim lint test test-builds unit-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
 
 all: ci
 
-# The proofs start at once, because ldpc_stop needs one core for longer than anything else, and
-# the five builds elaborate one after the other to keep memory low. Beside them the simulation
-# lints, builds everything, then runs the tests and the mutants side by side, so that the mutant
-# copies find the original's objects in the compiler cache. It runs at a lower priority, so that
-# its many jobs do not starve the single-threaded proofs. The summaries are repeated at the end.
+# The proofs start at once, ldpc_stop first, because it needs one core for longer than anything
+# else, and the five builds elaborate one after the other to keep memory low. Beside them the
+# simulation lints and builds every unit test, then runs the tests and the mutants side by side.
+# The mutant copies then find the unit objects in the compiler cache, and the top-level
+# configurations, which no mutant row builds first, compile while the unit tests and the mutants
+# run. The simulation runs at a lower priority, so that its many jobs do not starve the
+# single-threaded proofs. The summaries are repeated at the end.
 CI_NICE ?= nice -n 10
 CI_MUTANT_JOBS ?= $(JOBS)
 ci:
@@ -188,7 +190,7 @@ ci:
 	  exit $$status
 
 ci-sim: lint
-	@$(CI_NICE) $(MAKE) --no-print-directory test-builds || true
+	@$(CI_NICE) $(MAKE) --no-print-directory unit-builds || true
 	@$(CI_NICE) $(MAKE) --no-print-directory -k -j2 test mutants MUTANT_JOBS=$(CI_MUTANT_JOBS)
 
 # Lint each shipped build, each unit not yet in the top and the formatting, side by side
@@ -272,6 +274,12 @@ test-builds:
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
 	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
+# Every build of the tests outside the top-level configurations
+unit-builds:
+	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
+	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) \
+	  $(foreach t,$(filter-out $(TOP_LEVEL_TESTS),$(TEST_ORDER)),$(BUILT_BY_$(t)))
+
 # Each result line gives the test's wall-clock seconds, so that TEST_FIRST can follow measured times
 result-%:
 	@start=$$(date +%s); \
@@ -280,10 +288,13 @@ result-%:
 	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $* in $$(( $$(date +%s) - start )) s"; \
 	  tail -25 $(BUILD)/results/$*.log; fi
 
-# Prove every formal target, side by side
+# Prove every formal target, side by side, the longest first
+FORMAL_FIRST := ldpc_stop
+FORMAL_NAMES := $(basename $(notdir $(FORMAL)))
 formal:
 	@mkdir -p $(BUILD)/formal
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix proof-,$(basename $(notdir $(FORMAL)))) \
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(addprefix proof-,$(filter $(FORMAL_FIRST),$(FORMAL_NAMES)) $(filter-out $(FORMAL_FIRST),$(FORMAL_NAMES))) \
 	  || { echo "formal: FAIL"; exit 1; }
 	@echo "formal: $(words $(FORMAL)) proved"
 
