@@ -168,7 +168,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds unit-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
+.PHONY: all ci ci-sim ci-mutants lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
 
 all: ci
 
@@ -190,8 +190,9 @@ ci:
 	  exit $$status
 
 ci-sim: lint
-	@$(CI_NICE) $(MAKE) --no-print-directory unit-builds || true
-	@$(CI_NICE) $(MAKE) --no-print-directory -k -j2 test mutants MUTANT_JOBS=$(CI_MUTANT_JOBS)
+	@$(CI_NICE) $(MAKE) --no-print-directory test TEST_WITH=ci-mutants MUTANT_JOBS=$(CI_MUTANT_JOBS); status=$$?; \
+	  mutants=$$(cat $(BUILD)/mutants.status 2> /dev/null || echo 1); \
+	  [ $$status -eq 0 ] && [ "$$mutants" = 0 ]
 
 # Lint each shipped build, each unit not yet in the top and the formatting, side by side
 UNIT_TOPS := $(foreach u,$(UNIT_LINT),$(firstword $(subst :, ,$(u))))
@@ -252,7 +253,8 @@ elab-%:
 # Run every test, keep going, and summarize. One make holds every build as an order-only
 # prerequisite of the results, so that unit tests build and run while the top-level
 # configurations build. The tests in TEST_FIRST start first because they run longest, then the
-# other top-level tests.
+# other top-level tests. TEST_WITH names further targets for the same make, such as the mutants
+# of make ci, which wait for the builds outside the top-level configurations (UNIT_BUILDS).
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= 4
 TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_errors write_random write_basic top_loader rec_b2b \
@@ -260,12 +262,18 @@ TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_erro
 TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
 	$(filter-out $(TEST_FIRST) $(TOP_LEVEL_TESTS),$(TESTS))
 $(foreach t,$(TESTS),$(eval result-$(t): | $(BUILT_BY_$(t))))
+UNIT_BUILDS = $(foreach t,$(filter-out $(TOP_LEVEL_TESTS),$(TEST_ORDER)),$(BUILT_BY_$(t)))
+TEST_WITH ?=
+
+# Run the mutants inside make test once every unit build is done
+ci-mutants: | $(UNIT_BUILDS)
+	@$(MAKE) --no-print-directory mutants TOP_VJOBS=$(VJOBS) || true
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
-	  $(addprefix build-top-,$(sort $(TOP_USED))) $(addprefix result-,$(TEST_ORDER)) || true
+	  $(addprefix build-top-,$(sort $(TOP_USED))) $(TEST_WITH) $(addprefix result-,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 # Every build of the tests, without running them
@@ -273,12 +281,6 @@ test-builds:
 	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
 	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
 	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
-
-# Every build of the tests outside the top-level configurations
-unit-builds:
-	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) \
-	  $(foreach t,$(filter-out $(TOP_LEVEL_TESTS),$(TEST_ORDER)),$(BUILT_BY_$(t)))
 
 # Each result line gives the test's wall-clock seconds, so that TEST_FIRST can follow measured times
 result-%:
