@@ -174,11 +174,11 @@ all: ci
 
 # The proofs start at once, ldpc_stop first, because it needs one core for longer than anything
 # else, and the five builds elaborate one after the other to keep memory low. Beside them the
-# simulation lints and builds the unit tests, then runs the tests and the mutants side by side, so
-# that the mutant copies find the unit objects in the compiler cache. The top-level configurations
-# build inside make test while the unit tests and the mutants run. The simulation runs at a lower
-# priority, so that its many jobs do not starve the single-threaded proofs. The summaries are
-# repeated at the end.
+# simulation lints, then runs make test with the mutants in the same make. The mutants start
+# once the unit builds are done, so that the mutant copies find the unit objects in the compiler
+# cache, while the top-level configurations still build. The simulation runs at a lower priority,
+# so that its many jobs do not starve the single-threaded proofs. The summaries are repeated at
+# the end.
 CI_NICE ?= nice -n 10
 CI_MUTANT_JOBS ?= $(JOBS)
 ci:
