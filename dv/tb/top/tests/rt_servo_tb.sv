@@ -3,10 +3,20 @@
 module rt_servo_tb;
   import mk_pkg::*;
 
-  // Run only when selected
+  // Run only when selected, at the generator's own offset or at the one that +servo_offset gives
   bit active = 1'b0;
+  string name = "rt_servo";
+  string offset_option = "";
   initial begin
-    active = h.selected("rt_servo");
+    bit offset_run;
+    real offset;
+    offset_run = h.selected("rt_servo_offset");
+    active = h.selected("rt_servo") || offset_run;
+    if (offset_run) begin
+      name = "rt_servo_offset";
+      if (!$value$plusargs("servo_offset=%f", offset)) h.fail("missing +servo_offset=<tracks>");
+      offset_option = $sformatf(" --offsets %0.3f", offset);
+    end
     if (active) rt.active = 1'b1;
   end
 
@@ -124,11 +134,12 @@ module rt_servo_tb;
 
     // One servo wedge from the servo generator, with the read channel's asymmetry
     command = $sformatf(
-        "cd %s && %s dv/gen/servo.py --frames 1 --lead %0d --space 0 --asym 0.05 --seed %0d --out %s/wedge > %s/wedge.gen.log 2>&1",
+        "cd %s && %s dv/gen/servo.py --frames 1 --lead %0d --space 0 --asym 0.05 --seed %0d%s --out %s/wedge > %s/wedge.gen.log 2>&1",
         rt.root,
         rt.python,
         SERVO_LEAD,
         SEED_SERVO,
+        offset_option,
         rt.outdir,
         rt.outdir
     );
@@ -269,7 +280,7 @@ module rt_servo_tb;
       h.note($sformatf("rt: servo frame equals the model word for word, mark word %0d", model_mark));
     end
 
-    h.note("rt_servo: PASS");
+    h.note({name, ": PASS"});
     $finish;
   end
 
