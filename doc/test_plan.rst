@@ -20,7 +20,7 @@ is written with the unit.
      - ``test-top_regs``
      - requirements
    * - Gate rules: overlap, 64-cycle spacing, refusal, first cycle after reset
-     - ``test-top_gates``
+     - ``test-top_gates``, ``test-top_gate_servo``
      - interface
    * - Loader accepts both target codes and rejects each failing check,
        a layer of 65 or more blocks included
@@ -149,17 +149,18 @@ is written with the unit.
      - ``test-commit_timing``
      - throughput model
    * - Write-read round trip for both codes
-     - ``test-rt_write_read``, ``test-rt_offset``, ``test-rt_noisy``
+     - ``test-rt_write_read``, ``test-rt_offset``, ``test-rt_noisy``,
+       ``test-rt_ratio_bands``
      - round trip
    * - No sync, truncated gate, backpressure, back-to-back gates with a zone
        switch, reset in mid-traffic
      - ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_backpressure``,
-       ``test-rt_b2b``, ``test-rt_reset``
+       ``test-rt_b2b``, ``test-rt_reset``, ``test-rt_nosync_held``
      - round trip
    * - Read runs compared with the C model sector by sector (written by the
        write path model, not through the RTL write path)
      - ``test-rt_throughput``, ``test-rt_zone_write``, ``test-rt_deadline``,
-       ``test-rt_held``
+       ``test-rt_held``, ``test-rt_global_limit``, ``test-rt_held_full``
      - round trip
    * - Round trip through the RTL write path compared with the C model
        sector by sector, every written cycle and every status beat
@@ -176,7 +177,7 @@ is written with the unit.
      - ``test-rt_held``
      - R1
    * - A sync mark with every slot busy at the top level
-     - ``test-rt_held``
+     - ``test-rt_held``, ``test-rt_held_full`` (both recovery slots taken)
      - requirements
    * - Zone write after each gate with both engines busy, compared sector by
        sector
@@ -273,8 +274,9 @@ is written with the unit.
      - ``test-servo_reset``, ``test-servo_reset_edge``
      - requirements
    * - Servo gate between back-to-back read gates at the top level, the
-       frame compared with the model word for word
-     - ``test-rt_servo``
+       frame compared with the model word for word, also at an offset with
+       negative PES and positive QPES
+     - ``test-rt_servo``, ``test-rt_servo_offset``
      - servo
    * - Every servo stream word, first-word cycle, drop, miss and truncation
        count compared with the bit-exact model, including weak signal, gates
@@ -366,7 +368,10 @@ is written with the unit.
        printed with its count (the bins not hit are listed in the testbench
        guide, "Functional coverage", with the test each needs)
      - ``make coverage`` or ``make coverage-func`` (outside CI, 78 of 96
-       bins over the 37 ``sr`` top-level tests)
+       bins over the 37 older ``sr`` top-level tests, and 11 of the 18 they
+       missed hit by ``test-rt_ratio_bands``, ``test-rt_nosync_held``,
+       ``test-rt_servo_offset``, ``test-top_gate_servo``,
+       ``test-rt_global_limit`` and ``test-rt_held_full``)
      - requirements
    * - Line coverage of at least 90% in every unit under ``rtl/``, with
        branch and toggle figures beside it and every waived line listed with

@@ -270,6 +270,11 @@ Verification
        close rule at 63 and 64 cycles, overlap, two gates rising together, a
        read gate under a servo gate, refusal without a code and during a
        load, gates high through reset and rising with reset
+   * - ``make test-top_gate_servo``
+     - A servo gate rising in an open read gate and in an open write gate:
+       no start event for it, ``GATE_OVERLAP`` set, the outer gate's start
+       and stop unchanged, the servo gate still ignored after the outer gate
+       falls, and its next edge accepted once it has fallen
    * - ``make test-top_loader``
      - Both target codes accepted with *K*, *x*, *m* and the code store
        writes checked, 21 damaged codes each failing its expected check

@@ -533,6 +533,21 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        bits and precompensation codes, in order), and every status beat must
        equal ``read_chain`` on the rendered samples, whatever
        ``RT_MODEL_STATUS`` says
+   * - ``make test-rt_ratio_bands``
+     - One sector written on a set at 1.5 and read back alone four times,
+       each time on a set of the same format and scrambler seed: at 1.02
+       with the read-back 0.3% slow, at 1.5 with it 0.3% slow and 0.3% fast,
+       and at 2.4 with it 0.3% fast. These are the ratio band and offset
+       pairs that ``rt_offset`` leaves out
+   * - ``make test-rt_nosync_held``
+     - A preamble-only gate of 300 words read while ``TREADY`` stays low
+       until 2,000 cycles after the file has been played. No beat may be
+       taken while ``TREADY`` is low, the status beat must be offered in that
+       time, and the ``NOSYNC`` record must follow once ``TREADY`` is high
+   * - ``make test-rt_servo_offset``
+     - ``rt_servo`` with the reader 0.7 track off centre
+       (``RT_SERVO_OFFSET``), where PES is negative and QPES positive. The
+       same file serves both tests
 
    * - ``make test-rt_adapt_rules``
      - Set 5 with adaptation of both units on. One gate alone must bring
@@ -589,7 +604,11 @@ next sections compare the energy of every sector but the first.
    * - ``make test-rt_write_model``
      - 4
      - Pass, and every written cycle equal to the write path model
-   * - ``make test-rt_b2b``, ``make test-rt_servo``, ``make test-rt_adapt_switch``
+   * - ``make test-rt_ratio_bands``, ``make test-rt_nosync_held``
+     - 4 and 1
+     - Pass, no corrected bits, one LDPC iteration in each ``OK`` record
+   * - ``make test-rt_b2b``, ``make test-rt_servo``, ``make test-rt_adapt_switch``,
+       ``make test-rt_servo_offset``
      - None, every gate is played in a pair
      - Pass without the comparison
    * - ``make test-rt_adapt_rules``
@@ -707,6 +726,20 @@ lead that the model was given. The test fails if its setup takes longer.
        first word for nine and a half sector times (47,443 words)
      - The model force-ends the two oldest sectors past their line pass
        (the second and third), and ``FORCED`` must equal the model's count
+   * - ``make test-rt_global_limit``
+     - 6 sectors at 18 dB, seed 5300, iteration limit 4, global limit 3
+       (``COVER_SEED_GLOBAL``)
+     - The model must run at least one sector up to the limit (it runs
+       two), and the RTL must show no force-end
+   * - ``make test-rt_held_full``
+     - 12 sectors at 22 dB, seed 1100, with ``TREADY`` low from the run's
+       first word for ten and a half sector times (52,394 words,
+       ``COVER_HELD_WORDS``)
+     - The model force-ends three sectors and passes two buffers to
+       recovery, so the third force-end finds both recovery slots taken and
+       hands its buffer to the new sector. The test fails unless the model
+       shows this. ``FORCED`` and the count of the scheduler's
+       ``o_recovery_valid`` pulses must equal the model's
 
 .. list-table:: Results on the present RTL
    :header-rows: 1
@@ -1277,13 +1310,74 @@ runs that do not go through ``rt.render`` play at the nominal rate.
 
 ``make coverage`` gives the same bins from its own run, merged over the
 top-level tests that it ran (see "Coverage"), and ``make coverage-func``
-remains for a run of the bins alone. The last figure comes from
-``make coverage``. Its ``sr`` build ran all 37 ``sr`` top-level tests of CI,
-and all passed. The ``tdmr`` build was stopped unfinished to leave time for
-the tests, so the 10 ``tdmr`` tests did not run with coverage. The 37 tests
-hit 78 of the 96 bins. No refusal was left without a mirrored reason, and
-the conditioning probe found only reader 0, as the ``sr`` build has one
-reader. ``make coverage-func`` itself was not run.
+remains for a run of the bins alone.
+
+The last full run was ``make coverage``. Its ``sr`` build ran all 37 ``sr``
+top-level tests of CI, and all passed. The ``tdmr`` build was stopped
+unfinished to leave time for the tests, so the 10 ``tdmr`` tests did not run
+with coverage. The 37 tests hit 78 of the 96 bins. No refusal was left
+without a mirrored reason, and the conditioning probe found only reader 0,
+as the ``sr`` build has one reader.
+
+Six ``sr`` tests were then added for the bins that a channel user can reach
+in ``sr``. They ran in the ``sr`` build of ``make coverage-func``, built
+alone, with the results below. All six pass, and together they hit 65 of the
+96 bins, 11 of them among the 18 that the 37 tests had missed. The generator
+gives a positive QPES only for an offset between 0.5 and 1.5 track, so
+``rt_servo_offset`` reads its wedge 0.7 track off centre.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Simulator CPU time
+     - Bins among the 18 missed
+   * - ``make test-rt_ratio_bands``
+     - 53,231
+     - 60 s
+     - ``cg_ratio`` 1.02 to 1.2 with a negative offset, 1.2 to 1.5 with
+       either offset, 1.5 to 2.4 with a positive offset
+   * - ``make test-rt_nosync_held``
+     - 9,170
+     - 13 s
+     - ``cg_commit`` status-only record under backpressure
+   * - ``make test-rt_servo_offset``
+     - 31,712
+     - 39 s
+     - ``cg_servo_sign`` negative PES and positive QPES
+   * - ``make test-top_gate_servo``
+     - 5,329
+     - 5 s
+     - ``cg_overlap`` servo gate rising in an open gate (twice)
+   * - ``make test-rt_global_limit``
+     - 59,157
+     - 73 s
+     - ``cg_globals`` three or more (two records), ``cg_grant`` refused by
+       several conditions (two decisions)
+   * - ``make test-rt_held_full``
+     - 80,031
+     - 94 s
+     - ``cg_forced`` with no free recovery slot (one force-end)
+
+The CPU times are those of the simulator on a machine loaded to about 25,
+where the wall times were about twice as long. The ``sr`` build of the bins
+alone took 43 minutes with two threads on that machine.
+
+The 37 older ``sr`` tests were then run again in the same build, and the run
+was stopped after 13 of them had passed (``top_gates``, ``rt_servo``,
+``top_loader``, ``rt_throughput``, ``rt_deadline``, ``rt_zone_write``,
+``rt_held``, ``write_basic``, ``write_errors``, ``write_drop``,
+``rec_redecode``, ``write_random`` and ``rec_reset``). ``top_credit`` and
+``rec_b2b`` were cut short while running and left no data, and the other 22
+did not start. Merged with the six new tests, the 19 tests that passed hit
+81 of the 96 bins, and no refusal was left without a mirrored reason. Apart
+from the seven bins below, every bin that the 19 tests miss was hit by the
+37 tests of the last full run (the five ``cg_erase`` bins that reader 0
+reaches, the two ``cg_ratio`` crosses of ``rt_offset`` and a servo gate on
+the set of the gate before it). Counted over both runs,
+the CI set therefore hits 89 of the 96 bins. No single run has measured that
+figure.
 
 .. list-table::
    :header-rows: 1
@@ -1294,30 +1388,11 @@ reader. ``make coverage-func`` itself was not run.
      - A ``tdmr`` round trip with one erasure detector enabled. The ``tdmr``
        tests did not run with coverage, and ``test-rt_tdmr_erase`` enables
        both detectors, which the probe does not count
-   * - ``cg_ratio`` 1.02 to 1.2 with a negative offset, 1.2 to 1.5 with
-       either offset, and 1.5 to 2.4 with a positive offset
-     - Only ``test-rt_offset`` gives ``rt.render`` an offset, and its gates
-       hit the other two crosses. A round trip over the missing band and
-       offset pairs is needed
-   * - ``cg_servo_sign`` negative PES and positive QPES
-     - ``test-rt_tdmr_servo`` (offsets 0.1 and −0.2) did not run with
-       coverage. A servo frame at a negative offset in ``sr`` is needed
-   * - ``cg_globals`` three or more
-     - Every round trip of CI programs a global limit of 2. A run with a
-       limit of 3 or more (``test-rt_range_global`` has one, outside CI) is
-       needed
-   * - ``cg_grant`` refused by several conditions
-     - A run of hard sectors with a small ``BUDGET`` whose grants also meet
-       the deadline or the limit. No test yet
-   * - ``cg_forced`` with no free recovery slot and at the sector's own
-       sync mark
-     - No top-level test. The scheduler benches show both
-       (``test-sched_random``, ``test-sched_odd``)
-   * - ``cg_commit`` status-only record under backpressure
-     - A no-sync or truncated gate read while ``i_rs_tready`` is held low.
-       No test yet
-   * - ``cg_overlap`` servo gate rising in an open gate
-     - A gate rule case in ``test-top_gates``. Not written yet
+   * - ``cg_forced`` at the sector's own sync mark
+     - More than ``SLOTS`` - 2 sectors in their line pass at once, which
+       needs several short gates with sync marks within one detector latency
+       while every slot is held. No top-level test. The scheduler benches
+       show it (``test-sched_random``, ``test-sched_odd``)
    * - ``cg_mark`` on SM2 and ``cg_sync`` with ``SM2_EN`` set
      - A top-level read with SM2 enabled and a damaged SM1. ``read_chain``
        does not model SM2 yet, so the expected values would come from the
@@ -1606,6 +1681,12 @@ of the 121 tests: all 37 ``sr`` top-level tests (all passing) and 70 of the
 74 unit tests (all passing). The other four unit tests are known failures
 (``det_adapt_fit``, ``eq_lms_tdmr``, ``eq_lms_joint`` and
 ``itr_erase_head``), which stop on ``$fatal`` and left no data.
+
+The figures were not measured again after the six tests of "Functional
+coverage" were added. A later ``tdmr`` build with coverage was stopped after
+compiling 36 of its 252 files in about 20 minutes on a machine loaded to 25,
+because at that rate it needed about two hours, so the ``tdmr`` tests have
+still not run with coverage.
 
 .. list-table::
    :header-rows: 1
