@@ -152,10 +152,12 @@ module mk_ldpc_hazard_formal
   end
 
   // Tie the harness state to the decoder for the induction step: the last code
-  // entry closes a layer, a decode runs only on a written code, and both resume
-  // flags agree
+  // entry closes a layer, the decoder's copy of entry 0 follows the store once
+  // it is written, a decode runs only on a written code, and both resume flags
+  // agree
   always @(posedge i_clk) begin
     assert (!written_r[NNZ_MAX-1] || u_dut.u_code.g_array.mem_r[NNZ_MAX-1][ENTRY_W-1]);
+    assert (!written_r[0] || (u_dut.u_ctrl.first_entry_r == u_dut.u_code.g_array.mem_r[0]));
     if (i_rst_n) assert (!busy || (written_r == '1));
     if (started_r) assert (resumable_r == u_dut.resumable_r);
   end

@@ -67,6 +67,13 @@ module mk_ldpc
   localparam int INFO_COLUMN = INFO_BITS / Z;
   localparam int INFO_LANE = INFO_BITS % Z;
 
+  // The APP memory is split into groups of lanes, each with its own read port registers,
+  // so that no register drives the read address of more than eight tiles
+  localparam int GROUP_MAX_W = 256;
+  localparam int GROUP_W = (APP_WORD < GROUP_MAX_W) ? APP_WORD : GROUP_MAX_W;
+  localparam int GROUPS = APP_WORD / GROUP_W;
+  localparam int GROUP_LANES = GROUP_W / APP_W;
+
   typedef logic [Z-1:0][APP_W-1:0] app_col_t;
 
   // Lanes of a column that hold shortened bits
@@ -81,7 +88,8 @@ module mk_ldpc
   endfunction
 
   // Code and shape
-  code_entry_t entry;
+  code_entry_t ahead;
+  logic [COL_W-1:0] column_nxt;
   logic [ENTRY_W-1:0] entry_word;
   logic [ENTRY_BITS-1:0] code_raddr;
   logic [COL_W-1:0] info_columns_r;
@@ -153,8 +161,11 @@ module mk_ldpc
   logic app_we;
   logic [COL_BITS-1:0] app_waddr;
   app_col_t app_wdata;
-  logic app_re;
-  logic [COL_BITS-1:0] app_raddr;
+  logic run_nxt;
+  logic port_re;
+  logic [COL_BITS-1:0] port_column;
+  logic [GROUPS-1:0] read_run_r;
+  logic [GROUPS-1:0][COL_BITS-1:0] read_column_r;
   logic port_read_r;
   logic port_app_r;
   logic hd_out_valid_r;
@@ -163,8 +174,7 @@ module mk_ldpc
   logic hazard_empty;
   logic pipe_empty;
 
-  // Code store, read in every cycle out of reset. A stall keeps the address, and the store's
-  // output is valid only in the cycle after a read.
+  // Code store, read in every cycle out of reset one entry ahead of the list pointer
   mk_ram_1r1w #(
       .WIDTH(ENTRY_W),
       .DEPTH(NNZ_MAX)
@@ -179,7 +189,7 @@ module mk_ldpc
       .o_rdata(entry_word)
   );
 
-  assign entry = code_entry_t'(entry_word);
+  assign ahead = code_entry_t'(entry_word);
 
   always_ff @(posedge i_clk) begin
     info_columns_r <= i_code_nb - COL_W'(i_code_mb);
@@ -196,8 +206,13 @@ module mk_ldpc
       .i_iter_limit            (i_iter_limit),
       .i_abort                 (i_abort),
       .i_code_mb               (i_code_mb),
+      .i_code_we               (i_code_we),
+      .i_code_waddr            (i_code_addr[ENTRY_BITS-1:0]),
+      .i_code_wentry           (code_entry_t'(i_code_entry)),
       .o_code_raddr            (code_raddr),
-      .i_entry                 (entry),
+      .i_ahead                 (ahead),
+      .o_column_nxt            (column_nxt),
+      .o_run_nxt               (run_nxt),
       .i_ready                 (ready),
       .o_issue                 (issue),
       .o_issue_side            (issue_side),
@@ -241,29 +256,56 @@ module mk_ldpc
       .o_empty       (hazard_empty)
   );
 
-  // APP memory ports
+  // APP memory write port
   // Keep every memory quiet in reset, when the pipeline registers are not yet
   // cleared and may hold any address
-  assign app_re = (issue || i_hd_re || i_app_re) && i_rst_n;
-  assign app_raddr = issue ? issue_side.column[COL_BITS-1:0] :
-      i_app_re ? i_app_column[COL_BITS-1:0] : i_hd_column[COL_BITS-1:0];
   assign app_we = (write_enable || load_valid_r) && i_rst_n;
   assign app_waddr = load_valid_r ? load_column_r[COL_BITS-1:0] : write_column[COL_BITS-1:0];
   assign app_wdata = load_valid_r ? load_data_r : write_data;
 
-  mk_ram_1r1w #(
-      .WIDTH(APP_WORD),
-      .DEPTH(NB_MAX)
-  ) u_app (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (app_we),
-      .i_waddr(app_waddr),
-      .i_wdata(app_wdata),
-      .i_re   (app_re),
-      .i_raddr(app_raddr),
-      .o_rdata(app_rdata)
-  );
+  // Port reads come only while the decoder is idle
+  assign port_re = i_hd_re || i_app_re;
+  assign port_column = i_app_re ? i_app_column[COL_BITS-1:0] : i_hd_column[COL_BITS-1:0];
+
+  // APP memory, one lane group per RAM. While the decoder runs, every group reads the column of
+  // the entry at the list pointer in every cycle, from registers loaded a cycle early, and a
+  // cycle without an issue drops the word. The registers are kept apart in synthesis, because
+  // merged they would drive the address of every tile again.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_app
+    logic read_re;
+    logic [COL_BITS-1:0] read_raddr;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_run_r[g] <= 1'b0;
+      end else begin
+        read_run_r[g] <= run_nxt;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      read_column_r[g] <= column_nxt[COL_BITS-1:0];
+    end
+
+    assign read_re = (read_run_r[g] || port_re) && i_rst_n;
+    assign read_raddr = read_run_r[g] ? read_column_r[g] : port_column;
+
+    mk_ram_1r1w #(
+        .WIDTH(GROUP_W),
+        .DEPTH(NB_MAX)
+    ) u_app (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (app_we),
+        .i_waddr(app_waddr),
+        .i_wdata(app_wdata[g*GROUP_LANES+:GROUP_LANES]),
+        .i_re   (read_re),
+        .i_raddr(read_raddr),
+        .o_rdata(app_rdata[g*GROUP_LANES+:GROUP_LANES])
+    );
+  end
 
   // Register loads and APP writes with shortened bits at full confidence
   always_ff @(posedge i_clk) begin
@@ -624,6 +666,8 @@ module mk_ldpc
   logic idle_ok;
   logic control_ok;
   logic memory_ok;
+  logic [GROUPS-1:0] app_memory_ok;
+  logic [ENTRY_BITS-1:0] ahead_index;
 
   // Count blocks of the layer in the minimum search that already sit in the FIFO
   always_ff @(posedge i_clk) begin
@@ -707,13 +751,26 @@ module mk_ldpc
       ((u_ctrl.streak_r < u_ctrl.mb_r) || (u_ctrl.stop_r && (u_ctrl.streak_r == u_ctrl.mb_r))) &&
       (!load_valid_r || !u_ctrl.run_r);
 
-  // Hold the APP array equal to its shadow and the code entry at the issue pointer
-  always_comb begin
-    memory_ok = !u_ctrl.run_r || (entry_word == u_code.g_array.mem_r[u_ctrl.ptr_r]);
-    for (int c = 0; c < NB_MAX; c++) begin
-      memory_ok &= !shadow_valid_r[c] || (u_app.g_array.mem_r[c] == shadow_r[c]);
+  // Hold every APP group equal to its shadow
+  for (genvar g = 0; g < GROUPS; g++) begin : g_app_check
+    always_comb begin
+      logic group_ok;
+      group_ok = 1'b1;
+      for (int c = 0; c < NB_MAX; c++) begin
+        group_ok &= !shadow_valid_r[c] ||
+            (g_app[g].u_app.g_array.mem_r[c] == shadow_r[c][g*GROUP_LANES+:GROUP_LANES]);
+      end
+      app_memory_ok[g] = group_ok;
     end
   end
+
+  // Hold the entry at the issue pointer, the store output one entry ahead and the copy of
+  // entry 0 equal to the store
+  assign ahead_index = (int'(u_ctrl.ptr_r) == NNZ_MAX - 1) ? '0 : u_ctrl.ptr_r + ENTRY_BITS'(1);
+  assign memory_ok = (app_memory_ok == '1) && (!u_ctrl.run_r ||
+      ((u_ctrl.entry_r == u_code.g_array.mem_r[u_ctrl.ptr_r]) &&
+       (entry_word == u_code.g_array.mem_r[ahead_index]) &&
+       (u_ctrl.first_entry_r == u_code.g_array.mem_r[0])));
 
   f_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_ok);

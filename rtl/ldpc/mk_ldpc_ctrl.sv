@@ -10,7 +10,7 @@
 `endif
 
 module mk_ldpc_ctrl
-  import mk_pkg::LAYER_W, mk_pkg::NNZ_W;
+  import mk_pkg::LAYER_W, mk_pkg::NNZ_W, mk_pkg::COL_W;
   import mk_ldpc_pkg::*;
 #(
     parameter int MB_MAX = 24,
@@ -24,9 +24,15 @@ module mk_ldpc_ctrl
     input  logic        [      ITER_W-1:0] i_iter_limit,
     input  logic                           i_abort,
     input  logic        [     LAYER_W-1:0] i_code_mb,
-    // Code store read port
+    // Code store ports
+    input  logic                           i_code_we,
+    input  logic        [ENTRY_ADDR_W-1:0] i_code_waddr,
+    input  code_entry_t                    i_code_wentry,
     output logic        [ENTRY_ADDR_W-1:0] o_code_raddr,
-    input  code_entry_t                    i_entry,
+    input  code_entry_t                    i_ahead,
+    // Column of the entry at the list pointer in the next cycle, and the run flag of the next cycle
+    output logic        [       COL_W-1:0] o_column_nxt,
+    output logic                           o_run_nxt,
     // Read issue
     input  logic                           i_ready,
     output logic                           o_issue,
@@ -60,80 +66,88 @@ module mk_ldpc_ctrl
 );
 
   // Run state
-  logic                    run_r;
-  logic                    run_nxt;
-  logic                    stop_r;
-  logic                    stop_nxt;
-  logic                    abort_r;
-  logic                    abort_nxt;
-  logic [      ITER_W-1:0] limit_r;
-  logic [     LAYER_W-1:0] mb_r;
-  logic                    start_ok;
+  logic                           run_r;
+  logic                           run_nxt;
+  logic                           stop_r;
+  logic                           stop_nxt;
+  logic                           abort_r;
+  logic                           abort_nxt;
+  logic        [      ITER_W-1:0] limit_r;
+  logic        [     LAYER_W-1:0] mb_r;
+  logic                           start_ok;
 
   // Issue state
-  logic [ENTRY_ADDR_W-1:0] ptr_r;
-  logic [ENTRY_ADDR_W-1:0] ptr_nxt;
-  logic [     LAYER_W-1:0] layer_r;
-  logic [     LAYER_W-1:0] layer_nxt;
-  logic [       POS_W-1:0] pos_r;
-  logic [       POS_W-1:0] pos_nxt;
-  logic [        ITER_W:0] round_r;
-  logic [        ITER_W:0] round_nxt;
-  logic [       POS_W-1:0] gap_r;
-  logic [       POS_W-1:0] gap_nxt;
-  logic                    layer_start;
-  logic                    iteration_end;
-  logic                    may_read;
+  code_entry_t                    entry_r;
+  code_entry_t                    entry_nxt;
+  code_entry_t                    first_entry_r;
+  logic        [ENTRY_ADDR_W-1:0] ptr_r;
+  logic        [ENTRY_ADDR_W-1:0] ptr_nxt;
+  logic        [     LAYER_W-1:0] layer_r;
+  logic        [     LAYER_W-1:0] layer_nxt;
+  logic        [       POS_W-1:0] pos_r;
+  logic        [       POS_W-1:0] pos_nxt;
+  logic        [        ITER_W:0] round_r;
+  logic        [        ITER_W:0] round_nxt;
+  logic        [       POS_W-1:0] gap_r;
+  logic        [       POS_W-1:0] gap_nxt;
+  logic                           layer_start;
+  logic                           iteration_end;
+  logic                           may_read;
 
   // Write phase state
-  logic [       POS_W-1:0] remain_r;
-  logic [       POS_W-1:0] remain_nxt;
-  logic [       POS_W-1:0] wpos_r;
-  logic [       POS_W-1:0] wpos_nxt;
-  logic                    wend_r;
-  logic                    wend_nxt;
-  logic [     LAYER_W-1:0] wlayer_r;
-  logic [     LAYER_W-1:0] wlayer_nxt;
-  logic [      MB_MAX-1:0] kept_r;
-  logic [      MB_MAX-1:0] kept_nxt;
+  logic        [       POS_W-1:0] remain_r;
+  logic        [       POS_W-1:0] remain_nxt;
+  logic        [       POS_W-1:0] wpos_r;
+  logic        [       POS_W-1:0] wpos_nxt;
+  logic                           wend_r;
+  logic                           wend_nxt;
+  logic        [     LAYER_W-1:0] wlayer_r;
+  logic        [     LAYER_W-1:0] wlayer_nxt;
+  logic        [      MB_MAX-1:0] kept_r;
+  logic        [      MB_MAX-1:0] kept_nxt;
 
   // Stop rule state
-  logic [     LAYER_W-1:0] streak_r;
-  logic [     LAYER_W-1:0] streak_nxt;
-  logic                    streak_full;
-  logic                    single_layer;
-  logic                    at_limit;
-  logic [      ITER_W-1:0] iterations_r;
-  logic [      ITER_W-1:0] iterations_nxt;
-  logic                    converged_r;
-  logic                    converged_nxt;
-  logic                    live;
-  logic                    empty;
-  logic                    done_nxt;
-  logic                    done_r;
-  logic                    abort_done_nxt;
-  logic                    abort_done_r;
+  logic        [     LAYER_W-1:0] streak_r;
+  logic        [     LAYER_W-1:0] streak_nxt;
+  logic                           streak_full;
+  logic                           single_layer;
+  logic                           at_limit;
+  logic        [      ITER_W-1:0] iterations_r;
+  logic        [      ITER_W-1:0] iterations_nxt;
+  logic                           converged_r;
+  logic                           converged_nxt;
+  logic                           live;
+  logic                           empty;
+  logic                           done_nxt;
+  logic                           done_r;
+  logic                           abort_done_nxt;
+  logic                           abort_done_r;
+
+  // Step an entry index, wrapping at the end of the store
+  function automatic logic [ENTRY_ADDR_W-1:0] entry_after(input logic [ENTRY_ADDR_W-1:0] index);
+    return (int'(index) == NNZ_MAX - 1) ? '0 : index + ENTRY_ADDR_W'(1);
+  endfunction
 
   assign start_ok = i_start && !run_r && !abort_r && !i_abort;
 
   // Decide whether the next entry may be read
   assign layer_start = (pos_r == '0);
-  assign iteration_end = i_entry.last && (layer_r == mb_r - LAYER_W'(1));
+  assign iteration_end = entry_r.last && (layer_r == mb_r - LAYER_W'(1));
   assign may_read = run_r && (round_r <= {1'b0, limit_r}) &&
-      (!layer_start || (!stop_r && !abort_r)) && (!i_entry.last || (gap_r == '0));
+      (!layer_start || (!stop_r && !abort_r)) && (!entry_r.last || (gap_r == '0));
   assign o_issue = may_read && i_ready;
 
   always_comb begin
     o_issue_side.valid = o_issue;
     o_issue_side.first = layer_start;
-    o_issue_side.last = i_entry.last;
+    o_issue_side.last = entry_r.last;
     o_issue_side.iteration_end = iteration_end;
     o_issue_side.no_message = !kept_r[layer_r];
     o_issue_side.pos = pos_r;
     o_issue_side.layer = layer_r;
     o_issue_side.entry = NNZ_W'(ptr_r);
-    o_issue_side.shift = i_entry.shift;
-    o_issue_side.column = i_entry.column;
+    o_issue_side.shift = entry_r.shift;
+    o_issue_side.column = entry_r.column;
   end
 
   // Step through the list, wrapping at the end of an iteration
@@ -155,7 +169,7 @@ module mk_ldpc_ctrl
         layer_nxt = '0;
         pos_nxt   = '0;
         round_nxt = round_r + (ITER_W + 1)'(1);
-      end else if (i_entry.last) begin
+      end else if (entry_r.last) begin
         ptr_nxt   = ptr_r + ENTRY_ADDR_W'(1);
         layer_nxt = layer_r + LAYER_W'(1);
         pos_nxt   = '0;
@@ -163,14 +177,42 @@ module mk_ldpc_ctrl
         ptr_nxt = ptr_r + ENTRY_ADDR_W'(1);
         pos_nxt = pos_r + POS_W'(1);
       end
-      if (i_entry.last) begin
+      if (entry_r.last) begin
         gap_nxt = pos_r;
       end
     end
   end
 
-  // Address entry 0 while idle and the entry at the pointer while running
-  assign o_code_raddr = run_r ? ptr_nxt : '0;
+  // Keep the entry at the pointer in a register and read the store one entry ahead of it.
+  // Entry 0 has a copy of its own, taken from the write port, because a start may follow a
+  // write of it by one cycle and every wrap needs it before the store could return it.
+  always_comb begin
+    entry_nxt = entry_r;
+    o_code_raddr = entry_after(ptr_r);
+    if (start_ok || !run_r) begin
+      entry_nxt = first_entry_r;
+      o_code_raddr = entry_after('0);
+    end else if (o_issue && iteration_end) begin
+      entry_nxt = first_entry_r;
+      o_code_raddr = entry_after('0);
+    end else if (o_issue) begin
+      entry_nxt = i_ahead;
+      o_code_raddr = entry_after(entry_after(ptr_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_code_we && (i_code_waddr == '0)) begin
+      first_entry_r <= i_code_wentry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_r <= entry_nxt;
+  end
+
+  assign o_column_nxt = entry_nxt.column;
+  assign o_run_nxt = run_nxt;
 
   // Sequence the write phase of one layer
   always_comb begin
