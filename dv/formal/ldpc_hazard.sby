@@ -3,7 +3,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL --top mk_ldpc_hazard_formal mk_pkg.sv mk_ldpc_pkg.sv mk_ram_1r1w.sv mk_ldpc_rotate.sv mk_ldpc_read.sv mk_ldpc_write.sv mk_ldpc_hazard.sv mk_ldpc_cnu.sv mk_ldpc_ctrl.sv mk_ldpc.sv mk_ldpc_hazard_formal.sv

@@ -74,3 +74,21 @@ $(BUILD)/ldpc_resume/%.vec: $(BUILD)/ldpc_small/%.vec
 	cp $< $@
 
 build-ldpc_resume: $(BUILD)/ldpc_resume/reversed.vec $(BUILD)/ldpc_resume/ordered.vec
+
+# The layout size of the decoder (Z = 8), on a random code reversed and one in its own order,
+# with a reset in mid-decode, and after every decode a resume and a decode of a noisy codeword
+LDPC_Z8_FLAGS := -GZ=8 -GNB_MAX=16 -GMB_MAX=4 -GNNZ_MAX=64 -GDEG_MAX=16
+LDPC_SEED_Z8 := 801
+LDPC_SEED_Z8_CODE := 802
+
+$(eval $(call vtest,ldpc_z8,mk_ldpc_tb,dv/tb/ldpc/mk_ldpc_tb.f,$(LDPC_Z8_FLAGS),+vectors=reversed.vec +vectors2=ordered.vec +reset_case=20 +reset_cycle=95 +resume_test=1 +replay_test=1 +stuck_test=1))
+
+$(BUILD)/ldpc_z8/reversed.vec: $(LDPC_VECTORS)
+	@mkdir -p $(dir $@)
+	$(LDPC_VECTORS) --random 4 16 --z 8 --reverse --out $@ --cases 18 --seed $(LDPC_SEED_Z8) > $@.log
+
+$(BUILD)/ldpc_z8/ordered.vec: $(LDPC_VECTORS)
+	@mkdir -p $(dir $@)
+	$(LDPC_VECTORS) --random 4 12 --z 8 --out $@ --cases 18 --seed $(LDPC_SEED_Z8_CODE) > $@.log
+
+build-ldpc_z8: $(BUILD)/ldpc_z8/reversed.vec $(BUILD)/ldpc_z8/ordered.vec
