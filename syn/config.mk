@@ -46,12 +46,15 @@ ifeq ($(UNIT),servo_tb)
 export VERILOG_TOP_PARAMS = GATE_LAG 0 STAMP_LAG 0 FRAMES 2
 endif
 
-# LDPC decoder at the sizes of its small unit test, for layout, because the
-# full decoder is ten times what routes on these machines in one run
+# LDPC decoder at a reduced size for layout, because the full decoder is ten
+# times what routes on these machines in one run. Z = 8 keeps the two-stage
+# log shifter and the per-lane minimum search of Z = 256, and its arrays stay
+# in flops. It has CELLS_TBD cells (make synth-ldpc_small), against 81,439 at
+# Z = 16 with the sizes of test-ldpc_small, and make test-ldpc_z8 runs it.
 TOP_ldpc_small := mk_ldpc
 FILES_ldpc_small := rtl/ldpc/mk_ldpc.f
 ifeq ($(UNIT),ldpc_small)
-export VERILOG_TOP_PARAMS = Z 16 NB_MAX 32 MB_MAX 8 NNZ_MAX 128 DEG_MAX 16
+export VERILOG_TOP_PARAMS = Z 8 NB_MAX 16 MB_MAX 4 NNZ_MAX 64 DEG_MAX 16
 endif
 
 export DESIGN_NAME = $(TOP_$(UNIT))

@@ -168,9 +168,15 @@ The decoder walks the list from entry 0 and counts layer ends, so
 ``i_code_mb`` must equal the number of entries with bit 16 set, and the last
 of these must be the last entry. A layer must hold at most ``DEG_MAX`` blocks
 and no column twice. You must not write the store while ``o_busy`` is high or
-in the cycle of ``i_start``. The decoder reads the store in every cycle out of
-reset, entry 0 while idle and the entry at its list pointer while it runs, so
-a stall finds the current entry on the store's output.
+in the cycle of ``i_start``.
+
+The decoder holds the entry at its list pointer in a register and reads the
+store in every cycle out of reset one entry ahead of it, so the next entry is
+on the store's output when the current one is issued, and a stall keeps both.
+Entry 0 also has a register of its own, loaded from the write port whenever
+entry 0 is written. A start and every return to entry 0 take the entry from
+that register, because a start may follow the write of entry 0 by one cycle,
+before the store could return the new value.
 
 Number formats
 --------------
@@ -360,7 +366,18 @@ with a new iteration at every return to entry 0. Read *n* happens in cycle
      - Shortened bits set, write of block *k*, pending mark cleared
 
 A layer's writes are back to back, block *k* of the layer at
-*w* = *t*\ :sub:`L` + 9 + *k*. The read times follow from these rules.
+*w* = *t*\ :sub:`L` + 9 + *k*.
+
+The APP memory is built as one RAM per group of 32 lanes (256 bits, eight
+tiles at *Z* = 256), and each group has its own read address and read enable
+registers. While the decoder runs, every group reads the column of the entry
+at the list pointer in every cycle, with the registers loaded in the cycle
+before from the entry that the pointer will hold. A cycle without an issue (a
+stall, or a cycle after a stop or an abort) drops the word it read. The issue
+decision therefore never reaches the APP read port, which would otherwise
+drive the address pins of every tile from the code store through the hazard
+check. The write port and the idle port reads still reach every group from
+one source. The read times follow from these rules.
 
 1. Read 0 is at cycle 1 at the earliest, and read *n* at
    *t*\ :sub:`n−1` + 1 at the earliest.
@@ -535,8 +552,8 @@ and *MB* and *NB* stay fixed for the whole run.
      - Method
    * - ``dv/formal/ldpc_hazard.sby``
      - Every assertion of ``mk_ldpc`` and its submodules except the two
-       below, the helper invariants and three harness invariants
-     - Unbounded, k-induction with ``smtbmc yices``, induction length 8
+       below, the helper invariants and four harness invariants
+     - Unbounded, k-induction with ``smtbmc bitwuzla``, induction length 8
    * - ``dv/formal/ldpc_stop.sby``
      - ``a_stop_syndrome`` and ``a_shortened_positive``
      - Bounded, depth 32, ``abc bmc3``
@@ -574,12 +591,18 @@ minimum search that are already in the block FIFO.
        streak of satisfied layers stay below the limit and *MB* until a stop,
        and no load lands while the decoder runs
    * - ``f_memory``
-     - While the decoder runs the code store output holds the entry at the
-       issue pointer, and every written APP column equals its ghost copy
+     - While the decoder runs, the entry register holds the entry at the
+       issue pointer, the code store output the entry after it and the copy
+       of entry 0 the store's entry 0, and every written APP column equals
+       its ghost copy in every lane group
 
-The harness adds three invariants of its own: the last code entry, once
-written, ends a layer, a decode runs only on a fully written code, and its
-resume flag equals the decoder's. ``a_stop_syndrome`` and
+The harness adds four invariants of its own: the last code entry, once
+written, ends a layer, the decoder's copy of entry 0 equals the store's once
+entry 0 is written, a decode runs only on a fully written code, and its
+resume flag equals the decoder's. The hazard proof runs on Bitwuzla because
+Yices did not finish the base case within 25 minutes once the code store was
+read one entry ahead, while Bitwuzla proves both the base case and the
+induction step in about two minutes. ``a_stop_syndrome`` and
 ``a_shortened_positive`` stay bounded, because an induction step for them
 needs invariants over the datapath (the stored signs and messages against the
 APP values, and the shortened lanes through both rotators) that the design
@@ -717,6 +740,12 @@ codeword.
    * - ``make test-ldpc_resume``
      - The codes of ``test-ldpc_small`` with self-checked resumes, replays
        and full-confidence words
+   * - ``make test-ldpc_z8``
+     - The decoder at the layout size (*Z* = 8, ``NB_MAX`` = 16,
+       ``MB_MAX`` = 4, ``NNZ_MAX`` = 64, ``DEG_MAX`` = 16) on two random
+       codes against the model, one with reversed layers, with a reset in
+       mid-decode, model resumes, self-checked resumes, replays and
+       full-confidence words
    * - ``make test-ldpc_resume_rule``
      - The small build after reset and a code load, then three resumes that
        break the resume rule (before any decode, after an abort, after a

@@ -126,9 +126,9 @@ defined only in the cycle after a read. The upper address bits pick the tile
 row, and a register of the row of the last read steers the output, so the
 tiled path adds no register on the data. Every user takes the word in the
 cycle after its read, or keeps the part it needs for longer in its own
-register. The LDPC decoder reads its code store in every cycle, so that a
-stall finds the entry at the pointer on the output, and it reads a layer's
-check message again for every block of the layer. The read path keeps the
+register. The LDPC decoder reads its code store in every cycle one entry
+ahead of the entry at its list pointer, which it keeps in a register, and it
+reads a layer's check message again for every block of the layer. The read path keeps the
 equalizer capture that it reads at a line end in a register for the whole
 parameter area write.
 
@@ -156,11 +156,11 @@ BUILD=build/macros``.
      - Copies
      - Shape
      - Tiles per copy
-   * - LDPC APP
-     - 152 x 2,048
-     - 2
+   * - LDPC APP, one memory per group of 32 lanes
+     - 152 x 256
+     - 16
      - 128 x 64
-     - 64
+     - 8
    * - LDPC code store
      - 768 x 17
      - 2
