@@ -49,7 +49,7 @@ endif
 # LDPC decoder at a reduced size for layout, because the full decoder is ten
 # times what routes on these machines in one run. Z = 8 keeps the two-stage
 # log shifter and the per-lane minimum search of Z = 256, and its arrays stay
-# in flops. It has CELLS_TBD cells (make synth-ldpc_small), against 81,439 at
+# in flops. It has 30,004 cells (make synth-ldpc_small), against 81,439 at
 # Z = 16 with the sizes of test-ldpc_small, and make test-ldpc_z8 runs it.
 TOP_ldpc_small := mk_ldpc
 FILES_ldpc_small := rtl/ldpc/mk_ldpc.f

@@ -261,20 +261,22 @@ constrained as above. The worst slack is taken after fanout repair, and the
 raw column is the worst slack of the netlist as Yosys wrote it. Area
 includes the macros.
 
-The rows of ``make synth-ldpc``, ``make synth-det_lane`` and
-``make synth-slot`` come from the first three runs of a ``make synth`` on
-this RTL, after the tiled path lost its hold registers. That run was stopped
-in the detector's Yosys step, so the detector, engine and channel figures
-were not repeated. Every other row, in this table and in the table of
-long paths below, was measured while the tiled path still kept them and has
-not been repeated. The ``make synth-ldpc`` netlist
-of that earlier RTL held 9,259 hold flops, the sum of
-the decoder's mapped word widths, all of them ``DFFHQx4_ASAP7_75t_R`` cells of
-0.3645 um2, which is 3,375 um2 of flops. For the SR build the 115,680 flops
-of the mapping table come to 42,165 um2 at the same cell area. Both figures
-leave out the two multiplexers per bit that went with each flop. The
-decoder's netlist now has 255,410 cells (26,407 of them flops) and
-73,836 um2, which is 37,252 cells and 5,419 um2 less than before. The branch
+The rows of ``make synth-det_lane`` and ``make synth-slot`` come from the
+first runs of a ``make synth`` on this RTL, after the tiled path lost its
+hold registers. That run was stopped in the detector's Yosys step, so the
+detector, engine and channel figures were not repeated. The row of
+``make synth-ldpc`` and the decoder's rows of the table of long paths come
+from a run of its own after the decoder's APP read port moved to registers.
+Every other row, in this table and in the table of long paths below, was
+measured while the tiled path still kept its hold registers and has not been
+repeated. The ``make synth-ldpc`` netlist of that earlier RTL held 9,259 hold
+flops, the sum of the decoder's mapped word widths, all of them
+``DFFHQx4_ASAP7_75t_R`` cells of 0.3645 um2, which is 3,375 um2 of flops.
+For the SR build the 115,680 flops of the mapping table come to 42,165 um2 at
+the same cell area. Both figures leave out the two multiplexers per bit that
+went with each flop. The decoder's netlist now has 256,218 cells (26,511 of
+them flops) and 73,928 um2. The APP read port registers and the list entry
+registers added 104 flops to the 26,407 of the run before them. The branch
 metric lane has no RAM wrapper and gives the same figures as before. The slot
 store has 25,933 cells and 4,771 um2 more than in its earlier run, and the
 difference has not been broken down.
@@ -290,13 +292,13 @@ difference has not been broken down.
      - Worst slack (ps)
      - Worst path
    * - ``make synth-ldpc``
-     - 255,410
-     - 73,836
+     - 256,218
+     - 73,928
      - 230
      - -1,264.1
-     - -232.0 (448 endpoints failing)
-     - Code store output through the address logic to the read address of
-       all 64 APP tiles
+     - 404.3
+     - Block position in the write phase to the write enable of the 95
+       check-message tiles
    * - ``make synth-engine`` (with the decoder and the detector)
      - 2,153,386
      - 386,138
@@ -406,7 +408,11 @@ difference has not been broken down.
    * - LDPC stop decision, block FIFO output through the layer check into
        the control registers
      - ``make synth-ldpc``
-     - 1,423.0
+     - 1,456.4
+   * - LDPC APP read port, from the port request to the read address and
+       enable of the APP tiles
+     - ``make synth-ldpc``
+     - 1,812.5
    * - Scheduler, every path including the two pickers over 16 records
      - ``make synth-sched``
      - 957.0
@@ -450,22 +456,26 @@ difference has not been broken down.
 Failing paths
 -------------
 
-The LDPC decoder of this RTL fails 2,778 ps after fanout repair, by
-232.0 ps at 448 endpoints, which are the seven read address pins of each of
-the APP memory's 64 tiles. Every failing path starts at the code store's
-output, which the decoder now reads in every cycle and takes in the cycle
-after the read. The worst one ends in an AOI21x1 gate that drives one address
-bit of all 64 tiles (320 fF, 4.4 ns slew), which ``repair_design`` did not
-buffer before placement. The run with the hold registers still in the tiled
-path met timing with 394.5 ps. The RTL has not been changed for it yet. The
-detector's store ports had the same kind of fault, and giving every store its
-own port registers fixed it, as described below. Every other unit in the
-table meets 2,778 ps after fanout repair in its own run. Before repair the
-decoder also fails on other nets that drive many macro pins (the
-check-message read enable drives 95 tiles), and buffering alone closes them.
-Note that the figures carry no wire delay, so the detector's 411.7 ps and the
-equalizer's 536.0 ps in the channel are the margins most at risk after
-placement.
+Every unit in the table meets 2,778 ps after fanout repair in its own run.
+The LDPC decoder failed by 232.0 ps at the read address pins of its 64 APP
+tiles once the tiled path lost its hold registers, because the code store's
+output reached those pins through the issue logic and one gate (320 fF,
+4.4 ns slew) that ``repair_design`` did not buffer before placement. The
+decoder now keeps the list entry at its pointer in a register and splits the
+APP memory into eight memories of 32 lanes, each with its own read address
+and enable registers, and it meets timing with 404.3 ps. The worst read
+address pin of the APP tiles has 1,859.9 ps of slack and starts at the
+``i_app_re`` port. Synthesis merged the list entry register's column with
+the same bits of one of the eight group registers, because both take the
+same value, so that group register also feeds the hazard check (1,919.1 ps
+in ``u_hazard``). The detector's store ports had the same kind of fault, and
+giving every store its own port registers fixed it, as described below.
+Before repair the decoder also fails on other nets that drive many macro pins,
+and buffering alone closes them. The decoder's worst path after repair is
+such a net, the check-message write enable, which one AND3x2 gate drives at
+all 95 tiles (475 fF, 3.4 ns slew). Note that the figures carry no wire
+delay, so that net, the detector's 411.7 ps and the equalizer's 536.0 ps in
+the channel are the margins most at risk after placement.
 
 The detector meets timing with 411.7 ps of slack before and after repair, on
 the path from the input stage's level register into a branch metric lane.
@@ -753,9 +763,15 @@ Not laid out
      - Not started. 49,084 cells (``make synth-wpath``), more than one run
        can route in the time that was left
    * - LDPC decoder (``ldpc_small``)
-     - Not started. At the sizes of its small unit test (Z = 16, 32 columns,
-       8 layers) it still has 81,439 cells (``make synth-ldpc_small``),
-       because its arrays fall under the macro threshold and stay in flops
+     - Not started. The layout size is *Z* = 8 with 16 columns, 4 layers,
+       64 list entries and ``DEG_MAX`` = 16, which has 30,004 cells and
+       4,182 um2 and meets 2,778 ps with 1,767.2 ps before placement
+       (``make synth-ldpc_small``). It keeps the two-stage log shifter over
+       *Z* and the per-lane minimum search of *Z* = 256, whose structure
+       does not depend on ``DEG_MAX``, and ``make test-ldpc_z8`` tests it
+       against the C model. Its arrays fall under the macro threshold and
+       stay in flops. At the sizes of ``make test-ldpc_small`` (*Z* = 16,
+       32 columns, 8 layers) it had 81,439 cells
    * - Timing recovery
      - Waits for its redesign
    * - Every other unit and the channel
