@@ -625,14 +625,15 @@ up to four blocks.
      - Time
    * - ``make proof-ldpc_hazard``
      - PASS (base case and induction step)
-     - 1 min 53 s
+     - 1 min 0 s
    * - ``make proof-ldpc_stop``
      - PASS to depth 32
-     - 26 min 34 s
+     - 63 min 33 s
 
 The times are wall-clock times on a machine shared with other builds (the
-bounded proof used 12 min 41 s of processor time). Two faults planted in
-copies of the RTL each stop the unbounded proof with its induction step
+bounded proof used 22 min 20 s of processor time, against 12 min 41 s before
+the code store was read one entry ahead). Two faults planted in copies of the
+RTL each stop the unbounded proof on Bitwuzla with its induction step
 failing: issuing the last block of a layer without waiting for the gap count
 (``a_write_phase_overlap`` fails), and a scoreboard that clears a column
 after setting it when a read and a write of that column meet
@@ -641,7 +642,8 @@ after setting it when a read and a write of that column meet
 ``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
 the end of an abort (step 4), a hazard stall (step 9), a bypass read
 (step 18), the end of a decode (step 19), a resumed decode (step 19) and a
-converged stop in the middle of an iteration (step 23).
+converged stop in the middle of an iteration (step 23). These steps were found
+before the code store was read one entry ahead and have not been repeated.
 
 Test vectors
 ------------
