@@ -642,8 +642,9 @@ after setting it when a read and a write of that column meet
 ``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
 the end of an abort (step 4), a hazard stall (step 9), a bypass read
 (step 18), the end of a decode (step 19), a resumed decode (step 19) and a
-converged stop in the middle of an iteration (step 23), with the code store
-read one entry ahead as before it (``make proof-ldpc_hazard_cover``, 31 s).
+converged stop in the middle of an iteration (step 23). These are the same
+steps as before the code store was read one entry ahead
+(``make proof-ldpc_hazard_cover``, 31 s).
 
 Test vectors
 ------------
