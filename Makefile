@@ -168,7 +168,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants mutants-extra planted model clean synth synth-units synth-range pnr
+.PHONY: all ci ci-sim lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units synth-range pnr
 
 all: ci
 
@@ -184,7 +184,7 @@ ci:
 	@$(MAKE) --no-print-directory -k -j3 formal elab ci-sim ELAB_JOBS=1; status=$$?; \
 	  echo "ci: summary"; \
 	  $(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)" | tail -1; \
-	  grep -h "^mutants: [0-9]* passed" $(BUILD)/mutants.log 2> /dev/null || echo "mutants: no summary"; \
+	  grep -h "^mutants: [0-9]* rows," $(BUILD)/mutants.log 2> /dev/null || echo "mutants: no summary"; \
 	  exit $$status
 
 ci-sim: lint
@@ -293,7 +293,7 @@ proof-%:
 	@$(PYTHON) dv/formal/report.py $* $(filter %/$*.sby,$(FORMAL)) $(BUILD)/formal/$*.log \
 	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
 
-# Apply each active mutant to a copy and run its test; the log keeps the summary for make ci
+# Classify every mutant row by its tests or its proof; the log keeps the counts for make ci
 MUTANT_JOBS ?= $(JOBS)
 mutants:
 	@mkdir -p $(BUILD)
@@ -305,13 +305,6 @@ mutants:
 PLANTED_JOBS ?= 2
 planted:
 	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS)
-
-# Run the rows of the second draw, which stay outside CI for its time budget
-mutants-extra:
-	@mkdir -p $(BUILD)
-	@{ $(PYTHON) dv/mutants/run.py --extra --build $(BUILD)/mutants --jobs $(MUTANT_JOBS); \
-	  echo $$? > $(BUILD)/mutants_extra.status; } | tee $(BUILD)/mutants_extra.log
-	@exit $$(cat $(BUILD)/mutants_extra.status)
 
 # ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow

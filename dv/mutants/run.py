@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each active mutant to a copy of the tree and run the tests that must catch it."""
+"""Classify every row of the mutant table: run its tests on a mutated copy, or its proof."""
 import argparse
 import concurrent.futures
 import pathlib
@@ -32,6 +32,33 @@ def rows(table):
 def listed(name):
     path = HERE / name
     return {l.split()[0] for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")}
+
+
+def proofs():
+    """Proof target of each row of equivalent.txt, from its 'make TARGET:' text."""
+    found = {}
+    for line in (HERE / "equivalent.txt").read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.match(r"(M\d+) make ((?:eqy|miter)-M\d+):", line)
+        if not match:
+            sys.exit(f"mutants: equivalent.txt line names no proof target: {line}")
+        found[match.group(1)] = match.group(2)
+    return found
+
+
+def prove(row, build, target):
+    """Run the row's proof on the committed tree; only a passing proof classifies the row."""
+    log_path = build / row["id"] / "mutant.log"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        log.write(f"mutant: proving {row['id']} with make {target}\n")
+        log.flush()
+        ran = subprocess.run(["make", "--no-print-directory", f"BUILD={build / 'proofs'}", target],
+                             cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    if ran.returncode != 0:
+        return row, f"proof {target} failed or undecided"
+    return row, f"proved by {target}"
 
 
 def configuration(test):
@@ -95,27 +122,44 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--rows", help="comma-separated row ids to run instead of every active row")
+    parser.add_argument("--rows", help="comma-separated row ids to run instead of every row")
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"),
                         help="table of rows, the committed one unless a scratch copy is given")
     parser.add_argument("--run-seconds", type=int, default=RUN_SECONDS, help="time limit of one test run")
     parser.add_argument("--list", action="store_true", help="print each row's tests and builds, run nothing")
-    parser.add_argument("--extra", action="store_true",
-                        help="run only the rows of extra.txt, which make mutants leaves out of CI")
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     active = listed("active.txt")
-    waived = listed("waived.txt") | listed("equivalent.txt")
+    waived = listed("waived.txt")
     known = listed("known.txt")
-    extra = listed("extra.txt")
-    selected = [r for r in rows(pathlib.Path(args.table).resolve())
-                if r["unit"] in active and (r["id"] in extra) == args.extra]
+    proof_of = proofs()
+    table = list(rows(pathlib.Path(args.table).resolve()))
+
+    # Check the lists against the table before anything runs
+    problems = []
+    ids = {r["id"] for r in table}
+    for name, group in (("waived", waived), ("known", known), ("equivalent", set(proof_of))):
+        for ident in sorted(group - ids):
+            problems.append(f"{name}.txt names {ident}, which is not in the table")
+    for ident in sorted((waived & known) | (waived & set(proof_of)) | (known & set(proof_of))):
+        problems.append(f"{ident} is listed in more than one of waived, known and equivalent")
+    if len(waived) > 2:
+        problems.append(f"{len(waived)} rows are waived, at most two may be")
+    for row in table:
+        if row["unit"] not in active:
+            problems.append(f"{row['id']} belongs to unit {row['unit']}, which active.txt does not list")
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}")
+        sys.exit(1)
+
+    selected = table
     if args.rows:
         wanted = set(args.rows.split(","))
         selected = [r for r in selected if r["id"] in wanted]
         if not selected:
-            print(f"mutants: no active row among {args.rows}")
+            print(f"mutants: no row among {args.rows}")
             sys.exit(1)
     names = sorted({test for row in selected for test in row["tests"]})
     with concurrent.futures.ThreadPoolExecutor(max_workers=8) as pool:
@@ -124,45 +168,60 @@ def main():
         row["configs"] = {test: configs[test] for test in row["tests"]}
     if args.list:
         for row in selected:
-            tests = ", ".join(f"{t} ({row['configs'][t] or 'unit'})" for t in row["tests"])
-            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {tests}")
+            if row["id"] in proof_of:
+                how = f"proof {proof_of[row['id']]}"
+            else:
+                how = ", ".join(f"{t} ({row['configs'][t] or 'unit'})" for t in row["tests"])
+            print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {how}")
         sys.exit(0)
-    print(f"mutants: {len(selected)} active rows of units {' '.join(sorted(active)) or 'none'}", flush=True)
-    # Start the slowest rows first: a two-reader build before a one-reader build before unit
+    print(f"mutants: {len(selected)} rows of {len(table)} in the table", flush=True)
+
+    # Start the slowest rows first: a two-reader build, a one-reader build, a proof, then unit
     # builds. A row expected to survive runs every test to its end, and it goes first within its
     # build, while a killed row is judged by its first test alone.
     def cost(row):
+        if row["id"] in proof_of:
+            return (-1, False)
         survives = row["id"] in waived | known
         tests = row["tests"] if survives else row["tests"][:1]
         configs = {row["configs"][test] for test in tests}
-        build = 2 if "tdmr" in configs else 1 if configs - {None} else 0
+        build = 3 if "tdmr" in configs else 2 if configs - {None} else 0
         return (-build, not survives)
 
     order = sorted(selected, key=cost)
     print(f"mutants: start order {' '.join(row['id'] for row in order)}", flush=True)
-    bad = 0
     started = time.monotonic()
+    counts = dict(killed=0, proved=0, waived=0, known=0, failed=0)
 
     def timed(row):
         begin = time.monotonic()
-        row, outcome = run_one(row, build, args.run_seconds)
+        if row["id"] in proof_of:
+            row, outcome = prove(row, build, proof_of[row["id"]])
+        else:
+            row, outcome = run_one(row, build, args.run_seconds)
         return row, outcome, time.monotonic() - begin
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for done in concurrent.futures.as_completed([pool.submit(timed, r) for r in order]):
             row, outcome, seconds = done.result()
-            accepted = outcome == "survived" and row["id"] in waived
-            listed_known = outcome == "survived" and row["id"] in known
-            ok = outcome.startswith("killed") or accepted or listed_known
-            bad += not ok
-            note = " (waived or proved equivalent)" if accepted else ""
-            note += " (known issue)" if listed_known else ""
+            if outcome.startswith("killed"):
+                kind = "killed"
+            elif outcome.startswith("proved"):
+                kind = "proved"
+            elif outcome == "survived" and row["id"] in waived:
+                kind = "waived"
+            elif outcome == "survived" and row["id"] in known:
+                kind = "known"
+            else:
+                kind = "failed"
+            counts[kind] += 1
+            note = {"waived": " (waived)", "known": " (known issue)", "failed": " (FAIL)"}.get(kind, "")
             print(f"mutants: {row['id']} {row['unit']} {row['path']}:{row['line']} {outcome}{note}"
                   f" in {seconds:.0f} s", flush=True)
     print(f"mutants: every row done in {time.monotonic() - started:.0f} s")
-    killed = len(selected) - bad
-    print(f"mutants: {killed} passed, {bad} failed")
-    sys.exit(1 if bad else 0)
+    print(f"mutants: {len(selected)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent,"
+          f" {counts['waived']} waived, {counts['known']} known, {counts['failed']} failed")
+    sys.exit(1 if counts["failed"] else 0)
 
 
 if __name__ == "__main__":
