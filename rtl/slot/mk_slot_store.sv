@@ -424,6 +424,16 @@ module mk_slot_store
   a_rec_area_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rec_wr_valid |-> i_owner[i_rec_wr_buffer] == OWN_RECOVERY);
+  a_rec_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_rd_valid |-> i_owner[i_rec_rd_buffer] == OWN_RECOVERY);
+
+  // Check that an engine reads only while it holds a buffer
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_read_check
+    a_engine_owns :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_eng_rd_valid[e] || i_eng_srd_valid[e] || i_eng_prd_valid[e] |-> engine_holders[e] == 1);
+  end
 `endif
 
 endmodule

@@ -198,7 +198,7 @@ module mk_slot_store_read_miter
   end
 
   // Readers keep the rules that the slot store asserts: an engine or commit reads only while it
-  // holds one buffer, and result reads and recovery writes meet a recovery buffer
+  // holds one buffer, and result reads and recovery reads and writes meet a recovery buffer
   logic [ENGINES-1:0] engine_holds;
   int engine_holders[ENGINES];
   int commit_holders;
