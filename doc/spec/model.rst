@@ -426,8 +426,10 @@ recovery sits between the two and is not modelled.
        5 breaks (no sync), a set with the widest window and tolerance, three
        sets with 48, 49 and 50-bit windows whose 4-bit SM1 repeats in the
        preamble, so the mark is found in the beat in which the preamble
-       qualifies, and overdriven samples that saturate the equalizer output and the energy
-       report
+       qualifies, overdriven samples that saturate the equalizer output and the energy
+       report, and a false SM1 that ends in lane 0 of the beat in which the
+       window opens, too early to be taken, with the true mark beyond its
+       tentative span
    * - ``make test-front_chain_tdmr``
      - The same gates with two readers, each with its own noise and taps
    * - ``make test-front_cond_erase``

@@ -415,6 +415,9 @@ static int chain(const char *dir, const char *codes) {
         {.name = "overdriven samples saturate the energy", .zone = 0, .tag = 0xa00a, .mb = 17,
          .no_marks = 1, .overdrive = 8, .beats = 4000, .gap_after = 30,
          .expect = EXPECT_NOSYNC},
+        {.name = "false SM1 in lane 0 of the beat in which the window opens", .zone = 3,
+         .tag = 0xb0b0, .mb = 17, .false_end = 96, .gap_after = 30, .expect = EXPECT_DONE,
+         .expect_mark = 1},
     };
 
     gate_count = (int)(sizeof(list) / sizeof(list[0]));
