@@ -2,6 +2,7 @@
 """Classify every row of the mutant table: run its tests on a mutated copy, or its proof."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -91,8 +92,8 @@ def run_one(row, build, run_seconds=RUN_SECONDS):
     text[row["line"] - 1] = row["new"]
     target.write_text("\n".join(text))
 
-    # Run the tests in the row's order, which puts a two-reader round trip first where the row
-    # must exercise the TDMR build, and build each test just before it runs. A copy's top-level
+    # Run the tests in the row's order, which puts a unit or write-side test first wherever one
+    # kills the row, and build each test just before it runs. A copy's top-level
     # configuration holds only the row's own top-level tests, because a copy of the whole test set
     # took several times longer to build in CI, even with the compiler cache.
     log = open(copy / "mutant.log", "w")
@@ -130,6 +131,8 @@ def main():
     args = parser.parse_args()
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    # Share the tree's compiler cache when run by hand; make mutants passes its own
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     active = listed("active.txt")
     waived = listed("waived.txt")
     known = listed("known.txt")
@@ -177,7 +180,7 @@ def main():
     print(f"mutants: {len(selected)} rows of {len(table)} in the table", flush=True)
 
     # Start the slowest rows first: a two-reader build, a one-reader build, a proof, then unit
-    # builds. A row expected to survive runs every test to its end, and it goes first within its
+    # and write-side builds. A row expected to survive runs every test to its end, and it goes first within its
     # build, while a killed row is judged by its first test alone.
     def cost(row):
         if row["id"] in proof_of:
@@ -185,7 +188,7 @@ def main():
         survives = row["id"] in waived | known
         tests = row["tests"] if survives else row["tests"][:1]
         configs = {row["configs"][test] for test in tests}
-        build = 3 if "tdmr" in configs else 2 if configs - {None} else 0
+        build = 3 if "tdmr" in configs else 2 if configs - {None, "wside"} else 0
         return (-build, not survives)
 
     order = sorted(selected, key=cost)
