@@ -12,6 +12,14 @@ prep -top mk_cond
 memory_map
 opt_clean
 
+# Each partition tries SAT first. The SAT strategy had not decided some wide partitions after 17 to
+# 25 minutes (the 2,048-bit rotations of M16, the gain update of M10), so a partition that SAT leaves
+# undecided within 60 s goes on to abc pdr, which proves it.
 [strategy sat]
 use sat
 depth 10
+timeout 60
+
+[strategy pdr]
+use sby
+engine abc pdr
