@@ -150,58 +150,171 @@ there, and those files are left out of every other configuration. Every other
 test file is compiled into ``sr`` and ``tdmr``, so such a test must compile for
 both, even where it runs in one only. ``rt_env`` assumes one reader.
 
-A mutant row can name several tests, separated by commas. The mutant runner
-runs them in the row's order until one fails, and builds each test just
-before it runs. ``TOP_ONLY`` limits the copy's configuration to the row's
-own top-level tests. The copies share the compiler cache in
-``$(BUILD)/ccache`` when ccache is installed, and without it every object is
-compiled afresh.
-A row can name tests of the ``sr`` and the ``tdmr`` configuration, and each
-configuration that the row's tests use is built once in the copy. Rows that
-must exercise the two-reader build name ``rt_tdmr_write_read`` first.
-
-The runner starts the slowest rows first. A row that builds the ``tdmr``
-configuration starts before one that builds ``sr``, which starts before a row
-of unit tests. Within each group the rows listed in ``known.txt``,
-``waived.txt`` or ``equivalent.txt`` start first, because a surviving row runs
-every test to its end, while a killed row is placed by the configuration of
-its first test alone. ``run.py`` prints the start order. Row M05 runs
-``write_drop`` before ``write_random``. The mutated intake drops
-``o_ws_tready`` after the first beat of a packet, so either test stalls in its
-first packet and ends on its cycle watchdog, which ``write_drop`` sets at
-200,000 cycles and ``write_random`` at 660,000.
-
 The top-level tests include two shared pieces from ``dv/tb/top``:
 ``rt_record.svh`` finds a record's beats on the read stream for ``rt_env``
 and ``rt_tdmr_env``, and ``model_result.svh`` reads the model's gate lines
 and hex-word files. ``adapt_follow.svh`` holds the per-gate working-copy
 check of the adaptation runs. ``mk_tb_top.f`` adds ``+incdir+dv/tb/top``,
 because Verilator does not search the including file's folder.
-``dv/mutants/run.py --list`` prints every active row with the configuration
-of each of its tests and runs nothing, and ``--table FILE`` runs the rows of
-a scratch copy of the table instead of ``mutants.tsv``.
 
-A surviving row can be compared with the original instead. ``make eqy-M10``
-runs eqy on the row's file and the original. ``make miter-M24`` renames the
-mutated module and instantiates it beside the original with the same inputs
-in ``dv/formal/eqy/mk_commit_miter.sv``. Both copies power up in the same
+Unit tests registered with ``vtest`` that have the same top module, file list
+and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
+``$(BUILD)/NAME``.
+
+Mutant rows
+-----------
+
+Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: one RTL line
+with one fault, applied by ``dv/mutants/run.py`` to a copy of the tree and
+never to the tree itself. ``make mutants`` classifies every row of the table,
+both draws, and ``make ci`` runs it beside the tests. It ends with one line of
+counts, for example ``mutants: 50 rows, 40 killed, 10 proved equivalent, 0
+waived, 0 known, 0 failed``, and fails when any row fails.
+
+.. list-table:: Classes of a row
+   :header-rows: 1
+
+   * - Class
+     - Rule
+   * - Killed
+     - One of the row's tests fails on the copy, on a check against the
+       model, on a concurrent assertion or on the testbench's cycle watchdog
+   * - Proved equivalent
+     - The row is listed in ``equivalent.txt``, and the proof target named
+       there passes in the same run. The row's tests are not run
+   * - Waived
+     - The row is listed in ``waived.txt`` with a reason and survives every
+       test. At most two rows of the whole table may be waived
+   * - Known
+     - The row is listed in ``known.txt``, survives every test and is a
+       known issue in the README
+   * - Failed
+     - Anything else: a survivor that no list names, a proof that fails or
+       ends undecided, a build error, a wall-clock time-out of a test run
+       (1,200 s), or a line that no longer holds the row's old text
+
+The run stops before anything starts when a list names a row that the table
+does not hold, when a row is listed twice, when more than two rows are waived,
+or when a row's unit is missing from ``active.txt``. Today no row is waived or
+known.
+
+A row can name several tests, separated by commas. The runner runs them in the
+row's order until one fails, and builds each test just before it runs.
+``TOP_ONLY`` limits the copy's top-level configuration to the row's own
+top-level tests. The copies share the compiler cache in ``$(BUILD)/ccache``
+when ccache is installed, and without it every object is compiled afresh. Each
+configuration that a row's tests use is built once in the copy. Rows that must
+exercise the two-reader build name ``rt_tdmr_write_read`` first.
+
+The runner starts the slowest rows first: a row that builds the ``tdmr``
+configuration, then one that builds ``sr``, then a proof, then a row of unit
+tests. Within each group the waived and known rows start first, because a
+surviving row runs every test to its end, while a killed row is placed by the
+configuration of its first test alone. ``run.py`` prints the start order and
+each row's result and time. Row M05 runs ``write_drop`` before
+``write_random``. The mutated intake drops ``o_ws_tready`` after the first beat
+of a packet, so either test stalls in its first packet and ends on its cycle
+watchdog, which ``write_drop`` sets at 200,000 cycles and ``write_random`` at
+660,000.
+
+``run.py --list`` prints every row with the configuration of each of its tests,
+or its proof target, and runs nothing. ``--rows M05,M14`` runs the listed rows
+only, and ``--table FILE`` runs the rows of a scratch copy of the table.
+
+Proofs of surviving rows
+------------------------
+
+A row that survives its tests and is equivalent to the original is proved so
+by a tool, and ``make mutants`` reruns the proof in every run. The proof
+target writes the mutated file into ``$(BUILD)/eqy_ID`` or
+``$(BUILD)/miter_ID`` and points the row's script in ``dv/formal/eqy`` at it.
+You can run one proof with ``make eqy-M10`` or ``make miter-M24``, and all of
+them with ``make eqy-mutants miter-mutants``. Each target prints its run time
+and fails on a counterexample, on a time-out and on any other undecided end.
+
+``make eqy-ID`` runs eqy on the mutated file and the original at the module's
+default parameters. ``make miter-ID`` renames the mutated module and
+instantiates it beside the original with the same inputs (for example in
+``dv/formal/eqy/mk_commit_miter.sv``). Both copies power up in the same
 arbitrary state and are reset in the first cycle. The proof must then show
-that every handshake output matches, that every payload matches while it is
-valid, and a helper invariant that the copies differ at most in
-``req_done_r`` and only while idle. A target fails on a counterexample, on a
-time-out of one hour and on any other undecided end.
+that every handshake and flag output matches, that every payload matches while
+it is valid, and a helper invariant that names the registers in which the
+copies may differ.
+
+.. list-table:: Proofs of surviving rows
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - Engine and depth
+     - Sizes
+     - Time
+   * - M02
+     - ``make eqy-M02``
+     - eqy, SAT strategy of depth 10
+     - ``mk_sched_credit`` at 10 buffers
+     - 75 s
+   * - M10
+     - ``make eqy-M10``
+     - eqy, SAT strategy of depth 10, then abc pdr
+     - ``mk_cond`` at its defaults
+     - 225 s
+   * - M16
+     - ``make eqy-M16``
+     - eqy, SAT strategy of depth 10, then abc pdr
+     - ``mk_ldpc_rotate`` at Z = 256 and 8-bit words, the sizes of both
+       rotators of the decoder
+     - 313 s
+   * - M32
+     - ``make eqy-M32``
+     - eqy, SAT strategy of depth 10
+     - ``mk_det_bm_lane`` at its defaults
+     - 459 s
+   * - M06
+     - ``make miter-M06``
+     - smtbmc yices, k-induction of length 2
+     - ``mk_wpath_intake`` at its defaults, FIFO array included
+     - 262 s
+   * - M21
+     - ``make miter-M21``
+     - smtbmc yices, k-induction of length 2
+     - Slot store at two buffers and one engine
+     - 285 s
+   * - M22
+     - ``make miter-M22``
+     - smtbmc bitwuzla, k-induction of length 4
+     - Slot store at two buffers and one engine
+     - 137 s
+   * - M24
+     - ``make miter-M24``
+     - smtbmc yices, k-induction of length 2
+     - Commit unit at its defaults
+     - 240 s
+   * - M47
+     - ``make miter-M47``
+     - smtbmc bitwuzla, k-induction of length 2
+     - Engine at its defaults
+     - 33 s
+
+The times are wall-clock times of single runs on 8 cores shared with other
+builds at a load of about 25. The SAT strategy
+of eqy had not decided the 2,048-bit rotation partitions of M16 (``coarse``,
+which holds the mutated loop, and ``fine``) after 25 minutes, nor the gain
+update partition of M10 (``g_nxt``) after 17 minutes. In ``M10.eqy`` and
+``M16.eqy`` a partition that SAT leaves undecided for 60 s of solver time goes
+on to abc pdr, which proves each of them in under a minute. A partition is
+proved by whichever strategy proves it, so neither proof is weaker than
+before.
 
 A miter can replace the submodules that the mutated line does not touch by
-stand-ins whose outputs are registers loaded with free values. The miter
-then asserts that both copies feed each stand-in equal inputs in every cycle
-and assumes that the stand-ins return equal outputs, which the real module
-gives, because it is the same logic on the same inputs. This keeps wide XOR
-networks and RAMs out of the solver. abc pdr on the whole commit unit
-stayed undecided. Each miter below is proved by k-induction at depth 2
-unless the table says otherwise (smtbmc with yices, and with bitwuzla for M22
-and M47, where yices had not finished the base case of M47 after 15
-minutes), and each was also run as a bounded check against a copy that is
-not equivalent, where it fails within a few cycles.
+stand-ins whose outputs are registers loaded with free values. The miter then
+asserts that both copies feed each stand-in equal inputs in every cycle and
+assumes that the stand-ins return equal outputs, which the real module gives,
+because it is the same logic on the same inputs. This keeps wide XOR networks
+and RAMs out of the solver. abc pdr on the whole commit unit stayed undecided.
+M22 and M47 run on bitwuzla. For M47, yices had not finished the base case
+after 15 minutes. Each miter was also run against a copy that is not
+equivalent, with the result in the last column.
 
 .. list-table:: Miters of surviving rows
    :header-rows: 1
@@ -210,29 +323,32 @@ not equivalent, where it fails within a few cycles.
      - Stand-ins and size
      - Helper invariant
      - Check that it can fail
+   * - ``make miter-M06``
+     - None. The whole intake and its FIFO array, with ``o_word`` compared
+       while ``o_word_valid`` is high and ``o_status`` while
+       ``o_status_valid`` is high, and every other output in every cycle
+     - Every register matches except ``fill_r``, which differs only while
+       ``o_word_valid`` is low
+     - A copy with ``fill_r <= pop_word`` fails the induction step
    * - ``make miter-M21``
-     - ``mk_ram_1p_free.sv`` for every RAM of the slot store, at two buffers
-       and one engine. The RAM read word is free in each copy, so the miter
-       compares the RAM transactions instead (enables always, the address
-       while enabled, the word while written), the other outputs and the
-       registered buffer selects of the read data
+     - ``mk_ram_1p_free.sv`` for every RAM of the slot store. The RAM read
+       word is free in each copy, so the miter compares the RAM transactions
+       instead (enables always, the address while enabled, the word while
+       written), the other outputs and the registered buffer selects of the
+       read data
      - Every register matches, and the staging addresses differ only while
        no column is written
      - M22 fails in its first cycles, because it reads buffers that no
        reader owns
    * - ``make miter-M22``
-     - ``mk_ram_1p_read.sv`` for every RAM, at two buffers and one engine,
-       in ``mk_slot_store_read_miter.sv``. Each RAM keeps its last read, and
+     - ``mk_ram_1p_read.sv`` for every RAM, in
+       ``mk_slot_store_read_miter.sv``. Each RAM keeps its last read, and
        equal reads in both copies return equal words. Writes must match
        exactly, and a data output must match in the cycle in which its
        reader takes the word of its own read (two cycles after an engine
-       read, with ``o_com_rsp_valid`` for commit). The inputs are assumed
-       to keep the rules that the slot store asserts (an engine and commit
-       hold at most one buffer each, commit reads only while it holds one,
-       result reads and recovery writes meet a recovery buffer) and two
-       that nothing asserts: an engine reads only while it holds a buffer,
-       and recovery area reads meet a recovery buffer
-     - Every register matches (depth 4)
+       read, with ``o_com_rsp_valid`` for commit). The inputs are assumed to
+       keep the reader rules that ``mk_slot_store`` asserts
+     - Every register matches
      - A copy whose engine reads go to address zero fails at step 3
    * - ``make miter-M24``
      - ``mk_commit_free.sv`` for the descrambler and the CRC
@@ -240,21 +356,69 @@ not equivalent, where it fails within a few cycles.
      - M23 fails at step 3
    * - ``make miter-M47``
      - ``mk_engine_free.sv`` for the decoder, the detector pass, the update
-       stage and both RAMs, at the default sizes. Every output of the engine
-       is compared in every cycle
+       stage and both RAMs. Every output of the engine is compared in every
+       cycle
      - Every register matches, and ``ldpc_aborted_r`` differs only outside
        the abort state
      - M46 fails at step 3
 
-The table's first 30 rows run in CI with ``make mutants``. The 20 rows of the
-second draw (M31 to M50, listed in ``dv/mutants/extra.txt``) run with
-``make mutants-extra`` and stay outside CI, because a clean CI already takes
-longer than its time budget without them. ``draw.sh -n COUNT`` draws several
-rows of one unit and kind, and ``draw.sh -w FILE SEED`` draws every line of a
-weights file (``dv/mutants/weights2.txt`` for the second draw). A line that is
-already a row is skipped.
+The reader rules that M22 assumes are concurrent assertions at the end of
+``mk_slot_store``. Commit and every engine hold at most one buffer each
+(``a_one_commit_buffer``, ``a_one_engine_buffer``), commit reads only while
+it holds one (``a_commit_owns``), an engine reads only while it holds one
+(``a_engine_owns``), and result reads and recovery area reads and writes meet
+a recovery buffer (``a_result_owned``, ``a_rec_read_owned``,
+``a_rec_area_owned``). Planted bugs P14 and P15 show that ``a_rec_read_owned``
+and ``a_engine_owns`` can fail.
 
-.. list-table:: Second draw, ``make mutants-extra``
+The eqy proofs of M02 and M10 rest on the rule that a write to an index
+outside an array is ignored, and M16 on a rotation by Z lanes of a Z-lane
+word, which leaves it unchanged. A copy of M02's file whose loop stops one
+buffer early fails ``make eqy-M02``.
+
+Framing row M14
+---------------
+
+Row M14 lets the stage-3 search of ``mk_frame`` run one lane past the last.
+The extra lane tests position ``s2_base_r + 8`` against the window but reads
+``s2_dist1_r[8]``, outside the array. A small Verilator 5.052 check shows that
+Verilator cuts the constant index to the array's index width, so the extra
+lane reads lane 0's distance, and ``--x-assign`` does not change that. The
+mutant therefore takes a mark that ends in lane 0 of the beat in which the
+window opens, one beat early and outside the window, if no lane inside the
+window matches better. ``test-front_chain`` holds such a gate (zone D,
+``false_end`` 96, window from position 103) whose true mark lies beyond the
+false mark's tentative span, so the mutant synchronizes on the false mark and
+its codeword beats differ from the model's. The product and the model ignore
+the false mark.
+
+History of the table
+--------------------
+
+The table's history (``git log -p dv/mutants/mutants.tsv``) holds 53 different
+(file, old text, new text) triples. Every fault that was ever drawn is still
+in the table, and no row was dropped or redrawn. Three triples differ only in
+where the same fault sits. M01 followed its line from ``mk_sched.sv`` into
+``mk_sched_out.sv`` and M07 from ``mk_itr_track.sv`` into ``mk_itr_detect.sv``
+when those files were split, and M27 moved with its logic from an
+``end else if (close && ...)`` line to ``assign wb_push = close && ...``, with
+the same change of the first ``&&`` to ``||``. IDs M25 and M26 were drawn on two
+branches at once, for the servo and the detector adaptation, and renumbered
+at the merges to M27 to M30 with their faults unchanged. The test columns of
+several rows grew as new tests came (M05, M08, M09, M11, M12, M13, M17 and
+M39 among them), and M14 now names ``front_chain`` again after a new gate of
+that test kills it. No row comes back, because none was dropped.
+
+The following changed in the classification. The second draw (M31 to M50)
+ran only under ``make mutants-extra`` outside CI and now runs in
+``make mutants``, and ``extra.txt`` is gone. The rows of ``equivalent.txt``
+used to pass as survivors without their proofs and are now classified by
+their proofs. M02 and M06 were waived and are now proved (``make eqy-M02``,
+``make miter-M06``). M14 was a known issue, argued but neither killed nor
+proved, and is now killed. M16 was proved before the LDPC read change and is
+proved again on the present rotator.
+
+.. list-table:: Second draw
    :header-rows: 1
 
    * - Rows
@@ -284,13 +448,9 @@ already a row is skipped.
    * - M48, M49, M50
      - Killed by ``eq_model``
 
-Each killed row fails its test on a check against the model or on a
-concurrent assertion, never on a build error or a time-out. The rows took 4
-to 22 min each at three rows side by side on a machine loaded to 30 to 45.
-
-Unit tests registered with ``vtest`` that have the same top module, file list
-and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
-``$(BUILD)/NAME``.
+Each killed row fails its test on a check against the model, on a concurrent
+assertion or on a cycle watchdog, never on a build error or a wall-clock
+time-out.
 
 Size-range configurations
 -------------------------
@@ -338,14 +498,14 @@ Planted assertion bugs
 ----------------------
 
 The rows of ``dv/planted/bugs.tsv`` are deliberate test bugs. Each breaks one
-line of the picker or of the scheduler's output registers in a copy of the
-tree, never in the tree itself, and names the assertion that must then fail.
+line of a copy of the tree, never of the tree itself, and names the
+assertion that must then fail.
 ``make planted`` (outside CI) copies the tree for each row into
-``$(BUILD)/planted/ID``, replaces the line, runs the row's proof and passes the
-row only when the proof fails on that assertion. The proofs are used rather
-than the scheduler testbench, because the testbench compares every output with
-its model one cycle before an assertion on the output registers is sampled,
-and would stop first.
+``$(BUILD)/planted/ID``, replaces the line, runs the row's proof or test and
+passes the row only when it fails on that assertion. The scheduler rows use
+proofs rather than the scheduler testbench, because the testbench compares
+every output with its model one cycle before an assertion on the output
+registers is sampled, and would stop first.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -406,6 +566,19 @@ and would stop first.
      - ``o_busy`` only while a record is open
      - ``sched_e1``
      - ``out_busy``
+   * - P14
+     - Recovery area reads sent to the next buffer, in the slot store's
+       port connection in ``mk_read_back``
+     - ``rec_redecode``
+     - ``a_rec_read_owned``
+   * - P15
+     - Engine 0's area read strobe held high, in the same place
+     - ``rt_write_read``
+     - ``a_engine_owns``
+
+P14 and P15 break the slot store's inputs in a copy of the top level and run
+a top-level test instead of a proof, because the slot store's reader rules
+are concurrent assertions that only simulation checks.
 
 Write-read round trips
 ----------------------
