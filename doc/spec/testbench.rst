@@ -396,18 +396,18 @@ History of the table
 --------------------
 
 The table's history (``git log -p dv/mutants/mutants.tsv``) holds 53 different
-(file, old text, new text) triples. Every fault that was ever drawn is still
-in the table, and no row was dropped or redrawn. Three triples differ only in
-where the same fault sits. M01 followed its line from ``mk_sched.sv`` into
-``mk_sched_out.sv`` and M07 from ``mk_itr_track.sv`` into ``mk_itr_detect.sv``
-when those files were split, and M27 moved with its logic from an
+(file, old text, new text) triples against the 50 rows of today. Every fault
+that was ever drawn is still in the table, and no row was dropped, redrawn or
+given another fault. The three other triples are earlier places of present
+faults. M01 followed its logic from ``mk_sched.sv`` into ``mk_sched_out.sv``
+and M07 from ``mk_itr_track.sv`` into ``mk_itr_detect.sv``, with the same old
+and new text, and M27 moved with its logic from an
 ``end else if (close && ...)`` line to ``assign wb_push = close && ...``, with
 the same change of the first ``&&`` to ``||``. IDs M25 and M26 were drawn on two
 branches at once, for the servo and the detector adaptation, and renumbered
 at the merges to M27 to M30 with their faults unchanged. The test columns of
 several rows grew as new tests came (M05, M08, M09, M11, M12, M13, M17 and
-M39 among them), and M14 now names ``front_chain`` again after a new gate of
-that test kills it. No row comes back, because none was dropped.
+M39 among them). No row comes back, because none was dropped.
 
 The following changed in the classification. The second draw (M31 to M50)
 ran only under ``make mutants-extra`` outside CI and now runs in
