@@ -168,7 +168,7 @@ Each row of ``dv/mutants/mutants.tsv`` is a deliberate test bug: one RTL line
 with one fault, applied by ``dv/mutants/run.py`` to a copy of the tree and
 never to the tree itself. ``make mutants`` classifies every row of the table,
 both draws, and ``make ci`` runs it beside the tests. It ends with one line of
-counts, for example ``mutants: 50 rows, 40 killed, 10 proved equivalent, 0
+counts, for example ``mutants: 50 rows, 41 killed, 9 proved equivalent, 0
 waived, 0 known, 0 failed``, and fails when any row fails.
 
 .. list-table:: Classes of a row
@@ -203,12 +203,12 @@ row's order until one fails, and builds each test just before it runs.
 ``TOP_ONLY`` limits the copy's top-level configuration to the row's own
 top-level tests. The copies share the compiler cache in ``$(BUILD)/ccache``
 when ccache is installed, and without it every object is compiled afresh. Each
-configuration that a row's tests use is built once in the copy. Rows that must
-exercise the two-reader build name ``rt_tdmr_write_read`` first.
+configuration that a row's tests use is built once in the copy. A row that must
+exercise the two-reader build names ``rt_tdmr_write_read`` among its tests.
 
 The runner starts the slowest rows first: a row that builds the ``tdmr``
 configuration, then one that builds ``sr``, then a proof, then a row of unit
-tests. Within each group the waived and known rows start first, because a
+tests or of the write-side build. Within each group the waived and known rows start first, because a
 surviving row runs every test to its end, while a killed row is placed by the
 configuration of its first test alone. ``run.py`` prints the start order and
 each row's result and time. Row M05 runs ``write_drop`` before
