@@ -297,14 +297,13 @@ copies may differ.
      - 33 s
 
 The times are wall-clock times of single runs on 8 cores shared with other
-builds at a load of about 25. The SAT strategy
-of eqy had not decided the 2,048-bit rotation partitions of M16 (``coarse``,
-which holds the mutated loop, and ``fine``) after 25 minutes, nor the gain
-update partition of M10 (``g_nxt``) after 17 minutes. In ``M10.eqy`` and
-``M16.eqy`` a partition that SAT leaves undecided for 60 s of solver time goes
-on to abc pdr, which proves each of them in under a minute. A partition is
-proved by whichever strategy proves it, so neither proof is weaker than
-before.
+builds at a load of about 25. The SAT strategy of eqy had not decided the
+2,048-bit rotation partitions of M16 (``coarse``, which holds the mutated loop,
+and ``fine``) after 25 minutes, nor the gain update partition of M10
+(``g_nxt``) after 17 minutes. In ``M10.eqy`` and ``M16.eqy`` a partition that
+SAT leaves undecided for 60 s of solver time goes on to abc pdr, which proves
+each of them in under a minute. A partition is proved by whichever strategy
+proves it, so neither proof is weaker than before.
 
 A miter can replace the submodules that the mutated line does not touch by
 stand-ins whose outputs are registers loaded with free values. The miter then
