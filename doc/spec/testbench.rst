@@ -511,7 +511,7 @@ registers is sampled, and would stop first.
 
    * - Row
      - Bug in the copy
-     - Proof
+     - Proof or test
      - Assertion that must fail
    * - P01
      - Picker valid only for requests at or after the head
