@@ -191,7 +191,8 @@ waived, 0 known, 0 failed``, and fails when any row fails.
    * - Failed
      - Anything else: a survivor that no list names, a proof that fails or
        ends undecided, a build error, a wall-clock time-out of a test run
-       (1,200 s), or a line that no longer holds the row's old text
+       (1,200 s) or of a proof (3,600 s), or a line that no longer holds the
+       row's old text
 
 The run stops before anything starts when a list names a row that the table
 does not hold, when a row is listed twice, when more than two rows are waived,

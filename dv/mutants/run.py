@@ -6,6 +6,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,6 +16,8 @@ ROOT = HERE.parent.parent
 # Wall-clock limit of one test run. A time-out is never a kill, and on a loaded machine the
 # mutated write path's write_random run passed 600 s, so the limit leaves room for that
 RUN_SECONDS = 1200
+# Wall-clock limit of one proof, the time-out that each miter's script also sets
+PROOF_SECONDS = 3600
 VJOBS = 2
 
 
@@ -55,9 +58,16 @@ def prove(row, build, target):
     with open(log_path, "w") as log:
         log.write(f"mutant: proving {row['id']} with make {target}\n")
         log.flush()
-        ran = subprocess.run(["make", "--no-print-directory", f"BUILD={build / 'proofs'}", target],
-                             cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    if ran.returncode != 0:
+        # Start the proof in a process group of its own, so that a time-out stops its solvers too
+        proof = subprocess.Popen(["make", "--no-print-directory", f"BUILD={build / 'proofs'}", target],
+                                 cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = proof.wait(timeout=PROOF_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGTERM)
+            proof.wait()
+            return row, f"proof {target} timed out"
+    if status != 0:
         return row, f"proof {target} failed or undecided"
     return row, f"proved by {target}"
 
