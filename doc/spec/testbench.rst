@@ -450,7 +450,9 @@ proved again on the present rotator.
 
 Each killed row fails its test on a check against the model, on a concurrent
 assertion or on a cycle watchdog, never on a build error or a wall-clock
-time-out.
+time-out. With two rows at a time on 8 cores at a load of 16 to 24, the six
+rows whose first test is a top-level test took 336 s (M09) to 1,433 s (M05),
+the nine proofs 23 s to 278 s, and the other rows 8 s to 208 s each.
 
 Size-range configurations
 -------------------------
