@@ -450,9 +450,10 @@ proved again on the present rotator.
 
 Each killed row fails its test on a check against the model, on a concurrent
 assertion or on a cycle watchdog, never on a build error or a wall-clock
-time-out. With two rows at a time on 8 cores at a load of 16 to 24, the six
-rows whose first test is a top-level test took 336 s (M09) to 1,433 s (M05),
-the nine proofs 23 s to 278 s, and the other rows 8 s to 208 s each.
+time-out. The last ``make mutants`` ran two rows at a time on 8 cores at a
+load of 16 to 24 and took 3,569 s. The six rows whose first test is a
+top-level test took 336 s (M09) to 1,433 s (M05), the nine proofs 28 s to
+272 s, and the other rows 7 s to 92 s each.
 
 Size-range configurations
 -------------------------
