@@ -431,14 +431,14 @@ commit passes.
 A list write outside a load or while the checks of a ``COMMIT`` run, a write
 to any entry other than the next one of its list, and a ``CODE_SHAPE`` write
 after the first entry or while the checks run complete with ``o_pslverr`` and
-change nothing. A read of either list completes with ``o_pslverr``. Bits 31:17 of an entry are ignored. The
-loader checks each entry as it arrives and keeps counts, flags and a running
-checksum, so ``COMMIT`` takes a fixed time. ``CODE_STATUS.CHECKING`` is set
-while the checks run, and ``VALID`` and ``ERROR`` change 7 cycles after the
-cycle in which the ``COMMIT`` write completes. ``VALID`` is set only if all
-of the following hold. Otherwise ``CODE_STATUS.ERROR`` is set with the number
-of the first failing check. The limit of 768 entries in check 2 holds by the
-address map.
+change nothing. A read of either list completes with ``o_pslverr``. Bits 31:17
+of an entry are ignored. The loader checks each entry as it arrives and keeps
+counts, flags and a running checksum, so ``COMMIT`` takes a fixed time.
+``CODE_STATUS.CHECKING`` is set while the checks run, and ``VALID`` and
+``ERROR`` change 7 cycles after the cycle in which the ``COMMIT`` write
+completes. ``VALID`` is set only if all of the following hold. Otherwise
+``CODE_STATUS.ERROR`` is set with the number of the first failing check. The
+limit of 768 entries in check 2 holds by the address map.
 
 .. list-table:: Loader checks
    :header-rows: 1
