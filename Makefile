@@ -258,7 +258,7 @@ elab-%:
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= 4
 TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_errors write_random write_basic top_loader rec_b2b \
-	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules
+	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules top_regmap rt_held_full rt_global_limit
 TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
 	$(filter-out $(TEST_FIRST) $(TOP_LEVEL_TESTS),$(TESTS))
 $(foreach t,$(TESTS),$(eval result-$(t): | $(BUILT_BY_$(t))))
