@@ -85,8 +85,8 @@ with ``o_pslverr``. Access types are:
      - ``OVERRUN``
      - RO
      - 0
-     - 15:0 ``COUNT`` of refused read gates (saturating), 31:16 ``TAG`` of
-       the last one
+     - 15:0 ``COUNT`` of read gates refused because the record ring was
+       full (saturating), 31:16 ``TAG`` of the last one
    * - ``0x34``
      - ``FORCED``
      - RO

@@ -727,6 +727,19 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - 4.68 / 7.71
      - Pass, at the second attempt. All 15,366 nets routed. The run took
        1 h 53 min with 4 cores on a machine shared with other builds
+   * - ``make pnr UNIT=servo``
+     - 29,213
+     - 40.4%
+     - +627.1 / 0
+     - +1,754.7 / 0
+     - +59.4 / 0
+     - +27.1 / 0
+     - 0 / 0
+     - 3.51 / 5.63
+     - Pass, at the first run that finished (an earlier run was stopped in
+       detailed routing). All 29,207 nets routed. The run took 2 h 35 min
+       with 3 cores on a machine shared with other builds, 93 min of it in
+       detailed routing (peak 8.9 GB) and 36 min in global routing
    * - ``make pnr UNIT=sched``
      - Not finished
      -
@@ -756,12 +769,10 @@ Not laid out
 
    * - Unit
      - Reason
-   * - Servo demodulator (``servo``)
-     - Started after the commit unit and not finished when these figures
-       were written. 30,578 cells (``make synth-servo``)
    * - Write path (``wpath``)
-     - Not started. 49,084 cells (``make synth-wpath``), more than one run
-       can route in the time that was left
+     - Not started. 49,084 cells (``make synth-wpath``). One layout run takes
+       two to three hours on this shared machine, and the servo
+       demodulator's run took the time there was
    * - LDPC decoder (``ldpc_small``)
      - Not started. The layout size is *Z* = 8 with 16 columns, 4 layers,
        64 list entries and ``DEG_MAX`` = 16, which has 30,004 cells and

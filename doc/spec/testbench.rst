@@ -1840,43 +1840,43 @@ log without a result or a run time fails the target.
    * - ``det_sched``
      - abc pdr
      - Unbounded
-     - 4 s
+     - 7 s
    * - ``elastic``
      - abc pdr
      - Unbounded
-     - 68 s
+     - 103 s
    * - ``gates``
      - abc pdr
      - Unbounded
-     - 14 s
+     - 25 s
    * - ``ldpc_hazard``
-     - smtbmc yices
+     - smtbmc bitwuzla
      - k-induction, length 8
-     - 45 s
+     - 56 s
    * - ``ldpc_stop``
      - abc bmc3
      - Bounded, depth 32
-     - 1,212 s
+     - 1,242 s
    * - ``ldpc_hazard_cover``
      - smtbmc yices
      - Cover, depth 24
-     - 226 s
+     - 100 s
    * - ``sched_e1``, ``sched_e2``, ``sched_e3``
      - smtbmc bitwuzla
      - k-induction, length 6
-     - 72 s, 115 s, 85 s
+     - 101 s, 144 s, 112 s
    * - ``sched_live``
      - smtbmc bitwuzla
      - k-induction, length 1
-     - 48 s
+     - 59 s
    * - ``wpath_intake``
      - abc pdr
      - Unbounded
-     - 11 s
+     - 18 s
    * - ``wpath_rate``
      - smtbmc yices
      - k-induction, length 3
-     - 13 s
+     - 18 s
 
 The times are wall-clock times of the ``make formal`` step of a whole
 ``.ci/run`` on 8 cores, with the lint, elaboration and test builds of that
