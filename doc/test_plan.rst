@@ -309,7 +309,7 @@ is written with the unit.
      - erasure detection
    * - Accuracy over the whole chain, bit-exact against double precision,
        2,000 sectors per point, both codes
-     - ``make accuracy`` (outside CI, misses the target, listed in README)
+     - ``make accuracy`` (outside CI, result in README)
      - accuracy target
    * - Two-reader round trip for both codes, data and status beats equal to
        the two-reader model

@@ -270,6 +270,12 @@ the joint fit differs from nearby targets only by noise enhancement, and the
 split of a TDMR tap between two readers that see the same signal is set only
 by their independent noise. LMS moves along these directions far more slowly
 than the gate lasts at the steps used.
+A floating-point LMS with the same steps ends at the same places, so neither
+the update precision nor the error normalization changes either failure. That
+comparison was made outside the repository and has no make target. The
+starting taps of ``eq_lms_tdmr`` were changed once after a run, because the
+first start failed the test's own distance precondition, and the tolerance
+was not changed.
 
 Error energy after convergence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
