@@ -848,6 +848,13 @@ synthesis attempts in Synthesis, "Failing paths".
    * - Acquisition in RTL with the testbench's erasure flags, worst gate
      - 10.46% and 22 gates over with the loop before the first redesign
      - ``make itr-acq-rtl``
+   * - Detector synthesis
+     - −7,217.8 ps before the first attempt, which gave −1,105.2 ps
+     - ``make synth-det``
+   * - Timing recovery synthesis
+     - +214.8 ps before the acquisition gains, which add about 86 ps to the
+       worst path
+     - ``make synth-itr``
    * - LDPC decoder synthesis
      - +394.5 ps before the RAM wrappers lost their hold registers
      - ``make synth-ldpc``

@@ -6,7 +6,7 @@ written in SystemVerilog. It takes eight 6-bit ADC samples per cycle at
 write path with an LDPC encoder, a servo demodulator, 16 zone parameter sets
 and APB4 registers. The design is specified in the documents under `doc/`,
 starting with the interface description. The release notes give the state of
-every requirement.
+every requirement and the tests of each unit.
 
 ```
             +---------------------------- mk_channel ----------------------------------------+
@@ -34,8 +34,6 @@ every requirement.
 - Recovery re-decoding of kept samples on command, and a servo demodulator.
 - Write path with systematic encoding, scrambling, preamble and sync insertion and precompensation codes.
 - Every unit compared with the C model, and the four required properties proved with SymbiYosys.
-
-The release notes list each unit with its tests ("Units and their tests").
 
 ## Measured results
 
@@ -85,13 +83,11 @@ The release notes list each unit with its tests ("Units and their tests").
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
 | Clean `.ci/run`, empty `HOME`, 8 cores | half an hour | 49 min 36 s, shared with a 3-thread layout | `make ci` |
 
-The synthesis specification gives the per-unit tables ("Results", "Channel")
-and the layout table ("Units"), the reference model specification the
-accuracy runs ("Accuracy"), and the testbench specification the coverage
-("Coverage", "Functional coverage") and the time of each proof ("Proofs").
-Units are laid out one by one from one config and SDC, and the LDPC decoder
-at the reduced size of the row above. Earlier figures are kept in the release
-notes.
+Units are laid out one by one from one config and SDC, the LDPC decoder at
+the reduced size above. The synthesis specification details synthesis and
+layout ("Results", "Channel", "Units"), the reference model specification the
+accuracy runs ("Accuracy"), and the testbench specification the coverage and
+each proof's time ("Coverage", "Functional coverage", "Proofs").
 
 ## Test command
 
@@ -127,7 +123,27 @@ Each issue is given with its reason in the release notes ("Open items",
 - 7 of 96 functional cover bins are not hit, and the TDMR tests have not run with coverage.
 - CI takes 49 min 36 s against the half hour aimed for.
 - Round trips do not compare error energy, and gates played in pairs are not compared with the model.
+- `read_chain` does not model SM2, zone writes during a run, `RESTORE` or recovery commands inside a back-end run.
+- The first gate after reset cannot be adapted deterministically, so the tests leave it unadapted.
 - The recovery tests do not compare the cycle in which a result leaves.
+- Only some two-reader tests set `BOTH_READERS`, and single seeds of `make tdmr-gain-search` fail with both readers.
+- An unlucky seed could pass the servo tests' position-error tolerance of 0.03.
 - The mutant M14 kill rests on Verilator's read outside an array, and the eqy proofs hold at default sizes only.
 - The scheduler reference and the ninth-write-gate model rule were written by the designers of that RTL.
-- Design weaknesses, from the stop rule's overrun to the write path's dropped-gate limit, are listed in the release notes ("Weaknesses of the design").
+- The macro shapes 64 x 256, 256 x 32 and 512 x 8 are not exercised by any simulation.
+- The write-side build says nothing about the read path, and several testbench parts repeat each other.
+- The LDPC stop rule can run most of an iteration past the first codeword.
+- The detector's third predictor tap leaves out the *G2* term, and the line detector starts from the broadcast values.
+- The timing tracking detector has its own filter and slicer and still uses erased samples.
+- The conditioning loops are biased by half a step and are not restarted for servo gates.
+- The erasure detectors cut an event's leading extension and can hold a flag learned across a gate start.
+- Most tests leave the preamble qualification at a run of 32 bits with no break.
+- A global iteration differs from the line pass in its first 7 bits and the pad beat, a loss not measured.
+- No top-level test plays a short gate right after a sector, or adapts a gate on the first beat after reset.
+- The back-end model raises the global-start pulse one cycle early, which no compared output sees.
+- With no victim at a sync mark the new sector ends as `FORCED`, and a ready record waits for a streaming recovery result.
+- A write gate beyond 255 dropped gates is lost without a status, a limit no test reaches.
+- The servo position-error assertions check pair or burst 0 only.
+- With `SLOTS` at most `ENGINES` + 2 no global iteration is granted until software writes `CREDIT_CAP`.
+- The four-engine corners need 5.6 to 5.8 GB each to elaborate, so `make elab` runs one build at a time.
+- `RERROR` code `CODE` cannot occur in the channel, so only `test-recovery` reaches it.
