@@ -55,7 +55,7 @@ every requirement and the tests of each unit.
 | LDPC cycles to convergence | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
 | Accuracy, whole chain, bit-exact against double precision, 2,000 sectors per point | within 0.25 dB | met: 0.228 dB (23 x 152), −0.053 dB (17 x 152) | `make accuracy` (outside CI) |
 | Fixed against double precision, decoder alone, 2,000 frames per point | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
-| Fixed against double precision, detector and decoder, 1,000 sectors per point | within 0.25 dB | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
+| Fixed against double precision, detector and decoder, first pass, 1,000 sectors per point | within 0.25 dB | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, 19.5 dB | | both readers `OK` in 3 iterations, reader 0 `ITER` after 20, as the model | `make test-rt_tdmr_combine` |
 | TDMR back end, both readers driving timing, 17 dB | | 9 of 12 `OK`, 7 global iterations, no force-end, as the model; 11 of 12 at 22 dB | `make test-rt_tdmr_back_global` |
@@ -78,7 +78,7 @@ every requirement and the tests of each unit.
 | Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps, hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
 | Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps, hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
-| Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs, the other 7 listed | `make coverage-func` (outside CI) |
+| Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
 | Proofs in CI | pass | 12 proofs, all unbounded except `ldpc_stop` (depth 32, 1,242 s) | `make formal` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
 | Clean `.ci/run`, empty `HOME`, 8 cores | half an hour | 49 min 36 s, shared with a 3-thread layout | `make ci` |
