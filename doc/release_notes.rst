@@ -274,7 +274,7 @@ the make target that measured it.
      - ``make mutants``
    * - Release: make pnr on every block, every net routed, no DRC, no
        negative setup or hold slack at both corners
-     - Not built for four of six units
+     - Met for two units, not run for the others
      - The commit unit and the servo demodulator pass. The scheduler, the
        write path, the LDPC decoder at its layout size and timing recovery
        are not laid out
@@ -442,7 +442,7 @@ Continuous integration
 
 ``make ci`` starts ``formal`` (SymbiYosys, the longest proof first) and
 ``elab`` (Yosys on all five shipped builds, the corners of the size range
-included, one at a time) at once. Beside them it runs ``lint`` (Verilator
+included, one at a time, finding no latch, loop or driver fault) at once. Beside them it runs ``lint`` (Verilator
 ``-Wall``, slang and Verible formatting on every build and on every unit)
 and then one ``make test`` that holds every build, every registered test and
 the mutants. Each test starts when its own build is done, and the mutants
@@ -472,8 +472,7 @@ of 3 threads, and passed in 49 min 36 s: lint and the five elaborations
 clean, 12 proofs, 145 tests with 142 passes and the 3 known failures, and all
 50 mutant rows as classified (41 killed, 9 proved equivalent, none waived or
 known). The mutant stage took 544 s, against 2,491 s for 30 rows in the run
-before. Only the README, the proof times of the testbench specification and
-the layout table of the synthesis specification were changed after that run.
+before. Only documents were changed after that run.
 
 The nine mutant proofs ran inside ``make mutants`` of the same run
 (Testbenches, "Proofs of surviving rows", gives each one's method and
