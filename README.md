@@ -53,9 +53,9 @@ every requirement and the tests of each unit.
 | Preamble estimator against the Cramér-Rao bound | | frequency 1.2 to 1.4 times the bound, phase 1.3 to 1.7 times | `make itr-est-bound` |
 | LDPC cycles per iteration | 600 to 800 | 478 (23 x 152), 558 (17 x 152), a stop inside an iteration counted whole | `make test-ldpc_codes` |
 | LDPC cycles to convergence | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
-| Accuracy, whole chain, bit-exact against double precision, 2,000 sectors per point | within 0.25 dB | met: 0.228 dB (23 x 152), −0.053 dB (17 x 152) | `make accuracy` (outside CI) |
-| Fixed against double precision, decoder alone, 2,000 frames per point | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
-| Fixed against double precision, detector and decoder, first pass, 1,000 sectors per point | within 0.25 dB | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
+| Accuracy, whole chain, bit-exact against double precision, 2,000 sectors per point | within 0.25 dB | met: 0.228 dB (23 x 152), −0.053 dB (17 x 152), first redesigned loop's gains | `make accuracy` (outside CI) |
+| Fixed point against double precision, decoder alone, 2,000 frames per point | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
+| Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point | within 0.25 dB | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, 19.5 dB | | both readers `OK` in 3 iterations, reader 0 `ITER` after 20, as the model | `make test-rt_tdmr_combine` |
 | TDMR back end, both readers driving timing, 17 dB | | 9 of 12 `OK`, 7 global iterations, no force-end, as the model; 11 of 12 at 22 dB | `make test-rt_tdmr_back_global` |
@@ -75,8 +75,8 @@ every requirement and the tests of each unit.
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
 | Netlists from X, servo, write path and commit | every control output known after reset | met for all three | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
 | Tests on the netlists | tests pass | 9 servo tests, 4 write tests, SR round trips on the write path and commit netlists | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
-| Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps, hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
-| Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps, hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
+| Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps (WC), hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
+| Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps (WC), hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
 | Proofs in CI | pass | 12 proofs, all unbounded except `ldpc_stop` (depth 32, 1,242 s) | `make formal` |
