@@ -652,7 +652,8 @@ flags as the target states. One of its 14 points misses the target (2.4 with
 +0.3%, worst gate 4.83%), with 1 of the 448 gates at or above 4%. The first
 redesigned loop missed 2 points on the same gates (5.09% at 2.4 with +0.3%
 and 4.54% at 1.02 with −0.3%), with 2 gates over. The gate that still misses is
-gate 6 of its point (peak error 10.19%).
+gate 6 of its point (peak error 10.19%), traced in "The gate that misses at
+2.4".
 
 The same gates with the testbench's erasure flags (about one sample in 32,
 see "Tests") are an extra figure. The estimator leaves an erased sample out of
@@ -730,6 +731,92 @@ with −0.3% (reader 0 alone and the gains that its case file carries, with
 2.4. The sector and back-to-back runs use the recommended gains. The
 testbench measures the instants, with the loop's offset, against the true bit
 centres that ``dv/gen/channel.py`` writes, never against the RTL.
+
+The gate that misses at 2.4
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bit-exact model (``make itrx-acq-sr``, the same channels as the RTL sweep
+without erasure flags) gives the RTL's figures for every gate, 4.83% for gate
+6 of 2.4 with +0.3% (generator seed 440006). The table follows that gate
+through the estimator and the loop. Cycles count from the gate's first NCO
+window, and the loop words are in units of 2\ :sup:`−22` sample.
+
+.. list-table:: Gate 6 at 2.4 with +0.3% in the bit-exact model
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - Window angles less the true line, windows 0 to 5
+     - −0.030, −0.039, −0.046, +0.007, −0.006 and +0.036 bit
+   * - Fit (*D*, *e*)
+     - *D* = −8,931, a period 0.087% of a bit too long; *e* = 2,998, 0.013
+       bit early at bit 48
+   * - Frequency load (cycle 15)
+     - *F* = −21,434 against −30,109 for the true period, 8,675 short
+   * - Step (sampled at bit 57, added in cycle 21)
+     - 267,579 (0.064 sample), the first acquisition window at bit 74,
+       *A* = 327
+   * - Timing error
+     - +3.2% at bit 96, rising to the peak of +10.19% at bit 293, +7.8% at
+       bit 351, +2.1% at bit 600 and under 1% from bit 720
+   * - *F* at the end of the acquisition span (cycle 104, bit 351)
+     - −27,182, so the acquisition gains removed 5,748 of the 8,675
+   * - *F* later
+     - −28,580 at bit 405, −30,098 at bit 552, −30,512 at bit 636
+   * - Words at their limits
+     - none: *E* stays within ±53, *φ* within ±73,728, *F* and *φ* never
+       saturate, the period and the interpolator base never clamp. ``mu``
+       clamps at 0 once (cycle 96), which drops less than 33,792 (0.008
+       sample) of that cycle's correction
+
+The spans of 256 bits from bit 96 measure 7.97%, 5.19%, 1.40% and 0.95%, so
+the first span alone would make an rms of 3.99% over the 1,024 bits. The peak is the top of a
+drift of 200 bits, not a single error. With the true frequency in place of
+the fit's the gate measures 1.72%, with the true phase alone 4.55%, and with
+both 1.61% (``itrx_acq --oracle``).
+
+The cause is the fit's frequency error, which is the Gaussian tail of the
+fit and not an event. Over the 448 gates the fit's frequency errors, each
+divided by the rms of its ratio, have 7 beyond 2.5 times the rms (5.6
+expected for a Gaussian), 2 beyond 3 (1.2 expected) and a kurtosis of 3.4.
+This gate's 0.087% is the largest of the 64 at 2.4, where the rms is 0.030%,
+and its angles show a tilt spread over all six windows rather than one bad
+window or a wrapped angle. The gate does not start near the detector's null
+(3% of a bit at bit 96), and it comes nowhere near a slip. At 2.4 the loop
+is at its slowest in bits, because the gains are set in samples and one gain
+pair covers 1.35 to 2.4. When the same error of +0.09% is forced on every
+gate of the point, the other 31 gates stay at or below 3.03%, while this
+gate's channel gives 4.62%. A peak of 7% to 12% is also common in the
+double-precision model, whose peak column reaches 11.55%, so the peak alone
+does not mark an event.
+
+Frequency re-estimate
+~~~~~~~~~~~~~~~~~~~~~
+
+The candidate named in "Known limitations" sums the error *E* of every
+acquisition window into *S* and adds *G*\ (*S*, *K*\ :sub:`R`,
+*M*\ :sub:`R`) to *F* once, with the frequency update of the first window
+after the acquisition span. When the loop holds the phase over the span, the
+summed phase corrections divided by the span's length in bits are the
+frequency error that *F* still carries, which makes *G*\ (*S*, ``KP_ACQ`` +
+log\ :sub:`2` (8 ``ACQ_LEN``), ``KP_ACQ_FRAC``) its natural size. The
+integrator has already taken part of that error during the span, so the gain
+is searched instead.
+
+The candidate is judged by the following rule, fixed before any run that it
+judges. It runs in the double-precision model (``itr_acq --reest``) on the
+tuning seeds (``itr_acq --seed-base 70000 --gates 96``) with the recommended
+tracking and acquisition gains unchanged, separately for the two gain bands
+(1.02 and 1.20, and 1.35 to 2.4), over *K*\ :sub:`R` = 17 to 21 and
+*M*\ :sub:`R` = 0 to 3. Each band takes the pair with the lowest worst gate
+over its tuning gates (the lower pooled rms breaks a tie), and it takes the
+re-estimate only when that worst gate is at least 0.1% of a bit below the
+band's worst tuning gate without it. The re-estimate is built when at least
+one band takes it and the unit still meets 360 MHz in ``make synth-itr``.
+The sweep seeds of ``make itr-acq-model``, the second set
+(``itr_acq --seed-base 50000``), the RTL sweep and the RTL's second set
+(``make itr-acq-rtl ITR_RTL_SEED_BASE=250000``) are run only after the choice
+has been committed.
 
 Estimator bound
 ~~~~~~~~~~~~~~~
@@ -939,6 +1026,9 @@ gate above 4% fails the test.
        gate misses 4%
    * - ``make itr-acq-review``
      - The interpolator-fed variant, figures only
+   * - ``make itr-acq-reest-search``
+     - The frequency re-estimate gains on the tuning seeds, figures only (see
+       "Frequency re-estimate")
    * - ``make itr-acq-rtl``
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the

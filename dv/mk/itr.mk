@@ -20,6 +20,29 @@ itr-acq-model: $(BUILD)/model/bin/itr_acq
 itr-acq-review: $(BUILD)/model/bin/itr_acq
 	$(BUILD)/model/bin/itr_acq --est interp --report-only
 
+# Frequency re-estimate gains on the tuning seeds, each band against itself without it
+ITR_REEST_JOBS ?= 3
+ITR_REEST_PAIRS := 0:0 $(foreach k,17 18 19 20 21,$(foreach m,0 1 2 3,$(k):$(m)))
+
+.PHONY: itr-acq-reest-search
+itr-acq-reest-search: $(BUILD)/model/bin/itr_acq
+	@mkdir -p $(BUILD)/itr_reest
+	@rm -f $(BUILD)/itr_reest/*.log $(BUILD)/itr_reest/commands.txt
+	@for band in low high; do for pair in $(ITR_REEST_PAIRS); do \
+	  set -- $$(echo $$pair | tr ':' ' '); \
+	  echo "$(BUILD)/model/bin/itr_acq --seed-base 70000 --gates 96 --only $$band --reest $$band $$1 $$2 \
+	    --report-only > $(BUILD)/itr_reest/$${band}_$$1_$$2.log" >> $(BUILD)/itr_reest/commands.txt; \
+	done; done
+	@echo "itr-acq-reest-search: $$(wc -l < $(BUILD)/itr_reest/commands.txt) runs of the tuning seeds"
+	@xargs -P $(ITR_REEST_JOBS) -I {} sh -c '{} || exit 255' < $(BUILD)/itr_reest/commands.txt
+	@for band in low high; do for pair in $(ITR_REEST_PAIRS); do \
+	  set -- $$(echo $$pair | tr ':' ' '); log=$(BUILD)/itr_reest/$${band}_$$1_$$2.log; \
+	  worst=$$(sed -n 's/.*worst gate rms \([0-9.]*\)%.*/\1/p' $$log); \
+	  pooled=$$(sed -n 's/.*pooled rms of every gate \([0-9.]*\)%.*/\1/p' $$log); \
+	  test -n "$$worst" -a -n "$$pooled" || { echo "itr-acq-reest-search: FAIL no result in $$log"; exit 1; }; \
+	  echo "itr-acq-reest-search: band $$band KR $$1 KR_FRAC $$2 worst $$worst% pooled $$pooled%"; \
+	done; done
+
 # Acquisition cases: name, ratio, offset, first bit centre, pattern phase, seed
 ITR_ACQ_CASES := \
 	r102p:1.02:0.003:0.0625:0:11 r102n:1.02:-0.003:0.1875:1:12 \

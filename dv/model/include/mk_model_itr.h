@@ -46,6 +46,7 @@ typedef struct {
   int acq_bits;       // bits after the step that run with the acquisition gains
   double kp_acq_gain; // phase gain during those bits
   double ki_acq_gain; // frequency gain during those bits
+  double reest_gain;  // gain on the summed error of those bits, added to the frequency once
   int tap;            // outer taps of the short equalizer, Q1.6
   int threshold;      // slicer threshold on the short equalizer output
   int phases;         // interpolator phases, 0 for the exact fraction

@@ -225,6 +225,7 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
   int review_second_cycle = -1;
   double review_first_step = 0.0;
   int review_first_bit = -1;
+  double reest_sum = 0.0;
 
   memset(result, 0, sizeof(*result));
   result->step_bit = -1;
@@ -347,6 +348,14 @@ void itr_double_run(const itr_chan_t *chan, const itr_loop_t *loop, int first, i
       phase_add[c + loop->phase_latency] += phase;
       for (int w = 0; w < loop->phase_windows; w++) pos_add[c + loop->phase_latency - w] += phase;
       freq_add[c + loop->freq_latency] += error_sum * (acquiring ? loop->ki_acq_gain : loop->ki_gain);
+
+      // Sum the errors of the acquisition span and add the re-estimate with the first update after it
+      if (acquiring) {
+        reest_sum += error_sum;
+      } else if (reest_sum != 0.0) {
+        freq_add[c + loop->freq_latency] += reest_sum * loop->reest_gain;
+        reest_sum = 0.0;
+      }
     }
 
     // Load the frequency for the combined correction

@@ -40,8 +40,12 @@ int main(int argc, char **argv) {
   // Tracking and acquisition gains by band (below 1.35, 1.35 and up)
   int band_gain[2][4] = {{12, 1, 21, 3}, {12, 2, 20, 2}};
   int acq_gain[2][5] = {{12, 3, 19, 3, 128}, {11, 2, 19, 3, 256}};
+  // Frequency re-estimate gain by band, an exponent of 0 leaves it out
+  int reest_gain[2][2] = {{0, 0}, {0, 0}};
   int gates_over = 0;
   double worst = 0.0;
+  double all_square = 0.0;
+  long all_count = 0;
 
   itr_loop_default(&loop);
   itr_chan_default(&base);
@@ -55,14 +59,16 @@ int main(int argc, char **argv) {
       continue;
     }
     if (!value) usage();
-    if (!strcmp(arg, "--band") || !strcmp(arg, "--acq")) {
+    if (!strcmp(arg, "--band") || !strcmp(arg, "--acq") || !strcmp(arg, "--reest")) {
       int acq = !strcmp(arg, "--acq");
-      int fields = acq ? 5 : 4;
+      int reest = !strcmp(arg, "--reest");
+      int fields = acq ? 5 : reest ? 2 : 4;
       int band = !strcmp(value, "high");
       if (i + 1 + fields >= argc) usage();
       for (int f = 0; f < fields; f++) {
         int v = atoi(argv[i + 2 + f]);
         if (acq) acq_gain[band][f] = v;
+        else if (reest) reest_gain[band][f] = v;
         else band_gain[band][f] = v;
       }
       i += 1 + fields;
@@ -121,6 +127,9 @@ int main(int argc, char **argv) {
          auto_gain ? "by ratio" : "fixed", loop.handover, 96 + span - 1);
   printf("itr_acq: phase into mu %d cycles after the window, %d windows before it offset, "
          "frequency %d cycles\n", loop.phase_latency, loop.phase_windows, loop.freq_latency);
+  if (auto_gain && (reest_gain[0][0] || reest_gain[1][0]))
+    printf("itr_acq: frequency re-estimate gains %d.%d below 1.35 and %d.%d from 1.35 (0 is off)\n",
+           reest_gain[0][0], reest_gain[0][1], reest_gain[1][0], reest_gain[1][1]);
   if (!auto_gain)
     printf("itr_acq: phase gain 2^%.3f, frequency gain 2^%.3f\n", log2(loop.kp_gain),
            log2(loop.ki_gain));
@@ -157,8 +166,10 @@ int main(int argc, char **argv) {
           loop.kp_acq_gain = itr_gain(acq_gain[band][0], acq_gain[band][1]);
           loop.ki_acq_gain = itr_gain(acq_gain[band][2], acq_gain[band][3]);
           loop.acq_bits = acq_gain[band][4];
+          loop.reest_gain = reest_gain[band][0] ? itr_gain(reest_gain[band][0], reest_gain[band][1]) : 0.0;
         } else {
           loop.acq_bits = 0;
+          loop.reest_gain = 0.0;
         }
         itr_double_run(&chan, &loop, 96, span, &res);
         square += res.rms * res.rms * res.count;
@@ -172,6 +183,8 @@ int main(int argc, char **argv) {
           failures++;
         }
       }
+      all_square += square;
+      all_count += count;
       square = count ? square / count : 1.0;
       ok = over == 0;
       if (!ok) failures++;
@@ -187,6 +200,7 @@ int main(int argc, char **argv) {
   printf("itr_acq: worst gate rms %.2f%% of a bit, target %.0f%% per gate, %d gate(s) over it, "
          "%d point(s) missed\n",
          100.0 * worst, 100.0 * ACQ_TARGET, gates_over, failures);
+  printf("itr_acq: pooled rms of every gate %.3f%%\n", 100.0 * sqrt(all_count ? all_square / all_count : 1.0));
   if (report_only) return 0;
   return failures ? 1 : 0;
 }
