@@ -818,6 +818,34 @@ The sweep seeds of ``make itr-acq-model``, the second set
 (``make itr-acq-rtl ITR_RTL_SEED_BASE=250000``) are run only after the choice
 has been committed.
 
+.. list-table:: Frequency re-estimate on the tuning seeds (``make itr-acq-reest-search``, 96 gates per point)
+   :header-rows: 1
+
+   * - Band
+     - Without it, worst gate
+     - Best pair
+     - Best pair, worst gate
+     - At the natural size
+   * - 1.02 and 1.20
+     - 3.46%
+     - 21, 0
+     - 3.72%
+     - 7.52% (19, 3)
+   * - 1.35 to 2.4
+     - 3.11%
+     - 21, 0
+     - 3.14%
+     - 4.04% (19, 2)
+
+No pair lowers either band's worst gate, so the rule takes the re-estimate in
+neither band, and it is not built. The pooled rms rises with the gain as
+well. At the smallest gain it is 2.00% against 1.97% below 1.35 and 1.56%
+with or without it from 1.35, and at the natural size 2.59% and 1.70%. The sum over the
+span holds the integrator's own pull-in and the phase that the loop still
+carries at the end of the span, so a re-estimate large enough to matter
+overshoots on the gates that the loop has already pulled in, and at
+*K*\ :sub:`R` of 17 and 18 some gates misacquire (worst gates of 10% to 31%).
+
 Estimator bound
 ~~~~~~~~~~~~~~~
 
