@@ -770,25 +770,46 @@ window, and the loop words are in units of 2\ :sup:`−22` sample.
        sample) of that cycle's correction
 
 The spans of 256 bits from bit 96 measure 7.97%, 5.19%, 1.40% and 0.95%, so
-the first span alone would make an rms of 3.99% over the 1,024 bits. The peak is the top of a
-drift of 200 bits, not a single error. With the true frequency in place of
+the first span alone would make an rms of 3.99% over the 1,024 bits. The
+peak is the top of a drift of 200 bits, not a single error. With the true frequency in place of
 the fit's the gate measures 1.72%, with the true phase alone 4.55%, and with
 both 1.61% (``itrx_acq --oracle``).
 
-The cause is the fit's frequency error, which is the Gaussian tail of the
-fit and not an event. Over the 448 gates the fit's frequency errors, each
-divided by the rms of its ratio, have 7 beyond 2.5 times the rms (5.6
-expected for a Gaussian), 2 beyond 3 (1.2 expected) and a kurtosis of 3.4.
-This gate's 0.087% is the largest of the 64 at 2.4, where the rms is 0.030%,
-and its angles show a tilt spread over all six windows rather than one bad
-window or a wrapped angle. The gate does not start near the detector's null
-(3% of a bit at bit 96), and it comes nowhere near a slip. At 2.4 the loop
-is at its slowest in bits, because the gains are set in samples and one gain
-pair covers 1.35 to 2.4. When the same error of +0.09% is forced on every
-gate of the point, the other 31 gates stay at or below 3.03%, while this
-gate's channel gives 4.62%. A peak of 7% to 12% is also common in the
+The miss is the tail of two random errors that point the same way, and no
+word misbehaves. The first is the fit's frequency error. Over the 448 gates
+the fit's frequency errors, each divided by the rms of its ratio, have 7
+beyond 2.5 times the rms (5.6 expected for a Gaussian), 2 beyond 3 (1.2
+expected) and a kurtosis of 3.4. This gate's 0.087% is the largest of the 64
+at 2.4, where the rms is 0.030%, and its angles show a tilt spread over all
+six windows rather than one bad window or a wrapped angle. The gate does not
+start near the detector's null (3% of a bit at bit 96), and it comes nowhere
+near a slip. The second is the loop's own phase wander on this channel. With
+the true frequency and phase the gate still drifts to +4.4% near bit 192,
+and with an error of +0.09% forced on every gate of the point (``itrx_acq
+--oracle both --oracle-bias 0.09``) the other 31 gates stay at or below 3.03%
+while this one gives 4.62%. Regenerated without noise and jitter, the same
+bits give 1.97% under that error, with the noise alone 3.23% and the jitter
+alone 2.35%, so the wander comes from this gate's noise and jitter and not
+from its data.
+
+Neither error alone misses the target. On 512 further bit-exact gates at 2.4
+(256 at each offset, generator seeds 800000 and 810000, used for this
+diagnosis only) the worst gate is 2.70%, and the gate among them with the
+same fit error as this one (+0.086% at +0.3%) measures 2.03%. The
+double-precision model gives the same picture: 1,000 gates at 2.4 with
++0.3% (``itr_acq --seed-base 900000 --gates 1000``) have a worst gate of 3.22%,
+and forcing +0.09% on the sweep's 32 gates at 2.4 gives a worst gate of
+3.24%, against 3.03% for the 31 ordinary gates of the bit-exact point. The
+bit-exact loop therefore pulls in as fast as the double-precision one, and
+the miss is rare, but it is the same loop at 2.4, whose gains are set in
+samples and so are the lowest of the band in bits, that lets the two errors
+add up over 200 bits. A peak of 7% to 12% is also common in the
 double-precision model, whose peak column reaches 11.55%, so the peak alone
-does not mark an event.
+does not mark an event. On this gate alone, raising the acquisition frequency
+gain by up to 0.8 octave (``KI_ACQ`` 18 with ``KI_ACQ_FRAC`` 2) or lengthening
+the acquisition span by 128 bits lowers it to 4.06% to 4.46%, so no gain
+change of that size rescues it. These runs are a diagnosis of a held-out
+gate, and nothing was chosen on them.
 
 Frequency re-estimate
 ~~~~~~~~~~~~~~~~~~~~~
