@@ -79,6 +79,18 @@ build-itr_acq: $(BUILD)/itr_acq/cases.list
 $(eval $(call vtest,itr_sector,mk_itr_tb,$(ITR_TB_F),,+case=sector))
 build-itr_sector: $(BUILD)/itr_sector/sector.samples
 
+# Gate 6 of 2.4 with +0.3% of the RTL sweep without erasure flags, the one gate of that sweep over
+# 4%, where the fit's frequency error and the loop's wander add up
+$(BUILD)/itr_acq_tail/cases.list: $(ITR_GEN)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(ITR_GEN) --ratio 2.40 --offset 0.003 --phase 0.203125 --pattern 2 --seed 440006 \
+	  $(call ITR_GAINS,2.40) --bits 1200 --out $(BUILD)/itr_acq_tail/r240p_g6 > /dev/null
+	@echo r240p_g6 > $@
+
+$(eval $(call vtest,itr_acq_tail,mk_itr_tb,$(ITR_TB_F),,+list=cases.list +clean))
+build-itr_acq_tail: $(BUILD)/itr_acq_tail/cases.list
+KNOWN_FAIL += itr_acq_tail
+
 # Gates whose first 32 samples are saturated and erased, so the fit must leave out the first windows
 ITR_HEAD_CASES := \
 	r102h:1.02:-0.003:0.30:2:61 r150h:1.50:0.003:0.50:1:62 r240h:2.40:0.003:0.70:3:63
