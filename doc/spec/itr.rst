@@ -1045,6 +1045,10 @@ gate above 4% fails the test.
        ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel`` (reader delay of 1.5
        samples, reader 0 alone), then three gates at 1.02, 1.5 and 2.4 with
        ``BOTH_READERS`` = 1 and reader delays of −1.25, 1.5 and 2.75 samples
+   * - ``make test-itr_acq_tail``
+     - Gate 6 of the RTL sweep at 2.4 with +0.3%, without erasure flags
+       (see "The gate that misses at 2.4"). It measures 4.83% and fails, and
+       it is listed as a known issue
    * - ``make test-itr_erase_head``
      - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
        and erased (``+erase_head=32``), so the fit leaves out the first windows
@@ -1119,7 +1123,12 @@ Known limitations
   point on the sweep seeds (worst gate 4.23%, 1 gate over) and none on the
   second set (worst gate 3.70%). The first redesigned loop gave 5.09% (RTL)
   and 4.55% (model). The gates that miss start tracking with a frequency
-  error of up to about 0.1% from the preamble fit.
+  error of up to about 0.1% from the preamble fit. The RTL's gate at 2.4 is
+  the joint tail of the fit's frequency error and the loop's wander on its
+  channel (see "The gate that misses at 2.4"), and ``make
+  test-itr_acq_tail`` keeps it as a known issue. The frequency re-estimate
+  over the acquisition span was measured on the tuning seeds and rejected
+  in both gain bands (see "Frequency re-estimate").
 * The estimator leaves isolated erased samples out of their windows, which
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
