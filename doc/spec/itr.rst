@@ -861,11 +861,12 @@ has been committed.
 No pair lowers either band's worst gate, so the rule takes the re-estimate in
 neither band, and it is not built. The pooled rms rises with the gain as
 well. At the smallest gain it is 2.00% against 1.97% below 1.35 and 1.56%
-with or without it from 1.35, and at the natural size 2.59% and 1.70%. The sum over the
-span holds the integrator's own pull-in and the phase that the loop still
-carries at the end of the span, so a re-estimate large enough to matter
-overshoots on the gates that the loop has already pulled in, and at
-*K*\ :sub:`R` of 17 and 18 some gates misacquire (worst gates of 10% to 31%).
+with or without it from 1.35, and at the natural size 2.59% and 1.70%. The
+sum over the span holds the integrator's own pull-in and the phase that the
+loop still carries at the end of the span, so a re-estimate large enough to
+matter overshoots on the gates that the loop has already pulled in. At
+*K*\ :sub:`R` of 18 the worst gates reach 5% to 31%, and at 17 gates
+misacquire in both bands (worst gates of 28% to 31%).
 
 Estimator bound
 ~~~~~~~~~~~~~~~
