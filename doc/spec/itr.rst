@@ -719,6 +719,70 @@ gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq``
 runs one gate per point at six ratios in CI, and each of its twelve gates is
 under 4% (worst 2.50%).
 
+A second set of RTL gates (generator seeds from 250000 instead of 200000,
+never used to tune or choose anything) gives the table below, with the
+erasure flags clear as the target states.
+
+.. list-table:: RTL, second set (``make itr-acq-rtl ITR_RTL_FLAGS=+clean ITR_RTL_SEED_BASE=250000``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.90%
+     - 3.16%
+     - 0 and 0
+     - 2.23%
+     - 2.21%
+   * - 1.20
+     - 3.23%
+     - 4.51%
+     - 0 and 1
+     - 1.73%
+     - 1.92%
+   * - 1.35
+     - 2.59%
+     - 2.76%
+     - 0 and 0
+     - 1.86%
+     - 1.86%
+   * - 1.50
+     - 2.64%
+     - 3.30%
+     - 0 and 0
+     - 1.71%
+     - 1.87%
+   * - 1.80
+     - 2.45%
+     - 2.32%
+     - 0 and 0
+     - 1.56%
+     - 1.49%
+   * - 2.10
+     - 1.83%
+     - 2.20%
+     - 0 and 0
+     - 1.37%
+     - 1.40%
+   * - 2.40
+     - 2.33%
+     - 2.40%
+     - 0 and 0
+     - 1.32%
+     - 1.32%
+
+
+One of its 14 points misses the target (1.20 with −0.3%), with 1 of the 448
+gates at or above 4% (gate 20, 4.51%). It is the same kind of tail as the
+gate traced below. The fit leaves a frequency error of 0.119%, 3.5 times the
+rms at 1.20, the first span of 256 bits measures 7.85%, no word reaches a
+limit, and with the true frequency the gate measures 2.89% in the bit-exact
+model.
+
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.27% over bits 96 to 1,119
 and 1.93% from bit 96 to the end of the gate, with the elastic buffer level
