@@ -1150,7 +1150,8 @@ gate above 4% fails the test.
    * - ``make itr-acq-rtl``
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
-       same gates with every erasure flag clear
+       same gates with every erasure flag clear, and ``ITR_RTL_SEED_BASE=250000``
+       the second set
 
 Acquisition latency review
 --------------------------
