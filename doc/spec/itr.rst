@@ -1187,7 +1187,8 @@ Known limitations
   gates at or above 4%. With the testbench's erasure flags it misses 1 point
   (worst gate 4.69% at 1.02 with −0.3%) with 1 gate over. The model misses 1
   point on the sweep seeds (worst gate 4.23%, 1 gate over) and none on the
-  second set (worst gate 3.70%). The first redesigned loop gave 5.09% (RTL)
+  second set (worst gate 3.70%). The RTL's second set misses 1 point (worst
+  gate 4.51% at 1.20 with −0.3%, 1 gate over). The first redesigned loop gave 5.09% (RTL)
   and 4.55% (model). The gates that miss start tracking with a frequency
   error of up to about 0.1% from the preamble fit. The RTL's gate at 2.4 is
   the joint tail of the fit's frequency error and the loop's wander on its
