@@ -652,7 +652,8 @@ flags as the target states. One of its 14 points misses the target (2.4 with
 +0.3%, worst gate 4.83%), with 1 of the 448 gates at or above 4%. The first
 redesigned loop missed 2 points on the same gates (5.09% at 2.4 with +0.3%
 and 4.54% at 1.02 with −0.3%), with 2 gates over. The gate that still misses is
-gate 6 of its point (peak error 10.19%).
+gate 6 of its point (peak error 10.19%), traced in "The gate that misses at
+2.4".
 
 The same gates with the testbench's erasure flags (about one sample in 32,
 see "Tests") are an extra figure. The estimator leaves an erased sample out of
@@ -718,6 +719,70 @@ gates (worst 4.98%) with the first redesigned loop. ``make test-itr_acq``
 runs one gate per point at six ratios in CI, and each of its twelve gates is
 under 4% (worst 2.50%).
 
+A second set of RTL gates (generator seeds from 250000 instead of 200000,
+never used to tune or choose anything) gives the table below, with the
+erasure flags clear as the target states.
+
+.. list-table:: RTL, second set (``make itr-acq-rtl ITR_RTL_FLAGS=+clean ITR_RTL_SEED_BASE=250000``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Pooled +0.3%
+     - Pooled −0.3%
+   * - 1.02
+     - 3.90%
+     - 3.16%
+     - 0 and 0
+     - 2.23%
+     - 2.21%
+   * - 1.20
+     - 3.23%
+     - 4.51%
+     - 0 and 1
+     - 1.73%
+     - 1.92%
+   * - 1.35
+     - 2.59%
+     - 2.76%
+     - 0 and 0
+     - 1.86%
+     - 1.86%
+   * - 1.50
+     - 2.64%
+     - 3.30%
+     - 0 and 0
+     - 1.71%
+     - 1.87%
+   * - 1.80
+     - 2.45%
+     - 2.32%
+     - 0 and 0
+     - 1.56%
+     - 1.49%
+   * - 2.10
+     - 1.83%
+     - 2.20%
+     - 0 and 0
+     - 1.37%
+     - 1.40%
+   * - 2.40
+     - 2.33%
+     - 2.40%
+     - 0 and 0
+     - 1.32%
+     - 1.32%
+
+
+One of its 14 points misses the target (1.20 with −0.3%), with 1 of the 448
+gates at or above 4% (gate 20, 4.51%). It is the same kind of tail as the
+gate traced below. The fit leaves a frequency error of 0.119%, 3.5 times the
+rms at 1.20, the first span of 256 bits measures 7.85%, no word reaches a
+limit, and with the true frequency the gate measures 2.89% in the bit-exact
+model.
+
 The whole-sector run at a ratio of 1.02 with +0.3% (``make test-itr_sector``,
 39,100 bits in a gate of 4,971 cycles) measures 2.27% over bits 96 to 1,119
 and 1.93% from bit 96 to the end of the gate, with the elastic buffer level
@@ -730,6 +795,142 @@ with −0.3% (reader 0 alone and the gains that its case file carries, with
 2.4. The sector and back-to-back runs use the recommended gains. The
 testbench measures the instants, with the loop's offset, against the true bit
 centres that ``dv/gen/channel.py`` writes, never against the RTL.
+
+The gate that misses at 2.4
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bit-exact model (``make itrx-acq-sr``, the same channels as the RTL sweep
+without erasure flags) gives the RTL's figures for every gate, 4.83% for gate
+6 of 2.4 with +0.3% (generator seed 440006). The table follows that gate
+through the estimator and the loop. Cycles count from the gate's first NCO
+window, and the loop words are in units of 2\ :sup:`−22` sample.
+
+.. list-table:: Gate 6 at 2.4 with +0.3% in the bit-exact model
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - Window angles less the true line, windows 0 to 5
+     - −0.030, −0.039, −0.046, +0.007, −0.006 and +0.036 bit
+   * - Fit (*D*, *e*)
+     - *D* = −8,931, a period 0.087% of a bit too long; *e* = 2,998, 0.013
+       bit early at bit 48
+   * - Frequency load (cycle 15)
+     - *F* = −21,434 against −30,109 for the true period, 8,675 short
+   * - Step (sampled at bit 57, added in cycle 21)
+     - 267,579 (0.064 sample), the first acquisition window at bit 74,
+       *A* = 327
+   * - Timing error
+     - +3.2% at bit 96, rising to the peak of +10.19% at bit 293, +7.8% at
+       bit 351, +2.1% at bit 600 and under 1% from bit 720
+   * - *F* at the end of the acquisition span (cycle 104, bit 351)
+     - −27,182, so the acquisition gains removed 5,748 of the 8,675
+   * - *F* later
+     - −28,580 at bit 405, −30,098 at bit 552, −30,512 at bit 636
+   * - Words at their limits
+     - none: *E* stays within ±53, *φ* within ±73,728, *F* and *φ* never
+       saturate, the period and the interpolator base never clamp. ``mu``
+       clamps at 0 once (cycle 96), which drops less than 33,792 (0.008
+       sample) of that cycle's correction
+
+The spans of 256 bits from bit 96 measure 7.97%, 5.19%, 1.40% and 0.95%, so
+the first span alone would make an rms of 3.99% over the 1,024 bits. The
+peak is the top of a drift of 200 bits, not a single error. With the true frequency in place of
+the fit's the gate measures 1.72%, with the true phase alone 4.55%, and with
+both 1.61% (``itrx_acq --oracle``).
+
+The miss is the tail of two random errors that point the same way, and no
+word misbehaves. The first is the fit's frequency error. Over the 448 gates
+the fit's frequency errors, each divided by the rms of its ratio, have 7
+beyond 2.5 times the rms (5.6 expected for a Gaussian), 2 beyond 3 (1.2
+expected) and a kurtosis of 3.4. This gate's 0.087% is the largest of the 64
+at 2.4, where the rms is 0.030%, and its angles show a tilt spread over all
+six windows rather than one bad window or a wrapped angle. The gate does not
+start near the detector's null (3% of a bit at bit 96), and it comes nowhere
+near a slip. The second is the loop's own phase wander on this channel. With
+the true frequency and phase the gate still drifts to +4.4% near bit 192,
+and with an error of +0.09% forced on every gate of the point (``itrx_acq
+--oracle both --oracle-bias 0.09``) the other 31 gates stay at or below 3.03%
+while this one gives 4.62%. Regenerated without noise and jitter, the same
+bits give 1.97% under that error, with the noise alone 3.23% and the jitter
+alone 2.35%, so the wander comes from this gate's noise and jitter and not
+from its data.
+
+Neither error alone misses the target. On 512 further bit-exact gates at 2.4
+(256 at each offset, generator seeds 800000 and 810000, used for this
+diagnosis only) the worst gate is 2.70%, and the gate among them with the
+same fit error as this one (+0.086% at +0.3%) measures 2.03%. The
+double-precision model gives the same picture: 1,000 gates at 2.4 with
++0.3% (``itr_acq --seed-base 900000 --gates 1000``) have a worst gate of 3.22%,
+and forcing +0.09% on the sweep's 32 gates at 2.4 gives a worst gate of
+3.24%, against 3.03% for the 31 ordinary gates of the bit-exact point. The
+bit-exact loop therefore pulls in as fast as the double-precision one, and
+the miss is rare, but it is the same loop at 2.4, whose gains are set in
+samples and so are the lowest of the band in bits, that lets the two errors
+add up over 200 bits. A peak of 7% to 12% is also common in the
+double-precision model, whose peak column reaches 11.55%, so the peak alone
+does not mark an event. On this gate alone, raising the acquisition frequency
+gain by up to 0.8 octave (``KI_ACQ`` 18 with ``KI_ACQ_FRAC`` 2) or lengthening
+the acquisition span by 128 bits lowers it to 4.06% to 4.46%, so no gain
+change of that size rescues it. These runs are a diagnosis of a held-out
+gate, and nothing was chosen on them.
+
+Frequency re-estimate
+~~~~~~~~~~~~~~~~~~~~~
+
+The candidate named in "Known limitations" sums the error *E* of every
+acquisition window into *S* and adds *G*\ (*S*, *K*\ :sub:`R`,
+*M*\ :sub:`R`) to *F* once, with the frequency update of the first window
+after the acquisition span. When the loop holds the phase over the span, the
+summed phase corrections divided by the span's length in bits are the
+frequency error that *F* still carries, which makes *G*\ (*S*, ``KP_ACQ`` +
+log\ :sub:`2` (8 ``ACQ_LEN``), ``KP_ACQ_FRAC``) its natural size. The
+integrator has already taken part of that error during the span, so the gain
+is searched instead.
+
+The candidate is judged by the following rule, fixed before any run that it
+judges. It runs in the double-precision model (``itr_acq --reest``) on the
+tuning seeds (``itr_acq --seed-base 70000 --gates 96``) with the recommended
+tracking and acquisition gains unchanged, separately for the two gain bands
+(1.02 and 1.20, and 1.35 to 2.4), over *K*\ :sub:`R` = 17 to 21 and
+*M*\ :sub:`R` = 0 to 3. Each band takes the pair with the lowest worst gate
+over its tuning gates (the lower pooled rms breaks a tie), and it takes the
+re-estimate only when that worst gate is at least 0.1% of a bit below the
+band's worst tuning gate without it. The re-estimate is built when at least
+one band takes it and the unit still meets 360 MHz in ``make synth-itr``.
+The sweep seeds of ``make itr-acq-model``, the second set
+(``itr_acq --seed-base 50000``), the RTL sweep and the RTL's second set
+(``make itr-acq-rtl ITR_RTL_SEED_BASE=250000``) are run only after the choice
+has been committed.
+
+.. list-table:: Frequency re-estimate on the tuning seeds (``make itr-acq-reest-search``, 96 gates per point)
+   :header-rows: 1
+
+   * - Band
+     - Without it, worst gate
+     - Best pair
+     - Best pair, worst gate
+     - At the natural size
+   * - 1.02 and 1.20
+     - 3.46%
+     - 21, 0
+     - 3.72%
+     - 7.52% (19, 3)
+   * - 1.35 to 2.4
+     - 3.11%
+     - 21, 0
+     - 3.14%
+     - 4.04% (19, 2)
+
+No pair lowers either band's worst gate, so the rule takes the re-estimate in
+neither band, and it is not built. The pooled rms rises with the gain as
+well. At the smallest gain it is 2.00% against 1.97% below 1.35 and 1.56%
+with or without it from 1.35, and at the natural size 2.59% and 1.70%. The
+sum over the span holds the integrator's own pull-in and the phase that the
+loop still carries at the end of the span, so a re-estimate large enough to
+matter overshoots on the gates that the loop has already pulled in. At
+*K*\ :sub:`R` of 18 the worst gates reach 5% to 31%, and at 17 gates
+misacquire in both bands (worst gates of 28% to 31%).
 
 Estimator bound
 ~~~~~~~~~~~~~~~
@@ -909,6 +1110,10 @@ gate above 4% fails the test.
        ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel`` (reader delay of 1.5
        samples, reader 0 alone), then three gates at 1.02, 1.5 and 2.4 with
        ``BOTH_READERS`` = 1 and reader delays of −1.25, 1.5 and 2.75 samples
+   * - ``make test-itr_acq_tail``
+     - Gate 6 of the RTL sweep at 2.4 with +0.3%, without erasure flags
+       (see "The gate that misses at 2.4"). It measures 4.83% and fails, and
+       it is listed as a known issue
    * - ``make test-itr_erase_head``
      - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
        and erased (``+erase_head=32``), so the fit leaves out the first windows
@@ -939,10 +1144,14 @@ gate above 4% fails the test.
        gate misses 4%
    * - ``make itr-acq-review``
      - The interpolator-fed variant, figures only
+   * - ``make itr-acq-reest-search``
+     - The frequency re-estimate gains on the tuning seeds, figures only (see
+       "Frequency re-estimate")
    * - ``make itr-acq-rtl``
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
-       same gates with every erasure flag clear
+       same gates with every erasure flag clear, and ``ITR_RTL_SEED_BASE=250000``
+       the second set
 
 Acquisition latency review
 --------------------------
@@ -978,9 +1187,15 @@ Known limitations
   gates at or above 4%. With the testbench's erasure flags it misses 1 point
   (worst gate 4.69% at 1.02 with −0.3%) with 1 gate over. The model misses 1
   point on the sweep seeds (worst gate 4.23%, 1 gate over) and none on the
-  second set (worst gate 3.70%). The first redesigned loop gave 5.09% (RTL)
+  second set (worst gate 3.70%). The RTL's second set misses 1 point (worst
+  gate 4.51% at 1.20 with −0.3%, 1 gate over). The first redesigned loop gave 5.09% (RTL)
   and 4.55% (model). The gates that miss start tracking with a frequency
-  error of up to about 0.1% from the preamble fit.
+  error of up to about 0.1% from the preamble fit. The RTL's gate at 2.4 is
+  the joint tail of the fit's frequency error and the loop's wander on its
+  channel (see "The gate that misses at 2.4"), and ``make
+  test-itr_acq_tail`` keeps it as a known issue. The frequency re-estimate
+  over the acquisition span was measured on the tuning seeds and rejected
+  in both gain bands (see "Frequency re-estimate").
 * The estimator leaves isolated erased samples out of their windows, which
   costs accuracy at low ratios (see "Acquisition performance").
 * An asperity at the start of the gate shortens the fit to the windows after
