@@ -472,7 +472,7 @@ of 3 threads, and passed in 49 min 36 s: lint and the five elaborations
 clean, 12 proofs, 145 tests with 142 passes and the 3 known failures, and all
 50 mutant rows as classified (41 killed, 9 proved equivalent, none waived or
 known). The mutant stage took 544 s, against 2,491 s for 30 rows in the run
-before. Only documents were changed after that run.
+before. That run was on commit 7d6e633.
 
 The nine mutant proofs ran inside ``make mutants`` of the same run
 (Testbenches, "Proofs of surviving rows", gives each one's method and
