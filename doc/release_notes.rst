@@ -588,6 +588,12 @@ These tests are listed in ``KNOWN_FAIL``, so that they do not fail CI.
        0.87 of 1.5
      - The jitter at the tested step exceeds the tolerance (Detector
        adaptation, "Predictor jitter")
+   * - ``test-itr_acq_tail``
+     - Gate 6 of the RTL acquisition sweep at 2.4 with +0.3%, without
+       erasure flags, measures 4.83% against 4%
+     - The preamble fit's frequency error and the loop's wander on that
+       gate's channel reach their tails together (Timing recovery, "The gate
+       that misses at 2.4")
    * - ``test-rt_range_wide`` (outside CI)
      - At the design SNR the model never has more than three of the four
        engines busy at once, so the check that all four run a global
