@@ -184,8 +184,10 @@ result, the fix now in the design, and the test or run that covers it.
      - The estimator reads the samples 34 cycles ahead of the interpolator,
        the first step is gone, and one combined correction from a line fit
        over six windows (bits 0 to 95) is issued 21 cycles after the last
-       window. Judged per gate the target is still missed at ratios 1.02 and
-       1.2 (README, known issues).
+       window.
      - ``make itr-acq-review`` (the reviewed scheme misses), ``make
        itr-acq-model``, ``make itr-acq-rtl``, ``test-itr_acq``,
-       ``test-itr_model_erased``.
+       ``test-itr_model_erased``, ``test-itr_acq_tail``. Judged per gate the
+       target is still missed at 1.02 with −0.3% in the model and at 2.4
+       with +0.3% in RTL without erasure flags (Timing recovery, "Known
+       limitations").
