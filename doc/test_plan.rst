@@ -53,7 +53,7 @@ is written with the unit.
      - S3
    * - Timing recovery against the bit-exact model, ratios 1.02 to 2.4 at ±0.3%
      - ``test-itr_model``, ``test-itr_model_tdmr``
-     - issue of the front end
+     - timing recovery
    * - Acquisition under 4% after 96 bits, whole sector at 1.02 with +0.3%
      - ``test-itr_acq``, ``test-itr_sector``, ``make itr-acq-model``,
        ``make itr-acq-rtl`` (both miss the target, listed in README)
@@ -63,7 +63,7 @@ is written with the unit.
      - ``test-itr_model_erased``, ``test-itr_model_edge``
      - timing recovery
    * - Acquisition with the first 32 samples of a gate erased
-     - ``test-itr_erase_head`` (known failure)
+     - ``test-itr_erase_head``
      - erasure detection
    * - Elastic buffer never overflows or underflows
      - ``make formal`` (``elastic``)
