@@ -56,7 +56,8 @@ is written with the unit.
      - timing recovery
    * - Acquisition under 4% after 96 bits, whole sector at 1.02 with +0.3%
      - ``test-itr_acq``, ``test-itr_sector``, ``make itr-acq-model``,
-       ``make itr-acq-rtl`` (both miss the target, listed in README)
+       ``make itr-acq-rtl`` (both miss the target, listed in README),
+       ``test-itr_acq_tail`` (the RTL gate that misses, a known failure)
      - R6, S5
    * - Acquisition with erased preamble windows, and gates that stop at the
        edges of the frequency load and the step, against the model
