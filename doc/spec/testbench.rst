@@ -1939,9 +1939,10 @@ through their ``result-NAME`` targets with the coverage flags, with the
 two-reader and parameter variants first, and ``test-front_cond`` ran again
 after its twelfth gate was added. ``make coverage-report`` then merged 107
 of the 121 tests: all 37 ``sr`` top-level tests (all passing) and 70 of the
-74 unit tests (all passing). The other four unit tests are known failures
-(``det_adapt_fit``, ``eq_lms_tdmr``, ``eq_lms_joint`` and
-``itr_erase_head``), which stop on ``$fatal`` and left no data.
+74 unit tests (all passing). The other four unit tests (``det_adapt_fit``,
+``eq_lms_tdmr``, ``eq_lms_joint`` and ``itr_erase_head``) failed on the RTL of
+that run, stopped on ``$fatal`` and left no data. ``itr_erase_head`` has
+passed since the second timing loop design.
 
 The figures were not measured again after the six tests of "Functional
 coverage" were added. A later ``tdmr`` build with coverage was stopped after
