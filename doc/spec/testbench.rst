@@ -971,8 +971,8 @@ lead that the model was given. The test fails if its setup takes longer.
        the model, and fails on a force-end
    * - ``make test-rt_deadline``
      - 32 sectors at 18 dB with an iteration limit of 40, seed 7000, so
-       the engines cannot keep up. The model ends 23 of them at their
-       deadline, and 7 have no sync mark
+       the engines cannot keep up. The model ends 26 of them at their
+       deadline
      - The model must end at least one sector at its deadline, and the RTL
        must show no force-end
    * - ``make test-rt_zone_write``
@@ -1002,7 +1002,7 @@ lead that the model was given. The test fails if its setup takes longer.
        shows this. ``FORCED`` and the count of the scheduler's
        ``o_recovery_valid`` pulses must equal the model's
 
-.. list-table:: Results on the present RTL
+.. list-table:: Results before global iterations in the RTL
    :header-rows: 1
 
    * - Target
@@ -1097,6 +1097,11 @@ those of two simulations side by side on a machine shared with other builds.
      - 100,278
      - 138 s
      - Pass. Two force-ends as in the model, no field difference
+
+The three tables were run with an earlier timing loop. With
+the present loop ``rt_throughput`` delivers 38 of 38 sectors with 33 global
+iterations and ``rt_deadline`` ends 26 of 32 sectors at their deadline, both
+as the model does (the README's measured results).
 
 The Verilator build of the ``sr`` configuration compiles each generated file
 on its own and takes 682 processor seconds, 13 minutes with two threads on a
