@@ -265,7 +265,8 @@ the make target that measured it.
        concurrent assertion
      - Met
      - 12 proofs, every one unbounded except ``ldpc_stop`` (bounded, depth
-       32), and the nine mutant proofs
+       32) and the cover run ``ldpc_hazard_cover`` (depth 24), and the nine
+       mutant proofs
      - ``make formal``
    * - CI: mutants, 30 one-line faults, at most two waived
      - Met
