@@ -376,8 +376,8 @@ is written with the unit.
        both codes, ratio bands and offsets, sync outcomes, global iterations,
        grants and refusals, force-ends, recovery commands and errors,
        backpressure, servo fields and erasures of each reader, every bin
-       printed with its count (the bins not hit are listed in the testbench
-       guide, "Functional coverage", with the test each needs)
+       printed with its count (the bins not hit are listed in Testbenches,
+       "Functional coverage", with the test each needs)
      - ``make coverage`` or ``make coverage-func`` (outside CI, 78 of 96
        bins over the 37 older ``sr`` top-level tests, and 11 of the 18 they
        missed hit by ``test-rt_ratio_bands``, ``test-rt_nosync_held``,
@@ -393,12 +393,14 @@ is written with the unit.
        preamble qualification (``cg_qual``, hit)
      - ``make coverage``
      - framing
-   * - A force-end with both recovery slots held, and a sector ended at its
-       own sync mark, at the top level
+   * - A force-end with both recovery slots held, at the top level
+     - ``test-rt_held_full``
+     - requirements
+   * - A sector ended at its own sync mark, at the top level
      -
      - requirements
    * - A status-only record under read-stream backpressure
-     -
+     - ``test-rt_nosync_held``
      - interface
    * - Loader check 8 with two encoder blocks of one column trading shifts
      - ``test-top_loader``, ``test-model_w``
