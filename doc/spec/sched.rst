@@ -973,7 +973,7 @@ Top-level runs at the corners of the range
 Two top-level configurations run the scheduler at the corners of its range
 against the read chain model (``read_chain --backend SLOTS ENGINES 2``), each
 with a zone budget of one sector time (4,951 cycles) per engine. They are
-described in the testbench guide, "Size-range configurations".
+described in Testbenches, "Size-range configurations".
 
 .. list-table::
    :header-rows: 1
