@@ -877,7 +877,8 @@ next sections compare the energy of every sector but the first.
      - Pass without the comparison
    * - ``make test-rt_asperity``
      - None, the first gate is played in a pair
-     - Known failure on the second record's data, as before
+     - Failed on the second record's data in this run, and passed in the
+       last CI run (Release notes, "Continuous integration")
 
 Recovery and credit tests
 -------------------------
