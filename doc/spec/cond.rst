@@ -191,12 +191,11 @@ expected flags and counts come from where each event was placed.
        codeword bits lie in the same range as above
 
 ``test-rt_asperity`` passed in the last CI run (Release notes, "Continuous
-integration"). With an earlier timing loop its second sector
-ended with status ``ITER`` with the detectors on or off, because the asperity
-covers the first eight bits of its gate and with them the first window of the
-acquisition estimator. Run with ``+ta_bits=390``
-(a diagnosis option that never passes), the asperity ends ten bits before the
-gate and both sectors decode.
+integration"). With an earlier timing loop its second sector ended with status
+``ITER`` with the detectors on or off, because the asperity covers the first
+eight bits of its gate and with them the first window of the acquisition
+estimator. Run with ``+ta_bits=390`` (a diagnosis option that never passes),
+the asperity ends ten bits before the gate and both sectors decode.
 
 The top-level tests above count flags on the framed codeword beats
 (``cw_erase`` inside ``mk_read_path``), which give the position of every
