@@ -12,13 +12,13 @@ LLRs and the kept check messages. At the end the engine writes the
 information bits back into the buffer and reports the result with the record
 number and generation bit of its dispatch.
 
-Every parameter the engine uses comes from the sector's parameter area
-(:doc:`slot`), so a later zone write or adaptation never reaches a sector in
-flight. The code comes from the loader's decoder-list bus, which the engine
-passes to its decoder. The engine registers the word, column and beat counts
-it derives from the code's *MB* and *NB*, so they follow a load one cycle
-later. A load is refused while an engine is busy, so no dispatch sees the
-difference.
+Every parameter the engine uses comes from the sector's parameter area (Slot
+store, "Parameter area"), so a later zone write or adaptation never reaches a
+sector in flight. The code comes from the loader's decoder-list bus, which the
+engine passes to its decoder. The engine registers the word, column and beat
+counts it derives from the code's *MB* and *NB*, so they follow a load one
+cycle later. A load is refused while an engine is busy, so no dispatch sees
+the difference.
 
 Sequence
 --------
@@ -117,13 +117,13 @@ nothing after. The output of the pad beat is not used.
 Equalization
 ~~~~~~~~~~~~
 
-The FIR input word of beat *b* is the sample word *b* of the slot for
-0 ≤ *b* < *N*, and zero for *b* = −1 and *b* = *N*. So the FIR is the
-equalizer's FIR of :doc:`eq` with the sector's taps from the area, applied to
-the kept baud samples of every reader, with samples before the codeword and
-after the pad beat taken as zero. The first seven codeword bits and the pad
-beat are therefore equalized differently from the line pass, whose FIR saw
-the preceding and following samples.
+The FIR input word of beat *b* is the sample word *b* of the slot for 0 ≤ *b*
+< *N*, and zero for *b* = −1 and *b* = *N*. So the FIR is the FIR of the
+equalizer specification with the sector's taps from the area, applied to the
+kept baud samples of every reader, with samples before the codeword and after
+the pad beat taken as zero. The first seven codeword bits and the pad beat are
+therefore equalized differently from the line pass, whose FIR saw the
+preceding and following samples.
 
 Detector inputs
 ~~~~~~~~~~~~~~~
