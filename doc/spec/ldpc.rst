@@ -369,15 +369,15 @@ A layer's writes are back to back, block *k* of the layer at
 *w* = *t*\ :sub:`L` + 9 + *k*.
 
 The APP memory is built as one RAM per group of 32 lanes (256 bits, eight
-tiles at *Z* = 256), and each group has its own read address and read enable
-registers. While the decoder runs, every group reads the column of the entry
-at the list pointer in every cycle, with the registers loaded in the cycle
-before from the entry that the pointer will hold. A cycle without an issue (a
-stall, or a cycle after a stop or an abort) drops the word it read. The issue
-decision therefore never reaches the APP read port, which would otherwise
-drive the address pins of every tile from the code store through the hazard
-check. The write port and the idle port reads still reach every group from
-one source. The read times follow from these rules.
+tiles at *Z* = 256), and each group has its own read address, write enable
+and write address registers. While the decoder runs, every group addresses
+the column of the entry at the list pointer in every cycle, with the address
+registers loaded in the cycle before from the entry that the pointer will
+hold, and it reads only in a cycle with an issue. A stall, or a cycle after a
+stop or an abort, reads nothing. The issue decision therefore reaches only
+the read enable of each group, through one gate per group, and never the
+address pins, which it would otherwise drive from the code store through the
+hazard check. The read times follow from these rules.
 
 1. Read 0 is at cycle 1 at the earliest, and read *n* at
    *t*\ :sub:`n−1` + 1 at the earliest.
@@ -414,6 +414,66 @@ max(*A* + 2, *W* + 2), where *W* counts only if a read was made. An abort
 while the decoder is idle, or in the cycle of ``o_done`` or later, is
 answered in cycle *A* + 2, and an ``o_done`` already raised stands. If
 ``i_abort`` and ``i_start`` are high in one cycle, the start is ignored.
+
+Store port registers
+--------------------
+
+The APP memory, the check-message store, the sign store and the block FIFO
+are split into RAMs by lane group, and every RAM has its own enable and address registers
+for both ports. No register or gate then drives the pins of more than one
+group's tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Lanes per RAM
+     - Tiles per RAM at *Z* = 256
+     - RAMs
+   * - APP values
+     - 32
+     - 8
+     - 8
+   * - Check messages
+     - 32
+     - 12
+     - 8
+   * - Signs
+     - 64
+     - 6
+     - 4
+   * - Block FIFO
+     - 32
+     - 5, and 6 for the first RAM, which also holds the block's column,
+       shift and list entry
+     - 8
+
+The registers are loaded in the cycle before the access, so the cycles of
+the schedule above are unchanged. A write register takes the decision that
+the write phase makes for the next cycle. The block read from the FIFO in
+cycle *t*\ :sub:`L` + 5 + *k* writes its signs in the next cycle, and for
+*k* = 0 also the layer's message, unless the stop and abort state that the
+control registers take at the end of that cycle squashes the layer. The
+sign store address is the block's list entry, which is the layer's last
+entry minus *d* − 1 − *k*, because the entries of a layer are consecutive
+in the list. The APP write registers take the load or APP port write of the
+cycle, or else the write phase's block in its fine inverse rotation. The
+read registers of the message and sign stores take the block one cycle
+after its issue. The FIFO registers take the write and read pointers of the
+next cycle, the write enable from the block in the old-message stage and the
+read enable from the write phase's count of blocks left. The write data needs
+no register of its own. The messages come from the register that holds the
+layer's normalized result, and the signs, the FIFO words and the APP values
+each drive one macro pin per bit.
+
+In every cycle, ``a_msg_ports``, ``a_sign_ports``, ``a_fifo_ports`` and
+``a_app_write_ports`` check that the registers of every group equal the
+accesses that the write phase, the read pipeline and the FIFO pointers make in
+that cycle, and they are part of the hazard proof. ``a_sign_entry`` checks that
+the sign store address equals the list entry that the block carries through
+the FIFO. It runs in simulation only, because its induction step would need
+an invariant over the entries held in the FIFO, which the design does not
+carry.
 
 Cycles per iteration
 --------------------

@@ -63,9 +63,14 @@ module mk_ldpc
   localparam int ENTRY_BITS = $clog2(NNZ_MAX);
   localparam int FIFO_BITS = $clog2(DEG_MAX);
   localparam int APP_WORD = Z * APP_W;
-  localparam int FIFO_WORD = Z * (Q_W + 1) + $bits(block_tag_t);
+  localparam int FIFO_LANES = (Z < MSG_GROUP_LANES) ? Z : MSG_GROUP_LANES;
+  localparam int FIFO_GROUPS = Z / FIFO_LANES;
+  localparam int TAG_W = $bits(block_tag_t);
   localparam int INFO_COLUMN = INFO_BITS / Z;
   localparam int INFO_LANE = INFO_BITS % Z;
+  localparam int LAYER_BITS = $clog2(MB_MAX);
+  localparam int MSG_GROUPS = Z / ((Z < MSG_GROUP_LANES) ? Z : MSG_GROUP_LANES);
+  localparam int SIGN_GROUPS = Z / ((Z < SIGN_GROUP_LANES) ? Z : SIGN_GROUP_LANES);
 
   // The APP memory is split into groups of lanes, each with its own read port registers,
   // so that no register drives the read address of more than eight tiles
@@ -119,19 +124,25 @@ module mk_ldpc
   logic [POS_W-1:0] transfer_pos_r;
   logic transfer_end_r;
   logic [LAYER_W-1:0] transfer_layer_r;
+  logic [NNZ_W-1:0] transfer_entry_r;
   logic msg_we;
   logic [LAYER_W-1:0] msg_layer;
   logic sign_we;
   logic [NNZ_W-1:0] sign_entry;
   logic [Z-1:0] sign_data;
+  logic msg_we_nxt;
+  logic [LAYER_W-1:0] msg_layer_nxt;
+  logic sign_we_nxt;
+  logic [NNZ_W-1:0] sign_entry_nxt;
 
   // Block FIFO between minimum search and write phase
   logic fifo_re;
+  logic fifo_re_nxt;
+  logic [FIFO_BITS-1:0] fifo_wptr_nxt;
+  logic [FIFO_BITS-1:0] fifo_rptr_nxt;
   logic [FIFO_BITS-1:0] fifo_wptr_r;
   logic [FIFO_BITS-1:0] fifo_rptr_r;
   logic [FIFO_BITS:0] fifo_count_r;
-  logic [FIFO_WORD-1:0] fifo_wdata;
-  logic [FIFO_WORD-1:0] fifo_rdata;
   block_tag_t cn_tag;
   block_tag_t w1_tag;
   logic [Z-1:0][Q_W-1:0] w1_q;
@@ -139,6 +150,7 @@ module mk_ldpc
 
   // Write phase
   logic [POS_W-1:0] w0_pos;
+  logic [NNZ_W-1:0] w0_entry;
   logic w0_last;
   logic w0_end;
   logic [LAYER_W-1:0] w0_layer;
@@ -148,19 +160,26 @@ module mk_ldpc
   logic layer_satisfied;
   logic layer_flipped;
   logic squash;
+  logic squash_nxt;
   logic write_event;
   logic write_enable;
   logic [COL_W-1:0] write_column;
   app_col_t write_data;
+  logic write_enable_nxt;
+  logic [COL_W-1:0] write_column_nxt;
   logic write_busy;
 
   // Load, APP and hard-decision ports
+  logic load_valid_nxt;
+  logic [COL_W-1:0] load_column_nxt;
   logic load_valid_r;
   logic [COL_W-1:0] load_column_r;
   app_col_t load_data_r;
   logic app_we;
   logic [COL_BITS-1:0] app_waddr;
   app_col_t app_wdata;
+  logic [GROUPS-1:0] app_we_r;
+  logic [GROUPS-1:0][COL_BITS-1:0] app_waddr_r;
   logic run_nxt;
   logic port_re;
   logic [COL_BITS-1:0] port_column;
@@ -220,8 +239,12 @@ module mk_ldpc
       .i_transfer_pos          (transfer_pos_r),
       .i_transfer_iteration_end(transfer_end_r),
       .i_transfer_layer        (transfer_layer_r),
+      .i_transfer_entry        (transfer_entry_r),
+      .i_transfer_nxt          (cn_side_r.valid && cn_side_r.last),
       .o_fifo_re               (fifo_re),
+      .o_fifo_re_nxt           (fifo_re_nxt),
       .o_w0_pos                (w0_pos),
+      .o_w0_entry              (w0_entry),
       .o_w0_last               (w0_last),
       .o_w0_iteration_end      (w0_end),
       .o_w0_layer              (w0_layer),
@@ -233,6 +256,7 @@ module mk_ldpc
       .i_msg_we                (msg_we),
       .i_msg_layer             (msg_layer),
       .o_squash                (squash),
+      .o_squash_nxt            (squash_nxt),
       .i_pipe_empty            (pipe_empty),
       .o_busy                  (o_busy),
       .o_done                  (o_done),
@@ -256,10 +280,9 @@ module mk_ldpc
       .o_empty       (hazard_empty)
   );
 
-  // APP memory write port
-  // Keep every memory quiet in reset, when the pipeline registers are not yet
-  // cleared and may hold any address
-  assign app_we = (write_enable || load_valid_r) && i_rst_n;
+  // APP memory write port. Each lane group takes the enable and the address from registers of
+  // its own, loaded a cycle early.
+  assign app_we = write_enable || load_valid_r;
   assign app_waddr = load_valid_r ? load_column_r[COL_BITS-1:0] : write_column[COL_BITS-1:0];
   assign app_wdata = load_valid_r ? load_data_r : write_data;
 
@@ -267,10 +290,10 @@ module mk_ldpc
   assign port_re = i_hd_re || i_app_re;
   assign port_column = i_app_re ? i_app_column[COL_BITS-1:0] : i_hd_column[COL_BITS-1:0];
 
-  // APP memory, one lane group per RAM. While the decoder runs, every group reads the column of
-  // the entry at the list pointer in every cycle, from registers loaded a cycle early, and a
-  // cycle without an issue drops the word. The registers are kept apart in synthesis, because
-  // merged they would drive the address of every tile again.
+  // APP memory, one lane group per RAM. While the decoder runs, every group addresses the column
+  // of the entry at the list pointer from registers loaded a cycle early, and reads it only in a
+  // cycle with an issue. The registers are kept apart in synthesis, because merged they would
+  // drive the address of every tile again.
   for (genvar g = 0; g < GROUPS; g++) begin : g_app
     logic read_re;
     logic [COL_BITS-1:0] read_raddr;
@@ -289,7 +312,25 @@ module mk_ldpc
       read_column_r[g] <= column_nxt[COL_BITS-1:0];
     end
 
-    assign read_re = (read_run_r[g] || port_re) && i_rst_n;
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        app_we_r[g] <= 1'b0;
+      end else begin
+        app_we_r[g] <= load_valid_nxt || write_enable_nxt;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (load_valid_nxt) begin
+        app_waddr_r[g] <= load_column_nxt[COL_BITS-1:0];
+      end else begin
+        app_waddr_r[g] <= write_column_nxt[COL_BITS-1:0];
+      end
+    end
+
+    assign read_re = (issue || port_re) && i_rst_n;
     assign read_raddr = read_run_r[g] ? read_column_r[g] : port_column;
 
     mk_ram_1r1w #(
@@ -298,8 +339,8 @@ module mk_ldpc
     ) u_app (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_we   (app_we),
-        .i_waddr(app_waddr),
+        .i_we   (app_we_r[g] && i_rst_n),
+        .i_waddr(app_waddr_r[g]),
         .i_wdata(app_wdata[g*GROUP_LANES+:GROUP_LANES]),
         .i_re   (read_re),
         .i_raddr(read_raddr),
@@ -308,20 +349,21 @@ module mk_ldpc
   end
 
   // Register loads and APP writes with shortened bits at full confidence
+  assign load_valid_nxt  = i_load_valid || i_app_we;
+  assign load_column_nxt = i_app_we ? i_app_wcolumn : i_load_column;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_valid_r <= 1'b0;
     end else begin
-      load_valid_r <= i_load_valid || i_app_we;
+      load_valid_r <= load_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [COL_W-1:0] column;
     logic [Z-1:0] known;
-    column = i_app_we ? i_app_wcolumn : i_load_column;
-    known  = shortened(column, info_columns_r);
-    load_column_r <= column;
+    known = shortened(load_column_nxt, info_columns_r);
+    load_column_r <= load_column_nxt;
     for (int i = 0; i < Z; i++) begin
       if (known[i]) begin
         load_data_r[i] <= APP_W'(APP_MAX);
@@ -377,23 +419,23 @@ module mk_ldpc
       .MB_MAX (MB_MAX),
       .NNZ_MAX(NNZ_MAX)
   ) u_read (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_data         (read_select),
-      .i_shift        (rd_side_r.shift[SHIFT_BITS-1:0]),
-      .i_rot_valid    (rot_side_r.valid),
-      .i_rot_layer    (rot_side_r.layer),
-      .i_rot_entry    (rot_side_r.entry),
-      .i_qs_pos       (qs_side_r.pos),
-      .i_qs_no_message(qs_side_r.no_message),
-      .i_msg_we       (msg_we),
-      .i_msg_layer    (msg_layer),
-      .i_msg          (new_msg),
-      .i_sign_we      (sign_we),
-      .i_sign_entry   (sign_entry),
-      .i_sign         (sign_data),
-      .o_q            (q_r),
-      .o_hard         (hard_r)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_data          (read_select),
+      .i_shift         (rd_side_r.shift[SHIFT_BITS-1:0]),
+      .i_rd_valid      (rd_side_r.valid),
+      .i_rd_layer      (rd_side_r.layer),
+      .i_rd_entry      (rd_side_r.entry),
+      .i_qs_pos        (qs_side_r.pos),
+      .i_qs_no_message (qs_side_r.no_message),
+      .i_msg_we_nxt    (msg_we_nxt),
+      .i_msg_layer_nxt (msg_layer_nxt),
+      .i_msg           (new_msg),
+      .i_sign_we_nxt   (sign_we_nxt),
+      .i_sign_entry_nxt(sign_entry_nxt),
+      .i_sign          (sign_data),
+      .o_q             (q_r),
+      .o_hard          (hard_r)
   );
 
   // Minimum search
@@ -423,27 +465,65 @@ module mk_ldpc
     transfer_pos_r   <= cn_side_r.pos;
     transfer_end_r   <= cn_side_r.iteration_end;
     transfer_layer_r <= cn_side_r.layer;
+    transfer_entry_r <= cn_side_r.entry;
   end
 
-  // Block FIFO
-  assign cn_tag.entry = cn_side_r.entry;
-  assign cn_tag.shift = cn_side_r.shift;
+  // Block FIFO, one RAM per lane group with the block tag at the low end of the first. Each RAM
+  // has its own port registers, loaded a cycle early.
+  assign cn_tag.entry  = cn_side_r.entry;
+  assign cn_tag.shift  = cn_side_r.shift;
   assign cn_tag.column = cn_side_r.column;
-  assign fifo_wdata = {hard_r, q_r, cn_tag};
+  assign fifo_wptr_nxt = fifo_wptr_r + FIFO_BITS'(cn_side_r.valid);
+  assign fifo_rptr_nxt = fifo_rptr_r + FIFO_BITS'(fifo_re);
 
-  mk_ram_1r1w #(
-      .WIDTH(FIFO_WORD),
-      .DEPTH(DEG_MAX)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (cn_side_r.valid && i_rst_n),
-      .i_waddr(fifo_wptr_r),
-      .i_wdata(fifo_wdata),
-      .i_re   (fifo_re && i_rst_n),
-      .i_raddr(fifo_rptr_r),
-      .o_rdata(fifo_rdata)
-  );
+  for (genvar g = 0; g < FIFO_GROUPS; g++) begin : g_fifo
+    localparam int WORD_W = FIFO_LANES * (Q_W + 1) + ((g == 0) ? TAG_W : 0);
+    logic                 we_r;
+    logic [FIFO_BITS-1:0] waddr_r;
+    logic                 re_r;
+    logic [FIFO_BITS-1:0] raddr_r;
+    logic [   WORD_W-1:0] wdata;
+    logic [   WORD_W-1:0] rdata;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        we_r <= 1'b0;
+        re_r <= 1'b0;
+      end else begin
+        we_r <= qs_side_r.valid;
+        re_r <= fifo_re_nxt;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      waddr_r <= fifo_wptr_nxt;
+      raddr_r <= fifo_rptr_nxt;
+    end
+
+    if (g == 0) begin : g_tag
+      assign wdata = {hard_r[FIFO_LANES-1:0], q_r[FIFO_LANES-1:0], cn_tag};
+      assign {w1_hard[FIFO_LANES-1:0], w1_q[FIFO_LANES-1:0], w1_tag} = rdata;
+    end else begin : g_lanes
+      assign wdata = {hard_r[g*FIFO_LANES+:FIFO_LANES], q_r[g*FIFO_LANES+:FIFO_LANES]};
+      assign {w1_hard[g*FIFO_LANES+:FIFO_LANES], w1_q[g*FIFO_LANES+:FIFO_LANES]} = rdata;
+    end
+
+    mk_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(DEG_MAX)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (we_r && i_rst_n),
+        .i_waddr(waddr_r),
+        .i_wdata(wdata),
+        .i_re   (re_r && i_rst_n),
+        .i_raddr(raddr_r),
+        .o_rdata(rdata)
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -451,47 +531,53 @@ module mk_ldpc
       fifo_rptr_r  <= '0;
       fifo_count_r <= '0;
     end else begin
-      fifo_wptr_r  <= fifo_wptr_r + FIFO_BITS'(cn_side_r.valid);
-      fifo_rptr_r  <= fifo_rptr_r + FIFO_BITS'(fifo_re);
+      fifo_wptr_r  <= fifo_wptr_nxt;
+      fifo_rptr_r  <= fifo_rptr_nxt;
       fifo_count_r <= fifo_count_r + (FIFO_BITS + 1)'(cn_side_r.valid) - (FIFO_BITS + 1)'(fifo_re);
     end
   end
-
-  assign {w1_hard, w1_q, w1_tag} = fifo_rdata;
 
   // Write phase
   mk_ldpc_write #(
       .Z        (Z),
       .INFO_BITS(INFO_BITS)
   ) u_write (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (fifo_re),
-      .i_pos            (w0_pos),
-      .i_last           (w0_last),
-      .i_iteration_end  (w0_end),
-      .i_layer          (w0_layer),
-      .i_hard           (w1_hard),
-      .i_q              (w1_q),
-      .i_tag            (w1_tag),
-      .i_msg            (new_msg),
-      .i_squash         (squash),
-      .i_info_columns   (info_columns_r),
-      .o_w1_valid       (w1_valid),
-      .o_layer_end      (layer_end),
-      .o_iteration_end  (layer_iteration_end),
-      .o_layer_satisfied(layer_satisfied),
-      .o_layer_flipped  (layer_flipped),
-      .o_msg_we         (msg_we),
-      .o_msg_layer      (msg_layer),
-      .o_sign_we        (sign_we),
-      .o_sign_entry     (sign_entry),
-      .o_sign_data      (sign_data),
-      .o_write_event    (write_event),
-      .o_write_enable   (write_enable),
-      .o_write_column   (write_column),
-      .o_write_data     (write_data),
-      .o_busy           (write_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (fifo_re),
+      .i_pos             (w0_pos),
+      .i_last            (w0_last),
+      .i_iteration_end   (w0_end),
+      .i_layer           (w0_layer),
+      .i_entry           (w0_entry),
+      .i_hard            (w1_hard),
+      .i_q               (w1_q),
+      .i_tag             (w1_tag),
+      .i_msg             (new_msg),
+      .i_squash          (squash),
+      .i_squash_nxt      (squash_nxt),
+      .i_info_columns    (info_columns_r),
+      .o_w1_valid        (w1_valid),
+      .o_layer_end       (layer_end),
+      .o_iteration_end   (layer_iteration_end),
+      .o_layer_satisfied (layer_satisfied),
+      .o_layer_flipped   (layer_flipped),
+      .o_msg_we          (msg_we),
+      .o_msg_layer       (msg_layer),
+      .o_sign_we         (sign_we),
+      .o_sign_entry      (sign_entry),
+      .o_sign_data       (sign_data),
+      .o_msg_we_nxt      (msg_we_nxt),
+      .o_msg_layer_nxt   (msg_layer_nxt),
+      .o_sign_we_nxt     (sign_we_nxt),
+      .o_sign_entry_nxt  (sign_entry_nxt),
+      .o_write_event     (write_event),
+      .o_write_enable    (write_enable),
+      .o_write_column    (write_column),
+      .o_write_data      (write_data),
+      .o_write_enable_nxt(write_enable_nxt),
+      .o_write_column_nxt(write_column_nxt),
+      .o_busy            (write_busy)
   );
 
   // Port reads
@@ -551,7 +637,7 @@ module mk_ldpc
   end
 
   always_ff @(posedge i_clk) begin
-    if (app_we) begin
+    if (app_we && i_rst_n) begin
       shadow_r[app_waddr] <= app_wdata;
     end
   end
@@ -655,6 +741,46 @@ module mk_ldpc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_hd_re && i_app_re));
   a_port_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_app_we && i_load_valid));
+
+  // Port registers of every FIFO group match the pointers
+  for (genvar g = 0; g < FIFO_GROUPS; g++) begin : g_fifo_check
+    a_fifo_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (g_fifo[g].we_r == cn_side_r.valid) && (g_fifo[g].re_r == fifo_re) &&
+        (!cn_side_r.valid || (g_fifo[g].waddr_r == fifo_wptr_r)) &&
+        (!fifo_re || (g_fifo[g].raddr_r == fifo_rptr_r)));
+  end
+
+  // Write port registers of every APP group match the write phase and the loads
+  for (genvar g = 0; g < GROUPS; g++) begin : g_app_write_check
+    a_app_write_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (app_we_r[g] == app_we) && (!app_we || (app_waddr_r[g] == app_waddr)));
+  end
+
+  // Store port registers of every lane group match the write phase and the read pipeline
+  for (genvar g = 0; g < MSG_GROUPS; g++) begin : g_msg_check
+    a_msg_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_read.g_msg[g].we_r == msg_we) && (u_read.g_msg[g].re_r == rot_side_r.valid) &&
+        (!msg_we || (u_read.g_msg[g].waddr_r == LAYER_BITS'(msg_layer))) &&
+        (!rot_side_r.valid || (u_read.g_msg[g].raddr_r == LAYER_BITS'(rot_side_r.layer))));
+  end
+
+  for (genvar g = 0; g < SIGN_GROUPS; g++) begin : g_sign_check
+    a_sign_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_read.g_sign[g].we_r == sign_we) && (u_read.g_sign[g].re_r == rot_side_r.valid) &&
+        (!rot_side_r.valid || (u_read.g_sign[g].raddr_r == ENTRY_BITS'(rot_side_r.entry))));
+`ifndef SYNTHESIS
+    // The entry that the write phase counts is the one the block carries through the FIFO. The
+    // proof leaves this out, because it would need an invariant over the tags in the FIFO.
+    a_sign_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !sign_we || (u_read.g_sign[g].waddr_r == ENTRY_BITS'(sign_entry)));
+`endif
+  end
+
 `ifndef MK_RAM_MACROS
   // Helper invariants of the unbounded hazard proof. They read the behavioural
   // arrays of the RAM wrappers, so the macro build leaves them out.
@@ -688,7 +814,7 @@ module mk_ldpc
     if (cn_side_r.valid) inflight[cn_side_r.column[COL_BITS-1:0]] += 8'd1;
     // The tag sits at the low end of a FIFO word, with the column lowest
     for (int k = 0; k < DEG_MAX; k++) begin
-      column = u_fifo.g_array.mem_r[FIFO_BITS'(fifo_rptr_r+FIFO_BITS'(k))][COL_W-1:0];
+      column = g_fifo[0].u_fifo.g_array.mem_r[FIFO_BITS'(fifo_rptr_r+FIFO_BITS'(k))][COL_W-1:0];
       if (k < int'(fifo_count_r)) inflight[column[COL_BITS-1:0]] += 8'd1;
     end
     if (u_write.w1_valid_r) inflight[w1_tag.column[COL_BITS-1:0]] += 8'd1;

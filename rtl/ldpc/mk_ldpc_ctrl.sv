@@ -42,8 +42,12 @@ module mk_ldpc_ctrl
     input  logic        [       POS_W-1:0] i_transfer_pos,
     input  logic                           i_transfer_iteration_end,
     input  logic        [     LAYER_W-1:0] i_transfer_layer,
+    input  logic        [       NNZ_W-1:0] i_transfer_entry,
+    input  logic                           i_transfer_nxt,
     output logic                           o_fifo_re,
+    output logic                           o_fifo_re_nxt,
     output logic        [       POS_W-1:0] o_w0_pos,
+    output logic        [       NNZ_W-1:0] o_w0_entry,
     output logic                           o_w0_last,
     output logic                           o_w0_iteration_end,
     output logic        [     LAYER_W-1:0] o_w0_layer,
@@ -56,6 +60,7 @@ module mk_ldpc_ctrl
     input  logic                           i_msg_we,
     input  logic        [     LAYER_W-1:0] i_msg_layer,
     output logic                           o_squash,
+    output logic                           o_squash_nxt,
     // Drain
     input  logic                           i_pipe_empty,
     output logic                           o_busy,
@@ -103,6 +108,9 @@ module mk_ldpc_ctrl
   logic                           wend_nxt;
   logic        [     LAYER_W-1:0] wlayer_r;
   logic        [     LAYER_W-1:0] wlayer_nxt;
+  logic        [       NNZ_W-1:0] wentry_r;
+  logic        [       NNZ_W-1:0] wentry_nxt;
+  logic        [       NNZ_W-1:0] first_wentry;
   logic        [      MB_MAX-1:0] kept_r;
   logic        [      MB_MAX-1:0] kept_nxt;
 
@@ -214,33 +222,44 @@ module mk_ldpc_ctrl
   assign o_column_nxt = entry_nxt.column;
   assign o_run_nxt = run_nxt;
 
-  // Sequence the write phase of one layer
+  // Sequence the write phase of one layer. A layer's entries are consecutive in the list, so the
+  // entry of each block follows from the entry of the last block and its position.
+  assign first_wentry = i_transfer_entry - NNZ_W'(i_transfer_pos);
+
   always_comb begin
     remain_nxt = remain_r;
     wpos_nxt = wpos_r;
+    wentry_nxt = wentry_r;
     wend_nxt = wend_r;
     wlayer_nxt = wlayer_r;
     o_fifo_re = 1'b0;
     o_w0_pos = wpos_r;
+    o_w0_entry = wentry_r;
     o_w0_last = (remain_r == POS_W'(1));
     o_w0_iteration_end = wend_r;
     o_w0_layer = wlayer_r;
     if (i_transfer) begin
       o_fifo_re = 1'b1;
       o_w0_pos = '0;
+      o_w0_entry = first_wentry;
       o_w0_last = (i_transfer_pos == '0);
       o_w0_iteration_end = i_transfer_iteration_end;
       o_w0_layer = i_transfer_layer;
       remain_nxt = i_transfer_pos;
       wpos_nxt = POS_W'(1);
+      wentry_nxt = first_wentry + NNZ_W'(1);
       wend_nxt = i_transfer_iteration_end;
       wlayer_nxt = i_transfer_layer;
     end else if (remain_r != '0) begin
       o_fifo_re  = 1'b1;
       remain_nxt = remain_r - POS_W'(1);
       wpos_nxt   = wpos_r + POS_W'(1);
+      wentry_nxt = wentry_r + NNZ_W'(1);
     end
   end
+
+  // Read the FIFO in the next cycle
+  assign o_fifo_re_nxt = i_transfer_nxt || (remain_nxt != '0);
 
   // Track the layers that hold a kept message
   always_comb begin
@@ -254,6 +273,7 @@ module mk_ldpc_ctrl
 
   // Count satisfied layers in a row at the end of every layer written
   assign o_squash = stop_r || abort_r;
+  assign o_squash_nxt = stop_nxt || abort_nxt;
   assign live = i_w1_valid && !o_squash;
   assign streak_full = (streak_r + LAYER_W'(1) == mb_r);
   assign single_layer = (mb_r == LAYER_W'(1));
@@ -315,6 +335,7 @@ module mk_ldpc_ctrl
       gap_r <= '0;
       remain_r <= '0;
       wpos_r <= '0;
+      wentry_r <= '0;
       wend_r <= 1'b0;
       wlayer_r <= '0;
       kept_r <= '0;
@@ -338,6 +359,7 @@ module mk_ldpc_ctrl
       gap_r <= gap_nxt;
       remain_r <= remain_nxt;
       wpos_r <= wpos_nxt;
+      wentry_r <= wentry_nxt;
       wend_r <= wend_nxt;
       wlayer_r <= wlayer_nxt;
       kept_r <= kept_nxt;

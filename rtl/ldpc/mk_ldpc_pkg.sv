@@ -16,6 +16,10 @@ package mk_ldpc_pkg;
   // Position of a block in its layer, up to 64 blocks
   localparam int POS_W = 6;
 
+  // Lanes per RAM of the message and sign stores, at most sixteen tiles each
+  localparam int MSG_GROUP_LANES = 32;
+  localparam int SIGN_GROUP_LANES = 64;
+
   // Decoder list entry as the loader writes it
   localparam int ENTRY_W = 17;
 

@@ -14,18 +14,18 @@ module mk_ldpc_read
     // Column after the bypass select
     input  logic    [         Z-1:0][APP_W-1:0] i_data,
     input  logic    [SHIFT_BITS-1:0]            i_shift,
-    // Block two and three cycles after issue
-    input  logic                                i_rot_valid,
-    input  logic    [   LAYER_W-1:0]            i_rot_layer,
-    input  logic    [     NNZ_W-1:0]            i_rot_entry,
+    // Block one and three cycles after issue
+    input  logic                                i_rd_valid,
+    input  logic    [   LAYER_W-1:0]            i_rd_layer,
+    input  logic    [     NNZ_W-1:0]            i_rd_entry,
     input  logic    [     POS_W-1:0]            i_qs_pos,
     input  logic                                i_qs_no_message,
-    // Check message stores written by the write phase
-    input  logic                                i_msg_we,
-    input  logic    [   LAYER_W-1:0]            i_msg_layer,
+    // Store writes of the next cycle, and the messages and signs to write in this one
+    input  logic                                i_msg_we_nxt,
+    input  logic    [   LAYER_W-1:0]            i_msg_layer_nxt,
     input  cn_msg_t [         Z-1:0]            i_msg,
-    input  logic                                i_sign_we,
-    input  logic    [     NNZ_W-1:0]            i_sign_entry,
+    input  logic                                i_sign_we_nxt,
+    input  logic    [     NNZ_W-1:0]            i_sign_entry_nxt,
     input  logic    [         Z-1:0]            i_sign,
     // Variable-to-check values and hard decisions
     output logic    [         Z-1:0][  Q_W-1:0] o_q,
@@ -34,6 +34,11 @@ module mk_ldpc_read
 
   localparam int LAYER_BITS = $clog2(MB_MAX);
   localparam int ENTRY_BITS = $clog2(NNZ_MAX);
+
+  localparam int MSG_LANES = (Z < MSG_GROUP_LANES) ? Z : MSG_GROUP_LANES;
+  localparam int MSG_GROUPS = Z / MSG_LANES;
+  localparam int SIGN_LANES = (Z < SIGN_GROUP_LANES) ? Z : SIGN_GROUP_LANES;
+  localparam int SIGN_GROUPS = Z / SIGN_LANES;
 
   logic    [Z-1:0][APP_W-1:0] rotated;
   cn_msg_t [Z-1:0]            old_msg;
@@ -53,34 +58,84 @@ module mk_ldpc_read
       .o_data (rotated)
   );
 
-  // Message stores, read two cycles after issue, the layer's message again for every block
-  mk_ram_1r1w #(
-      .WIDTH(Z * $bits(cn_msg_t)),
-      .DEPTH(MB_MAX)
-  ) u_msg (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_msg_we && i_rst_n),
-      .i_waddr(i_msg_layer[LAYER_BITS-1:0]),
-      .i_wdata(i_msg),
-      .i_re   (i_rot_valid && i_rst_n),
-      .i_raddr(i_rot_layer[LAYER_BITS-1:0]),
-      .o_rdata(old_msg)
-  );
+  // Stores, one per lane group. Each group has its own port registers, loaded a cycle early, so
+  // that no net drives the pins of more than one group's tiles. The message store is read two
+  // cycles after issue, the layer's message again for every block.
+  for (genvar g = 0; g < MSG_GROUPS; g++) begin : g_msg
+    logic                  we_r;
+    logic [LAYER_BITS-1:0] waddr_r;
+    logic                  re_r;
+    logic [LAYER_BITS-1:0] raddr_r;
 
-  mk_ram_1r1w #(
-      .WIDTH(Z),
-      .DEPTH(NNZ_MAX)
-  ) u_sign (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_sign_we && i_rst_n),
-      .i_waddr(i_sign_entry[ENTRY_BITS-1:0]),
-      .i_wdata(i_sign),
-      .i_re   (i_rot_valid && i_rst_n),
-      .i_raddr(i_rot_entry[ENTRY_BITS-1:0]),
-      .o_rdata(old_sign)
-  );
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        we_r <= 1'b0;
+        re_r <= 1'b0;
+      end else begin
+        we_r <= i_msg_we_nxt;
+        re_r <= i_rd_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      waddr_r <= i_msg_layer_nxt[LAYER_BITS-1:0];
+      raddr_r <= i_rd_layer[LAYER_BITS-1:0];
+    end
+
+    mk_ram_1r1w #(
+        .WIDTH(MSG_LANES * $bits(cn_msg_t)),
+        .DEPTH(MB_MAX)
+    ) u_msg (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (we_r && i_rst_n),
+        .i_waddr(waddr_r),
+        .i_wdata(i_msg[g*MSG_LANES+:MSG_LANES]),
+        .i_re   (re_r && i_rst_n),
+        .i_raddr(raddr_r),
+        .o_rdata(old_msg[g*MSG_LANES+:MSG_LANES])
+    );
+  end
+
+  for (genvar g = 0; g < SIGN_GROUPS; g++) begin : g_sign
+    logic                  we_r;
+    logic [ENTRY_BITS-1:0] waddr_r;
+    logic                  re_r;
+    logic [ENTRY_BITS-1:0] raddr_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        we_r <= 1'b0;
+        re_r <= 1'b0;
+      end else begin
+        we_r <= i_sign_we_nxt;
+        re_r <= i_rd_valid;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      waddr_r <= i_sign_entry_nxt[ENTRY_BITS-1:0];
+      raddr_r <= i_rd_entry[ENTRY_BITS-1:0];
+    end
+
+    mk_ram_1r1w #(
+        .WIDTH(SIGN_LANES),
+        .DEPTH(NNZ_MAX)
+    ) u_sign (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_we   (we_r && i_rst_n),
+        .i_waddr(waddr_r),
+        .i_wdata(i_sign[g*SIGN_LANES+:SIGN_LANES]),
+        .i_re   (re_r && i_rst_n),
+        .i_raddr(raddr_r),
+        .o_rdata(old_sign[g*SIGN_LANES+:SIGN_LANES])
+    );
+  end
 
   // Subtract the old check message
   always_comb begin
@@ -118,16 +173,16 @@ module mk_ldpc_read
       sign_written_r <= '0;
       qs_valid_r     <= 1'b0;
     end else begin
-      if (i_msg_we) begin
-        msg_written_r[i_msg_layer[LAYER_BITS-1:0]] <= 1'b1;
+      if (g_msg[0].we_r) begin
+        msg_written_r[g_msg[0].waddr_r] <= 1'b1;
       end
-      if (i_sign_we) begin
-        sign_written_r[i_sign_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (g_sign[0].we_r) begin
+        sign_written_r[g_sign[0].waddr_r] <= 1'b1;
       end
-      qs_valid_r <= i_rot_valid;
+      qs_valid_r <= g_msg[0].re_r;
     end
-    qs_msg_written_r  <= msg_written_r[i_rot_layer[LAYER_BITS-1:0]];
-    qs_sign_written_r <= sign_written_r[i_rot_entry[ENTRY_BITS-1:0]];
+    qs_msg_written_r  <= msg_written_r[g_msg[0].raddr_r];
+    qs_sign_written_r <= sign_written_r[g_sign[0].raddr_r];
   end
 
   // Check that a block that subtracts an old message read a written one

@@ -25,11 +25,13 @@ module mk_ldpc_write
     input  logic                                i_last,
     input  logic                                i_iteration_end,
     input  logic       [LAYER_W-1:0]            i_layer,
+    input  logic       [  NNZ_W-1:0]            i_entry,
     input  logic       [      Z-1:0]            i_hard,
     input  logic       [      Z-1:0][  Q_W-1:0] i_q,
     input  block_tag_t                          i_tag,
     input  cn_msg_t    [      Z-1:0]            i_msg,
     input  logic                                i_squash,
+    input  logic                                i_squash_nxt,
     input  logic       [  COL_W-1:0]            i_info_columns,
     // Layer result for the stop rule
     output logic                                o_w1_valid,
@@ -37,17 +39,23 @@ module mk_ldpc_write
     output logic                                o_iteration_end,
     output logic                                o_layer_satisfied,
     output logic                                o_layer_flipped,
-    // Check message stores
+    // Check message stores, with their writes of the next cycle
     output logic                                o_msg_we,
     output logic       [LAYER_W-1:0]            o_msg_layer,
     output logic                                o_sign_we,
     output logic       [  NNZ_W-1:0]            o_sign_entry,
     output logic       [      Z-1:0]            o_sign_data,
+    output logic                                o_msg_we_nxt,
+    output logic       [LAYER_W-1:0]            o_msg_layer_nxt,
+    output logic                                o_sign_we_nxt,
+    output logic       [  NNZ_W-1:0]            o_sign_entry_nxt,
     // APP write port
     output logic                                o_write_event,
     output logic                                o_write_enable,
     output logic       [  COL_W-1:0]            o_write_column,
     output logic       [      Z-1:0][APP_W-1:0] o_write_data,
+    output logic                                o_write_enable_nxt,
+    output logic       [  COL_W-1:0]            o_write_column_nxt,
     output logic                                o_busy
 );
 
@@ -145,6 +153,12 @@ module mk_ldpc_write
     end
   end
 
+  // Decide the store writes one cycle early for the store port registers
+  assign o_msg_we_nxt     = i_valid && (i_pos == '0) && !i_squash_nxt;
+  assign o_msg_layer_nxt  = i_layer;
+  assign o_sign_we_nxt    = i_valid && !i_squash_nxt;
+  assign o_sign_entry_nxt = i_entry;
+
   // Carry the block to the write port
   always_ff @(posedge i_clk) begin
     w2_app_r <= w1_app;
@@ -164,6 +178,10 @@ module mk_ldpc_write
       wr_side_r <= w3_side_r;
     end
   end
+
+  // Decide the APP write one cycle early for the write port registers
+  assign o_write_enable_nxt = w3_side_r.valid && !w3_side_r.squash;
+  assign o_write_column_nxt = w3_side_r.column;
 
   // Rotate back into column order
   mk_ldpc_rotate #(
