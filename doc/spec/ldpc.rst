@@ -373,11 +373,11 @@ tiles at *Z* = 256), and each group has its own read address, write enable
 and write address registers. While the decoder runs, every group addresses
 the column of the entry at the list pointer in every cycle, with the address
 registers loaded in the cycle before from the entry that the pointer will
-hold, and it reads only in a cycle with an issue. A stall, or a cycle after a
-stop or an abort, reads nothing. The issue decision therefore reaches only
-the read enable of each group, through one gate per group, and never the
-address pins, which it would otherwise drive from the code store through the
-hazard check. The read times follow from these rules.
+hold, and it reads only in a cycle with an issue, so a stall reads nothing.
+The issue decision reaches the read enable of each group through one gate
+per group. It never reaches the address pins, which it would otherwise drive
+from the code store through the hazard check. The read times follow from
+these rules.
 
 1. Read 0 is at cycle 1 at the earliest, and read *n* at
    *t*\ :sub:`n−1` + 1 at the earliest.

@@ -1783,7 +1783,8 @@ copy does not build, or whose run ends without that assertion failing, fails.
      - ``ldpc_small``
      - ``a_message_written``
    * - D03
-     - ``mk_ldpc_write`` writes the signs of a layer's first block only
+     - ``mk_ldpc_read`` connects the write enable of the first lane group's
+       sign RAM to that RAM's read enable register
      - ``ldpc_small``
      - ``a_signs_written``
    * - D04

@@ -159,8 +159,8 @@ module mk_ldpc_read
   end
 
 `ifndef SYNTHESIS
-  // Layers and entries written since reset, and whether the block in the subtract stage found
-  // its message and signs written when it read them
+  // Layers and entries written since reset at the first group's RAM ports, and whether the block
+  // in the subtract stage found its message and signs written when it read them
   logic [MB_MAX-1:0] msg_written_r;
   logic [NNZ_MAX-1:0] sign_written_r;
   logic qs_valid_r;
@@ -173,16 +173,16 @@ module mk_ldpc_read
       sign_written_r <= '0;
       qs_valid_r     <= 1'b0;
     end else begin
-      if (g_msg[0].we_r) begin
-        msg_written_r[g_msg[0].waddr_r] <= 1'b1;
+      if (g_msg[0].u_msg.i_we) begin
+        msg_written_r[g_msg[0].u_msg.i_waddr] <= 1'b1;
       end
-      if (g_sign[0].we_r) begin
-        sign_written_r[g_sign[0].waddr_r] <= 1'b1;
+      if (g_sign[0].u_sign.i_we) begin
+        sign_written_r[g_sign[0].u_sign.i_waddr] <= 1'b1;
       end
-      qs_valid_r <= g_msg[0].re_r;
+      qs_valid_r <= g_msg[0].u_msg.i_re;
     end
-    qs_msg_written_r  <= msg_written_r[g_msg[0].raddr_r];
-    qs_sign_written_r <= sign_written_r[g_sign[0].raddr_r];
+    qs_msg_written_r  <= msg_written_r[g_msg[0].u_msg.i_raddr];
+    qs_sign_written_r <= sign_written_r[g_sign[0].u_sign.i_raddr];
   end
 
   // Check that a block that subtracts an old message read a written one
