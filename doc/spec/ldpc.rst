@@ -685,14 +685,16 @@ up to four blocks.
      - Time
    * - ``make proof-ldpc_hazard``
      - PASS (base case and induction step)
-     - 1 min 0 s
+     - 1 min 10 s
    * - ``make proof-ldpc_stop``
      - PASS to depth 32
-     - 63 min 33 s
+     - 91 min 51 s
 
-The times are wall-clock times on a machine shared with other builds (the
-bounded proof used 22 min 20 s of processor time, against 12 min 41 s before
-the code store was read one entry ahead). Two faults planted in copies of the
+The times are wall-clock times on a machine shared with other builds, after
+every RAM port of the decoder moved to registers per lane group (the bounded
+proof used 24 min 30 s of processor time, against 22 min 20 s before that
+change and 12 min 41 s before the code store was read one entry ahead). Two
+faults planted in copies of the
 RTL each stop the unbounded proof on Bitwuzla with its induction step
 failing: issuing the last block of a layer without waiting for the gap count
 (``a_write_phase_overlap`` fails), and a scoreboard that clears a column
@@ -703,8 +705,8 @@ after setting it when a read and a write of that column meet
 the end of an abort (step 4), a hazard stall (step 9), a bypass read
 (step 18), the end of a decode (step 19), a resumed decode (step 19) and a
 converged stop in the middle of an iteration (step 23). These are the same
-steps as before the code store was read one entry ahead
-(``make proof-ldpc_hazard_cover``, 31 s).
+steps as before the RAM ports moved to registers per lane group
+(``make proof-ldpc_hazard_cover``, 3 min 0 s on the shared machine).
 
 Test vectors
 ------------
