@@ -419,9 +419,10 @@ Store port registers
 --------------------
 
 The APP memory, the check-message store, the sign store and the block FIFO
-are split into RAMs by lane group, and every RAM has its own enable and address registers
-for both ports. No register or gate then drives the pins of more than one
-group's tiles.
+are split into RAMs by lane group. Every RAM has its own address registers
+for both ports and its own enable registers, except for the APP read enable,
+which is the issue decision described above. No register or gate then drives
+the pins of more than one group's tiles.
 
 .. list-table::
    :header-rows: 1
@@ -694,12 +695,11 @@ The times are wall-clock times on a machine shared with other builds, after
 every RAM port of the decoder moved to registers per lane group (the bounded
 proof used 24 min 30 s of processor time, against 22 min 20 s before that
 change and 12 min 41 s before the code store was read one entry ahead). Two
-faults planted in copies of the
-RTL each stop the unbounded proof on Bitwuzla with its induction step
-failing: issuing the last block of a layer without waiting for the gap count
-(``a_write_phase_overlap`` fails), and a scoreboard that clears a column
-after setting it when a read and a write of that column meet
-(``f_inflight`` fails).
+faults planted in copies of the RTL each stop the unbounded proof on
+Bitwuzla with its induction step failing: issuing the last block of a layer
+without waiting for the gap count (``a_write_phase_overlap`` fails), and a
+scoreboard that clears a column after setting it when a read and a write of
+that column meet (``f_inflight`` fails).
 
 ``dv/formal/ldpc_hazard_cover.sby`` (depth 24) shows that the harness reaches
 the end of an abort (step 4), a hazard stall (step 9), a bypass read
