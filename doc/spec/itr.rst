@@ -944,6 +944,101 @@ gate above 4% fails the test.
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
        same gates with every erasure flag clear
 
+Two-reader acquisition
+----------------------
+
+The two-reader build is held to the same target as the single-reader build,
+on every gate of the channel below at ratios 1.02 to 2.4 and offsets of
+±0.3%. Reader 0 sits 0.15 track pitch towards track +1 and reader 1 0.15
+pitch towards track −1, as in the TDMR round trips, with a reader delay of
+0.75 samples. A reader sees 1 − \|offset\| of the read track, 0.05 of each
+adjacent track as side reading, and the offset again of the track it leans
+towards (0.20 of the near track and 0.05 of the far one). Every other
+property (PW50, jitter, 26 dB, asymmetry, quantization, the 96-bit preamble)
+is that of the single-reader channel in "Acquisition performance", and each
+reader has its own electronics noise.
+
+Each adjacent track is written in the read track's sector format at its own
+bit-rate offset, drawn uniformly within ±0.3% and independent of the read
+track's. Its preamble starts beside the read track's, displaced by a skew
+drawn uniformly within ±8 bits, and has its own pattern phase (0 to 3). Its
+data after the preamble is its own. The harder row writes random data on the
+adjacent tracks throughout, with the same offsets, so that only data lies
+beside the read track's preamble.
+
+.. list-table:: Two-reader acquisition channel
+   :header-rows: 1
+
+   * - Row
+     - Beside the read track's preamble
+     - Target
+     - Generator options
+   * - Sector
+     - Preambles within ±8 bits, own offsets within ±0.3%
+     - Every gate under 4%
+     - ``--adjacent-format sector --adjacent-offset 0.003
+       --adjacent-skew 8``
+   * - Data
+     - Random data, own offsets within ±0.3%
+     - No gate slips a bit
+     - ``--adjacent-format data --adjacent-offset 0.003``
+
+Both rows also take ``--readers 2 --cross 0.15 -0.15 --iti 0.05
+--reader-delay 0.75``. The generator writes each adjacent track's draws into
+a ``.adjacent`` file beside the samples. A gate slips when, over the
+instants whose nearest true centre has an index from 96 to 1,119, the index
+of an instant less the index of its nearest centre changes between two
+consecutive instants. The rms is measured as in "Acquisition performance".
+
+The seeds are named by a base, and gate *g* at ratio *r* and offset index *o*
+(0 for +0.3%) uses base + 1,000 · round(100\ *r*) + 100\ *o* + *g*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Sector row
+     - Data row
+     - Gates per point
+   * - Sweep (``make itrx-acq-tdmr-rows``)
+     - 420000
+     - 440000
+     - 32
+   * - Tuning (candidate choice only)
+     - 720000
+     - 740000
+     - 16
+
+Choice of the two-reader loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-reader loop is chosen among the candidates below by this rule, which
+was fixed before any run on the channel. Each candidate runs in the
+double-precision two-reader model on the tuning seeds of both rows, never on
+the sweep seeds:
+
+0. the present design, which sums the detector terms of both readers and fits
+   both readers' samples;
+1. (a) both readers combined into one stream, *w*\ :sub:`0` *x*\ :sub:`0` +
+   *w*\ :sub:`1` *x*\ :sub:`1` with weights from the zone, ahead of the
+   estimator and of one short path and detector;
+2. (b) the tracking detector fed from the main equalizer's output and
+   decisions, with that path's extra loop latency;
+3. (c) the frequency re-estimate, a second frequency from the detector terms
+   summed over the first acquisition span, added to *F* once at its end;
+4. (c) together with the better of (a) and (b) by the order below.
+
+Candidates are ranked by the number of sector-row gates at or above 4%, then
+the number of data-row gates that slip, then the worst sector-row gate. A
+candidate that adds hardware to the present design is taken only when it
+lowers one of the two counts, or lowers the worst gate by at least 0.1% of a
+bit at equal counts. Candidates with equal counts whose worst gates lie within
+0.1% of a bit are ranked by hardware, least first, in the order (a), (c),
+(b). The weights of (a) are 1 and 1 on this channel, because its readers sit
+symmetrically about the track, and they are not tuned on it. The chosen loop
+is specified here in full before its RTL, and the sweep seeds judge it on the
+bit-exact model and in RTL.
+
 Acquisition latency review
 --------------------------
 

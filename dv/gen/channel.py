@@ -35,6 +35,15 @@ def parse():
                    help="cross-track offset of each reader in track pitches, positive towards track +1")
     p.add_argument("--iti", type=float, default=0.0,
                    help="side reading of each adjacent track at zero offset, as a fraction of the signal")
+    p.add_argument("--adjacent-format", choices=("data", "sector"), default="data",
+                   help="adjacent tracks carry random data throughout, or a sector of the read "
+                   "track's format (preamble, then random data) beside each gate")
+    p.add_argument("--adjacent-offset", type=float, default=0.0,
+                   help="each adjacent track's own bit-rate offset, drawn uniformly within +/- this, "
+                   "0 writes it at the gate's rate")
+    p.add_argument("--adjacent-skew", type=float, default=0.0,
+                   help="start of each adjacent sector, drawn uniformly within +/- this many bits of "
+                   "the read track's (sector format)")
     p.add_argument("--snr1", type=float, help="reader 1 electronics SNR in dB, --snr if omitted")
     p.add_argument("--lead", type=int, default=40, help="cycles before the gate")
     p.add_argument("--tail", type=int, default=80, help="cycles after the gate")
@@ -117,23 +126,56 @@ def track_weights(args, reader):
     return 1.0 - abs(offset), args.iti + max(-offset, 0.0), args.iti + max(offset, 0.0)
 
 
-def adjacent_tracks(args, plans, cycles, delays):
+def adjacent_draws(args, plans):
+    """Draw each adjacent track's offset, skew and preamble phase beside each gate. The draws come
+    from their own generator, so the data and jitter of the tracks do not depend on them."""
+    rng = np.random.default_rng([args.seed, 3])
+    draws = []
+    for side in range(2):
+        row = []
+        for _ in plans:
+            offset = float(rng.uniform(-args.adjacent_offset, args.adjacent_offset))
+            skew = float(rng.uniform(-args.adjacent_skew, args.adjacent_skew))
+            pattern = int(rng.integers(0, 4))
+            row.append((offset, skew, pattern))
+        draws.append(row)
+    return draws
+
+
+def adjacent_tracks(args, plans, cycles, delays, draws):
     """Read-back of tracks -1 and +1 for each reader. Each track has its own data and phase and
-    is written at the bit period of the gate whose samples it joins, as a zone's tracks are."""
+    is written at the bit period of the gate whose samples it joins, as a zone's tracks are,
+    unless it draws an offset of its own."""
     rng = np.random.default_rng([args.seed, 1])
     waves = [[np.zeros(cycles * LANES) for _ in range(args.readers)] for _ in range(2)]
     for side in range(2):
         for index, (ratio, period, phase, payload, count, first, stop) in enumerate(plans):
+            offset, skew, pattern = draws[side][index]
+            if args.adjacent_offset > 0.0:
+                period = ratio / (1.0 + offset)
             begin = first * LANES if index > 0 else 0
             end = plans[index + 1][5] * LANES if index + 1 < len(plans) else cycles * LANES
             bits = int(math.ceil((end - begin) / period)) + 2 * PRE_GATE_BITS
             symbols = 2.0 * rng.integers(0, 2, bits) - 1.0
             track_phase = float(rng.uniform(0.0, 1.0))
             jitter = args.jitter * rng.standard_normal(bits)
+
+            # Lay a sector beside the gate: bit k of its preamble sits skew bits after bit k of the
+            # read track's, with the pattern phase of its own
+            origin = 0
+            if args.adjacent_format == "sector":
+                origin = begin - first * LANES
+                track_phase = phase + skew
+                bits = int(math.ceil((end - first * LANES) / period - track_phase)) + PRE_GATE_BITS + 2
+                symbols = symbols[:bits] if bits <= len(symbols) else np.concatenate(
+                    (symbols, 2.0 * rng.integers(0, 2, bits - len(symbols)) - 1.0))
+                jitter = np.resize(jitter, bits)
+                for k in range(-PRE_GATE_BITS, min(args.pre_bits, bits - PRE_GATE_BITS)):
+                    symbols[k + PRE_GATE_BITS] = 2.0 * PATTERN[(k + pattern) % 4] - 1.0
             for r in range(args.readers):
                 lag = delays[index] if r == 1 else 0.0
                 waves[side][r][begin:end] = render(symbols, -PRE_GATE_BITS, period, track_phase, args,
-                                                   rng, 0, end - begin, lag, jitter)[0]
+                                                   rng, origin, end - begin, lag, jitter)[0]
     return waves
 
 
@@ -237,7 +279,10 @@ def main():
     # its own from a second generator to leave reader 0 as the one-reader output.
     weights = [track_weights(args, r) for r in range(args.readers)]
     sides = any(w[1] != 0.0 or w[2] != 0.0 for w in weights)
-    adjacent = adjacent_tracks(args, plans, cycles, delays) if sides else None
+    if args.adjacent_offset < 0.0 or args.adjacent_skew < 0.0:
+        raise SystemExit("channel: --adjacent-offset and --adjacent-skew are magnitudes")
+    draws = adjacent_draws(args, plans)
+    adjacent = adjacent_tracks(args, plans, cycles, delays, draws) if sides else None
     reader_rng = np.random.default_rng([args.seed, 2])
     sigma1 = 10.0 ** (-(args.snr if args.snr1 is None else args.snr1) / 20.0)
     jitters = []
@@ -322,6 +367,15 @@ def main():
             for kind, gate, bit, bits, begin, end, values, period, hit in events:
                 readers_column = "" if args.readers == 1 else " " + "".join(str(r) for r in hit)
                 handle.write(f"{kind} {gate} {bit} {bits} {begin} {end}{readers_column}\n")
+
+    # Write each adjacent track's draws beside each gate
+    if sides and (args.adjacent_format == "sector" or args.adjacent_offset > 0.0):
+        with open(args.out + ".adjacent", "w", encoding="ascii") as handle:
+            handle.write(header)
+            handle.write(f"# format {args.adjacent_format}\n# track gate offset skew_bits pattern\n")
+            for side, name in ((0, "-1"), (1, "+1")):
+                for index, (offset, skew, pattern) in enumerate(draws[side]):
+                    handle.write(f"{name} {index + 1} {offset:+.6f} {skew:+.4f} {pattern}\n")
 
     # Write one zone row per gate
     with open(args.out + ".zone", "w", encoding="ascii") as handle:

@@ -159,3 +159,36 @@ itrx-acq-tdmr-gains: $(ITRX_ACQ_TOOL)
 	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14)
 	$(call ITRX_PROBE_RUN,tuning,--both 1 --field 48:5:14 --field 94:5:14)
 	@echo "itrx-acq-tdmr-gains: done"
+
+# Two-reader acquisition channel of the timing specification, sector and data rows
+ITRX_ROW_SECTOR := $(ITRX_ACQ_TDMR_CHANNEL) --adjacent-format sector --adjacent-offset 0.003 --adjacent-skew 8
+ITRX_ROW_DATA := $(ITRX_ACQ_TDMR_CHANNEL) --adjacent-format data --adjacent-offset 0.003
+ITRX_ROW_SECTOR_SEED := 420000
+ITRX_ROW_DATA_SEED := 440000
+ITRX_ROW_SECTOR_TUNING_SEED := 720000
+ITRX_ROW_DATA_TUNING_SEED := 740000
+ITRX_ROW_TUNING_GATES := 16
+ITRX_ROW_DIR := $(BUILD)/itrx_rows
+
+# Run the bit-exact model on one row with both readers: row
+define ITRX_ROW_RUN
+	@echo "itrx-acq-tdmr-rows: $(1) row, both readers, log in $(ITRX_ROW_DIR)/$(1)/both.log"
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --detail --group $(ITRX_ACQ_GATES) $$(cat $(ITRX_ROW_DIR)/$(1)/cases.list) \
+	  > $(ITRX_ROW_DIR)/$(1)/both.log; status=$$?; \
+	  grep -E "point|gates|estimator|FAIL" $(ITRX_ROW_DIR)/$(1)/both.log; exit $$status
+endef
+
+.PHONY: itrx-acq-tdmr-rows
+itrx-acq-tdmr-rows: $(ITRX_ACQ_TOOL)
+	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/sector,$(ITRX_ROW_SECTOR),$(ITRX_ROW_SECTOR_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/data,$(ITRX_ROW_DATA),$(ITRX_ROW_DATA_SEED))
+	$(call ITRX_ROW_RUN,sector)
+	$(call ITRX_ROW_RUN,data)
+	@echo "itrx-acq-tdmr-rows: done"
+
+# Tuning gates of both rows, for the choice of the two-reader loop only
+.PHONY: itrx-acq-tdmr-tuning
+itrx-acq-tdmr-tuning: ITRX_ACQ_GATES := $(ITRX_ROW_TUNING_GATES)
+itrx-acq-tdmr-tuning:
+	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/tuning_sector,$(ITRX_ROW_SECTOR),$(ITRX_ROW_SECTOR_TUNING_SEED))
+	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/tuning_data,$(ITRX_ROW_DATA),$(ITRX_ROW_DATA_TUNING_SEED))

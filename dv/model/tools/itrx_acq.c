@@ -68,7 +68,7 @@ static void set_field(uint32_t row[4], int low, int width, unsigned value) {
 }
 
 // Rms distance of the first gate's instants to their nearest true centres, bits 96 to 1119
-static double run_case(const char *prefix, int readers, int both, int *measured) {
+static double run_case(const char *prefix, int readers, int both, int *measured, int *slips) {
   char name[1024];
   char line[4096];
   FILE *file;
@@ -191,11 +191,17 @@ static double run_case(const char *prefix, int readers, int both, int *measured)
     double block_square[4] = {0.0, 0.0, 0.0, 0.0};
     int block_count[4] = {0, 0, 0, 0};
     int n = 0;
+    long lead = 0;
+    *slips = 0;
     for (long i = 0; i < model.trace_count; i++) {
       double t = ldexp((double)model.trace[i], -ITRX_FRAC);
       long k = lround((t - centre[0]) / period);
       double error;
       if (k < FIRST_BIT || k > LAST_BIT) continue;
+
+      // Count a slip where the instant's index less its nearest centre's changes
+      if (n > 0 && i - k != lead) (*slips)++;
+      lead = i - k;
       error = (t - centre[k]) / period;
       square += error * error;
       block_square[(k - FIRST_BIT) / 256] += error * error;
@@ -233,7 +239,8 @@ static void usage(void) {
           "  PREFIX names the .samples, .zone and .truth files of dv/gen/channel.py. --both\n"
           "  overrides BOTH_READERS in row 0, and --both 1 also raises KP, KI, KP_ACQ and\n"
           "  KI_ACQ by one.\n"
-          "  Each gate is judged on its own rms over bits 96 to 1119. --group G takes every G\n"
+          "  Each gate is judged on its own rms over bits 96 to 1119 and slips where the index of\n"
+          "  an instant less that of its nearest centre changes. --group G takes every G\n"
           "  consecutive gates as one point and prints its worst gate, its gates at or above\n"
           "  4%% and its pooled rms.\n"
           "Diagnosis options, which change what the model sees and never its algorithm:\n"
@@ -258,7 +265,7 @@ static void point_name(const char *prefix, char *name, size_t size) {
 }
 
 int main(int argc, char **argv) {
-  int readers = 1, both = -1, group = 0, over = 0, cases = 0;
+  int readers = 1, both = -1, group = 0, over = 0, cases = 0, slipped = 0;
   int points = 0, points_missed = 0, point_gates = 0, point_over = 0;
   double worst = 0.0, point_worst = 0.0, point_square = 0.0;
   long point_instants = 0;
@@ -300,15 +307,16 @@ int main(int argc, char **argv) {
     } else if (argv[i][0] == '-') {
       usage();
     } else {
-      int measured;
+      int measured, slips;
       double rms;
       if (readers < 1 || readers > 2) usage();
-      rms = run_case(argv[i], readers, both, &measured);
+      rms = run_case(argv[i], readers, both, &measured, &slips);
       if (measured < 900) fail("too few instants measured in", argv[i]);
-      printf("itrx_acq: %s rms %.2f%% of a bit over %d instants%s\n", argv[i], 100.0 * rms, measured,
-             rms >= TARGET ? " OVER" : "");
+      printf("itrx_acq: %s rms %.2f%% of a bit over %d instants, slips %d%s%s\n", argv[i], 100.0 * rms,
+             measured, slips, rms >= TARGET ? " OVER" : "", slips ? " SLIPPED" : "");
       fflush(stdout);
       over += rms >= TARGET;
+      slipped += slips != 0;
       if (rms > worst) worst = rms;
       cases++;
 
@@ -336,7 +344,8 @@ int main(int argc, char **argv) {
   }
   if (readers < 1 || readers > 2 || cases == 0) usage();
   if (point_gates != 0) fail("gates left over after the last point, last gate", argv[argc - 1]);
-  printf("itrx_acq: %d gates, worst %.2f%%, %d at or above %.0f%%\n", cases, 100.0 * worst, over, 100.0 * TARGET);
+  printf("itrx_acq: %d gates, worst %.2f%%, %d at or above %.0f%%, %d slipped\n", cases, 100.0 * worst, over,
+         100.0 * TARGET, slipped);
   if (group != 0) printf("itrx_acq: %d points of %d gates, %d missed\n", points, group, points_missed);
   if (detail) {
     printf("itrx_acq: estimator frequency error rms %.3f%%, worst %.3f%%, %d gates above 0.1%%\n",
