@@ -1039,6 +1039,34 @@ symmetrically about the track, and they are not tuned on it. The chosen loop
 is specified here in full before its RTL, and the sweep seeds judge it on the
 bit-exact model and in RTL.
 
+The model (``dv/gen/tdmr_acq_model.py``, ``make itrx-tdmr-candidates``)
+keeps the timing table's latencies, the six-window fit on both readers, the
+step, the acquisition span and the recommended gains with every exponent one
+higher, and replaces every word by a double. Its interpolator uses the
+unrounded coefficients at the exact fraction. It models the candidates as
+follows, fixed before their first run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Model
+   * - (a)
+     - *x*\ :sub:`0` + *x*\ :sub:`1` feeds one short path, with
+       ``THRESHOLD`` doubled to 36 for the doubled amplitude. The
+       estimator already sums both readers and is unchanged
+   * - (b)
+     - The detector terms take their decisions from the noiseless read-back
+       of the read track alone, so they carry no decision error and no side
+       reading, and reach *φ* and *F* 9 cycles later than the short path's
+       (the next beat, the equalizer's six cycles and the elastic buffer's
+       beat). This bounds (b) from the optimistic side
+   * - (c)
+     - The phase corrections *K*\ :sub:`P` *E* of the acquisition windows
+       are summed, and in the cycle that applies the frequency update of the
+       first tracked window after the span, the sum divided by the span in
+       bits (8 · ``ACQ_LEN``) is added to *F* once
+
 Acquisition latency review
 --------------------------
 

@@ -192,3 +192,32 @@ itrx-acq-tdmr-tuning: ITRX_ACQ_GATES := $(ITRX_ROW_TUNING_GATES)
 itrx-acq-tdmr-tuning:
 	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/tuning_sector,$(ITRX_ROW_SECTOR),$(ITRX_ROW_SECTOR_TUNING_SEED))
 	$(call ITRX_ACQ_GENERATE,$(ITRX_ROW_DIR)/tuning_data,$(ITRX_ROW_DATA),$(ITRX_ROW_DATA_TUNING_SEED))
+
+# Candidates of the two-reader loop in the double-precision model on the tuning gates, and the
+# bit-exact model on the same gates for comparison. Candidate b reads a noiseless twin of each gate.
+ITRX_CANDIDATES := present a b c ca cb
+ITRX_TDMR_MODEL := $(PYTHON) dv/gen/tdmr_acq_model.py
+
+.PHONY: itrx-tdmr-candidates
+itrx-tdmr-candidates: itrx-acq-tdmr-tuning $(ITRX_ACQ_TOOL)
+	@for row in tuning_sector tuning_data; do \
+	  sed 's/--out \([^ ]*\)/--out \1_clean --cross 0 0 --iti 0 --snr 200/' $(ITRX_ROW_DIR)/$$row/commands.txt \
+	    > $(ITRX_ROW_DIR)/$$row/clean.txt; \
+	done
+	@echo "itrx-tdmr-candidates: generating the noiseless twins"
+	@cat $(ITRX_ROW_DIR)/tuning_sector/clean.txt $(ITRX_ROW_DIR)/tuning_data/clean.txt | \
+	  xargs -P $(ITRX_ACQ_JOBS) -I {} sh -c '{} > /dev/null || exit 255'
+	@rm -f $(ITRX_ROW_DIR)/candidates.txt
+	@for row in tuning_sector tuning_data; do for c in $(ITRX_CANDIDATES); do \
+	  echo "$(ITRX_TDMR_MODEL) --candidate $$c --group $(ITRX_ROW_TUNING_GATES) \
+	    $$(cat $(ITRX_ROW_DIR)/$$row/cases.list | tr '\n' ' ') > $(ITRX_ROW_DIR)/$$row/$$c.log" \
+	    >> $(ITRX_ROW_DIR)/candidates.txt; \
+	done; done
+	@echo "itrx-tdmr-candidates: running $$(wc -l < $(ITRX_ROW_DIR)/candidates.txt) candidate runs"
+	@xargs -P $(ITRX_ACQ_JOBS) -I {} sh -c '{} || exit 255' < $(ITRX_ROW_DIR)/candidates.txt
+	@for row in tuning_sector tuning_data; do \
+	  $(ITRX_ACQ_TOOL) --readers 2 --both 1 --group $(ITRX_ROW_TUNING_GATES) $$(cat $(ITRX_ROW_DIR)/$$row/cases.list) \
+	    > $(ITRX_ROW_DIR)/$$row/bit_exact.log || exit 1; \
+	  for c in $(ITRX_CANDIDATES); do printf '%s ' $$row; tail -n 1 $(ITRX_ROW_DIR)/$$row/$$c.log; done; \
+	  printf '%s bit-exact present: ' $$row; tail -n 1 $(ITRX_ROW_DIR)/$$row/bit_exact.log; \
+	done
