@@ -1067,6 +1067,71 @@ follows, fixed before their first run:
        first tracked window after the span, the sum divided by the span in
        bits (8 · ``ACQ_LEN``) is added to *F* once
 
+.. list-table:: Candidates on the tuning gates (``make itrx-tdmr-candidates``, 224 gates per row)
+   :header-rows: 1
+
+   * - Candidate
+     - Sector row, gates at or above 4%
+     - Sector row, worst gate
+     - Sector row, slipped
+     - Data row, gates at or above 4%
+     - Data row, slipped
+   * - Present design, bit-exact model
+     - 146
+     - 36.92%
+     - 14
+     - 76
+     - 10
+   * - Present design
+     - 153
+     - 37.29%
+     - 15
+     - 81
+     - 13
+   * - (a)
+     - 106
+     - 39.24%
+     - 12
+     - 38
+     - 4
+   * - (b), optimistic
+     - 155
+     - 33.87%
+     - 25
+     - 104
+     - 0
+   * - (c)
+     - 163
+     - 38.13%
+     - 33
+     - 104
+     - 7
+   * - (c) with (a)
+     - 130
+     - 39.35%
+     - 35
+     - 64
+     - 2
+   * - (c) with (b), not ranked
+     - 175
+     - 38.63%
+     - 63
+     - 141
+     - 19
+
+The first row runs the bit-exact model (``itrx_acq``) on the same gates and
+shows how closely the double-precision model follows it. The rule takes (a),
+which leaves 106 of the 224 sector-row gates at or above 4% against 153, so
+no candidate comes near the target on the tuning gates. The adjacent
+preambles lie in the band of the read track's fundamental at almost its
+frequency, and the three tracks' cross-track signatures seen by the two
+readers are linearly dependent (0.85 and 0.85 for the read track against 0.20
+and 0.05, and 0.05 and 0.20), so no weighting of the two readers separates
+the read track's preamble from the sum of the adjacent ones. (b) loses
+because its latency costs more than its clean decisions gain, even with no
+decision error at all, and (c) adds the error of a loop that has not pulled
+in to *F*.
+
 Acquisition latency review
 --------------------------
 
