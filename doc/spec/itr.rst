@@ -177,6 +177,8 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* + 1
    * - ``TAP`` (short equalizer)
      - *c* + 4
+   * - ``WEIGHT0``, ``WEIGHT1``, ``BOTH_READERS`` (combined stream)
+     - *c* + 4
    * - ``THRESHOLD`` (slicer), ``BOTH_READERS`` (sum of the terms)
      - *c* + 5
    * - ``KP``, ``KP_FRAC``, ``KP_ACQ``, ``KP_ACQ_FRAC`` (phase correction,
@@ -370,7 +372,26 @@ terms completed by the samples of window *c* are summed into the 16-bit error
 *E*. With ``BOTH_READERS`` = 1 each reader's baud samples form their own *z*,
 *d* and terms in the same way, with reader 0's tracked flags, and *E* is the
 sum of both readers' terms. *E* cannot overflow with 8-bit samples and at most
-16 terms. Each gain
+16 terms.
+
+A zone can instead combine the two readers ahead of one short path. In a
+two-reader build with ``BOTH_READERS`` = 1 and ``WEIGHT0`` or ``WEIGHT1``
+nonzero, the short path takes the single stream
+
+  *y*\ :sub:`i` = (*w*\ :sub:`0` · *x*\ :sub:`0,i` + *w*\ :sub:`1` ·
+  *x*\ :sub:`1,i` + 2) >> 2,  *w*\ :sub:`r` = min(``WEIGHTr``, 4)
+
+(arithmetic shift, 9-bit result) in place of the two readers' streams. Its
+*z*, *d* and terms are formed as above from *y* with reader 0's tracked
+flags, and *E* is the sum of its terms alone. *y* is formed in the cycle in
+which the baud samples enter the short path, so every latency of the timing
+table stays as it is. A weight of 4 is one, so ``WEIGHT0`` = ``WEIGHT1`` = 4
+sums the two readers, and ``THRESHOLD`` is then compared with a *z* of twice
+one reader's amplitude. The estimator is not affected by the weights. In a
+one-reader build, or with ``BOTH_READERS`` = 0, the weights are ignored.
+Because \|\ *y*\ \| ≤ 256, *E* stays within the bound of two readers below.
+
+Each gain
 is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
   *G*\ (*E*, *K*, *M*) = ((*E* · (4 + *M*)) · 2\ :sup:`22` +
@@ -1127,10 +1148,9 @@ preambles lie in the band of the read track's fundamental at almost its
 frequency, and the three tracks' cross-track signatures seen by the two
 readers are linearly dependent (0.85 and 0.85 for the read track against 0.20
 and 0.05, and 0.05 and 0.20), so no weighting of the two readers separates
-the read track's preamble from the sum of the adjacent ones. (b) loses
-because its latency costs more than its clean decisions gain, even with no
-decision error at all, and (c) adds the error of a loop that has not pulled
-in to *F*.
+the read track's preamble from the sum of the adjacent ones. (b) leaves more
+gates over than the present design even with no decision error, and (c) as
+modelled raises the count as well.
 
 Acquisition latency review
 --------------------------

@@ -60,10 +60,17 @@ Timing recovery (row 0)
    * - 115:108
      - ``ACQ_LEN``, length of acquisition from the step, in units of 8 bits
      - Unsigned
+   * - 118:116
+     - ``WEIGHT0``, reader 0's weight in the combined stream of the short
+       path, in quarters, values above 4 taken as 4 (two-reader build only)
+     - Unsigned
+   * - 121:119
+     - ``WEIGHT1``, reader 1's weight in the same stream
+     - Unsigned
 
 The write path uses ``RATIO`` as well, so a sector is written and read at the
 same nominal bit rate. Software must write ``PRE_FREQ`` to match ``RATIO``,
-rounded to nearest, because the channel has no divider. Bits 127:116 are
+rounded to nearest, because the channel has no divider. Bits 127:122 are
 reserved and must be written as 0. With both ``FRAC`` fields at 0 the gains
 are 2\ :sup:`−KP` and 2\ :sup:`−KI`. The acquisition gains have the same
 form as the tracking gains. They apply to the windows laid after the combined
@@ -99,4 +106,9 @@ transition peaks at 96.
 With ``BOTH_READERS`` = 1 the detector sums the terms of both readers, which
 doubles the loop gain, so ``KP``, ``KI``, ``KP_ACQ`` and ``KI_ACQ`` are set one
 higher than in the table to keep the same loop. The two-reader figures in the timing
-specification use that setting.
+specification use that setting. With ``WEIGHT0`` or ``WEIGHT1`` nonzero the
+short path takes one weighted stream of both readers instead of summing their
+terms (see the timing recovery specification, "Tracking"). Both weights at 4
+with ``THRESHOLD`` = 36 and the same raised exponents keep that loop's gain,
+and the timing recovery specification ("Two-reader acquisition") gives its
+figures. With both weights at 0 the terms are summed as before.
