@@ -384,8 +384,12 @@ nonzero, the short path takes the single stream
 (arithmetic shift, 9-bit result) in place of the two readers' streams. Its
 *z*, *d* and terms are formed as above from *y* with reader 0's tracked
 flags, and *E* is the sum of its terms alone. *y* is formed in the cycle in
-which the baud samples enter the short path, so every latency of the timing
-table stays as it is. A weight of 4 is one, so ``WEIGHT0`` = ``WEIGHT1`` = 4
+which the baud samples enter the short path (*c* + 4), from that cycle's
+row, so every latency of the timing table stays as it is. Reader 1's terms
+join *E* at *c* + 5 only when that cycle's row has ``BOTH_READERS`` = 1 and
+both weights at 0. A row change between the two cycles therefore gives a
+window the terms that each cycle's row selects, and the short path's stream
+takes each sample as the row of its own cycle formed it. A weight of 4 is one, so ``WEIGHT0`` = ``WEIGHT1`` = 4
 sums the two readers, and ``THRESHOLD`` is then compared with a *z* of twice
 one reader's amplitude. The estimator is not affected by the weights. In a
 one-reader build, or with ``BOTH_READERS`` = 0, the weights are ignored.
