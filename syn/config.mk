@@ -27,6 +27,8 @@ TOP_cond := mk_cond
 FILES_cond := rtl/cond/mk_cond.f
 TOP_itr := mk_itr
 FILES_itr := rtl/itr/mk_itr.f
+TOP_itr_tdmr := mk_itr
+FILES_itr_tdmr := rtl/itr/mk_itr.f
 TOP_eq := mk_eq
 FILES_eq := rtl/eq/mk_eq.f
 TOP_frame := mk_frame
@@ -37,6 +39,11 @@ TOP_regs := mk_regs
 FILES_regs := rtl/regs/mk_regs.f
 TOP_servo := mk_servo
 FILES_servo := rtl/servo/mk_servo.f
+
+# Timing recovery of the TDMR build
+ifeq ($(UNIT),itr_tdmr)
+export VERILOG_TOP_PARAMS = READERS 2
+endif
 
 # Servo demodulator at the parameters of its unit testbench, for the
 # gate-level check

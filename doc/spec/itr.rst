@@ -1034,6 +1034,114 @@ The seeds are named by a base, and gate *g* at ratio *r* and offset index *o*
      - 740000
      - 16
 
+Present design on the channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make itrx-acq-tdmr-rows`` generates both rows' sweep gates and runs the
+bit-exact model with both readers and the two-reader gains (every exponent
+one higher than in the zone field table). The generation takes about ten
+minutes per row with one job and each model run about four. The logs
+(``both.log`` of each row) give every gate's rms, slips and estimate.
+
+.. list-table:: Present design, sector row, bit-exact model (``make itrx-acq-tdmr-rows``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 36.59%
+     - 32.43%
+     - 26 and 23
+     - 4 and 6
+   * - 1.20
+     - 29.59%
+     - 31.24%
+     - 26 and 21
+     - 1 and 5
+   * - 1.35
+     - 22.91%
+     - 31.00%
+     - 19 and 19
+     - 0 and 2
+   * - 1.50
+     - 6.84%
+     - 34.34%
+     - 15 and 15
+     - 0 and 2
+   * - 1.80
+     - 29.08%
+     - 31.41%
+     - 18 and 21
+     - 2 and 3
+   * - 2.10
+     - 29.95%
+     - 30.47%
+     - 17 and 20
+     - 4 and 4
+   * - 2.40
+     - 27.97%
+     - 34.08%
+     - 16 and 15
+     - 1 and 3
+
+.. list-table:: Present design, data row, bit-exact model (``make itrx-acq-tdmr-rows``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 17.22%
+     - 16.68%
+     - 16 and 17
+     - 0 and 0
+   * - 1.20
+     - 31.26%
+     - 27.55%
+     - 13 and 13
+     - 1 and 1
+   * - 1.35
+     - 6.81%
+     - 27.98%
+     - 6 and 12
+     - 0 and 1
+   * - 1.50
+     - 6.43%
+     - 28.25%
+     - 6 and 13
+     - 0 and 1
+   * - 1.80
+     - 14.06%
+     - 27.07%
+     - 15 and 4
+     - 0 and 1
+   * - 2.10
+     - 30.50%
+     - 30.65%
+     - 11 and 6
+     - 2 and 1
+   * - 2.40
+     - 33.51%
+     - 15.29%
+     - 11 and 5
+     - 4 and 0
+
+
+The present design misses the target at all 14 points of the sector row,
+with 271 of 448 gates at or above 4% (worst 36.59%) and 37 gates that slip,
+and the data row with 148 gates at or above 4% (worst 33.51%) and 12 that
+slip. The preamble fit's frequency error is 0.060% rms (worst 0.197%) on the
+sector row and 0.066% rms (worst 0.224%) on the data row. The sector row is
+the harder one for this loop, although its fit is no worse, because the
+adjacent preambles beside the read track's preamble also pull the detector
+while the loop acquires on the preamble's last bits with its acquisition
+gains.
+
 Choice of the two-reader loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

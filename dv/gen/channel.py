@@ -61,6 +61,9 @@ def parse():
     p.add_argument("--handover", type=int, default=48)
     p.add_argument("--both-readers", action="store_true",
                    help="set BOTH_READERS, so that the estimator and the tracking loop use both readers")
+    p.add_argument("--weights", type=int, nargs=2, default=(0, 0), metavar=("WEIGHT0", "WEIGHT1"),
+                   help="weights of the combined stream of the short path, in quarters (0 0 sums the terms)")
+    p.add_argument("--threshold", type=int, default=18, help="slicer threshold of the short path")
     p.add_argument("--next-ratio", type=float, help="ratio of a second gate")
     p.add_argument("--next-offset", type=float, default=0.0)
     p.add_argument("--next-phase", type=float, default=0.25)
@@ -214,9 +217,9 @@ def zone_row(args, ratio, reader_delay):
     pre_freq = int(math.floor((1 << 24) / (4.0 * ratio) + 0.5))
     delay_q = int(math.floor(reader_delay * 32 + 0.5)) & 0xFF
     return (ratio_q | pre_freq << 24 | kp << 48 | ki << 53 | args.handover << 58
-            | ((-25) & 0xFF) << 65 | 18 << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91
+            | ((-25) & 0xFF) << 65 | args.threshold << 73 | delay_q << 81 | kp_frac << 89 | ki_frac << 91
             | int(args.both_readers) << 93 | acq[0] << 94 | acq[2] << 99 | acq[1] << 104
-            | acq[3] << 106 | acq[4] << 108)
+            | acq[3] << 106 | acq[4] << 108 | args.weights[0] << 116 | args.weights[1] << 119)
 
 
 def parse_event(text, fields, readers):

@@ -221,3 +221,53 @@ itrx-tdmr-candidates: itrx-acq-tdmr-tuning $(ITRX_ACQ_TOOL)
 	  for c in $(ITRX_CANDIDATES); do printf '%s ' $$row; tail -n 1 $(ITRX_ROW_DIR)/$$row/$$c.log; done; \
 	  printf '%s bit-exact present: ' $$row; tail -n 1 $(ITRX_ROW_DIR)/$$row/bit_exact.log; \
 	done
+
+# Combined two-reader stream in RTL on the sector row: the zone row of each ratio with both
+# readers, the two-reader gains, WEIGHT0 = WEIGHT1 = 4 and THRESHOLD 36
+ITRX_COMBINE_ZONE = --readers 2 --reader-delay 0.75 --both-readers $(call ITR_TDMR_GAINS,$(1)) \
+	--weights 4 4 --threshold 36
+
+# Three gates of the sector row from their own seed base, judged on the target (CI)
+ITRX_COMBINE_SEED := 460000
+ITRX_COMBINE_CASES := c102p:1.02:0.003:0:0 c150n:1.50:-0.003:1:5 c240p:2.40:0.003:0:10
+$(BUILD)/itr_tdmr_combine/cases.list: $(ITR_GEN) dv/mk/itrx_acq.mk
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@for c in $(ITRX_COMBINE_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  seed=$$(awk -v b=$(ITRX_COMBINE_SEED) -v r=$$2 -v o=$$4 -v g=$$5 \
+	    'BEGIN { printf "%d", b + 1000 * int(100 * r + 0.5) + 100 * o + g }'); \
+	  $(PYTHON) $(ITR_GEN) $(ITRX_ROW_SECTOR) --ratio $$2 --offset $$3 --phase 0.5 --pattern $$(($$5 % 4)) \
+	    --seed $$seed $(call ITRX_COMBINE_ZONE,$$2) --bits 1200 --out $(dir $@)$$1 > /dev/null || exit 1; \
+	  echo $$1 >> $@; \
+	done
+$(eval $(call vtest,itr_tdmr_combine,mk_itr_tb,$(ITR_TB_F),-GREADERS=2,+list=cases.list +clean))
+build-itr_tdmr_combine: $(BUILD)/itr_tdmr_combine/cases.list
+KNOWN_FAIL += itr_tdmr_combine
+
+# Both rows' sweep gates in RTL with the combined stream, outside CI. Every gate of a ratio takes
+# the same zone row, so the row is generated once per ratio and the samples are linked.
+ITRX_RTL_DIR := $(BUILD)/itrx_rtl
+
+.PHONY: itr-acq-rtl-tdmr
+itr-acq-rtl-tdmr: build-itr_tdmr
+	@test -s $(ITRX_ROW_DIR)/sector/cases.list && test -s $(ITRX_ROW_DIR)/data/cases.list \
+	  || { echo "itr-acq-rtl-tdmr: FAIL no gates, run make itrx-acq-tdmr-rows first"; exit 1; }
+	@for row in sector data; do \
+	  dir=$(ITRX_RTL_DIR)/$$row; rm -rf $$dir; mkdir -p $$dir; \
+	  for r in $(ITRX_ACQ_RATIOS); do \
+	    $(PYTHON) $(ITR_GEN) --ratio $$r --bits 200 $(call ITRX_COMBINE_ZONE,$$r) --out $$dir/zone_$$r > /dev/null || exit 1; \
+	  done; \
+	  while read prefix; do \
+	    name=$$(basename $$prefix); r=$$(echo $$name | sed 's/^r\([0-9.]*\)_.*/\1/'); \
+	    ln -s $(CURDIR)/$$prefix.samples $$dir/$$name.samples; \
+	    ln -s $(CURDIR)/$$prefix.truth $$dir/$$name.truth; \
+	    cp $$dir/zone_$$r.zone $$dir/$$name.zone; \
+	    echo "$$name $${name%_g*}" >> $$dir/cases.list; \
+	  done < $(ITRX_ROW_DIR)/$$row/cases.list; \
+	  echo "itr-acq-rtl-tdmr: $$row row, $$(wc -l < $$dir/cases.list) gates, log in $$dir/sim.log"; \
+	  (cd $$dir && $(abspath $(BUILD))/vbuild/$(VKEY_itr_tdmr)/sim +list=cases.list +points +clean > sim.log 2>&1); \
+	  grep -E "point|Fatal" $$dir/sim.log; \
+	  echo "itr-acq-rtl-tdmr: $$row row, $$(grep -c 'whole gate' $$dir/sim.log) gates measured, \
+	    $$(grep 'whole gate' $$dir/sim.log | awk '$$NF != 0' | wc -l) slipped"; \
+	done

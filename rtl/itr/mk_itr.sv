@@ -373,6 +373,8 @@ module mk_itr
       .i_both       (zone_nco_r.both_readers),
       .i_tap        (zone_nco_r.tap),
       .i_threshold  (zone_nco_r.threshold),
+      .i_weight0    (zone_nco_r.weight0),
+      .i_weight1    (zone_nco_r.weight1),
       .i_kp         (zone_nco_r.kp),
       .i_kp_frac    (zone_nco_r.kp_frac),
       .i_ki         (zone_nco_r.ki),

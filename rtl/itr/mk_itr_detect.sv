@@ -3,7 +3,9 @@
 module mk_itr_detect
   import mk_pkg::*;
   import mk_itr_pkg::*;
-(
+#(
+    parameter int COMBINE = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -11,6 +13,15 @@ module mk_itr_detect
     input logic [      LANES-1:0][SAMPLE_W-1:0] i_data,
     input logic [OUT_COUNT_W-1:0]               i_count,
     input logic [      LANES-1:0]               i_track,
+
+    // Other reader and weights of the combined stream
+    // Left unread unless COMBINE is set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   LANES-1:0][SAMPLE_W-1:0] i_other,
+    input logic                              i_combine,
+    input logic [WEIGHT_W-1:0]               i_weight0,
+    input logic [WEIGHT_W-1:0]               i_weight1,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Short equalizer and slicer
     input logic signed [7:0] i_tap,
@@ -20,10 +31,14 @@ module mk_itr_detect
     output logic signed [ERROR_W-1:0] o_sum
 );
 
-  localparam int Z_W = SAMPLE_W + 3;
+  localparam int IN_W = SAMPLE_W + ((COMBINE != 0) ? 1 : 0);
+  localparam int Z_W = IN_W + 3;
   localparam int TERM_W = Z_W + 1;
+  localparam int WEIGHTED_W = SAMPLE_W + WEIGHT_W + 1;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_ONE = WEIGHT_W'(4);
 
-  logic signed [SAMPLE_W-1:0] hist_r[2];
+  logic signed [IN_W-1:0] stream[LANES];
+  logic signed [IN_W-1:0] hist_r[2];
   logic [1:0] hist_track_r;
   logic signed [Z_W-1:0] z_r[LANES];
   logic [LANES-1:0] z_track_r;
@@ -34,23 +49,45 @@ module mk_itr_detect
   logic signed [1:0] decision[LANES];
   logic signed [TERM_W-1:0] term[LANES];
 
+  // Weight both readers into one stream, or pass this reader alone
+  if (COMBINE != 0) begin : g_combine
+    logic [WEIGHT_W-1:0] weight[2];
+    assign weight[0] = (i_weight0 > WEIGHT_ONE) ? WEIGHT_ONE : i_weight0;
+    assign weight[1] = (i_weight1 > WEIGHT_ONE) ? WEIGHT_ONE : i_weight1;
+    always_comb begin
+      for (int j = 0; j < LANES; j++) begin
+        logic signed [WEIGHTED_W-1:0] weighted;
+        weighted = WEIGHTED_W'($signed(i_data[j])) * WEIGHTED_W'($signed({1'b0, weight[0]})) +
+            WEIGHTED_W'($signed(i_other[j])) * WEIGHTED_W'($signed({1'b0, weight[1]}));
+        stream[j] = i_combine ? IN_W'((weighted + WEIGHTED_W'(2)) >>> 2) :
+            IN_W'($signed(i_data[j]));
+      end
+    end
+  end else begin : g_alone
+    always_comb begin
+      for (int j = 0; j < LANES; j++) begin
+        stream[j] = $signed(i_data[j]);
+      end
+    end
+  end
+
   // Filter with the symmetric short equalizer
   always_ff @(posedge i_clk) begin
-    logic signed [SAMPLE_W-1:0] ext[LANES+2];
+    logic signed [IN_W-1:0] ext[LANES+2];
     logic [LANES+1:0] ext_track;
     ext[0] = hist_r[0];
     ext[1] = hist_r[1];
     ext_track[1:0] = hist_track_r;
     for (int j = 0; j < LANES; j++) begin
-      ext[j+2] = $signed(i_data[j]);
+      ext[j+2] = stream[j];
       ext_track[j+2] = i_track[j] && (OUT_COUNT_W'(j) < i_count);
     end
     for (int i = 0; i < LANES; i++) begin
-      logic signed [  SAMPLE_W:0] outer;
-      logic signed [SAMPLE_W+8:0] product;
-      outer   = (SAMPLE_W + 1)'(ext[i]) + (SAMPLE_W + 1)'(ext[i+2]);
-      product = (SAMPLE_W + 9)'(outer) * (SAMPLE_W + 9)'(i_tap);
-      z_r[i] <= Z_W'(ext[i+1]) + Z_W'((product + (SAMPLE_W + 9)'(32)) >>> 6);
+      logic signed [  IN_W:0] outer;
+      logic signed [IN_W+8:0] product;
+      outer   = (IN_W + 1)'(ext[i]) + (IN_W + 1)'(ext[i+2]);
+      product = (IN_W + 9)'(outer) * (IN_W + 9)'(i_tap);
+      z_r[i] <= Z_W'(ext[i+1]) + Z_W'((product + (IN_W + 9)'(32)) >>> 6);
     end
 
     // Clear the flags in reset, because the inputs of a one-cycle reset
@@ -73,13 +110,13 @@ module mk_itr_detect
     end else begin
       if (i_count == OUT_COUNT_W'(1)) begin
         hist_r[0] <= hist_r[1];
-        hist_r[1] <= $signed(i_data[0]);
+        hist_r[1] <= stream[0];
         hist_track_r <= {i_track[0], hist_track_r[1]};
       end
       for (int j = 2; j <= LANES; j++) begin
         if (i_count == OUT_COUNT_W'(j)) begin
-          hist_r[0] <= $signed(i_data[j-2]);
-          hist_r[1] <= $signed(i_data[j-1]);
+          hist_r[0] <= stream[j-2];
+          hist_r[1] <= stream[j-1];
           hist_track_r <= {i_track[j-1], i_track[j-2]};
         end
       end
@@ -89,9 +126,9 @@ module mk_itr_detect
   // Slice each lane
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      if (z_r[i] > $signed({3'b000, i_threshold})) begin
+      if (z_r[i] > $signed({{(Z_W - 8) {1'b0}}, i_threshold})) begin
         decision[i] = 2'sd1;
-      end else if (z_r[i] < -$signed({3'b000, i_threshold})) begin
+      end else if (z_r[i] < -$signed({{(Z_W - 8) {1'b0}}, i_threshold})) begin
         decision[i] = -2'sd1;
       end else begin
         decision[i] = 2'sd0;
@@ -138,5 +175,14 @@ module mk_itr_detect
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // Keep the combined stream within 256 of zero
+  if (COMBINE != 0) begin : g_stream_check
+    a_stream_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_combine || stream.and() with (item >= -256 && item <= 256));
+  end
+`endif
 
 endmodule

@@ -30,13 +30,16 @@ package mk_itr_pkg;
   localparam int GAIN_FRAC_W = 2;
   localparam int ACQ_LEN_W = 8;
   localparam int ACQ_UNIT_W = 3;
+  localparam int WEIGHT_W = 3;
 
   // Depth of the delay line between the estimator and the NCO
   localparam int LINE_DEPTH = 32;
 
   // Zone row 0 fields
   typedef struct packed {
-    logic [11:0]                      reserved;
+    logic [5:0]                       reserved;
+    logic [WEIGHT_W-1:0]              weight1;
+    logic [WEIGHT_W-1:0]              weight0;
     logic [ACQ_LEN_W-1:0]             acq_len;
     logic [GAIN_FRAC_W-1:0]           ki_acq_frac;
     logic [GAIN_FRAC_W-1:0]           kp_acq_frac;

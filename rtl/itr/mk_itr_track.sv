@@ -21,6 +21,8 @@ module mk_itr_track
     // Zone gains and short equalizer
     input logic signed [            7:0] i_tap,
     input logic        [            7:0] i_threshold,
+    input logic        [   WEIGHT_W-1:0] i_weight0,
+    input logic        [   WEIGHT_W-1:0] i_weight1,
     input logic        [     GAIN_W-1:0] i_kp,
     input logic        [GAIN_FRAC_W-1:0] i_kp_frac,
     input logic        [     GAIN_W-1:0] i_ki,
@@ -58,6 +60,7 @@ module mk_itr_track
   logic signed [WIDE_W-1:0] phase_step;
   logic signed [WIDE_W-1:0] freq_step;
   logic signed [WIDE_W-1:0] freq_sum;
+  logic combine;
   logic acquire_r;
   logic acquire_last_r;
   logic [GAIN_W-1:0] kp;
@@ -78,15 +81,24 @@ module mk_itr_track
     return ((WIDE_W'(scaled) <<< FRAC_W) + round) >>> (round_at + 1'b1);
   endfunction
 
+  // Combine the readers ahead of reader 0's short path when a weight is set
+  assign combine = (READERS == 2) && i_both && (i_weight0 != '0 || i_weight1 != '0);
+
   // Form each reader's terms
   for (genvar r = 0; r < 2; r++) begin : g_reader
     if (r < READERS) begin : g_on
-      mk_itr_detect u_detect (
+      mk_itr_detect #(
+          .COMBINE((r == 0 && READERS == 2) ? 1 : 0)
+      ) u_detect (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_data     (i_data[r]),
           .i_count    (i_count),
           .i_track    (i_track),
+          .i_other    (i_data[1]),
+          .i_combine  (combine),
+          .i_weight0  (i_weight0),
+          .i_weight1  (i_weight1),
           .i_tap      (i_tap),
           .i_threshold(i_threshold),
           .o_sum      (reader_sum[r])
@@ -96,8 +108,8 @@ module mk_itr_track
     end
   end
 
-  // Add reader 1's terms when the zone uses both readers
-  assign error_sum = reader_sum[0] + (i_both ? reader_sum[1] : '0);
+  // Add reader 1's terms when the zone uses both readers uncombined
+  assign error_sum = reader_sum[0] + ((i_both && !combine) ? reader_sum[1] : '0);
 
   // Follow the window's acquisition flag to its error and to the registered
   // error

@@ -78,6 +78,9 @@ module mk_itr_tb;
   bit measuring;
   real square;
   real square_all;
+  int instants;
+  int slip_lead;
+  int slips;
   real peak;
   int measured;
   int measured_all;
@@ -307,6 +310,8 @@ module mk_itr_tb;
   task automatic open_gate();
     square = 0.0;
     square_all = 0.0;
+    instants = 0;
+    slips = -1;
     peak = 0.0;
     measured = 0;
     measured_all = 0;
@@ -327,9 +332,9 @@ module mk_itr_tb;
     $display("mk_itr_tb: %s step at bit %0d, elastic level %0d to %0d", name, step_bit, level_min,
              level_max);
     $display(
-        "mk_itr_tb: %s rms %.2f%% over bits %0d to %0d (%0d instants), peak %.2f%%, whole gate %.2f%%",
+        "mk_itr_tb: %s rms %.2f%% over bits %0d to %0d (%0d instants), peak %.2f%%, whole gate %.2f%%, slips %0d",
         name, 100.0 * rms, first_bit, first_bit + span - 1, measured, 100.0 * peak, 100.0 * $sqrt
-        (square_all / (measured_all > 0 ? measured_all : 1)));
+        (square_all / (measured_all > 0 ? measured_all : 1)), (slips < 0) ? 0 : slips);
     if (measured < span / 2) fail($sformatf("only %0d instants measured in %s", measured, name));
     if (points) begin
       if (!point_square.exists(point)) begin
@@ -394,12 +399,17 @@ module mk_itr_tb;
             measured_all++;
           end
           if (k >= first_bit && k < first_bit + span) begin
+            // Count a slip where the instant's index less its centre's changes
+            if (slips < 0) slips = 0;
+            else if (instants - k != slip_lead) slips++;
+            slip_lead = instants - k;
             square += err * err;
             measured++;
             if (err > peak) peak = err;
             if (-err > peak) peak = -err;
           end
         end
+        instants++;
       end
     end
   endtask

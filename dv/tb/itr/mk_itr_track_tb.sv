@@ -17,6 +17,8 @@ module mk_itr_track_tb;
   logic        [      LANES-1:0]                          i_track = '0;
   logic signed [            7:0]                          i_tap = '0;
   logic        [            7:0]                          i_threshold = '0;
+  logic        [   WEIGHT_W-1:0]                          i_weight0 = '0;
+  logic        [   WEIGHT_W-1:0]                          i_weight1 = '0;
   logic        [     GAIN_W-1:0]                          i_kp = 5'd12;
   logic        [     GAIN_W-1:0]                          i_ki = 5'd24;
   logic        [GAIN_FRAC_W-1:0]                          i_kp_frac = '0;
@@ -43,6 +45,8 @@ module mk_itr_track_tb;
       .i_both       (i_both),
       .i_tap        (i_tap),
       .i_threshold  (i_threshold),
+      .i_weight0    (i_weight0),
+      .i_weight1    (i_weight1),
       .i_kp         (i_kp),
       .i_kp_frac    (i_kp_frac),
       .i_ki         (i_ki),
@@ -73,6 +77,7 @@ module mk_itr_track_tb;
   centre_t pending[2][$];
   centre_t last[2];
   int both_cycles = 0;
+  int combined_cycles = 0;
   longint error_m;
   longint freq_m;
   longint phase_m;
@@ -121,6 +126,19 @@ module mk_itr_track_tb;
     return (wide + round) >>> (shift + 2);
   endfunction
 
+  // Combined stream of the short path when the zone sets a weight
+  function automatic bit combining();
+    return i_both && (i_weight0 != 0 || i_weight1 != 0);
+  endfunction
+
+  function automatic longint weighted(longint x0, longint x1);
+    longint w0;
+    longint w1;
+    w0 = (i_weight0 > 4) ? 4 : longint'(i_weight0);
+    w1 = (i_weight1 > 4) ? 4 : longint'(i_weight1);
+    return (w0 * x0 + w1 * x1 + 2) >>> 2;
+  endfunction
+
   function automatic int slice(longint z, int threshold);
     if (z > threshold) return 1;
     if (z < -threshold) return -1;
@@ -143,7 +161,7 @@ module mk_itr_track_tb;
           centre_t previous;
           pending[r][k].d = slice(pending[r][k].z, int'(i_threshold));
           previous = (k == 0) ? last[r] : pending[r][k-1];
-          if (pending[r][k].tracked && previous.tracked && (r == 0 || i_both)) begin
+          if (pending[r][k].tracked && previous.tracked && (r == 0 || (i_both && !combining()))) begin
             sum += pending[r][k].z * previous.d - previous.z * pending[r][k].d;
             counted_terms++;
             if (k == 0) lane0_terms++;
@@ -152,6 +170,7 @@ module mk_itr_track_tb;
         if (pending[r].size() != 0) last[r] = pending[r][pending[r].size()-1];
       end
       if (i_both) both_cycles++;
+      if (combining()) combined_cycles++;
       sum = wrap(sum, ERROR_W);
     end
 
@@ -196,6 +215,7 @@ module mk_itr_track_tb;
           centre_t c;
           longint  x;
           x = longint'($signed(i_data[r][j]));
+          if (r == 0 && combining()) x = weighted(x, longint'($signed(i_data[1][j])));
           c.z = hist_x[r][1] + ((longint'(i_tap) * (hist_x[r][0] + x) + 32) >>> 6);
           c.d = 0;
           c.tracked = hist_t[0] && hist_t[1] && i_track[j];
@@ -234,6 +254,15 @@ module mk_itr_track_tb;
     if (cycle % 211 == 0) i_tap <= 8'(next_random());
     if (cycle % 157 == 0) i_threshold <= 8'(next_random() % 120);
     if (cycle % 331 == 0) i_both <= next_random() % 2 == 0;
+    if (cycle % 241 == 0) begin
+      if (next_random() % 2 == 0) begin
+        i_weight0 <= '0;
+        i_weight1 <= '0;
+      end else begin
+        i_weight0 <= WEIGHT_W'(next_random());
+        i_weight1 <= WEIGHT_W'(next_random());
+      end
+    end
     if (cycle % 293 == 0) begin
       i_kp <= GAIN_W'(11 + next_random() % 4);
       i_ki <= GAIN_W'(18 + next_random() % 9);
@@ -311,11 +340,13 @@ module mk_itr_track_tb;
         "mk_itr_track_tb: %0d cycles compared, %0d with an error, %0d terms (%0d across windows), %0d clears, %0d loads",
         checked, busy_cycles, counted_terms, lane0_terms, clears, loads);
     if (errors != 0) $fatal(1, "mk_itr_track_tb: FAIL %0d cycles differ from the model", errors);
-    $display("mk_itr_track_tb: %0d cycles summed both readers", both_cycles);
+    $display("mk_itr_track_tb: %0d cycles summed both readers, %0d of them combined", both_cycles,
+             combined_cycles);
     $display("mk_itr_track_tb: %0d phase and %0d frequency updates with the acquisition gains",
              acquire_phases, acquire_freqs);
     if (checked < CYCLES - 10 || busy_cycles < CYCLES / 2 || lane0_terms < CYCLES / 4 || loads == 0 ||
-        both_cycles < CYCLES / 4 || both_cycles > 3 * CYCLES / 4 || acquire_phases < CYCLES / 4 ||
+        both_cycles < CYCLES / 4 || both_cycles > 3 * CYCLES / 4 || combined_cycles < CYCLES / 10 ||
+        combined_cycles > both_cycles - CYCLES / 10 || acquire_phases < CYCLES / 4 ||
         acquire_phases > 3 * CYCLES / 4 || acquire_freqs < CYCLES / 4)
       $fatal(1, "mk_itr_track_tb: FAIL stimulus too weak to judge the loop");
     $display("mk_itr_track_tb: PASS");
