@@ -934,6 +934,11 @@ gate above 4% fails the test.
        ``dv/tests/cases/channel/r240n_tdmr_seed_kestrel`` (reader delay of 1.5
        samples, reader 0 alone), then three gates at 1.02, 1.5 and 2.4 with
        ``BOTH_READERS`` = 1 and reader delays of −1.25, 1.5 and 2.75 samples
+   * - ``make test-itr_tdmr_combine``
+     - Three gates of the sector row of the two-reader channel (1.02 with
+       +0.3%, 1.5 with −0.3%, 2.4 with +0.3%, seed base 460000) with the
+       combined stream (both weights 4, ``THRESHOLD`` 36) and no erasure
+       flags. It is a known failure: 5.83%, 3.44% and 3.61%
    * - ``make test-itr_erase_head``
      - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
        and erased (``+erase_head=32``), so the fit leaves out the first windows
@@ -968,6 +973,15 @@ gate above 4% fails the test.
      - 448 RTL gates, 32 per point at seven ratios and both offsets, each
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
        same gates with every erasure flag clear
+   * - ``make itrx-acq-tdmr-rows``
+     - Both rows of the two-reader channel on the bit-exact model, 448 gates
+       each (outside CI)
+   * - ``make itr-acq-rtl-tdmr``
+     - The same gates in RTL with the combined stream, after
+       ``make itrx-acq-tdmr-rows`` (outside CI)
+   * - ``make itrx-tdmr-candidates``
+     - The two-reader candidates in the double-precision model on the tuning
+       gates (outside CI)
 
 Two-reader acquisition
 ----------------------
@@ -1314,43 +1328,29 @@ Known limitations
   from 3.45% to 4.49%, so the tracking path was left unchanged.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
-* With ``BOTH_READERS`` = 1 the two readers are weighted equally, both in
-  the estimator and in the detector. A reader with a much worse
-  signal-to-noise ratio would be better left out, which the zone can do only
-  by clearing the flag.
-* On the two-reader channel of the TDMR round trips (readers 0.15 pitch off
-  track, side reading 0.05, 26 dB) every point misses the target on the
-  bit-exact model, with 155 of 448 gates at or above 4% with both readers and
-  235 with reader 0 alone (``make itrx-acq-tdmr``). The adjacent tracks' data
-  lies in the band of the preamble's fundamental, so the six-window fit's
-  frequency error grows to 0.067% rms with both readers and 0.080% with
-  reader 0 alone, with worst gates of 0.224% and 0.297%. On the clean
-  channel the loop with the recommended acquisition gains pulls in 0.1%
-  with every gate under 4%, while from 0.2% a third or more of the gates
-  miss, and the gates with the largest errors misacquire (rms near 30%).
-  With the true frequency and phase in place of the estimate, both readers
-  have no misacquisition but still 23 gates over (worst 10.03%) from the
-  side reading in the tracking detector. Changing one acquisition or
-  tracking gain by an octave does not lower the number of gates over. The
-  amplitude loss of an off-track reader, ``THRESHOLD`` and the reader delay
-  are not the cause. The model specification ("Acquisition on the bit-exact
-  model") gives the probe. The changes below would address the two parts,
-  and none of them is specified, built or measured:
-
-  * a better frequency estimate before the loop takes over, such as a
-    second frequency estimate from the summed detector terms over the first
-    acquisition span, added to *F* once, or a fit over more of the preamble
-    when the format writes more than 96 bits (the round-trip rows write
-    200). A longer fit moves the step past bit 96, so it cannot serve the
-    target as worded;
-  * a tracking detector fed from a combination of the readers that reduces
-    the side reading, because the loop gains alone cannot trade the
-    interference against the pull-in.
-
-* The double-precision acquisition model has one reader, so the two-reader
-  loop has no sweep of its own. Its recommended gains, acquisition gains
-  included, follow from the loop gain doubling, and only the gates of
-  ``make test-itr_tdmr`` measure it.
+* The two-reader target is not met (see "Two-reader acquisition"). On the
+  stated channel the present design leaves 271 of 448 sector-row gates and
+  148 data-row gates at or above 4% on the bit-exact model, with 37 and 12
+  gates that slip. Of the three candidates the rule took the weighted stream
+  (a), which lowers the counts on the tuning gates (106 of 224 sector-row
+  gates over against 153) but stays far from the target. The three tracks'
+  signatures at the two readers are linearly dependent, so no weighting of
+  two readers removes both adjacent tracks, and the adjacent preambles lie
+  beside the read track's at almost its frequency. The earlier channel of
+  the TDMR round trips (adjacent data at the gate's own rate,
+  ``make itrx-acq-tdmr``) still gives the figures of the model specification
+  ("Acquisition on the bit-exact model"). Further changes, none of them
+  specified or measured: a fit over more of the preamble where the format
+  writes more than 96 bits (which moves the step past bit 96), or a third
+  reader, which the requirements list as later work.
+* The weights act on the short path only. The estimator sums both readers
+  with equal weight whenever ``BOTH_READERS`` = 1, and a reader with a much
+  worse signal-to-noise ratio can be left out of it only by clearing the
+  flag.
+* The bit-exact model does not yet implement ``WEIGHT0`` and ``WEIGHT1``, so
+  the combined stream is measured in RTL and in the double-precision
+  two-reader model only, and ``make test-itr_model_tdmr`` draws both weights
+  as 0.
 * The acquisition gains were chosen on the tuning seeds, where the worst
   gate below a ratio of 1.35 moved by up to 0.4% when ``ACQ_LEN`` changed by
   32 bits, so that optimum is narrow and a different channel may want a
