@@ -1151,10 +1151,9 @@ with 271 of 448 gates at or above 4% (worst 36.59%) and 37 gates that slip,
 and the data row with 148 gates at or above 4% (worst 33.51%) and 12 that
 slip. The preamble fit's frequency error is 0.060% rms (worst 0.197%) on the
 sector row and 0.066% rms (worst 0.224%) on the data row. The sector row is
-the harder one for this loop, although its fit is no worse, because the
-adjacent preambles beside the read track's preamble also pull the detector
-while the loop acquires on the preamble's last bits with its acquisition
-gains.
+the harder one for this loop although its fit is no worse. A likely cause,
+not probed, is that the adjacent preambles also pull the detector while the
+loop acquires on the preamble's last bits with its acquisition gains.
 
 Choice of the two-reader loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1277,6 +1276,114 @@ and 0.05, and 0.05 and 0.20), so no weighting of the two readers separates
 the read track's preamble from the sum of the adjacent ones. (b) leaves more
 gates over than the present design even with no decision error, and (c) as
 modelled raises the count as well.
+
+Combined stream on the sweep gates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make itr-acq-rtl-tdmr`` runs the sweep gates of both rows in the RTL of the
+two-reader build with the combined stream (both weights 4, ``THRESHOLD`` 36,
+the two-reader gains) and no erasure flags. The bit-exact model does not
+implement the weights yet, so this run is the figure of record. On the three
+gates of ``make test-itr_tdmr_combine`` the RTL and the double-precision
+model agree within 0.4% of a bit (5.83%, 3.44% and 3.61% against 6.17%, 3.25%
+and 3.62%).
+
+.. list-table:: Combined stream, sector row, RTL (``make itr-acq-rtl-tdmr``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 14.81%
+     - 29.32%
+     - 24 and 18
+     - 0 and 3
+   * - 1.20
+     - 29.13%
+     - 29.94%
+     - 22 and 18
+     - 1 and 3
+   * - 1.35
+     - 13.39%
+     - 10.51%
+     - 13 and 16
+     - 0 and 0
+   * - 1.50
+     - 5.01%
+     - 29.87%
+     - 7 and 11
+     - 0 and 1
+   * - 1.80
+     - 7.79%
+     - 6.64%
+     - 12 and 11
+     - 0 and 0
+   * - 2.10
+     - 9.00%
+     - 26.10%
+     - 9 and 15
+     - 0 and 1
+   * - 2.40
+     - 12.71%
+     - 25.10%
+     - 8 and 14
+     - 0 and 1
+
+.. list-table:: Combined stream, data row, RTL (``make itr-acq-rtl-tdmr``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 5.61%
+     - 9.61%
+     - 7 and 8
+     - 0 and 0
+   * - 1.20
+     - 6.87%
+     - 8.07%
+     - 7 and 7
+     - 0 and 0
+   * - 1.35
+     - 4.25%
+     - 7.06%
+     - 2 and 6
+     - 0 and 0
+   * - 1.50
+     - 5.39%
+     - 8.31%
+     - 4 and 7
+     - 0 and 0
+   * - 1.80
+     - 4.76%
+     - 6.12%
+     - 3 and 3
+     - 0 and 0
+   * - 2.10
+     - 4.70%
+     - 8.84%
+     - 3 and 4
+     - 0 and 0
+   * - 2.40
+     - 31.69%
+     - 5.01%
+     - 6 and 4
+     - 1 and 0
+
+
+The combined stream misses the target at all 14 points of the sector row,
+with 198 of 448 gates at or above 4% (worst 29.94%) and 10 gates that slip,
+against 271 and 37 for the present design. On the data row 71 gates are at
+or above 4% (worst 31.69%) and 1 slips, against 148 and 12. The target of
+both rows is missed. Under the limit of two attempts this was the second
+(the acquisition gains were the first), so the miss stands with these
+figures, and the combined stream is the best figure of the two-reader build.
 
 Acquisition latency review
 --------------------------
