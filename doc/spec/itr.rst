@@ -1381,9 +1381,12 @@ The combined stream misses the target at all 14 points of the sector row,
 with 198 of 448 gates at or above 4% (worst 29.94%) and 10 gates that slip,
 against 271 and 37 for the present design. On the data row 71 gates are at
 or above 4% (worst 31.69%) and 1 slips, against 148 and 12. The target of
-both rows is missed. Under the limit of two attempts this was the second
-(the acquisition gains were the first), so the miss stands with these
-figures, and the combined stream is the best figure of the two-reader build.
+both rows is missed, and the combined stream gives the best figures of the
+two-reader build. This was the first of the two attempts at the loop that
+are allowed. No second attempt was made, because no candidate came near the
+target on the tuning gates and the read track's preamble cannot be separated
+from the adjacent ones with two readers, so the miss stands with these
+figures.
 
 Acquisition latency review
 --------------------------
