@@ -52,6 +52,7 @@ module mk_itr_detect
   // Weight both readers into one stream, or pass this reader alone
   if (COMBINE != 0) begin : g_combine
     logic [WEIGHT_W-1:0] weight[2];
+    logic signed [WEIGHTED_W-1:0] rounded[LANES];
     assign weight[0] = (i_weight0 > WEIGHT_ONE) ? WEIGHT_ONE : i_weight0;
     assign weight[1] = (i_weight1 > WEIGHT_ONE) ? WEIGHT_ONE : i_weight1;
     always_comb begin
@@ -59,8 +60,8 @@ module mk_itr_detect
         logic signed [WEIGHTED_W-1:0] weighted;
         weighted = WEIGHTED_W'($signed(i_data[j])) * WEIGHTED_W'($signed({1'b0, weight[0]})) +
             WEIGHTED_W'($signed(i_other[j])) * WEIGHTED_W'($signed({1'b0, weight[1]}));
-        stream[j] = i_combine ? IN_W'((weighted + WEIGHTED_W'(2)) >>> 2) :
-            IN_W'($signed(i_data[j]));
+        rounded[j] = (weighted + WEIGHTED_W'(2)) >>> 2;
+        stream[j] = i_combine ? IN_W'(rounded[j]) : IN_W'($signed(i_data[j]));
       end
     end
   end else begin : g_alone
@@ -177,11 +178,13 @@ module mk_itr_detect
   end
 
 `ifndef SYNTHESIS
-  // Keep the combined stream within 256 of zero
+  // Fit the rounded weighted sum into the stream without wrapping
   if (COMBINE != 0) begin : g_stream_check
-    a_stream_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_combine || stream.and() with (item >= -256 && item <= 256));
+    for (genvar j = 0; j < LANES; j++) begin : g_lane
+      a_stream_fits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !i_combine || WEIGHTED_W'(stream[j]) == g_combine.rounded[j]);
+    end
   end
 `endif
 
