@@ -350,11 +350,11 @@ difference has not been broken down.
      - 1,164.7
      - AGC output sample to the AGC gain update
    * - ``make synth-itr``
-     - 107,320
-     - 13,528
+     - 108,486
+     - 13,604
      - 4
-     - 128.3
-     - 128.3
+     - 313.6
+     - 313.6
      - Slicer threshold through the Mueller-Muller sum and the phase gain to
        the phase correction
    * - ``make synth-frame``
@@ -427,7 +427,7 @@ difference has not been broken down.
    * - Timing loop, short equalizer output through the detector and the
        phase gain to the phase correction
      - ``make synth-itr``
-     - 128.3
+     - 313.6
    * - Timing loop, phase correction into the interpolator's position stage
      - ``make synth-itr``
      - 485.5
