@@ -1453,6 +1453,14 @@ Known limitations
   specified or measured: a fit over more of the preamble where the format
   writes more than 96 bits (which moves the step past bit 96), or a third
   reader, which the requirements list as later work.
+* The two-reader build of the unit misses 360 MHz (``make synth-itr_tdmr``,
+  worst slack −148.7 ps, 26 endpoints) on the path from ``THRESHOLD``
+  through the slicer, the Mueller-Muller terms of the wider combined stream,
+  the sum and the phase gain to *φ*. The one-reader build meets it (313.6 ps,
+  ``make synth-itr``). The two-reader unit was not synthesized before the
+  weights were added, so the share of the combined stream in the miss is not
+  known. Closing it needs the detector sum split over a register, which
+  moves *φ* a cycle later and changes the timing table.
 * The weights act on the short path only. The estimator sums both readers
   with equal weight whenever ``BOTH_READERS`` = 1, and a reader with a much
   worse signal-to-noise ratio can be left out of it only by clearing the

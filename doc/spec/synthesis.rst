@@ -357,6 +357,14 @@ difference has not been broken down.
      - 313.6
      - Slicer threshold through the Mueller-Muller sum and the phase gain to
        the phase correction
+   * - ``make synth-itr_tdmr``
+     - 182,908
+     - 22,518
+     - 4
+     - −148.7
+     - −148.7
+     - Slicer threshold through the combined stream's Mueller-Muller sum
+       and the phase gain to the phase correction (26 endpoints fail)
    * - ``make synth-frame``
      - 14,952
      - 2,173
