@@ -177,6 +177,8 @@ computes, whichever window it is working on. For window *c* these cycles are:
      - *c* + 1
    * - ``TAP`` (short equalizer)
      - *c* + 4
+   * - ``WEIGHT0``, ``WEIGHT1``, ``BOTH_READERS`` (combined stream)
+     - *c* + 4
    * - ``THRESHOLD`` (slicer), ``BOTH_READERS`` (sum of the terms)
      - *c* + 5
    * - ``KP``, ``KP_FRAC``, ``KP_ACQ``, ``KP_ACQ_FRAC`` (phase correction,
@@ -370,7 +372,30 @@ terms completed by the samples of window *c* are summed into the 16-bit error
 *E*. With ``BOTH_READERS`` = 1 each reader's baud samples form their own *z*,
 *d* and terms in the same way, with reader 0's tracked flags, and *E* is the
 sum of both readers' terms. *E* cannot overflow with 8-bit samples and at most
-16 terms. Each gain
+16 terms.
+
+A zone can instead combine the two readers ahead of one short path. In a
+two-reader build with ``BOTH_READERS`` = 1 and ``WEIGHT0`` or ``WEIGHT1``
+nonzero, the short path takes the single stream
+
+  *y*\ :sub:`i` = (*w*\ :sub:`0` · *x*\ :sub:`0,i` + *w*\ :sub:`1` ·
+  *x*\ :sub:`1,i` + 2) >> 2,  *w*\ :sub:`r` = min(``WEIGHTr``, 4)
+
+(arithmetic shift, 9-bit result) in place of the two readers' streams. Its
+*z*, *d* and terms are formed as above from *y* with reader 0's tracked
+flags, and *E* is the sum of its terms alone. *y* is formed in the cycle in
+which the baud samples enter the short path (*c* + 4), from that cycle's
+row, so every latency of the timing table stays as it is. Reader 1's terms
+join *E* at *c* + 5 only when that cycle's row has ``BOTH_READERS`` = 1 and
+both weights at 0. A row change between the two cycles therefore gives a
+window the terms that each cycle's row selects, and the short path's stream
+takes each sample as the row of its own cycle formed it. A weight of 4 is one, so ``WEIGHT0`` = ``WEIGHT1`` = 4
+sums the two readers, and ``THRESHOLD`` is then compared with a *z* of twice
+one reader's amplitude. The estimator is not affected by the weights. In a
+one-reader build, or with ``BOTH_READERS`` = 0, the weights are ignored.
+Because \|\ *y*\ \| ≤ 256, *E* stays within the bound of two readers below.
+
+Each gain
 is a mantissa of 1, 1.25, 1.5 or 1.75 times a power of two:
 
   *G*\ (*E*, *K*, *M*) = ((*E* · (4 + *M*)) · 2\ :sup:`22` +
@@ -1114,6 +1139,11 @@ gate above 4% fails the test.
      - Gate 6 of the RTL sweep at 2.4 with +0.3%, without erasure flags
        (see "The gate that misses at 2.4"). It measures 4.83% and fails, and
        it is listed as a known issue
+   * - ``make test-itr_tdmr_combine``
+     - Three gates of the sector row of the two-reader channel (1.02 with
+       +0.3%, 1.5 with −0.3%, 2.4 with +0.3%, seed base 460000) with the
+       combined stream (both weights 4, ``THRESHOLD`` 36) and no erasure
+       flags. It is a known failure: 5.83%, 3.44% and 3.61%
    * - ``make test-itr_erase_head``
      - Three gates (1.02, 1.5 and 2.4) whose first 32 samples are saturated
        and erased (``+erase_head=32``), so the fit leaves out the first windows
@@ -1152,6 +1182,420 @@ gate above 4% fails the test.
        judged on its own rms (outside CI). ``ITR_RTL_FLAGS=+clean`` runs the
        same gates with every erasure flag clear, and ``ITR_RTL_SEED_BASE=250000``
        the second set
+   * - ``make itrx-acq-tdmr-rows``
+     - Both rows of the two-reader channel on the bit-exact model, 448 gates
+       each (outside CI)
+   * - ``make itr-acq-rtl-tdmr``
+     - The same gates in RTL with the combined stream, after
+       ``make itrx-acq-tdmr-rows`` (outside CI)
+   * - ``make itrx-tdmr-candidates``
+     - The two-reader candidates in the double-precision model on the tuning
+       gates (outside CI)
+
+Two-reader acquisition
+----------------------
+
+The two-reader build is held to the same target as the single-reader build,
+on every gate of the channel below at ratios 1.02 to 2.4 and offsets of
+±0.3%. Reader 0 sits 0.15 track pitch towards track +1 and reader 1 0.15
+pitch towards track −1, as in the TDMR round trips, with a reader delay of
+0.75 samples. A reader sees 1 − \|offset\| of the read track, 0.05 of each
+adjacent track as side reading, and the offset again of the track it leans
+towards (0.20 of the near track and 0.05 of the far one). Every other
+property (PW50, jitter, 26 dB, asymmetry, quantization, the 96-bit preamble)
+is that of the single-reader channel in "Acquisition performance", and each
+reader has its own electronics noise.
+
+Each adjacent track is written in the read track's sector format at its own
+bit-rate offset, drawn uniformly within ±0.3% and independent of the read
+track's. Its preamble starts beside the read track's, displaced by a skew
+drawn uniformly within ±8 bits, and has its own pattern phase (0 to 3). Its
+data after the preamble is its own. The harder row writes random data on the
+adjacent tracks throughout, with the same offsets, so that only data lies
+beside the read track's preamble.
+
+.. list-table:: Two-reader acquisition channel
+   :header-rows: 1
+
+   * - Row
+     - Beside the read track's preamble
+     - Target
+     - Generator options
+   * - Sector
+     - Preambles within ±8 bits, own offsets within ±0.3%
+     - Every gate under 4%
+     - ``--adjacent-format sector --adjacent-offset 0.003
+       --adjacent-skew 8``
+   * - Data
+     - Random data, own offsets within ±0.3%
+     - No gate slips a bit
+     - ``--adjacent-format data --adjacent-offset 0.003``
+
+Both rows also take ``--readers 2 --cross 0.15 -0.15 --iti 0.05
+--reader-delay 0.75``. The generator writes each adjacent track's draws into
+a ``.adjacent`` file beside the samples. A gate slips when, over the
+instants whose nearest true centre has an index from 96 to 1,119, the index
+of an instant less the index of its nearest centre changes between two
+consecutive instants. The rms is measured as in "Acquisition performance".
+
+The seeds are named by a base, and gate *g* at ratio *r* and offset index *o*
+(0 for +0.3%) uses base + 1,000 · round(100\ *r*) + 100\ *o* + *g*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Sector row
+     - Data row
+     - Gates per point
+   * - Sweep (``make itrx-acq-tdmr-rows``)
+     - 420000
+     - 440000
+     - 32
+   * - Tuning (candidate choice only)
+     - 720000
+     - 740000
+     - 16
+
+Present design on the channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make itrx-acq-tdmr-rows`` generates both rows' sweep gates and runs the
+bit-exact model with both readers and the two-reader gains (every exponent
+one higher than in the zone field table). The generation takes about ten
+minutes per row with one job and each model run about four. The logs
+(``both.log`` of each row) give every gate's rms, slips and estimate.
+
+.. list-table:: Present design, sector row, bit-exact model (``make itrx-acq-tdmr-rows``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 36.59%
+     - 32.43%
+     - 26 and 23
+     - 4 and 6
+   * - 1.20
+     - 29.59%
+     - 31.24%
+     - 26 and 21
+     - 1 and 5
+   * - 1.35
+     - 22.91%
+     - 31.00%
+     - 19 and 19
+     - 0 and 2
+   * - 1.50
+     - 6.84%
+     - 34.34%
+     - 15 and 15
+     - 0 and 2
+   * - 1.80
+     - 29.08%
+     - 31.41%
+     - 18 and 21
+     - 2 and 3
+   * - 2.10
+     - 29.95%
+     - 30.47%
+     - 17 and 20
+     - 4 and 4
+   * - 2.40
+     - 27.97%
+     - 34.08%
+     - 16 and 15
+     - 1 and 3
+
+.. list-table:: Present design, data row, bit-exact model (``make itrx-acq-tdmr-rows``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 17.22%
+     - 16.68%
+     - 16 and 17
+     - 0 and 0
+   * - 1.20
+     - 31.26%
+     - 27.55%
+     - 13 and 13
+     - 1 and 1
+   * - 1.35
+     - 6.81%
+     - 27.98%
+     - 6 and 12
+     - 0 and 1
+   * - 1.50
+     - 6.43%
+     - 28.25%
+     - 6 and 13
+     - 0 and 1
+   * - 1.80
+     - 14.06%
+     - 27.07%
+     - 15 and 4
+     - 0 and 1
+   * - 2.10
+     - 30.50%
+     - 30.65%
+     - 11 and 6
+     - 2 and 1
+   * - 2.40
+     - 33.51%
+     - 15.29%
+     - 11 and 5
+     - 4 and 0
+
+
+The present design misses the target at all 14 points of the sector row,
+with 271 of 448 gates at or above 4% (worst 36.59%) and 37 gates that slip,
+and the data row with 148 gates at or above 4% (worst 33.51%) and 12 that
+slip. The preamble fit's frequency error is 0.060% rms (worst 0.197%) on the
+sector row and 0.066% rms (worst 0.224%) on the data row. The sector row is
+the harder one for this loop although its fit is no worse. A likely cause,
+not probed, is that the adjacent preambles also pull the detector while the
+loop acquires on the preamble's last bits with its acquisition gains.
+
+Choice of the two-reader loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-reader loop is chosen among the candidates below by this rule, which
+was fixed before any run on the channel. Each candidate runs in the
+double-precision two-reader model on the tuning seeds of both rows, never on
+the sweep seeds:
+
+0. the present design, which sums the detector terms of both readers and fits
+   both readers' samples;
+1. (a) both readers combined into one stream, *w*\ :sub:`0` *x*\ :sub:`0` +
+   *w*\ :sub:`1` *x*\ :sub:`1` with weights from the zone, ahead of the
+   estimator and of one short path and detector;
+2. (b) the tracking detector fed from the main equalizer's output and
+   decisions, with that path's extra loop latency;
+3. (c) the frequency re-estimate, a second frequency from the detector terms
+   summed over the first acquisition span, added to *F* once at its end;
+4. (c) together with the better of (a) and (b) by the order below.
+
+Candidates are ranked by the number of sector-row gates at or above 4%, then
+the number of data-row gates that slip, then the worst sector-row gate. A
+candidate that adds hardware to the present design is taken only when it
+lowers one of the two counts, or lowers the worst gate by at least 0.1% of a
+bit at equal counts. Candidates with equal counts whose worst gates lie within
+0.1% of a bit are ranked by hardware, least first, in the order (a), (c),
+(b). The weights of (a) are 1 and 1 on this channel, because its readers sit
+symmetrically about the track, and they are not tuned on it. The chosen loop
+is specified here in full before its RTL, and the sweep seeds judge it on the
+bit-exact model and in RTL.
+
+The model (``dv/gen/tdmr_acq_model.py``, ``make itrx-tdmr-candidates``)
+keeps the timing table's latencies, the six-window fit on both readers, the
+step, the acquisition span and the recommended gains with every exponent one
+higher, and replaces every word by a double. Its interpolator uses the
+unrounded coefficients at the exact fraction. It models the candidates as
+follows, fixed before their first run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Model
+   * - (a)
+     - *x*\ :sub:`0` + *x*\ :sub:`1` feeds one short path, with
+       ``THRESHOLD`` doubled to 36 for the doubled amplitude. The
+       estimator already sums both readers and is unchanged
+   * - (b)
+     - The detector terms take their decisions from the noiseless read-back
+       of the read track alone, so they carry no decision error and no side
+       reading, and reach *φ* and *F* 9 cycles later than the short path's
+       (the next beat, the equalizer's six cycles and the elastic buffer's
+       beat). This bounds (b) from the optimistic side
+   * - (c)
+     - The phase corrections *K*\ :sub:`P` *E* of the acquisition windows
+       are summed, and in the cycle that applies the frequency update of the
+       first tracked window after the span, the sum divided by the span in
+       bits (8 · ``ACQ_LEN``) is added to *F* once
+
+.. list-table:: Candidates on the tuning gates (``make itrx-tdmr-candidates``, 224 gates per row)
+   :header-rows: 1
+
+   * - Candidate
+     - Sector row, gates at or above 4%
+     - Sector row, worst gate
+     - Sector row, slipped
+     - Data row, gates at or above 4%
+     - Data row, slipped
+   * - Present design, bit-exact model
+     - 146
+     - 36.92%
+     - 14
+     - 76
+     - 10
+   * - Present design
+     - 153
+     - 37.29%
+     - 15
+     - 81
+     - 13
+   * - (a)
+     - 106
+     - 39.24%
+     - 12
+     - 38
+     - 4
+   * - (b), optimistic
+     - 155
+     - 33.87%
+     - 25
+     - 104
+     - 0
+   * - (c)
+     - 163
+     - 38.13%
+     - 33
+     - 104
+     - 7
+   * - (c) with (a)
+     - 130
+     - 39.35%
+     - 35
+     - 64
+     - 2
+   * - (c) with (b), not ranked
+     - 175
+     - 38.63%
+     - 63
+     - 141
+     - 19
+
+The first row runs the bit-exact model (``itrx_acq``) on the same gates and
+shows how closely the double-precision model follows it. The rule takes (a),
+which leaves 106 of the 224 sector-row gates at or above 4% against 153, so
+no candidate comes near the target on the tuning gates. The adjacent
+preambles lie in the band of the read track's fundamental at almost its
+frequency, and the three tracks' cross-track signatures seen by the two
+readers are linearly dependent (0.85 and 0.85 for the read track against 0.20
+and 0.05, and 0.05 and 0.20), so no weighting of the two readers separates
+the read track's preamble from the sum of the adjacent ones. (b) leaves more
+gates over than the present design even with no decision error, and (c) as
+modelled raises the count as well.
+
+Combined stream on the sweep gates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make itr-acq-rtl-tdmr`` runs the sweep gates of both rows in the RTL of the
+two-reader build with the combined stream (both weights 4, ``THRESHOLD`` 36,
+the two-reader gains) and no erasure flags. The bit-exact model does not
+implement the weights yet, so this run is the figure of record. On the three
+gates of ``make test-itr_tdmr_combine`` the RTL and the double-precision
+model agree within 0.4% of a bit (5.83%, 3.44% and 3.61% against 6.17%, 3.25%
+and 3.62%).
+
+.. list-table:: Combined stream, sector row, RTL (``make itr-acq-rtl-tdmr``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 14.81%
+     - 29.32%
+     - 24 and 18
+     - 0 and 3
+   * - 1.20
+     - 29.13%
+     - 29.94%
+     - 22 and 18
+     - 1 and 3
+   * - 1.35
+     - 13.39%
+     - 10.51%
+     - 13 and 16
+     - 0 and 0
+   * - 1.50
+     - 5.01%
+     - 29.87%
+     - 7 and 11
+     - 0 and 1
+   * - 1.80
+     - 7.79%
+     - 6.64%
+     - 12 and 11
+     - 0 and 0
+   * - 2.10
+     - 9.00%
+     - 26.10%
+     - 9 and 15
+     - 0 and 1
+   * - 2.40
+     - 12.71%
+     - 25.10%
+     - 8 and 14
+     - 0 and 1
+
+.. list-table:: Combined stream, data row, RTL (``make itr-acq-rtl-tdmr``, 32 gates per point)
+   :header-rows: 1
+
+   * - Ratio
+     - Worst gate +0.3%
+     - Worst gate −0.3%
+     - Gates over 4%
+     - Slipped gates
+   * - 1.02
+     - 5.61%
+     - 9.61%
+     - 7 and 8
+     - 0 and 0
+   * - 1.20
+     - 6.87%
+     - 8.07%
+     - 7 and 7
+     - 0 and 0
+   * - 1.35
+     - 4.25%
+     - 7.06%
+     - 2 and 6
+     - 0 and 0
+   * - 1.50
+     - 5.39%
+     - 8.31%
+     - 4 and 7
+     - 0 and 0
+   * - 1.80
+     - 4.76%
+     - 6.12%
+     - 3 and 3
+     - 0 and 0
+   * - 2.10
+     - 4.70%
+     - 8.84%
+     - 3 and 4
+     - 0 and 0
+   * - 2.40
+     - 31.69%
+     - 5.01%
+     - 6 and 4
+     - 1 and 0
+
+
+The combined stream misses the target at all 14 points of the sector row,
+with 198 of 448 gates at or above 4% (worst 29.94%) and 10 gates that slip,
+against 271 and 37 for the present design. On the data row 71 gates are at
+or above 4% (worst 31.69%) and 1 slips, against 148 and 12. The target of
+both rows is missed, and the combined stream gives the best figures of the
+two-reader build. This was the first of the two attempts at the loop that
+are allowed. No second attempt was made, because no candidate came near the
+target on the tuning gates and the read track's preamble cannot be separated
+from the adjacent ones with two readers, so the miss stands with these
+figures.
 
 Acquisition latency review
 --------------------------
@@ -1209,43 +1653,37 @@ Known limitations
   from 3.45% to 4.49%, so the tracking path was left unchanged.
 * The tracking detector uses a fixed three-tap short equalizer and a ternary
   slicer of its own, not the equalizer's taps and decisions.
-* With ``BOTH_READERS`` = 1 the two readers are weighted equally, both in
-  the estimator and in the detector. A reader with a much worse
-  signal-to-noise ratio would be better left out, which the zone can do only
-  by clearing the flag.
-* On the two-reader channel of the TDMR round trips (readers 0.15 pitch off
-  track, side reading 0.05, 26 dB) every point misses the target on the
-  bit-exact model, with 155 of 448 gates at or above 4% with both readers and
-  235 with reader 0 alone (``make itrx-acq-tdmr``). The adjacent tracks' data
-  lies in the band of the preamble's fundamental, so the six-window fit's
-  frequency error grows to 0.067% rms with both readers and 0.080% with
-  reader 0 alone, with worst gates of 0.224% and 0.297%. On the clean
-  channel the loop with the recommended acquisition gains pulls in 0.1%
-  with every gate under 4%, while from 0.2% a third or more of the gates
-  miss, and the gates with the largest errors misacquire (rms near 30%).
-  With the true frequency and phase in place of the estimate, both readers
-  have no misacquisition but still 23 gates over (worst 10.03%) from the
-  side reading in the tracking detector. Changing one acquisition or
-  tracking gain by an octave does not lower the number of gates over. The
-  amplitude loss of an off-track reader, ``THRESHOLD`` and the reader delay
-  are not the cause. The model specification ("Acquisition on the bit-exact
-  model") gives the probe. The changes below would address the two parts,
-  and none of them is specified, built or measured:
-
-  * a better frequency estimate before the loop takes over, such as a
-    second frequency estimate from the summed detector terms over the first
-    acquisition span, added to *F* once, or a fit over more of the preamble
-    when the format writes more than 96 bits (the round-trip rows write
-    200). A longer fit moves the step past bit 96, so it cannot serve the
-    target as worded;
-  * a tracking detector fed from a combination of the readers that reduces
-    the side reading, because the loop gains alone cannot trade the
-    interference against the pull-in.
-
-* The double-precision acquisition model has one reader, so the two-reader
-  loop has no sweep of its own. Its recommended gains, acquisition gains
-  included, follow from the loop gain doubling, and only the gates of
-  ``make test-itr_tdmr`` measure it.
+* The two-reader target is not met (see "Two-reader acquisition"). On the
+  stated channel the present design leaves 271 of 448 sector-row gates and
+  148 data-row gates at or above 4% on the bit-exact model, with 37 and 12
+  gates that slip. Of the three candidates the rule took the weighted stream
+  (a), which lowers the counts on the tuning gates (106 of 224 sector-row
+  gates over against 153) but stays far from the target. The three tracks'
+  signatures at the two readers are linearly dependent, so no weighting of
+  two readers removes both adjacent tracks, and the adjacent preambles lie
+  beside the read track's at almost its frequency. The earlier channel of
+  the TDMR round trips (adjacent data at the gate's own rate,
+  ``make itrx-acq-tdmr``) still gives the figures of the model specification
+  ("Acquisition on the bit-exact model"). Further changes, none of them
+  specified or measured: a fit over more of the preamble where the format
+  writes more than 96 bits (which moves the step past bit 96), or a third
+  reader, which the requirements list as later work.
+* The two-reader build of the unit misses 360 MHz (``make synth-itr_tdmr``,
+  worst slack −148.7 ps, 26 endpoints) on the path from ``THRESHOLD``
+  through the slicer, the Mueller-Muller terms of the wider combined stream,
+  the sum and the phase gain to *φ*. The one-reader build meets it (313.6 ps,
+  ``make synth-itr``). The two-reader unit was not synthesized before the
+  weights were added, so the share of the combined stream in the miss is not
+  known. Closing it needs the detector sum split over a register, which
+  moves *φ* a cycle later and changes the timing table.
+* The weights act on the short path only. The estimator sums both readers
+  with equal weight whenever ``BOTH_READERS`` = 1, and a reader with a much
+  worse signal-to-noise ratio can be left out of it only by clearing the
+  flag.
+* The bit-exact model does not yet implement ``WEIGHT0`` and ``WEIGHT1``, so
+  the combined stream is measured in RTL and in the double-precision
+  two-reader model only, and ``make test-itr_model_tdmr`` draws both weights
+  as 0.
 * The acquisition gains were chosen on the tuning seeds, where the worst
   gate below a ratio of 1.35 moved by up to 0.4% when ``ACQ_LEN`` changed by
   32 bits, so that optimum is narrow and a different channel may want a

@@ -350,13 +350,21 @@ difference has not been broken down.
      - 1,164.7
      - AGC output sample to the AGC gain update
    * - ``make synth-itr``
-     - 107,320
-     - 13,528
+     - 108,486
+     - 13,604
      - 4
-     - 128.3
-     - 128.3
+     - 313.6
+     - 313.6
      - Slicer threshold through the Mueller-Muller sum and the phase gain to
        the phase correction
+   * - ``make synth-itr_tdmr``
+     - 182,908
+     - 22,518
+     - 4
+     - −148.7
+     - −148.7
+     - Slicer threshold through the combined stream's Mueller-Muller sum
+       and the phase gain to the phase correction (26 endpoints fail)
    * - ``make synth-frame``
      - 14,952
      - 2,173
@@ -427,7 +435,7 @@ difference has not been broken down.
    * - Timing loop, short equalizer output through the detector and the
        phase gain to the phase correction
      - ``make synth-itr``
-     - 128.3
+     - 313.6
    * - Timing loop, phase correction into the interpolator's position stage
      - ``make synth-itr``
      - 485.5
