@@ -168,7 +168,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim ci-mutants lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units synth-range pnr
+.PHONY: all ci ci-sim ci-mutants lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units synth-tdmr synth-range pnr
 
 all: ci
 
@@ -319,64 +319,76 @@ PLANTED_JOBS ?= 2
 planted:
 	@$(PYTHON) dv/planted/run.py --build $(BUILD)/planted --jobs $(PLANTED_JOBS)
 
-# ASAP7 synthesis outside CI: the SR build (synth) or one unit (synth-<unit>)
+# ASAP7 synthesis outside CI: the SR build (synth), the TDMR build (synth-tdmr), the largest
+# corner of the size range (synth-range) or one unit (synth-<unit>)
 FLOW_HOME ?= /opt/orfs/flow
 OPENROAD ?= openroad
 NUM_CORES ?= $(shell nproc)
 SYN_MEMORY ?= 12000000000
-SYN_UNITS := ldpc det_lane sched slot commit cond itr eq frame wpath regs servo
+SYN_JOBS ?= 2
+SYN_UNITS := ldpc det_lane det_sub sched slot commit cond itr eq frame wpath regs servo
 
-# Synthesize the largest units on their own, then the rest of the channel around them. The
-# channel takes the engine as one cell of the boundary model that the engine's run writes,
-# because the channel linked with every netlist does not fit in 24 GB.
-SYN_PARTS_channel := det det_lane slot
-SYN_MODELS_channel := engine
-SYN_WRITE_MODEL_engine := 1
-SYN_PARTS_engine := ldpc det det_lane
-SYN_PARTS_det := det_lane
-SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 slot:1
-SYN_COPIES_engine := ldpc:1 det:1 det_lane:8
-SYN_COPIES_det := det_lane:8
+# Every block that repeats is synthesized once, and the run above it takes it as one cell of
+# the boundary model that its own run writes. A run times its own logic and the paths between
+# its logic and the ports of its parts.
+SYN_MODEL_UNITS := ldpc det_lane det_sub det slot engine slot_tdmr engine_tdmr slot_e4s16 engine_s16
+SYN_MODELS_det := det_lane det_sub
+SYN_MODELS_engine := ldpc det
+SYN_MODELS_channel := engine det slot
+SYN_COPIES_det := det_lane:8 det_sub:8
+SYN_COPIES_engine := ldpc:1 det:1 det_lane:8 det_sub:8
+SYN_COPIES_channel := engine:2 ldpc:2 det:3 det_lane:24 det_sub:24 slot:1
 
-# The largest corner of the size range (four engines, 16 slots) takes the decoder, the detector and
-# the branch metric lane from the SR runs, and its own slot store and engine, whose record number
-# is one bit wider. make synth must have run in the same build folder.
-SYN_PARTS_channel_e4s16 := det det_lane slot_e4s16
-SYN_MODELS_channel_e4s16 := engine_s16
-SYN_WRITE_MODEL_engine_s16 := 1
-SYN_PARTS_engine_s16 := ldpc det det_lane
-SYN_COPIES_engine_s16 := ldpc:1 det:1 det_lane:8
-SYN_COPIES_channel_e4s16 := engine_s16:4 ldpc:4 det:5 det_lane:40 slot_e4s16:1
-
-synth-range:
-	@$(MAKE) --no-print-directory synth-slot_e4s16
-	@$(MAKE) --no-print-directory synth-engine_s16
-	@$(MAKE) --no-print-directory synth-channel_e4s16
+# The TDMR build and the largest corner of the size range (four engines, 16 slots) take the
+# decoder and the detector from the SR runs, so make synth must have run in the same build
+# folder. Their own slot store and engine carry the second reader's samples (TDMR) or a record
+# number one bit wider (32 records).
+SYN_MODELS_engine_tdmr := ldpc det
+SYN_MODELS_channel_tdmr := engine_tdmr det slot_tdmr
+SYN_COPIES_engine_tdmr := ldpc:1 det:1 det_lane:8 det_sub:8
+SYN_COPIES_channel_tdmr := engine_tdmr:2 ldpc:2 det:3 det_lane:24 det_sub:24 slot_tdmr:1
+SYN_MODELS_engine_s16 := ldpc det
+SYN_MODELS_channel_e4s16 := engine_s16 det slot_e4s16
+SYN_COPIES_engine_s16 := ldpc:1 det:1 det_lane:8 det_sub:8
+SYN_COPIES_channel_e4s16 := engine_s16:4 ldpc:4 det:5 det_lane:40 det_sub:40 slot_e4s16:1
 
 synth:
-	@$(MAKE) --no-print-directory -j2 synth-ldpc synth-det_lane synth-slot
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-ldpc synth-det_lane synth-det_sub synth-slot
 	@$(MAKE) --no-print-directory synth-det
 	@$(MAKE) --no-print-directory synth-engine
 	@$(MAKE) --no-print-directory synth-channel
 
+synth-tdmr:
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-slot_tdmr synth-engine_tdmr
+	@$(MAKE) --no-print-directory synth-channel_tdmr
+
+synth-range:
+	@$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-slot_e4s16 synth-engine_s16
+	@$(MAKE) --no-print-directory synth-channel_e4s16
+
 synth-units:
-	@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYN_UNITS))
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
 	@$(MAKE) --no-print-directory -k synth-det
 	@$(MAKE) --no-print-directory -k synth-engine
+
+# Record the wall and processor time of each step in the run's times.txt
+SYN_TIME = /usr/bin/time -a -o $(BUILD)/syn/$*/times.txt -f "$(1) wall_s %e user_s %U system_s %S max_rss_kb %M"
 
 synth-%:
 	@rm -rf $(BUILD)/syn/$* && mkdir -p $(BUILD)/syn/$*
 	@echo "synth: yosys $*"
-	@prlimit --as=$(SYN_MEMORY) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@$(call SYN_TIME,yosys) prlimit --as=$(SYN_MEMORY) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$* WORK_HOME=$(CURDIR)/$(BUILD)/syn/$* \
 	  NUM_CORES=$(NUM_CORES) $(CURDIR)/$(BUILD)/syn/$*/results/asap7/$*/base/1_2_yosys.v \
 	  > $(BUILD)/syn/$*/flow.log 2>&1 \
 	  || { echo "synth: FAIL $*"; tail -20 $(BUILD)/syn/$*/flow.log; exit 1; }
 	@echo "synth: openroad $*"
-	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* PARTS="$(SYN_PARTS_$*)" MODELS="$(SYN_MODELS_$*)" \
-	  WRITE_MODEL="$(SYN_WRITE_MODEL_$*)" $(OPENROAD) -no_init -exit syn/timing.tcl \
+	@UNIT=$* RUN_DIR=$(CURDIR)/$(BUILD)/syn/$* MODELS="$(SYN_MODELS_$*)" \
+	  WRITE_MODEL="$(filter $*,$(SYN_MODEL_UNITS))" $(call SYN_TIME,openroad) prlimit --as=$(SYN_MEMORY) \
+	  $(OPENROAD) -threads $(NUM_CORES) -no_init -exit syn/timing.tcl \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { echo "synth: FAIL openroad $*"; tail -20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
+	@sed 's/^/synth: $* /' $(BUILD)/syn/$*/times.txt
 
 # ASAP7 layout outside CI: the units in order (pnr) or one unit (pnr UNIT=<unit>)
 PNR_UNITS := sched commit servo wpath ldpc_small

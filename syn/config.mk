@@ -17,6 +17,8 @@ TOP_det := mk_det
 FILES_det := rtl/det/mk_det.f
 TOP_det_lane := mk_det_bm_lane
 FILES_det_lane := rtl/det/mk_det.f
+TOP_det_sub := mk_det_sub
+FILES_det_sub := rtl/det/mk_det.f
 TOP_sched := mk_sched
 FILES_sched := rtl/sched/mk_sched.f
 TOP_slot := mk_slot_store
@@ -61,11 +63,30 @@ export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 
 # SR build at full size, with the engines, the detector and the slot store
-# taken from their own runs, because one flat run needs more memory than the
-# machines have
+# taken as cells of the boundary models that their own runs write, because
+# one flat run needs more memory than the machines have
 ifeq ($(UNIT),channel)
 export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
 export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
+endif
+
+# TDMR build, whose engines and slot store carry the second reader's samples
+TOP_channel_tdmr := mk_channel
+FILES_channel_tdmr := rtl/mk_channel_tdmr.f
+TOP_slot_tdmr := mk_slot_store
+FILES_slot_tdmr := rtl/slot/mk_slot_store.f
+TOP_engine_tdmr := mk_engine
+FILES_engine_tdmr := rtl/engine/mk_engine.f
+ifeq ($(UNIT),channel_tdmr)
+export VERILOG_TOP_PARAMS = READERS 2 ENGINES 2 SLOTS 8 RECOVERY_SLOTS 2 Z 256
+export SYNTH_BLACKBOXES = mk_engine mk_det mk_slot_store
+endif
+ifeq ($(UNIT),slot_tdmr)
+export VERILOG_TOP_PARAMS = READERS 2 ENGINES 2 BUFFERS 10 REC_W 4
+endif
+ifeq ($(UNIT),engine_tdmr)
+export VERILOG_TOP_PARAMS = READERS 2
+export SYNTH_BLACKBOXES = mk_ldpc mk_det
 endif
 
 # Largest corner of the size range (four engines, 16 slots), with the same
@@ -89,13 +110,18 @@ export VERILOG_TOP_PARAMS = REC_W 5
 export SYNTH_BLACKBOXES = mk_ldpc mk_det
 endif
 
-# Engine around the netlists of its decoder and detector, and the detector
-# around one branch metric lane, which all eight lanes share
+# Engine around its decoder and detector, and the detector around one branch
+# metric lane and one sub-detector. The sub-detectors differ only in the
+# constant offset of their step counters, and the first one stands for all
+# eight.
 ifeq ($(UNIT),engine)
 export SYNTH_BLACKBOXES = mk_ldpc mk_det
 endif
 ifeq ($(UNIT),det)
-export SYNTH_BLACKBOXES = mk_det_bm_lane
+export SYNTH_BLACKBOXES = mk_det_bm_lane mk_det_sub
+endif
+ifeq ($(UNIT),det_sub)
+export VERILOG_TOP_PARAMS = SUB 0
 endif
 
 # Sources come through the file list, read from the repository root

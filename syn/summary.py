@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Summarize one synthesis run: cells, area, macros, and cells, area and worst path per unit."""
+"""Summarize one synthesis run: cells, flops, area, macros, worst path per unit, and macro pin fanout."""
 import re
 import sys
 from pathlib import Path
 
 PERIOD_PS = 2778
+FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHL|DLL)")
 
 
 def unit_of(pin):
@@ -18,7 +19,7 @@ def unit_of(pin):
 
 
 def read_stat(run):
-    """Cells, area and macros of one run's own netlist."""
+    """Cells, area, macros and flops of one run's own netlist."""
     stat = next(run.glob("reports/asap7/*/base/synth_stat.txt"), None)
     if stat is None:
         sys.exit(f"summary: no synth_stat.txt under {run}")
@@ -30,7 +31,9 @@ def read_stat(run):
     macros = {}
     for m in re.finditer(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$", text, re.M):
         macros[m.group(2)] = int(m.group(1))
-    return int(cells.group(1)), float(area.group(1)), macros
+    flops = sum(int(m.group(1)) for m in re.finditer(r"^\s*(\d+)\s+\S+\s+(\w+)\s*$", text, re.M)
+                if FLOP.match(m.group(2)))
+    return int(cells.group(1)), float(area.group(1)), macros, flops
 
 
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
@@ -60,7 +63,7 @@ def cell_areas(run):
 
 
 def unit_cells(run, parts):
-    """Cells and area per unit instance. A gate that synthesis left unnamed is counted in the
+    """Cells, area, flops and macros per unit instance. A gate that synthesis left unnamed is counted in the
     unit of the nearest named cell that it feeds, and a unit taken from its own run counts
     that run's cells."""
     netlist, _top = top_module(run)
@@ -108,40 +111,56 @@ def unit_cells(run, parts):
     totals = {}
     for cell, kind in cells.items():
         owner = unit.get(cell, "(top)")
-        count, area = totals.get(owner, (0, 0.0))
+        total = totals.setdefault(owner, [0, 0.0, 0, 0])
         if kind in parts:
-            count, area = count + parts[kind][0], area + parts[kind][1]
+            own = parts[kind]
         elif kind in areas:
-            count, area = count + 1, area + areas[kind]
+            own = (1, areas[kind], int(bool(FLOP.match(kind))), int(kind.startswith("fake")))
         else:
             sys.exit(f"summary: no area for cell {kind} in {netlist}")
-        totals[owner] = (count, area)
+        for index, value in enumerate(own):
+            total[index] += value
     return totals
 
 
 def part_total(run):
-    """Cells and area of a run with its own parts, from its summary."""
+    """Cells, area, flops and macros of a run with its own parts, from its summary."""
     summary = run / "summary.txt"
     if not summary.exists():
         sys.exit(f"summary: no summary.txt in {run}")
     fields = dict(line.split()[:2] for line in summary.read_text().splitlines() if line.strip())
-    if "cells" not in fields or "area_um2" not in fields:
-        sys.exit(f"summary: no cells or area in {summary}")
-    return int(fields["cells"]), float(fields["area_um2"])
+    if any(key not in fields for key in ("cells", "area_um2", "flops", "macros")):
+        sys.exit(f"summary: no cells, area, flops or macros in {summary}")
+    return int(fields["cells"]), float(fields["area_um2"]), int(fields["flops"]), int(fields["macros"])
+
+
+def read_fanout(run):
+    """Nets that drive more than 16 macro pins, most loaded first."""
+    fanout = run / "fanout.txt"
+    if not fanout.exists():
+        sys.exit(f"summary: no fanout.txt in {run}")
+    rows = []
+    for line in fanout.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 5 or not fields[0].isdigit():
+            sys.exit(f"summary: unparsed fanout line: {line}")
+        rows.append((int(fields[0]), *fields[1:]))
+    return sorted(rows, key=lambda row: -row[0])
 
 
 def main():
     run = Path(sys.argv[1])
-    cells, area, macros = read_stat(run)
+    cells, area, macros, flops = read_stat(run)
 
     # Add the netlists linked in, each as often as it is instantiated
     parts = {}
     for part in sys.argv[2:]:
         name, copies = part.split(":")
-        part_cells, part_area, part_macros = read_stat(run.parent / name)
+        part_cells, part_area, part_macros, part_flops = read_stat(run.parent / name)
         parts[top_module(run.parent / name)[1]] = part_total(run.parent / name)
         cells += int(copies) * part_cells
         area += int(copies) * part_area
+        flops += int(copies) * part_flops
         for macro, count in part_macros.items():
             macros[macro] = macros.get(macro, 0) + int(copies) * count
 
@@ -170,22 +189,29 @@ def main():
         sys.exit(f"summary: no raw.txt in {run}")
     raw_fields = dict(line.split() for line in raw.read_text().splitlines())
 
-    lines = [f"cells {cells}", f"area_um2 {area:.0f}",
+    lines = [f"cells {cells}", f"flops {flops}", f"area_um2 {area:.0f}",
              f"macros {sum(macros.values())} " + " ".join(f"{k}={v}" for k, v in sorted(macros.items())),
              f"endpoints {count}", f"period_ps {PERIOD_PS}",
              f"raw_wns {raw_fields['raw_wns']} raw_tns {raw_fields['raw_tns']}",
              f"wns {min(w[0] for w in worst.values()):.1f} failing {sum(failing.values())}"]
     totals = unit_cells(run, parts)
     for unit in sorted(set(worst) | set(totals), key=lambda u: worst.get(u, (PERIOD_PS,))[0]):
-        count, unit_area = totals.get(unit, (0, 0.0))
+        count, unit_area, unit_flops, unit_macros = totals.get(unit, (0, 0.0, 0, 0))
         if unit in worst:
             slack, start, end = worst[unit]
             timing = f"wns {slack:.1f} failing {failing.get(unit, 0)} from {start} to {end}"
         else:
             timing = "wns none, no endpoint"
-        lines.append(f"unit {unit} cells {count} area_um2 {unit_area:.0f} {timing}")
+        lines.append(f"unit {unit} cells {count} flops {unit_flops} area_um2 {unit_area:.0f} "
+                     f"macros {unit_macros} {timing}")
+
+    # List the nets that drive more than 16 macro pins
+    rows = read_fanout(run)
+    lines.append(f"fanout_nets {len(rows)}")
+    for pins, net, driver, kind, role in rows:
+        lines.append(f"fanout {pins} {net} driver {driver} {kind} {role}")
     (run / "summary.txt").write_text("\n".join(lines) + "\n")
-    for line in lines[:25]:
+    for line in lines[:40]:
         print(f"synth: {line}")
 
 

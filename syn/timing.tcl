@@ -22,27 +22,19 @@ foreach lef [glob $platform/lef/fakeram*.lef $platform/lef/fakeregfile*.lef] {
   read_lef $lef
 }
 
-# Read the netlist and the netlists of the units it takes whole, dropping the
-# parameters that Yosys writes on black-box instances, which the reader refuses
-proc netlist {dir name} {
-  set handle [open $dir/../$name/results/asap7/$name/base/1_2_yosys.v]
-  set text [read $handle]
-  close $handle
-  regsub -all {#\(\s*(?:\.[A-Za-z0-9_$]+\([^()]*\)\s*,?\s*)*\)} $text {} text
-  set path $dir/linked_$name.v
-  set handle [open $path w]
-  puts -nonewline $handle $text
-  close $handle
-  return $path
-}
-set top_netlist [netlist $run_dir $unit]
-foreach part [split [string trim [expr {[info exists ::env(PARTS)] ? $::env(PARTS) : ""}]]] {
-  if {$part ne ""} {
-    puts "timing: reading $part"
-    read_verilog [netlist $run_dir $part]
-  }
-}
-# Read the boundary models of the units timed in their own runs
+# Read the netlist, dropping the parameters that Yosys writes on black-box
+# instances, which the reader refuses
+set handle [open $run_dir/results/asap7/$unit/base/1_2_yosys.v]
+set text [read $handle]
+close $handle
+regsub -all {#\(\s*(?:\.[A-Za-z0-9_$]+\([^()]*\)\s*,?\s*)*\)} $text {} text
+regexp -line {^module\s+([A-Za-z0-9_$]+)} $text -> top
+set top_netlist $run_dir/linked_$unit.v
+set handle [open $top_netlist w]
+puts -nonewline $handle $text
+close $handle
+
+# Read the boundary models of the parts, each timed in its own run
 foreach part [split [string trim [expr {[info exists ::env(MODELS)] ? $::env(MODELS) : ""}]]] {
   if {$part ne ""} {
     puts "timing: reading the model of $part"
@@ -51,13 +43,48 @@ foreach part [split [string trim [expr {[info exists ::env(MODELS)] ? $::env(MOD
     read_lef $run_dir/model_$part.lef
   }
 }
-set handle [open $top_netlist]
-regexp -line {^module\s+([A-Za-z0-9_$]+)} [read $handle] -> top
-close $handle
 puts "timing: $unit, top $top"
 read_verilog $top_netlist
 link_design $top
 read_sdc $repo/syn/constraint.sdc
+
+# List every net that drives more than 16 macro pins, with its driver. Clock
+# pins and the tie cells' constant nets are left out.
+puts "timing: counting macro pin loads"
+set loads [dict create]
+set nets [dict create]
+foreach macro [get_cells -filter "ref_name =~ fake*" *] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {[get_property $pin is_clock]} {
+      continue
+    }
+    set net [get_nets -of_objects $pin]
+    if {$net eq ""} {
+      continue
+    }
+    dict incr loads [get_full_name $net]
+    dict set nets [get_full_name $net] $net
+  }
+}
+set out [open $run_dir/fanout.txt w]
+dict for {name count} $loads {
+  if {$count <= 16} {
+    continue
+  }
+  set drivers [get_pins -of_objects [dict get $nets $name] -filter "direction == output"]
+  if {[llength $drivers] == 0} {
+    puts $out "$count $name $name port input"
+    continue
+  }
+  set cell [get_cells -of_objects [lindex $drivers 0]]
+  set kind [get_property $cell ref_name]
+  if {[string match TIE* $kind]} {
+    continue
+  }
+  set role [expr {[regexp {^(DFF|ASYNC_DFF|SDF|DHL|DLL)} $kind] ? "register" : [string match fake* $kind] ? "macro" : "logic"}]
+  puts $out "$count $name [get_full_name $cell] $kind $role"
+}
+close $out
 
 # Time the netlist as Yosys wrote it
 set out [open $run_dir/raw.txt w]

@@ -17,47 +17,108 @@ Running
    * - Target
      - Run
    * - ``make synth``
-     - LDPC decoder, branch metric lane and slot store on their own (two at
-       a time), then the detector around its lanes, then the engine around
-       its decoder and detector, which also writes the engine's boundary
-       model, then the rest of the channel around the detector, the slot
-       store and that model
-   * - ``make synth-<unit>``
-     - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
-       ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
-       ``regs``, ``servo``, and ``servo_tb`` (the servo demodulator at the
-       parameters of its unit testbench, for the gate-level check)
-   * - ``make synth-units``
-     - Every unit, two at a time
+     - The SR build. The LDPC decoder, the branch metric lane, the
+       sub-detector and the slot store on their own, then the detector, the
+       engine and the rest of the channel, each around the boundary models
+       of its parts
+   * - ``make synth-tdmr``
+     - The TDMR build. Its slot store and engine, then its channel, taking
+       the decoder and the detector from ``make synth``
    * - ``make synth-range``
-     - The corner with four engines and 16 slots: its slot store, its
-       engine, which writes its own boundary model, and then its channel,
-       taking the other parts from ``make synth`` in the same build folder
+     - The corner with four engines and 16 slots. Its slot store and engine,
+       then its channel, taking the decoder and the detector from
+       ``make synth``
+   * - ``make synth-<unit>``
+     - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``det_sub``,
+       ``sched``, ``slot``, ``commit``, ``cond``, ``itr``, ``eq``,
+       ``frame``, ``wpath``, ``regs``, ``servo``, and ``servo_tb`` (the servo
+       demodulator at the parameters of its unit testbench, for the
+       gate-level check)
+   * - ``make synth-units``
+     - Every unit
 
+``make synth-tdmr`` and ``make synth-range`` read the models of
+``make synth`` from the same build folder, so you run ``make synth`` first.
 Each run writes to ``build/syn/<unit>``. Its ``summary.txt`` gives the cell
-count, the area, the macros, the worst slack before and after fanout repair,
-and the cells, area and worst path of each instance group, ``paths.txt``
-gives the 20 worst paths in full and ``endpoints.txt`` the slack of every
-endpoint. An instance group holds the first two levels of ``u_`` and ``g_``
-instances (``u_read.u_back`` in the channel, ``u_pes`` in the servo
-demodulator). The netlist is flat, and synthesis names only the flops and the
-cells it keeps, so a gate that it left unnamed is counted in the group of the
-nearest named cell that it feeds. A unit taken whole from its own run counts
-that run's cells and area, with its own parts, in the group of its instance. You can set
-``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` and ``SYN_MEMORY``, the
-address-space limit of one Yosys run (12 GB).
+count, the flop count, the area, the macros, the worst slack before and after
+fanout repair, the cells, flops, area, macros and worst path of each instance
+group, and the nets that drive more than 16 macro pins. ``paths.txt`` gives
+the 20 worst paths in full, ``endpoints.txt`` the slack of every endpoint and
+``times.txt`` the wall and processor time of the Yosys and OpenROAD steps.
+An instance group holds the first two levels of ``u_`` and ``g_`` instances
+(``u_read.u_back`` in the channel, ``u_pes`` in the servo demodulator). The
+netlist is flat, and synthesis names only the flops and the cells it keeps,
+so a gate that it left unnamed is counted in the group of the nearest named
+cell that it feeds. A part taken from its own run counts that run's totals
+in the group of its instance.
+
+You can set ``FLOW_HOME`` (``/opt/orfs/flow``), ``NUM_CORES`` (the threads
+of one run), ``SYN_JOBS`` (runs at a time where the order allows, 2) and
+``SYN_MEMORY``, the address-space limit of one Yosys or OpenROAD run (12 GB).
+Two runs at a time need the whole memory of a 24 GB machine, so set
+``SYN_JOBS=1`` when other builds share it.
+
+Boundary models
+---------------
 
 The channel is not synthesized flat. A flat run of the SR build stopped in
-technology mapping at the 12 GB limit (10.2 GB resident), and a flat run of
-the detector was killed by the kernel at 6.6 GB while other builds shared the
-machine. ``make synth`` therefore takes ``mk_engine``, ``mk_det`` and
-``mk_slot_store`` as black boxes and links their own netlists in for timing.
-The engine run in turn takes its LDPC decoder (``synth-ldpc``) and its
-detector (``synth-det``) whole, and the detector run takes one branch metric
-lane (``synth-det_lane``), which has no parameters and serves all eight
-lanes. The line detector and the detectors of both engines use one netlist,
-and so do both engines, because their parameters are identical. Note that no
-optimization crosses these boundaries.
+technology mapping at the 12 GB limit (10.2 GB resident), and a channel run
+that linked the netlists of all its parts was killed by the kernel at
+20.8 GB. Every block that repeats is therefore synthesized once, and the run
+above it takes the block as a black box. After fanout repair, a part's own
+run writes its boundary model with OpenSTA's ``write_timing_model``, which
+gives every input port's setup and hold against the clock, every output
+port's delay from the clock and every path from an input to an output. The
+run above reads the model as a library cell, and ``syn/model_lef.py`` writes
+an abstract view of the cell's pins, because OpenROAD links a cell only with
+a LEF view. Timing before placement does not read that view.
+
+.. list-table:: What each run of ``make synth`` times
+   :header-rows: 1
+
+   * - Run
+     - Parts taken as models
+     - Paths timed
+   * - ``synth-ldpc``
+     - None
+     - Every path of the decoder, with its ports at the port budget
+   * - ``synth-det_lane``
+     - None
+     - Every path of one branch metric lane
+   * - ``synth-det_sub``
+     - None
+     - Every path of the first sub-detector
+   * - ``synth-slot``
+     - None
+     - Every path of the slot store
+   * - ``synth-det``
+     - Eight lanes, eight sub-detectors
+     - The schedule, the input stage, the stores and the output, and every
+       path into and out of the lanes and the sub-detectors
+   * - ``synth-engine``
+     - Decoder, detector
+     - The engine's own logic and stores, and every path into and out of
+       the decoder and the detector
+   * - ``synth-channel``
+     - Two engines, the line detector, the slot store
+     - Every other unit of the channel, and every path into and out of the
+       engines, the line detector and the slot store
+
+A path that stays inside a part is timed only in the part's own run, where
+the part's ports have the budget of the constraints below, and a path that
+crosses a part's ports is timed in the run above it. The TDMR build and the
+corner of the size range are cut in the same way, with their own slot store
+and engine. The line detector and the detectors of the engines use one
+model, and so do the engines of one build, because their parameters are
+identical. Note that no optimization crosses these boundaries.
+
+The eight sub-detectors are not identical. Each subtracts its own constant
+(eight slots times its index) from the slot counter in its step counters,
+and the flow synthesizes only the first (``SUB`` = 0). Its model stands for
+all eight in the detector's run, and its cells, flops and area are counted
+eight times. The other seven are not synthesized or timed on their own. The
+subtraction sits between the sub-detector's own slot counter register and
+its four step counters.
 
 Constraints
 -----------
