@@ -72,7 +72,21 @@ def unit_cells(run, parts):
     inputs = {}
     driver = {}
     name = None
+    kind = None
     for line in netlist.read_text().splitlines():
+        # Black-box instances carry their parameters between the type and the name
+        with_parameters = re.match(r"^\s+([A-Za-z_]\w*)\s+#\($", line)
+        if with_parameters:
+            kind = with_parameters.group(1)
+            continue
+        if kind is not None:
+            named = re.match(r"^\s+\)\s+(\\\S+|[A-Za-z_$][\w$]*)\s+\($", line)
+            if named:
+                name = named.group(1).lstrip("\\")
+                cells[name] = kind
+                inputs[name] = []
+                kind = None
+            continue
         head = re.match(r"^\s+([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s+\($", line)
         if head and head.group(1) not in ("input", "output", "wire", "module"):
             name = head.group(2).lstrip("\\")
