@@ -9,12 +9,16 @@ FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHL|DLL)")
 
 
 def unit_of(pin):
-    """Group an endpoint by its first two instance levels."""
+    """Group an endpoint by its first two instance levels. A part taken whole at the top level
+    is a group of its own."""
+    path = pin.replace("\\", "").rsplit("/", 1)[0].replace("/", ".").split(".")
     levels = []
-    for part in pin.replace("\\", "").rsplit("/", 1)[0].replace("/", ".").split(".")[:-1]:
+    for part in path[:-1]:
         if not part.startswith(("u_", "g_")) or len(levels) == 2:
             break
         levels.append(part)
+    if not levels and len(path) == 1 and path[0].startswith("u_"):
+        levels = path
     return ".".join(levels) if levels else "(top)"
 
 
