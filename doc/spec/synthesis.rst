@@ -309,40 +309,346 @@ BUILD=build/macros``.
      - 6
 
 The detector rows count three detectors, the line detector and one in each
-engine. Until the tiled path lost its hold registers it kept every mapped word
-in flops, one per data bit of each copy in this table. The word widths times
-the copies sum to 115,680 flops in the SR build, and each of these flops also
-had a 2:1 multiplexer on the wrapper output.
+engine.
 
 Results
 -------
 
-The table gives each unit run at the SR sizes, with the unit's ports
-constrained as above. The worst slack is taken after fanout repair, and the
-raw column is the worst slack of the netlist as Yosys wrote it. Area
-includes the macros.
+The figures below come from one run of ``make synth SYN_JOBS=1 NUM_CORES=4``
+on the SR build. The worst slack is taken after fanout repair, and the raw
+column is the worst slack of the netlist as Yosys wrote it. Area includes the
+macros, and a run's totals include its parts as often as they are
+instantiated.
 
-The rows of ``make synth-det_lane`` and ``make synth-slot`` come from the
-first runs of a ``make synth`` on this RTL, after the tiled path lost its
-hold registers. That run was stopped in the detector's Yosys step, so the
-detector, engine and channel figures were not repeated. The row of
-``make synth-ldpc`` and the decoder's rows of the table of long paths come
-from a run of its own after the decoder's APP read port moved to registers.
-Every other row, in this table and in the table of long paths below, was
-measured while the tiled path still kept its hold registers and has not been
-repeated. The ``make synth-ldpc`` netlist of that earlier RTL held 9,259 hold
-flops, the sum of the decoder's mapped word widths, all of them
-``DFFHQx4_ASAP7_75t_R`` cells of 0.3645 um2, which is 3,375 um2 of flops.
-For the SR build the 115,680 flops of the mapping table come to 42,165 um2 at
-the same cell area. Both figures leave out the two multiplexers per bit that
-went with each flop. The decoder's netlist now has 256,218 cells (26,511 of
-them flops) and 73,928 um2. The APP read port registers and the list entry
-registers added 104 flops to the 26,407 of the run before them. The branch
-metric lane has no RAM wrapper and gives the same figures as before. The slot
-store has 25,933 cells and 4,771 um2 more than in its earlier run, and the
-difference has not been broken down.
+.. list-table:: Runs of ``make synth``, 2,778 ps, slow corner, before placement
+   :header-rows: 1
 
-.. list-table:: Units at 2,778 ps, slow corner, before placement
+   * - Target
+     - Cells
+     - Flops
+     - Area (um2)
+     - Macros
+     - Raw worst slack (ps)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``make synth-ldpc``
+     - 256,218
+     - 26,511
+     - 73,928
+     - 230
+     - -1,264.1
+     - 404.3
+     - 0
+   * - ``make synth-det_lane``
+     - 102,578
+     - 4,962
+     - 12,763
+     - 0
+     - 942.0
+     - 942.0
+     - 0
+   * - ``make synth-det_sub``
+     - 95,103
+     - 14,950
+     - 13,758
+     - 6
+     - 1,449.7
+     - 1,449.7
+     - 0
+   * - ``make synth-slot``
+     - 201,428
+     - 29,313
+     - 420,153
+     - 130
+     - 970.5
+     - 970.5
+     - 0
+   * - ``make synth-det``
+     - 1,623,227
+     - 171,430
+     - 257,379
+     - 512
+     - 921.2
+     - 921.2
+     - 0
+   * - ``make synth-engine``
+     - 2,027,380
+     - 206,197
+     - 367,016
+     - 841
+     - 620.7
+     - 978.9
+     - 0
+
+.. list-table:: Worst path of each run
+   :header-rows: 1
+
+   * - Target
+     - Worst path
+   * - ``make synth-ldpc``
+     - Block position in the write phase to the write enable of the 95
+       check-message tiles
+   * - ``make synth-det_lane``
+     - Condition weight port to the weighted squared error
+   * - ``make synth-det_sub``
+     - Own slot counter register through the step counter to the read
+       address of the forward store
+   * - ``make synth-slot``
+     - Owner map (``i_owner``) to ``o_dropped``
+   * - ``make synth-det``
+     - Input stage's level register into a branch metric lane
+   * - ``make synth-engine``
+     - Sample read port to the FIR's products
+
+The channel's run (``make synth-channel``), which gives the SR build's
+totals and its figures per unit instance, had not finished when these tables
+were written, so they have no channel row. Its Yosys step had run for 40
+minutes.
+
+Run time
+~~~~~~~~
+
+The steps before the channel's took 120.1 minutes of wall time and 90.4
+minutes of processor time, on cores 2 to 7 of an 8-core machine with one run
+at a time (``SYN_JOBS=1``, ``NUM_CORES=4``) and an address-space limit of
+10 GB. The run from start to end has not been timed yet. The machine was
+shared the whole time. Two layout runs of the stock flow, Yosys runs of other
+branches, Verilator builds, C model runs and formal proofs ran beside it,
+and the load average stayed between 20 and 40. The processor time is user
+plus system time of the step and all its child processes.
+
+.. list-table:: Steps of ``make synth``
+   :header-rows: 1
+
+   * - Step
+     - Wall time (min)
+     - Processor time (min)
+     - Peak resident memory (GB)
+   * - ``ldpc``, yosys
+     - 20.4
+     - 15.3
+     - 1.5
+   * - ``ldpc``, openroad
+     - 4.3
+     - 3.0
+     - 1.5
+   * - ``det_lane``, yosys
+     - 18.2
+     - 12.6
+     - 0.6
+   * - ``det_lane``, openroad
+     - 4.3
+     - 3.0
+     - 0.7
+   * - ``det_sub``, yosys
+     - 7.1
+     - 5.3
+     - 0.4
+   * - ``det_sub``, openroad
+     - 3.7
+     - 2.9
+     - 0.7
+   * - ``slot``, yosys
+     - 13.1
+     - 10.0
+     - 0.8
+   * - ``slot``, openroad
+     - 19.3
+     - 14.5
+     - 1.4
+   * - ``det``, yosys
+     - 1.7
+     - 1.1
+     - 0.3
+   * - ``det``, openroad
+     - 1.4
+     - 0.9
+     - 0.8
+   * - ``engine``, yosys
+     - 24.5
+     - 19.8
+     - 1.3
+   * - ``engine``, openroad
+     - 2.2
+     - 2.0
+     - 1.0
+   * - ``channel``, yosys
+     - Not finished
+     -
+     -
+
+The runs of the parts (decoder, lane, sub-detector and slot store) have no
+order among them, so ``SYN_JOBS=2`` runs two of them at a time where the
+memory allows. The slot store's OpenROAD step took longer than its Yosys
+step. Fanout repair and the model's write took 18 of its 19 minutes, while
+the whole OpenROAD step of the decoder, with more cells, took 4 minutes. The
+slot store is not a repeated block, so its netlist could be linked into the
+channel's run in place of its model, which would save that time at the cost
+of a larger channel run. That has not been tried.
+
+Macro-pin fan-out
+-----------------
+
+Yosys does not buffer a net for the load of macro pins, and ``repair_design``
+buffers such a net before placement only when it breaks the library's slew or
+capacitance limit, with no wire load. Every run therefore lists the nets of
+its netlist as Yosys wrote it that drive more than 16 macro pins, with their
+driver, in ``summary.txt`` (``fanout`` lines). A driver is a register, a
+macro output, an input port of the unit or logic. Clock pins and the nets of
+the tie cells are left out. A net that drives many macro pins should come
+from a register of its own tile group, as the APP read address does (one
+register per group of 32 lanes). The table gives the nets of the SR runs of
+this RTL. A bus is one row.
+
+.. list-table:: Nets that drive more than 16 macro pins
+   :header-rows: 1
+
+   * - Unit
+     - Net
+     - Macro pins
+     - Driver
+   * - Decoder
+     - Check-message write enable (``u_read.u_msg.i_we``)
+     - 95
+     - Logic (one AND3 gate)
+   * - Decoder
+     - Check-message read enable (``u_read.u_msg.i_re``)
+     - 95
+     - Logic (one inverter)
+   * - Decoder
+     - Check-message read address (5 bits)
+     - 95
+     - One register
+   * - Decoder
+     - Check-message write address (``msg_layer``, 5 bits)
+     - 95
+     - One register
+   * - Decoder
+     - APP write address (``app_waddr``, 7 bits), 8 tiles in each of the
+       eight lane groups
+     - 64
+     - Logic (one AO21 gate per bit)
+   * - Decoder
+     - APP write enables (two nets), 4 tiles in each group
+     - 32
+     - Logic (one gate each)
+   * - Decoder
+     - Write FIFO read and write pointers (12 bits)
+     - 41
+     - One register per bit
+   * - Decoder
+     - Write FIFO write and read enables
+     - 41
+     - Logic (one AND2 gate each)
+   * - Decoder
+     - Sign store read address (7 bits)
+     - 24
+     - One register
+   * - Decoder
+     - Sign store write address (7 bits)
+     - 24
+     - Macro output (the write FIFO's first tile)
+   * - Detector
+     - Store write and read enables, two per store
+     - 58 (16 nets)
+     - Logic (the schedule's enable register gated with ``i_rst_n``, one
+       AND2 gate per net)
+   * - Detector
+     - Store read and write addresses, per store (64 nets)
+     - 58
+     - The store's own port register
+   * - Detector
+     - One bit of the metric word (``bm_word[2561]``), 8 pins in each store
+     - 64
+     - One register
+   * - Slot store
+     - Sample word and erasure flags (``i_smp_x``, ``i_smp_erase``, 72
+       bits), three tiles in each of ten buffers
+     - 30
+     - Input port
+   * - Engine
+     - Extrinsic store write address (3 bits) and write enable
+     - 51
+     - Logic (one XOR, XNOR or buffer per net)
+   * - Engine
+     - Extrinsic store read address (3 bits) and read enable
+     - 51
+     - One register each
+   * - Engine
+     - Channel LLR store read and write addresses (7 bits each)
+     - 48
+     - Logic (one gate per bit)
+   * - Engine
+     - Channel LLR store write and read enables (four nets)
+     - 24
+     - Logic (one gate each)
+
+The sub-detector and the branch metric lane have no such net. The channel's
+own nets are not listed, because its run had not finished. The sample word
+of the slot store comes from the channel, and its driver there has not been
+looked up. The
+check-message write enable is the decoder's worst path after repair
+(404.3 ps), and the enables that logic drives are the nets most at risk once
+wires are added.
+
+Hold registers
+--------------
+
+Until the tiled path lost its hold registers, every mapped word was kept in
+flops, one per data bit of each copy in the mapping table, and each of these
+flops had a 2:1 multiplexer on the wrapper output. Computed from the mapping
+table, that is 115,680 flops in the SR build, or 42,165 um2 at the area of
+the ``DFFHQx4_ASAP7_75t_R`` cells (0.3645 um2) that held them in the
+decoder, without the multiplexers. An earlier ``make synth-ldpc`` netlist
+held 9,259 such flops.
+
+The saving has not been measured on this RTL. A measurement needs the
+affected parts synthesized with this flow on the commit before that change.
+The detector, the sub-detector, the slot store and the engine's own logic
+have not changed for synthesis since then, so a Yosys run of each on that
+commit compares one to one with the runs above. The decoder and the rest of
+the channel have changed in other ways as well, and would need a run on the
+commit of the change itself.
+
+Failing paths
+-------------
+
+No endpoint of ``make synth`` misses 2,778 ps after fanout repair. Before
+repair only the decoder fails (raw worst slack -1,264.1 ps), on nets that
+drive many macro pins (see "Macro-pin fan-out"), and buffering alone closes
+them. Note that the figures carry no wire delay, so the check-message write
+enable (404.3 ps) and the detector's lane inputs are the margins most at
+risk after placement.
+
+Earlier cuts of the RTL failed on such nets, and each was fixed in the RTL.
+The decoder's APP read address and enable now come from one register per
+group of 32 lanes, after one gate drove the read address of 64 APP tiles
+(320 fF, 4.4 ns slew) and failed by 232.0 ps. Every detector store has its
+own port registers, in one always block per store with a keep attribute,
+after Yosys merged the copies of the eight stores into one flop with 471
+loads (1,105.2 ps short at 1,857 endpoints). The engine decodes the read
+enable, address and pass end of its extrinsic store a cycle early into
+flops, after one AND5 gate drove the enable of all 51 tiles and failed by
+68.7 ps.
+
+The boundary models change where a path is timed, and with it the slack of
+some paths. The detector's worst path, from the input stage's level register
+into a branch metric lane, had 411.7 ps in the last run that linked the
+lanes' netlists into the detector's run, and it has 921.2 ps against the
+lane's model. The input stage and the lane have not changed since that run.
+One level register drives the same input of all eight lanes, and the model
+gives the setup time of each lane input as the lane's own run found it, where
+the port has no driving cell. The difference has not been broken down, so take
+the 411.7 ps of the linked run as the margin of the lane inputs.
+
+Units outside ``make synth``
+----------------------------
+
+The other units are synthesized in the channel's own run and appear in its
+table above. The table below gives the last run of each on its own, with the
+unit's ports constrained as above. These runs were not repeated on this RTL.
+
+.. list-table:: Units on their own at 2,778 ps, slow corner, before placement
    :header-rows: 1
 
    * - Target
@@ -352,43 +658,6 @@ difference has not been broken down.
      - Raw worst slack (ps)
      - Worst slack (ps)
      - Worst path
-   * - ``make synth-ldpc``
-     - 256,218
-     - 73,928
-     - 230
-     - -1,264.1
-     - 404.3
-     - Block position in the write phase to the write enable of the 95
-       check-message tiles
-   * - ``make synth-engine`` (with the decoder and the detector)
-     - 2,153,386
-     - 386,138
-     - 841
-     - -1,015.6
-     - 394.5
-     - The decoder's own worst path (code store output to the APP memory's
-       read row register)
-   * - ``make synth-det_lane`` (one of eight)
-     - 102,578
-     - 12,763
-     - 0
-     - 942.0
-     - 942.0
-     - Condition weight to the weighted squared error
-   * - ``make synth-det`` (with eight lanes)
-     - 1,695,427
-     - 268,853
-     - 512
-     - 411.7
-     - 411.7
-     - Input stage's level register into a branch metric lane
-   * - ``make synth-slot``
-     - 201,428
-     - 420,153
-     - 130
-     - 970.5
-     - 970.5
-     - Owner map (``i_owner``) to ``o_dropped``
    * - ``make synth-sched``
      - 16,084
      - 1,982
@@ -470,10 +739,33 @@ difference has not been broken down.
        the control registers
      - ``make synth-ldpc``
      - 1,456.4
-   * - LDPC APP read port, from the port request to the read address and
-       enable of the APP tiles
+   * - LDPC APP read port, from the port request to the read enable of the
+       APP tiles
      - ``make synth-ldpc``
      - 1,812.5
+   * - Slot store, owner map to the drop flag
+     - ``make synth-slot``
+     - 970.5
+   * - Slot store, owner records to the macro enables
+     - ``make synth-slot``
+     - 1,247.8
+   * - Detector branch metric lane
+     - ``make synth-det_lane``
+     - 942.0
+   * - Detector branch metrics, level register into a lane model
+     - ``make synth-det``
+     - 921.2
+   * - Detector forward and backward units (worst paths start at the
+       sub-detector's slot counter)
+     - ``make synth-det_sub``
+     - 1,505.6 and 1,540.9
+   * - Detector LLR tree
+     - ``make synth-det_sub``
+     - 1,640.9
+   * - Detector store ports, schedule registers to the store macro pins
+       (read enable and write address)
+     - ``make synth-det``
+     - 1,671.0 and 2,158.5
    * - Scheduler, every path including the two pickers over 16 records
      - ``make synth-sched``
      - 957.0
@@ -492,205 +784,33 @@ difference has not been broken down.
    * - Timing loop, phase correction into the interpolator's position stage
      - ``make synth-itr``
      - 485.5
-   * - Slot store, owner map to the drop flag
-     - ``make synth-slot``
-     - 970.5
-   * - Slot store, owner records to the macro enables
-     - ``make synth-slot``
-     - 1,247.8
-   * - Detector branch metric lane
-     - ``make synth-det_lane``
-     - 942.0
-   * - Detector branch metrics in the detector, level register into a lane
-     - ``make synth-det``
-     - 411.7
-   * - Detector add-compare-select, forward and backward units
-     - ``make synth-det``
-     - 1,429.6 and 1,453.8
-   * - Detector LLR trees
-     - ``make synth-det``
-     - 1,584.3
-   * - Detector store port registers to the store macro pins
-     - ``make synth-det``
-     - 2,156.2
 
-Failing paths
--------------
+TDMR build
+----------
 
-Every unit in the table meets 2,778 ps after fanout repair in its own run.
-The LDPC decoder failed by 232.0 ps at the read address pins of its 64 APP
-tiles once the tiled path lost its hold registers, because the code store's
-output reached those pins through the issue logic and one gate (320 fF,
-4.4 ns slew) that ``repair_design`` did not buffer before placement. The
-decoder now keeps the list entry at its pointer in a register and splits the
-APP memory into eight memories of 32 lanes, each with its own read address
-and enable registers, and it meets timing with 404.3 ps. The worst read
-address pin of the APP tiles has 1,859.9 ps of slack and starts at the
-``i_app_re`` port. Synthesis merged the list entry register's column with
-the same bits of one of the eight group registers, because both take the
-same value, so that group register also feeds the hazard check (1,919.1 ps
-in ``u_hazard``). The detector's store ports had the same kind of fault, and
-giving every store its own port registers fixed it, as described below.
-Before repair the decoder also fails on other nets that drive many macro pins,
-and buffering alone closes them. The decoder's worst path after repair is
-such a net, the check-message write enable, which one AND3x2 gate drives at
-all 95 tiles (475 fF, 3.4 ns slew). Note that the figures carry no wire
-delay, so that net, the detector's 411.7 ps and the equalizer's 536.0 ps in
-the channel are the margins most at risk after placement.
+``make synth-tdmr`` synthesizes the TDMR build (two readers, two engines,
+eight slots, two recovery slots, Z = 256) in the same way as the SR build.
+Its slot store keeps both readers' samples and its engines equalize both, so
+the slot store (``make synth-slot_tdmr``) and the engine
+(``make synth-engine_tdmr``) are synthesized again with ``READERS`` = 2, and
+the channel's run (``make synth-channel_tdmr``) takes their models. The
+decoder, the detector, its lane and its sub-detector are the same in every
+build and come from ``make synth``.
 
-The detector meets timing with 411.7 ps of slack before and after repair, on
-the path from the input stage's level register into a branch metric lane.
-Two earlier cuts failed on the store port registers, which the schedule keeps
-as one copy per store. In the first, Yosys merged the eight write address copies, which decode to the same
-value, despite a keep attribute on the signals, so one flop drove 471 macro
-pins (2.3 pF) and the detector failed by 1,105.2 ps at 1,857 endpoints. In
-the second, each write address copy loaded only with its own store's write,
-which kept those copies apart, but every store is read in the same phases.
-Five read enable copies were merged into one flop with 295 loads (1.45 pF),
-and one wrapper read register failed by 137.5 ps behind a 5.2 ns slew.
-``repair_design`` only resized that driver and inserted no buffers before
-placement. The store port registers now sit in one always block per store
-with a keep attribute, which Yosys passes to the flops, so that every store
-has its own ten port flops (and the write address copies still load only
-with their own store's write). Each enable and address net then drives one
-store's 58 tiles, with at least 2,090.6 ps of slack.
-
-The sub-detectors' own copies of the slot counter are still merged into the
-schedule's counter and pass with at least 1,347.2 ps of slack, so they are
-left as they are.
-
-The engine run links in the netlists of its decoder and its detector, and it
-now meets 2,778 ps with 394.5 ps of slack, which is the decoder's own worst
-path. Two earlier cuts failed at one endpoint, the read register of the
-extrinsic store wrapper. The first failed by 226.4 ps from the ``i_code_mb``
-input port, and registering the word, column and beat counts derived from the
-code left a failure of 68.7 ps from the pass counter. That path decoded the
-column's last beat from the counter and drove the read enable of all 51 tiles
-(255 fF) from one AND5 gate, which ``repair_design`` could not buffer before
-placement. The read enable, the read address and the pass's end flag are now
-decoded a cycle early and come from flops, and the enable's tiles have
-2,214.8 ps of slack. The engine's own logic has at least 963.1 ps (the FIR's
-products from the sample port), the extrinsic store at least 1,203.4 ps, and
-the detector inside the engine keeps its 411.7 ps.
-
-Channel
--------
-
-The channel's own netlist (the Yosys step of ``make synth-channel``, with the
-engines, the detector and the slot store as black boxes) has 797,134 cells,
-110,280 um2 and 38 macros. With its parts counted as often as they are
-instantiated (two engines, each with its decoder, three detectors and the slot
-store), the SR build has 7,088,940 cells, 1,583,612 um2 including macros and
-2,362 macros (60 of 2048 x 39, 70 of 256 x 256, 312 of 128 x 64, 82 of
-64 x 64 and 1,838 of 32 x 46).
-
-The timing step of ``make synth-channel``, which links every part's netlist,
-was killed by the kernel when the 24 GB machine ran out of memory, at 20.8 GB
-resident while it read and linked the design, so the channel has not been
-timed whole. Before the boundary model below, it was timed instead, on the
-channel RTL before the late-close and checksum changes,
-with each engine replaced by an empty module with the engine's ports and the
-detector and slot store netlists linked in. Paths into and out of the engine
-ports are therefore not timed at the channel level, and the engine's own run
-above times its side of them against the 20% port budget. With that
-substitution the channel meets 2,778 ps at every one of 360,585 endpoints,
-before and after fanout repair. Inside the channel, where the unit ports are
-driven by registers of the neighbouring units and not by the 20% input delay,
-the smallest margins are these.
-
-.. list-table:: Channel with the engines as empty modules, worst slack per unit
-   :header-rows: 1
-
-   * - Instance
-     - Worst slack (ps)
-     - Worst path
-   * - ``u_read.u_line.u_det``
-     - 411.7
-     - Input stage's level register into a branch metric lane
-   * - ``u_read.u_line.u_eq``
-     - 536.0
-     - Target tap g2 to the error energy sum
-   * - ``u_read.u_line.u_itr``
-     - 542.6
-     - Interpolator window to the NCO's fractional interval (timing loop
-       before its phase correction moved onto the laid positions, see
-       ``make synth-itr`` for the present unit)
-   * - ``u_read.u_line.u_frame``
-     - 550.6
-     - Second sync-mark position
-   * - ``u_read.u_line.g_reader[0]`` (conditioning)
-     - 577.9
-     - AGC output sample to the AGC gain
-   * - ``u_read.u_servo``
-     - 629.4
-     - Held zone rows to the window end
-   * - ``u_read.u_back.u_sched``
-     - 676.9
-     - Engine state to the credit pool
-   * - ``u_wpath.u_media_rate``
-     - 707.1
-     - Rate multiple to the media position
-   * - ``u_read.u_line.u_det_adapt``
-     - 726.5
-     - Adaptation control to the condition power sums
-   * - ``u_read.u_back.u_commit``
-     - 877.1
-     - Corrected-bit count
-   * - ``u_regs.u_loader``
-     - 926.4
-     - Loader checksum
-   * - ``u_read.u_back.u_recovery``
-     - 1,160.2
-     - APB address to the recovery taps
-   * - ``u_read.u_area``
-     - 1,889.1
-     - Equalizer capture store output
-   * - ``u_read.u_back.u_slots``
-     - 1,654.7
-     - Parameter write valid to a buffer's parameter area
-
-That substitution was run by hand, and the stub, which holds only the port
-declarations of the engine's netlist, is not in the repository.
-
-``make synth-channel`` now links the detector, branch metric lane and slot
-store netlists and takes each engine as one cell of a boundary model. The
-engine's own run writes the model (``build/syn/engine/model_engine.lib``,
-OpenSTA's ``write_timing_model`` after fanout repair), which gives every
-input port's setup and hold against the clock and every output port's delay
-from the clock. Paths inside the engine are timed in the engine's run, and
-the channel run times the paths between the engine ports and the rest of the
-channel. OpenROAD links a cell only with a LEF view, so ``syn/model_lef.py``
-writes an abstract view of the model's pins, which timing before placement
-does not read.
-
-Timed this way on this RTL, the channel meets 2,778 ps with 411.7 ps of
-slack, 0 of 364,709 endpoints failing, before and after fanout repair. The
-worst path is the line detector's own (input stage's level register into a
-branch metric lane). Of the 3,938 endpoints at or behind the engine ports,
-the closest is the scheduler's abort into an engine with 1,014.5 ps, then the
-slot store's sample word into an engine with 1,419.5 ps, and the first path
-from an engine output (the sample read valid to the slot store's macro
-enables) has 1,838.4 ps. The SR build then counts 7,094,517 cells,
-1,584,335 um2 and 2,362 macros with its parts counted per instance. These
-figures come from ``make synth-channel``'s steps run one at a time on the
-engine, detector, branch metric lane and slot store netlists of the same RTL
-(the engine's run was repeated to write its model).
+The TDMR build has not been synthesized yet, so no figure is given for it.
 
 Four engines and 16 slots
 -------------------------
 
 ``make synth-range`` synthesizes the largest corner of the size range (one
-reader, four engines, 16 slots, two recovery slots, Z = 256) in the same way
-as the SR build. With 32 records the record number is five bits wide, so the
-slot store (18 buffers, ``make synth-slot_e4s16``) and the engine
-(``REC_W`` = 5, ``make synth-engine_s16``) are synthesized again at the
-corner's sizes. The engine's run writes the boundary model that the channel's
-run (``make synth-channel_e4s16``) takes for each of its four engines. The
-decoder, the detector and the branch metric lane are the same in every
-build, so their netlists come from ``make synth``, which must have run in the
-same build folder. The corner's totals count the engine's own netlist and the
-decoder four times, the detector five times (the line detector and one per
-engine) and the branch metric lane 40 times.
+reader, four engines, 16 slots, two recovery slots, Z = 256) in the same way.
+With 32 records the record number is five bits wide, so the slot store
+(18 buffers, ``make synth-slot_e4s16``) and the engine (``REC_W`` = 5,
+``make synth-engine_s16``) are synthesized again at the corner's sizes, and
+the channel's run (``make synth-channel_e4s16``) takes their models for its
+four engines. The corner's totals count the engine and the decoder four
+times, the detector five times (the line detector and one per engine), and
+the lane and the sub-detector 40 times each.
 
 The corner has not been synthesized yet, so no figure is given for it.
 
