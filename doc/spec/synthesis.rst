@@ -64,8 +64,10 @@ Boundary models
 The channel is not synthesized flat. A flat run of the SR build stopped in
 technology mapping at the 12 GB limit (10.2 GB resident), and a channel run
 that linked the netlists of all its parts was killed by the kernel at
-20.8 GB. Every block that repeats is therefore synthesized once, and the run
-above it takes the block as a black box. After fanout repair, a part's own
+20.8 GB. The blocks that repeat (the engine, the decoder, the detector, its
+branch metric lane and its sub-detector) and the slot store are therefore
+synthesized once each, in runs of their own, and the run above takes each as
+a black box. After fanout repair, a part's own
 run writes its boundary model with OpenSTA's ``write_timing_model``, which
 gives every input port's setup and hold against the clock, every output
 port's delay from the clock and every path from an input to an output. The
@@ -586,10 +588,9 @@ this RTL. A bus is one row.
 The sub-detector and the branch metric lane have no such net. The channel's
 own nets are not listed, because its run had not finished. The sample word
 of the slot store comes from the channel, and its driver there has not been
-looked up. The
-check-message write enable is the decoder's worst path after repair
-(404.3 ps), and the enables that logic drives are the nets most at risk once
-wires are added.
+looked up. The check-message write enable is the decoder's worst path after
+repair (404.3 ps), and the enables that logic drives are the nets most at
+risk once wires are added.
 
 Hold registers
 --------------
@@ -613,7 +614,7 @@ commit of the change itself.
 Failing paths
 -------------
 
-No endpoint of ``make synth`` misses 2,778 ps after fanout repair. Before
+No endpoint of the runs above misses 2,778 ps after fanout repair. Before
 repair only the decoder fails (raw worst slack -1,264.1 ps), on nets that
 drive many macro pins (see "Macro-pin fan-out"), and buffering alone closes
 them. Note that the figures carry no wire delay, so the check-message write
@@ -635,7 +636,8 @@ The boundary models change where a path is timed, and with it the slack of
 some paths. The detector's worst path, from the input stage's level register
 into a branch metric lane, had 411.7 ps in the last run that linked the
 lanes' netlists into the detector's run, and it has 921.2 ps against the
-lane's model. The input stage and the lane have not changed since that run.
+lane's model. The input stage and the lane have not changed for synthesis
+since that run.
 One level register drives the same input of all eight lanes, and the model
 gives the setup time of each lane input as the lane's own run found it, where
 the port has no driving cell. The difference has not been broken down, so take
