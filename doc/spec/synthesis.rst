@@ -404,7 +404,7 @@ instantiated.
 
 The channel's run (``make synth-channel``), which gives the SR build's
 totals and its figures per unit instance, had not finished when these tables
-were written, so they have no channel row. Its Yosys step had run for 40
+were written, so they have no channel row. Its Yosys step had run for 35
 minutes.
 
 Run time
@@ -415,8 +415,9 @@ minutes of processor time, on cores 2 to 7 of an 8-core machine with one run
 at a time (``SYN_JOBS=1``, ``NUM_CORES=4``) and an address-space limit of
 10 GB. The run from start to end has not been timed yet. The machine was
 shared the whole time. Two layout runs of the stock flow, Yosys runs of other
-branches, Verilator builds, C model runs and formal proofs ran beside it,
-and the load average stayed between 20 and 40. The processor time is user
+branches, Verilator builds and simulations of a CI run, C model runs and
+formal proofs ran beside it, and the one-minute load average, sampled every
+five minutes, ranged from 13 to 45. The processor time is user
 plus system time of the step and all its child processes.
 
 .. list-table:: Steps of ``make synth``
