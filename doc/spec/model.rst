@@ -1423,7 +1423,10 @@ that the model did not have are ``dv/model/src/cond_double.c`` and
        windows, loads the frequency in the cycle in which the bit-exact path
        issues it, takes the phase step six cycles later and then tracks with
        the Mueller-Muller detector and the row's ``KP``, ``KI``, their
-       ``FRAC`` mantissas, ``TAP``, ``THRESHOLD`` and ``HANDOVER``. As in
+       ``FRAC`` mantissas, ``TAP``, ``THRESHOLD`` and ``HANDOVER``. For the
+       first 8 · ``ACQ_LEN`` bits from the first bit of the window that takes
+       the step it uses ``KP_ACQ``, ``KI_ACQ`` and their mantissas instead,
+       chosen per window as in the bit-exact loop. As in
        the bit-exact loop, the phase correction of window *c* moves the
        instants of windows *c* + 5 and *c* + 6 and enters ``mu`` for window
        *c* + 7, and the frequency correction shapes window *c* + 8. It
@@ -1498,8 +1501,10 @@ generator, as ``dv/gen/rt_run.py`` lays it out.
 
 The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
 0x1D2C, iteration limit 4, global limit 1, and the timing loop gains that the
-zone description recommends below a ratio of 1.35: ``KP`` 12, ``KP_FRAC`` 3,
-``KI`` 20, ``KI_FRAC`` 3) with the equalizer and detector rows
+zone description recommends below a ratio of 1.35: ``KP`` 12, ``KP_FRAC`` 1,
+``KI`` 21, ``KI_FRAC`` 3, and for acquisition ``KP_ACQ`` 12,
+``KP_ACQ_FRAC`` 3, ``KI_ACQ`` 19, ``KI_ACQ_FRAC`` 3 and ``ACQ_LEN`` 16)
+with the equalizer and detector rows
 of ``dv/gen/rt_eq_fit.py`` at the SNR of the point. The driver then sets the
 fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
 
@@ -1561,9 +1566,8 @@ generator's constant step made sector *i* + 1 draw the noise of sector *i*
 shifted by one draw, so the sectors of a point were far from independent and
 failures came in neighbouring pairs. Every result below that predates the
 timing redesign was measured that way. The grid has
-points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
-per point (``make accuracy`` now adds 20.0 to 21.5 dB, as the results
-explain). For each chain the crossing is found between the first pair of
+points every 0.5 dB from 19.5 to 22.0 dB for both codes, with 2,000 sectors
+per point, as `Grid with the recommended gains`_ explains. For each chain the crossing is found between the first pair of
 neighbouring points, in increasing SNR, whose failure rates lie at or above
 1e-2 and below it. The SNR is interpolated linearly in log\ :sub:`10` of the
 failure rate. A point with no failure enters as half a failure. When no pair
@@ -1571,9 +1575,35 @@ brackets the rate for a chain, or a point has fewer than 2,000 sectors, the
 target fails. The gap is the bit-exact crossing minus the double-precision
 crossing.
 
-The grid was placed from the probes above. In 100 sectors at 22, 23 and 24 dB
-the bit-exact chain failed 5, 3 and 1 sectors of the 23 x 152 code, and in 87
-sectors at 22 dB it failed 6 of the 17 x 152 code.
+The first grid, from 22.0 to 25.0 dB, was placed from the probes above. In
+100 sectors at 22, 23 and 24 dB the bit-exact chain failed 5, 3 and 1 sectors
+of the 23 x 152 code, and in 87 sectors at 22 dB it failed 6 of the
+17 x 152 code.
+
+Grid with the recommended gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run with the recommended tracking and acquisition gains uses the grid and
+rules below. They were fixed from the earlier results, before that run
+started. With ``ACQ_LEN`` = 0 and the earlier tracking gains, both chains of
+both codes crossed 1e-2 between 20.5 and 21.0 dB (20.61 to 20.84 dB), so
+the grid puts three points of 0.5 dB on either side of that interval:
+19.5, 20.0, 20.5, 21.0, 21.5 and 22.0 dB for both codes. Every crossing
+from 20.0 to 21.5 dB then has at least two points on either side.
+
+The merge fails when a chain's crossing over every sector has fewer than two
+points below it or above it. The run takes the points in the order of
+``ACC_SNR_23`` and ``ACC_SNR_17`` (20.5, 21.0, 20.0, 21.5, 19.5, 22.0), the
+two codes alternating point by point, three processes at most.
+
+A short run gave the run time: 20 sectors per code at 20.5 dB took 10 s per
+process for both chains, about 0.5 s a sector, so the 24,000 sectors take
+about 100 minutes as two processes. If the run cannot end by its time limit,
+points are cut by this rule and no other: the last points of the order
+(first 22.0 dB, then 19.5 dB) are left out of both codes, and only while each
+chain's crossing keeps two points on either side, judged from the points
+already finished. The number of sectors per point is never cut, and a point
+that is left out is named with the results.
 
 Running
 ~~~~~~~

@@ -7,8 +7,10 @@ ACC_CODES := dv/tests/cases/codes
 # Named seed: sector i uses ACC_SEED + i at every point and in both paths
 ACC_SEED := 1000
 
-# Timing loop gains of the zone description at ratio 1.02 (KP, KP_FRAC, KI, KI_FRAC)
-ACC_TIMING_GAINS := 12 3 20 3
+# Timing loop gains of the zone description below a ratio of 1.35 (KP, KP_FRAC, KI, KI_FRAC), then
+# the acquisition pair and its length (KP_ACQ, KP_ACQ_FRAC, KI_ACQ, KI_ACQ_FRAC, ACQ_LEN)
+ACC_TIMING_GAINS := 12 1 21 3
+ACC_ACQ_GAINS := 12 3 19 3 16
 
 # Size, grid and parallel processes
 ACC_SECTORS ?= 2000
@@ -16,8 +18,10 @@ ACC_CHUNK ?= 500
 ACC_JOBS ?= 3
 ACC_FAILURE := 0.01
 ACC_LIMIT := 0.25
-ACC_SNR_23 ?= 20.0 20.5 21.0 21.5 22.0 22.5 23.0 23.5 24.0 24.5 25.0
-ACC_SNR_17 ?= 20.0 20.5 21.0 21.5 22.0 22.5 23.0 23.5 24.0 24.5 25.0
+# Grid of each code, inner points first; the run alternates the codes point by point, so a run cut short
+# loses the outer points of both
+ACC_SNR_23 ?= 20.5 21.0 20.0 21.5 19.5 22.0
+ACC_SNR_17 ?= 20.5 21.0 20.0 21.5 19.5 22.0
 
 # Result folders; ACC_ONLY=double reruns the double-precision chain alone into its own folder, and the
 # merge takes each chain's outcome from the last folder that gives it
@@ -35,15 +39,16 @@ ACC_KIND_DIR ?= $(ACC_DIR)/kinds
 
 # Zone rows of every point: round-trip rows with the equalizer and detector fitted at its SNR
 define acc_rows
-$(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py
+$(ACC_DIR)/rows_$(1).txt: dv/gen/rt_eq_fit.py dv/gen/rt_rows.py dv/mk/accuracy.mk
 	@mkdir -p $(ACC_DIR)
 	$(PYTHON) dv/gen/rt_eq_fit.py --snr $(1) --out $(ACC_DIR)/eq_$(1).txt
 	$(PYTHON) dv/gen/rt_rows.py --set 0 --ratio 1.02 --seed 0x1D2C --iter-limit 4 --global-limit 1 \
-	  --timing-gains $(ACC_TIMING_GAINS) \
+	  --timing-gains $(ACC_TIMING_GAINS) --acq-gains $(ACC_ACQ_GAINS) \
 	  --eq $(ACC_DIR)/eq_$(1).txt --out $$@
 endef
 $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17) $(ACC_KIND_SNR_23) $(ACC_KIND_SNR_17) 30.0),$(eval $(call acc_rows,$(snr))))
 
+ACC_POINTS_MAX := $(words $(ACC_SNR_23) $(ACC_SNR_17))
 ACC_ROWS := $(foreach snr,$(sort $(ACC_SNR_23) $(ACC_SNR_17)),$(ACC_DIR)/rows_$(snr).txt)
 
 # Check the double-precision stages, and require every sector at 30 dB from both chains
@@ -60,9 +65,10 @@ accuracy-check: $(ACC_BIN) $(ACC_DIR)/rows_30.0.txt
 accuracy-run: $(ACC_BIN) $(ACC_ROWS)
 	@mkdir -p $(ACC_PARTS)
 	@rm -f $(ACC_PARTS)/*.txt
-	@for code in 23 17; do \
-	  snrs="$(ACC_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_SNR_17)"; \
-	  for snr in $$snrs; do \
+	@for index in $$(seq 1 $(ACC_POINTS_MAX)); do \
+	  for code in 23 17; do \
+	    snrs="$(ACC_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_SNR_17)"; \
+	    snr=$$(echo $$snrs | awk -v index=$$index '{ print $$index }'); [ -n "$$snr" ] || continue; \
 	    first=0; while [ $$first -lt $(ACC_SECTORS) ]; do \
 	      echo $$code $$snr $$first; first=$$((first + $(ACC_CHUNK))); \
 	    done; \

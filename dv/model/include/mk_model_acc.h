@@ -33,6 +33,11 @@ typedef struct {
   int kp_frac;
   int ki;
   int ki_frac;
+  int kp_acq;
+  int kp_acq_frac;
+  int ki_acq;
+  int ki_acq_frac;
+  int acq_len;
   int handover;
   int tap;
   int threshold;

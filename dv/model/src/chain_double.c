@@ -57,6 +57,9 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
   double *position_add = calloc((size_t)words + 64, sizeof(double));
   double kp_gain = ldexp((4.0 + cfg->kp_frac) / 4.0, -cfg->kp);
   double ki_gain = ldexp((4.0 + cfg->ki_frac) / 4.0, -cfg->ki);
+  double kp_acq_gain = ldexp((4.0 + cfg->kp_acq_frac) / 4.0, -cfg->kp_acq);
+  double ki_acq_gain = ldexp((4.0 + cfg->ki_acq_frac) / 4.0, -cfg->ki_acq);
+  int acq_end = -1;
   double mu = 0.0;
   double freq = 0.0;
   double step_samples = 0.0;
@@ -112,6 +115,7 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
     double p[LANES + 1];
     double period = ratio + freq;
     double error_sum = 0.0;
+    int first_index = instants;
     int n = 0;
 
     if (period < 1.0) period = 1.0;
@@ -142,11 +146,12 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
 
     // Offset the two windows already laid, then take the phase into mu and the frequency a cycle later
     if (tracking) {
-      double phase = error_sum * kp_gain;
+      int acquiring = first_index < acq_end;
+      double phase = error_sum * (acquiring ? kp_acq_gain : kp_gain);
       position_add[c + 5] += phase;
       position_add[c + 6] += phase;
       phase_add[c + 6] += phase;
-      freq_add[c + 7] += error_sum * ki_gain;
+      freq_add[c + 7] += error_sum * (acquiring ? ki_acq_gain : ki_gain);
     }
 
     // Load the frequency so that it first shapes window issue + 2, as the bit-exact loop does,
@@ -160,6 +165,9 @@ int itr_chain_double(const itr_chain_cfg_t *cfg, const double *samples, int word
     if (c == issue + 6) {
       mu += step_samples;
       tracking = 1;
+
+      // Use the acquisition gains up to 8 * ACQ_LEN bits from the first bit of the step window
+      acq_end = first_index + 8 * cfg->acq_len;
     }
     if (mu < 0.0) mu = 0.0;
     freq += freq_add[c];

@@ -492,6 +492,11 @@ static void double_chain(const uint64_t *words, int word_count, long first, long
   itr.ki = (int)front_row_field(&rows[0], 53, 5);
   itr.kp_frac = (int)front_row_field(&rows[0], 89, 2);
   itr.ki_frac = (int)front_row_field(&rows[0], 91, 2);
+  itr.kp_acq = (int)front_row_field(&rows[0], 94, 5);
+  itr.ki_acq = (int)front_row_field(&rows[0], 99, 5);
+  itr.kp_acq_frac = (int)front_row_field(&rows[0], 104, 2);
+  itr.ki_acq_frac = (int)front_row_field(&rows[0], 106, 2);
+  itr.acq_len = (int)front_row_field(&rows[0], 108, 8);
   itr.handover = (int)front_row_field(&rows[0], 58, 7);
   itr.tap = front_row_signed(&rows[0], 65, 8);
   itr.threshold = (int)front_row_field(&rows[0], 73, 8);
@@ -625,7 +630,7 @@ typedef struct {
 #define RESAMPLES 1000
 
 static int crossing(const point_t *points, int count, int path, int synced, double target, double *snr,
-                    int *half) {
+                    int *half, int *below, int *above) {
   for (int i = 0; i + 1 < count; i++) {
     double n0 = synced ? points[i].both_synced : points[i].sectors;
     double n1 = synced ? points[i + 1].both_synced : points[i + 1].sectors;
@@ -636,6 +641,8 @@ static int crossing(const point_t *points, int count, int path, int synced, doub
     double r1 = (f1 > 0 ? f1 : 0.5) / n1;
     if (!(r0 >= target && r1 < target)) continue;
     *half = f1 == 0;
+    *below = i + 1;
+    *above = count - i - 1;
     *snr = points[i].snr + (log10(target) - log10(r0)) / (log10(r1) - log10(r0)) * (points[i + 1].snr - points[i].snr);
     return 0;
   }
@@ -740,12 +747,21 @@ static int merge(int argc, char **argv) {
   for (int synced = 0; synced < 2; synced++) {
     double snr[2];
     int half[2] = {0, 0};
+    int below[2], above[2];
     const char *label = synced ? "synced sectors only" : "every sector";
-    if (crossing(points, count, 0, synced, target, &snr[0], &half[0]) ||
-        crossing(points, count, 1, synced, target, &snr[1], &half[1])) {
+    if (crossing(points, count, 0, synced, target, &snr[0], &half[0], &below[0], &above[0]) ||
+        crossing(points, count, 1, synced, target, &snr[1], &half[1], &below[1], &above[1])) {
       printf("accuracy: FAIL %s, no pair of points brackets the failure rate %g for both paths\n", label, target);
       errors++;
       continue;
+    }
+
+    // Require two points on either side of each crossing
+    for (int path = 0; path < 2; path++) {
+      if (synced || (below[path] >= 2 && above[path] >= 2)) continue;
+      printf("accuracy: FAIL %s, %s crossing has %d points below and %d above, fewer than two on a side\n", label,
+             path ? "double" : "bit-exact", below[path], above[path]);
+      errors++;
     }
     double gap = snr[0] - snr[1];
     printf("accuracy: %s, double %.3f dB%s, fixed %.3f dB%s, gap %.3f dB, limit %.2f dB, %s\n", label, snr[1],
@@ -783,9 +799,9 @@ static int merge(int argc, char **argv) {
           }
         }
         double snr[2];
-        int half[2];
-        if (crossing(draw, count, 0, synced, target, &snr[0], &half[0]) ||
-            crossing(draw, count, 1, synced, target, &snr[1], &half[1])) {
+        int half[2], below[2], above[2];
+        if (crossing(draw, count, 0, synced, target, &snr[0], &half[0], &below[0], &above[0]) ||
+            crossing(draw, count, 1, synced, target, &snr[1], &half[1], &below[1], &above[1])) {
           continue;
         }
         gaps[found++] = snr[0] - snr[1];

@@ -300,6 +300,11 @@ int main(int argc, char **argv) {
   cfg.ki = (int)front_row_field(&rows[0], 53, 5);
   cfg.kp_frac = (int)front_row_field(&rows[0], 89, 2);
   cfg.ki_frac = (int)front_row_field(&rows[0], 91, 2);
+  cfg.kp_acq = (int)front_row_field(&rows[0], 94, 5);
+  cfg.ki_acq = (int)front_row_field(&rows[0], 99, 5);
+  cfg.kp_acq_frac = (int)front_row_field(&rows[0], 104, 2);
+  cfg.ki_acq_frac = (int)front_row_field(&rows[0], 106, 2);
+  cfg.acq_len = (int)front_row_field(&rows[0], 108, 8);
   cfg.handover = (int)front_row_field(&rows[0], 58, 7);
   cfg.tap = front_row_signed(&rows[0], 65, 8);
   cfg.threshold = (int)front_row_field(&rows[0], 73, 8);
