@@ -68,7 +68,7 @@ accuracy-run: $(ACC_BIN) $(ACC_ROWS)
 	@for index in $$(seq 1 $(ACC_POINTS_MAX)); do \
 	  for code in 23 17; do \
 	    snrs="$(ACC_SNR_23)"; [ $$code = 17 ] && snrs="$(ACC_SNR_17)"; \
-	    snr=$$(echo $$snrs | awk -v index=$$index '{ print $$index }'); [ -n "$$snr" ] || continue; \
+	    snr=$$(echo $$snrs | awk -v field=$$index '{ print $$field }'); [ -n "$$snr" ] || continue; \
 	    first=0; while [ $$first -lt $(ACC_SECTORS) ]; do \
 	      echo $$code $$snr $$first; first=$$((first + $(ACC_CHUNK))); \
 	    done; \
