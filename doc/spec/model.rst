@@ -542,6 +542,17 @@ fields existed, it gave every gate's rms unchanged. ``itrx_vectors`` prints each
 number of acquisition windows and whether the span ended inside the gate or
 was still open at the stop, and it counts the three kinds at the end.
 
+In a two-reader model whose row in cycle *c* + 4 has ``BOTH_READERS`` = 1 and
+``WEIGHT0`` or ``WEIGHT1`` nonzero, the baud sample of window *c* enters
+reader 0's short path as the weighted stream
+(*w*\ :sub:`0` *x*\ :sub:`0` + *w*\ :sub:`1` *x*\ :sub:`1` + 2) >> 2 of
+the timing recovery specification's "Tracking", each weight limited to 4.
+Reader 1's terms join *E* only when the row in cycle *c* + 5 has
+``BOTH_READERS`` = 1 and both weights at 0. With both weights at 0 in every
+row the model gives the same vectors as before the weights, byte for byte, on
+the inputs of ``make test-itr_model``. ``itrx_vectors`` counts the baud
+samples that entered the short path as the weighted stream.
+
 *F* saturates to 24 bits on the integrator update and *φ* to 27 bits. The
 limit of *φ* cannot be seen at the ports, because the clamp of ``mu`` gives
 the same result without it. A run at ``KP`` 0 to 5 (``lownoise``, seed 6130,
@@ -566,6 +577,11 @@ reading.
      - ``set``, ``tag`` and ``record`` are compared on the start beat only,
        and each lane only with its flag. Nothing is compared on a cycle
        without ``o_valid``
+   * - Reader 1's short path while the weighted stream runs
+     - It keeps taking reader 1's baud samples and forming *z* and *d*, and
+       only its terms are left out, so a later row that sums both readers'
+       terms finds reader 1's history current. The specification does not
+       say whether reader 1's path holds or runs on
 
 Timing recovery tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -585,7 +601,11 @@ spans end both inside the gate and after its stop. The acquisition fields
 come from a second generator of the seed, which leaves the draws of the other
 fields as they were. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
 from 10 to 22 instead, and ``lownoise`` draws ``KP`` from 0 to 5 and ``KI``
-from 0 to 9. Every case starts with a reset of four cycles
+from 0 to 9. ``weightnoise`` keeps the recommended ranges and, from a third
+generator of the seed, sets ``BOTH_READERS`` on three gates in four and on
+three of four of those draws ``WEIGHT0`` and ``WEIGHT1`` from 0 to 7 each.
+``--field LOW:WIDTH:VALUE`` sets a row 0 field in every gate of the channel
+cases. Every case starts with a reset of four cycles
 (``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at
 that case cycle and ends the case there. Erasure flags, about one sample in
 32, come from the named seed ``SEED_ERASE_FLAGS``. Row 0 of each gate goes out
@@ -661,6 +681,14 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
+   * - ``make test-itr_model_weights``
+     - Two readers as one weighted stream: the two-reader gates at 1.02 and
+       1.5 with ``BOTH_READERS`` = 1, both weights at 4 and ``THRESHOLD`` =
+       36, then 16 ``weightnoise`` gates (seed 6161) that open one to 40
+       cycles after the previous stop, so that rows that sum the terms and
+       rows that weight the stream meet in the pipeline. The vector step
+       fails when no sample takes the weighted stream
+     - See below
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
 The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from

@@ -83,6 +83,22 @@ build-itr_model_wide: $(BUILD)/itr_model_wide/vectors.txt
 $(eval $(call vtest,itr_model_tdmr,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
 build-itr_model_tdmr: $(BUILD)/itr_model_tdmr/vectors.txt
 
+# Two readers combined into one weighted stream ahead of the short path: the two-reader gates with
+# both weights at 4 and THRESHOLD 36, then random gates with drawn weights, both readers on three in
+# four, and gaps from one cycle, so that rows of both kinds meet in the pipeline
+ITRM_SEED_WEIGHTS := 6161
+$(BUILD)/itr_model_weights/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
+	@mkdir -p $(dir $@)
+	$(ITRM_TOOL) --readers 2 --field 93:1:1 --field 116:3:4 --field 119:3:4 --field 73:8:36 --out $@ \
+	  $(BUILD)/itr_model/pair $(BUILD)/itr_model/both weightnoise:$(ITRM_SEED_WEIGHTS):16 \
+	  > $(dir $@)vectors.log || (cat $(dir $@)vectors.log; rm -f $@; false)
+	@cat $(dir $@)vectors.log
+	@grep -q "short path as the weighted stream: [1-9]" $(dir $@)vectors.log \
+	  || (echo "itr_model_weights: FAIL no sample took the weighted stream"; rm -f $@; false)
+
+$(eval $(call vtest,itr_model_weights,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
+build-itr_model_weights: $(BUILD)/itr_model_weights/vectors.txt
+
 # Gates that stop before the combined correction is applied
 ITRM_SHORT_CASES := \
   short:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORT):--bits=52:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=52 \

@@ -43,7 +43,11 @@ itrx-acq-sr: $(ITRX_ACQ_TOOL)
 	  > $(BUILD)/itrx_acq_sr/model.log; status=$$?; \
 	  grep -E "point|gates|FAIL" $(BUILD)/itrx_acq_sr/model.log; exit $$status
 
-# Two readers, reader 0 alone with the recommended gains, then both readers with KP and KI one higher
+# Weighted stream of both readers: both weights at 4 and THRESHOLD 36 for the doubled amplitude
+ITRX_ACQ_WEIGHTED := --field 116:3:4 --field 119:3:4 --threshold 36
+
+# Two readers, reader 0 alone with the recommended gains, then both readers with KP and KI one higher,
+# first summing their terms and then as one weighted stream
 .PHONY: itrx-acq-tdmr
 itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	$(call ITRX_ACQ_GENERATE,$(BUILD)/itrx_acq,$(ITRX_ACQ_TDMR_CHANNEL),$(ITRX_ACQ_TDMR_SEED))
@@ -55,6 +59,10 @@ itrx-acq-tdmr: $(ITRX_ACQ_TOOL)
 	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 --detail --group $(ITRX_ACQ_GATES) $$(cat $(BUILD)/itrx_acq/cases.list) \
 	  > $(BUILD)/itrx_acq/both.log; status=$$?; \
 	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/both.log; exit $$status
+	@echo "itrx-acq-tdmr: both readers as one weighted stream, log in $(BUILD)/itrx_acq/weighted.log"
+	@$(ITRX_ACQ_TOOL) --readers 2 --both 1 $(ITRX_ACQ_WEIGHTED) --detail --group $(ITRX_ACQ_GATES) \
+	  $$(cat $(BUILD)/itrx_acq/cases.list) > $(BUILD)/itrx_acq/weighted.log; status=$$?; \
+	  grep -E "point|gates|estimator|FAIL" $(BUILD)/itrx_acq/weighted.log; exit $$status
 
 # Settings and the true estimate on the gates that itrx-acq-tdmr generated
 ITRX_ACQ_TDMR_RUN = @echo "itrx-acq-tdmr-check: $(1)"; \

@@ -22,6 +22,7 @@
 #define ITRX_POSITION_STAGE 1
 #define ITRX_TAP_STAGE 4
 #define ITRX_THRESHOLD_STAGE 5
+#define ITRX_WEIGHT_ONE 4
 #define ITRX_BASE_MIN (-6)
 #define ITRX_BASE_MAX 12
 #define ITRX_HISTORY 64
@@ -46,6 +47,8 @@ typedef struct {
   int kp_acq_frac;
   int ki_acq_frac;
   int acq_len;
+  int weight0;
+  int weight1;
 } itrx_row_t;
 
 // Inputs of one cycle
@@ -191,6 +194,7 @@ typedef struct {
   long long freq_saturated;
   long long phase_saturated;
   long long base_clamped[ITRX_READERS];
+  long long combined_samples;
   long long full_levels;
 
   // Instants of the gate at the NCO as gate sample times in Q.22, when a trace buffer is given

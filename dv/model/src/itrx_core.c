@@ -222,20 +222,36 @@ static void interpolate(itrx_t *model, long long position, int reader, itrx_baud
   baud->erase_known[reader] = erase_known;
 }
 
+// Weighted stream of both readers, or 0 when the row of its cycle does not combine them
+static int combined(const itrx_t *model, const itrx_row_t *row) {
+  return model->readers == 2 && row->both_readers && (row->weight0 != 0 || row->weight1 != 0);
+}
+
 // Short path and Mueller-Muller terms of one baud sample of each reader
 static void track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked,
                          long long term[ITRX_READERS]) {
-  long long tap = row_in_use(model, model->cycle + ITRX_TAP_STAGE)->tap;
+  const itrx_row_t *row = row_in_use(model, model->cycle + ITRX_TAP_STAGE);
+  long long tap = row->tap;
   long long threshold = row_in_use(model, model->cycle + ITRX_THRESHOLD_STAGE)->threshold;
   int counted = model->stream_fill >= 3 && model->stream_tracked[0] && model->stream_tracked[1] &&
                 model->stream_tracked[2] && tracked;
+  int stream[ITRX_READERS] = {x[0], x[1]};
 
-  // Short path and terms of each reader, both under reader 0's tracked flags
+  // Replace reader 0's stream by the weighted sum of both when the row of this cycle asks for it.
+  // Reader 1's own stream runs on, so its history is current when a later row sums the terms.
+  if (combined(model, row)) {
+    long long w0 = row->weight0 < ITRX_WEIGHT_ONE ? row->weight0 : ITRX_WEIGHT_ONE;
+    long long w1 = row->weight1 < ITRX_WEIGHT_ONE ? row->weight1 : ITRX_WEIGHT_ONE;
+    stream[0] = (int)itrx_floor_shift(w0 * x[0] + w1 * x[1] + 2, 2);
+    model->combined_samples++;
+  }
+
+  // Short path and terms of each stream, both under reader 0's tracked flags
   for (int r = 0; r < ITRX_READERS; r++) {
     int *history = model->stream_x[r];
     term[r] = 0;
     if (model->stream_fill >= 2) {
-      long long z = history[2] + itrx_floor_shift(tap * (history[1] + x[r]) + 32, 6);
+      long long z = history[2] + itrx_floor_shift(tap * (history[1] + stream[r]) + 32, 6);
       int d = (z > threshold) ? 1 : ((z < -threshold) ? -1 : 0);
       if (counted) term[r] = z * model->stream_d_prev[r] - model->stream_z_prev[r] * d;
       model->stream_z_prev[r] = z;
@@ -243,7 +259,7 @@ static void track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked,
     }
     history[0] = history[1];
     history[1] = history[2];
-    history[2] = x[r];
+    history[2] = stream[r];
   }
   model->stream_tracked[0] = model->stream_tracked[1];
   model->stream_tracked[1] = model->stream_tracked[2];
@@ -377,7 +393,8 @@ static void nco_cycle(itrx_t *model) {
     {
       long long term[ITRX_READERS];
       int x[ITRX_READERS] = {baud->value[0], baud->value[1]};
-      int both = model->readers == 2 && row_in_use(model, c + ITRX_THRESHOLD_STAGE)->both_readers;
+      const itrx_row_t *row = row_in_use(model, c + ITRX_THRESHOLD_STAGE);
+      int both = model->readers == 2 && row->both_readers && row->weight0 == 0 && row->weight1 == 0;
       track_sample(model, x, tracked, term);
       if (term[0] != 0 && gate != NULL) gate->terms++;
       terms += term[0] + (both ? term[1] : 0);

@@ -80,6 +80,8 @@ itrx_row_t itrx_row_decode(const uint32_t word[4]) {
   row.kp_acq_frac = (int)field(word, 104, 2);
   row.ki_acq_frac = (int)field(word, 106, 2);
   row.acq_len = (int)field(word, 108, 8);
+  row.weight0 = (int)field(word, 116, 3);
+  row.weight1 = (int)field(word, 119, 3);
   return row;
 }
 

@@ -32,13 +32,16 @@ static uint32_t erase_state = SEED_ERASE_FLAGS;
 static void usage(void) {
   fprintf(stderr,
           "usage: itrx_vectors --readers N --out FILE [--skip-model-checks] [--reset-cycles N]\n"
-          "                    [--erase-head WORDS]\n"
+          "                    [--erase-head WORDS] [--field LOW:WIDTH:VALUE]...\n"
           "                    [--trace] PREFIX[@ABORT]...\n"
           "  PREFIX names the .samples and .zone files of dv/gen/channel.py, or is\n"
           "  noise:SEED:GATES[:GAP] for random samples and random zone fields with the\n"
           "  recommended gains and gaps of GAP (default 1) to 40 cycles after each stop,\n"
           "  or widenoise:SEED:GATES[:GAP] with gains of 6 to 14 and 10 to 22,\n"
-          "  or lownoise:SEED:GATES[:GAP] with gains of 0 to 5 and 0 to 9\n"
+          "  or lownoise:SEED:GATES[:GAP] with gains of 0 to 5 and 0 to 9,\n"
+          "  or weightnoise:SEED:GATES[:GAP] with the recommended gains, both readers on three\n"
+          "  gates in four and drawn reader weights\n"
+          "  --field LOW:WIDTH:VALUE sets a row 0 field of every channel case's gates\n"
           "  @ABORT resets the block at that case cycle and ends the case there\n"
           "  --erase-head flags every sample of reader 0 in the first WORDS words of each gate\n");
   exit(2);
@@ -150,7 +153,7 @@ static long long draw_range(uint64_t *state, long long low, long long high) {
 
 // Random full-scale samples and random zone fields, gates of random length and spacing
 // Loop gain ranges of the random cases
-enum { GAINS_RECOMMENDED, GAINS_WIDE, GAINS_LOW };
+enum { GAINS_RECOMMENDED, GAINS_WIDE, GAINS_LOW, GAINS_WEIGHTS };
 
 static long long draw_gain(uint64_t *state, int gains, int integral) {
   if (gains == GAINS_WIDE) return integral ? draw_range(state, 10, 22) : draw_range(state, 6, 14);
@@ -161,6 +164,7 @@ static long long draw_gain(uint64_t *state, int gains, int integral) {
 static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int min_gap) {
   uint64_t state = seed * 0x9e3779b97f4a7c15ull + 1;
   uint64_t acq_state = seed * 0x9e3779b97f4a7c15ull + 2;
+  uint64_t weight_state = seed * 0x9e3779b97f4a7c15ull + 3;
   int cycle = ROW_LEAD + 2;
   item->data = calloc(CYCLES_MAX, sizeof *item->data);
   item->gates = gates;
@@ -197,6 +201,16 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int mi
     high |= (uint64_t)draw_range(&acq_state, 0, 3) << 40;
     high |= (uint64_t)draw_range(&acq_state, 0, 3) << 42;
     if (draw_range(&acq_state, 0, 3) != 0) high |= (uint64_t)draw_range(&acq_state, 1, 255) << 44;
+
+    // Reader weights from a third generator: both readers on three gates in four, and on those a
+    // quarter summing the terms (both weights 0) and the rest a drawn weight of 0 to 7 each
+    if (gains == GAINS_WEIGHTS && draw_range(&weight_state, 0, 3) != 0) {
+      high |= 1ull << 29;
+      if (draw_range(&weight_state, 0, 3) != 0) {
+        high |= (uint64_t)draw_range(&weight_state, 0, 7) << 52;
+        high |= (uint64_t)draw_range(&weight_state, 0, 7) << 55;
+      }
+    }
     word[0] = (uint32_t)low;
     word[1] = (uint32_t)(low >> 32);
     word[2] = (uint32_t)high;
@@ -210,6 +224,15 @@ static void noise_case(case_t *item, uint64_t seed, int gates, int gains, int mi
   item->cycles = cycle + 60;
   for (int c = 0; c < item->cycles; c++)
     for (int r = 0; r < ITRX_READERS; r++) item->data[c][r] = draw(&state);
+}
+
+// Set a field of a row, LOW and WIDTH in bits
+static void set_field(uint32_t row[4], int low, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = low + b;
+    row[bit / 32] &= ~(1u << (bit % 32));
+    row[bit / 32] |= (uint32_t)((value >> b) & 1) << (bit % 32);
+  }
 }
 
 static uint8_t erase_flags(void) {
@@ -258,6 +281,8 @@ int main(int argc, char **argv) {
   long long last_reported = 0;
   int failures = 0;
   long long spans[3] = {0, 0, 0};
+  int fields[8][3];
+  int field_count = 0;
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--readers") && i + 1 < argc) {
@@ -270,6 +295,11 @@ int main(int argc, char **argv) {
       erase_head = atoi(argv[++i]);
     } else if (!strcmp(argv[i], "--reset-cycles") && i + 1 < argc) {
       reset_cycles = atoi(argv[++i]);
+    } else if (!strcmp(argv[i], "--field") && i + 1 < argc && field_count < 8) {
+      int *f = fields[field_count++];
+      if (sscanf(argv[++i], "%d:%d:%d", &f[0], &f[1], &f[2]) != 3 || f[0] < 0 || f[1] < 1 ||
+          f[0] + f[1] > 128)
+        usage();
     } else if (!strcmp(argv[i], "--trace")) {
       trace = 1;
     } else if (argv[i][0] != '-' && case_count < 16) {
@@ -315,13 +345,20 @@ int main(int argc, char **argv) {
     } else if (!strncmp(item->prefix, "lownoise:", 9)) {
       gains = GAINS_LOW;
       skip = 3;
+    } else if (!strncmp(item->prefix, "weightnoise:", 12)) {
+      gains = GAINS_WEIGHTS;
+      skip = 6;
     }
     if (sscanf(item->prefix + skip, "noise:%llu:%d:%d", &noise_seed, &noise_gates, &min_gap) >=
             2 &&
         noise_gates > 0 && noise_gates <= CASE_GATES && min_gap >= 1 && min_gap <= 40)
       noise_case(item, noise_seed, noise_gates, gains, min_gap);
-    else
+    else {
       load_case(item, readers);
+      for (int g = 0; g < item->gates; g++)
+        for (int f = 0; f < field_count; f++)
+          set_field(item->row[g], fields[f][0], fields[f][1], (uint64_t)fields[f][2]);
+    }
     printf("itrx_vectors: case %s, %d cycles, %d gate(s)%s%s\n", item->prefix, item->cycles,
            item->gates, item->abort_at >= 0 ? ", reset inside the first gate" : "",
            item->gate_cycle[0] < ROW_LEAD ? ", rows from the first cycle after reset" : "");
@@ -432,6 +469,8 @@ int main(int argc, char **argv) {
   printf("\n");
   printf("itrx_vectors: acquisition spans: none %lld, ending inside the gate %lld, past the stop %lld\n",
          spans[0], spans[1], spans[2]);
+  printf("itrx_vectors: baud samples into the short path as the weighted stream: %lld\n",
+         model->combined_samples);
   if (model->overflow) {
     printf("itrx_vectors: FAIL elastic buffer overflowed %d times\n", model->overflow);
     failures++;
