@@ -605,7 +605,8 @@ from 0 to 9. ``weightnoise`` keeps the recommended ranges and, from a third
 generator of the seed, sets ``BOTH_READERS`` on three gates in four and on
 three of four of those draws ``WEIGHT0`` and ``WEIGHT1`` from 0 to 7 each.
 ``--field LOW:WIDTH:VALUE`` sets a row 0 field in every gate of the channel
-cases. Every case starts with a reset of four cycles
+cases, and a case written as ``PREFIX,GATE:LOW:WIDTH:VALUE,...`` then sets
+fields of single gates of that case. Every case starts with a reset of four cycles
 (``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at
 that case cycle and ends the case there. Erasure flags, about one sample in
 32, come from the named seed ``SEED_ERASE_FLAGS``. Row 0 of each gate goes out
@@ -684,10 +685,14 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
    * - ``make test-itr_model_weights``
      - Two readers as one weighted stream: the two-reader gates at 1.02 and
        1.5 with ``BOTH_READERS`` = 1, both weights at 4 and ``THRESHOLD`` =
-       36, then 16 ``weightnoise`` gates (seed 6161) that open one to 40
-       cycles after the previous stop, so that rows that sum the terms and
-       rows that weight the stream meet in the pipeline. The vector step
-       fails when no sample takes the weighted stream
+       36, a two-reader switch from 1.5 to 1.02 one cycle after the stop
+       from the weighted stream to summed terms (both weights 0,
+       ``THRESHOLD`` 18) and one the other way, then 16 ``weightnoise``
+       gates (seed 6161) that open one to 40 cycles after the previous stop.
+       The first switch gives different vectors when reader 1's short path
+       holds during the weighted stream, so it decides the reading in the
+       table above. The vector step fails when no sample takes the weighted
+       stream
      - See below
 
 Each test builds in about 20 s of Verilator and runs in well under a second.

@@ -19,6 +19,7 @@ ITRM_SEED_LATE := 5110
 ITRM_SEED_LOW_GAINS := 6130
 ITRM_SEED_FIRST := 5111
 ITRM_SEED_BOTH := 5112
+ITRM_SEED_PAIR_SWITCH := 5113
 ITRM_SEED_NOISE := 6101
 ITRM_SEED_NOISE_PAIR := 6102
 ITRM_SEED_NOISE_CLAMP := 6129
@@ -35,7 +36,8 @@ ITRM_CASES := \
   sector:--ratio=1.02:--offset=0.003:--phase=0.1:--pattern=0:--seed=$(ITRM_SEED_SECTOR):--bits=39100 \
   tight:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=0:--seed=$(ITRM_SEED_TIGHT):--bits=1200:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.8:--next-pattern=2:--gap=1:--acq-gains:11:2:19:1:32 \
   pair:--ratio=1.02:--offset=0.003:--phase=0.25:--pattern=1:--seed=$(ITRM_SEED_TWO_READERS):--bits=1200:--readers=2:--reader-delay=-1.25:--acq-gains:12:3:19:3:60 \
-  both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1:--acq-gains:12:2:20:1:24
+  both:--ratio=1.5:--offset=-0.003:--phase=0.7:--pattern=2:--seed=$(ITRM_SEED_BOTH):--bits=1200:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=0:--ki=20:--ki-frac=1:--acq-gains:12:2:20:1:24 \
+  pairswitch:--ratio=1.5:--offset=0.003:--phase=0.4:--pattern=1:--seed=$(ITRM_SEED_PAIR_SWITCH):--bits=600:--readers=2:--reader-delay=1.5:--both-readers:--kp=12:--kp-frac=2:--ki=21:--ki-frac=2:--next-ratio=1.02:--next-offset=-0.003:--next-phase=0.7:--next-pattern=2:--gap=1:--acq-gains:12:2:20:3:32
 
 # Generate every channel case
 $(BUILD)/itr_model/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
@@ -84,13 +86,16 @@ $(eval $(call vtest,itr_model_tdmr,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vec
 build-itr_model_tdmr: $(BUILD)/itr_model_tdmr/vectors.txt
 
 # Two readers combined into one weighted stream ahead of the short path: the two-reader gates with
-# both weights at 4 and THRESHOLD 36, then random gates with drawn weights, both readers on three in
+# both weights at 4 and THRESHOLD 36, a switch one cycle after the stop from the weighted stream to
+# summed terms and one the other way, then random gates with drawn weights, both readers on three in
 # four, and gaps from one cycle, so that rows of both kinds meet in the pipeline
 ITRM_SEED_WEIGHTS := 6161
 $(BUILD)/itr_model_weights/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOOL)
 	@mkdir -p $(dir $@)
 	$(ITRM_TOOL) --readers 2 --field 93:1:1 --field 116:3:4 --field 119:3:4 --field 73:8:36 --out $@ \
-	  $(BUILD)/itr_model/pair $(BUILD)/itr_model/both weightnoise:$(ITRM_SEED_WEIGHTS):16 \
+	  $(BUILD)/itr_model/pair $(BUILD)/itr_model/both \
+	  $(BUILD)/itr_model/pairswitch,1:116:3:0,1:119:3:0,1:73:8:18 \
+	  $(BUILD)/itr_model/pairswitch,0:116:3:0,0:119:3:0,0:73:8:18 weightnoise:$(ITRM_SEED_WEIGHTS):16 \
 	  > $(dir $@)vectors.log || (cat $(dir $@)vectors.log; rm -f $@; false)
 	@cat $(dir $@)vectors.log
 	@grep -q "short path as the weighted stream: [1-9]" $(dir $@)vectors.log \

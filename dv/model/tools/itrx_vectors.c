@@ -18,6 +18,7 @@
 // One generated channel case
 typedef struct {
   char prefix[512];
+  char fields[256];
   long long abort_at;
   int cycles;
   int gates;
@@ -41,7 +42,8 @@ static void usage(void) {
           "  or lownoise:SEED:GATES[:GAP] with gains of 0 to 5 and 0 to 9,\n"
           "  or weightnoise:SEED:GATES[:GAP] with the recommended gains, both readers on three\n"
           "  gates in four and drawn reader weights\n"
-          "  --field LOW:WIDTH:VALUE sets a row 0 field of every channel case's gates\n"
+          "  --field LOW:WIDTH:VALUE sets a row 0 field of every channel case's gates, and\n"
+          "  PREFIX,GATE:LOW:WIDTH:VALUE,... sets one in one gate of that case afterwards\n"
           "  @ABORT resets the block at that case cycle and ends the case there\n"
           "  --erase-head flags every sample of reader 0 in the first WORDS words of each gate\n");
   exit(2);
@@ -308,6 +310,11 @@ int main(int argc, char **argv) {
       memset(item, 0, sizeof *item);
       snprintf(item->prefix, sizeof item->prefix, "%s", argv[i]);
       item->abort_at = -1;
+      char *comma = strchr(item->prefix, ',');
+      if (comma != NULL) {
+        snprintf(item->fields, sizeof item->fields, "%s", comma + 1);
+        *comma = 0;
+      }
       at = strchr(item->prefix, '@');
       if (at != NULL) {
         *at = 0;
@@ -358,6 +365,17 @@ int main(int argc, char **argv) {
       for (int g = 0; g < item->gates; g++)
         for (int f = 0; f < field_count; f++)
           set_field(item->row[g], fields[f][0], fields[f][1], (uint64_t)fields[f][2]);
+
+      // Then the fields of single gates that the case names
+      for (char *text = item->fields; *text;) {
+        int gate, low, width, value, length = 0;
+        if (sscanf(text, "%d:%d:%d:%d%n", &gate, &low, &width, &value, &length) != 4 || gate < 0 ||
+            gate >= item->gates || low < 0 || width < 1 || low + width > 128)
+          usage();
+        set_field(item->row[gate], low, width, (uint64_t)value);
+        text += length;
+        if (*text == ',') text++;
+      }
     }
     printf("itrx_vectors: case %s, %d cycles, %d gate(s)%s%s\n", item->prefix, item->cycles,
            item->gates, item->abort_at >= 0 ? ", reset inside the first gate" : "",
