@@ -280,7 +280,7 @@ int main(int argc, char **argv) {
           sscanf(argv[++i], "%d:%d:%u", &field_low[field_count], &field_width[field_count],
                  &field_value[field_count]) != 3 ||
           field_low[field_count] < 0 || field_width[field_count] < 1 ||
-          field_low[field_count] + field_width[field_count] > 116)
+          field_low[field_count] + field_width[field_count] > 128)
         usage();
       field_count++;
     } else if (!strcmp(argv[i], "--detail")) {
