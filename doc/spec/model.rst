@@ -782,15 +782,25 @@ on the same gates (5.09% on this gate and 4.54% at 1.02 with −0.3%). The gate
 that misses starts tracking with a frequency error of about 0.07% from the
 preamble fit.
 
+The same target on the RTL sweep's second set of generator seeds
+(``make itrx-acq-sr ITRX_ACQ_SR_SEED=250000``, the gates of ``make
+itr-acq-rtl ITR_RTL_SEED_BASE=250000`` without erasure flags) also misses
+one point: the worst gate is 4.51% (1.20 with −0.3%), 1 of 448 gates is at
+or above 4%, and every other point's worst gate is at or below 3.90%. Both
+runs were made with the model that has the reader weights, which a
+one-reader build ignores.
+
 ``make itrx-acq-tdmr`` runs the same 448 gate positions on a two-reader
 channel with the cross-track offsets and side reading of the TDMR round trips
 (offsets of +0.15 and −0.15 pitch, side reading of 0.05, reader delay of
 0.75 samples) at the target's electronics SNR of 26 dB, from the seed base
 400000. It runs reader 0 alone with the
-recommended gains and then both readers with every gain exponent one higher,
-as the zone description recommends, in about seven minutes. Both logs give
+recommended gains, then both readers with every gain exponent one higher,
+as the zone description recommends, and then both readers as one weighted
+stream (``WEIGHT0`` = ``WEIGHT1`` = 4, ``THRESHOLD`` 36, the same
+exponents), in about ten minutes. The logs give
 each gate's estimate against the truth (``--detail``, below). Every point
-misses the target in both runs.
+misses the target in all three runs.
 
 .. list-table:: Bit-exact model on the two-reader channel (``make itrx-acq-tdmr``, 448 gates)
    :header-rows: 1
@@ -815,6 +825,10 @@ misses the target in both runs.
      - Both
      - 35.21%
      - 155
+   * - With the acquisition gains
+     - Both, one weighted stream
+     - 32.15%
+     - 88
 
 The gates that miss are misacquisitions. Their rms is near 30%, about the
 value of instants spread evenly over a bit. With both readers (``both.log``), the 25 gates
