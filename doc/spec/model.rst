@@ -693,7 +693,10 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        holds during the weighted stream, so it decides the reading in the
        table above. The vector step fails when no sample takes the weighted
        stream
-     - See below
+     - Pass, 22 gates, 59,276 baud samples, with the RTL of the weighted
+       stream. It fails on an ``mk_itr`` that does not build the weighted
+       stream, which then gives the vectors of summed terms, so it is listed
+       as a known issue until that RTL is merged
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
 The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from
