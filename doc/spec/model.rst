@@ -790,8 +790,8 @@ The same target on the RTL sweep's second set of generator seeds
 itr-acq-rtl ITR_RTL_SEED_BASE=250000`` without erasure flags) also misses
 one point: the worst gate is 4.51% (1.20 with −0.3%), 1 of 448 gates is at
 or above 4%, and every other point's worst gate is at or below 3.90%. Both
-runs were made with the model that has the reader weights, which a
-one-reader build ignores.
+runs were repeated with the model that has the reader weights, which a
+one-reader build ignores, and gave every gate's rms unchanged.
 
 ``make itrx-acq-tdmr`` runs the same 448 gate positions on a two-reader
 channel with the cross-track offsets and side reading of the TDMR round trips
@@ -832,6 +832,16 @@ misses the target in all three runs.
      - Both, one weighted stream
      - 32.15%
      - 88
+
+On the two rows of the two-reader acquisition channel of the timing recovery
+specification (sweep seeds 420000 and 440000), the model with both readers as
+one weighted stream (``WEIGHT0`` = ``WEIGHT1`` = 4, ``THRESHOLD`` 36) gives
+the worst gate, the gates at or above 4% and the slipped gates of the RTL run
+``make itr-acq-rtl-tdmr`` at every one of the 28 points: 29.94%, 198 gates
+and 10 slips on the sector row, and 31.69%, 71 gates and 1 slip on the data
+row. The model was run with ``itrx_acq --readers 2 --both 1 --field
+116:3:4 --field 119:3:4 --threshold 36`` on the gates that ``make
+itrx-acq-tdmr-rows`` generates.
 
 The gates that miss are misacquisitions. Their rms is near 30%, about the
 value of instants spread evenly over a bit. With both readers (``both.log``), the 25 gates
