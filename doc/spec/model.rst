@@ -1703,8 +1703,13 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
+The results below predate the recommended gains of the definition. They were
+measured with ``KP`` 12, ``KP_FRAC`` 3, ``KI`` 20, ``KI_FRAC`` 3 and
+``ACQ_LEN`` = 0, on the grids they name, and no figure of the present
+definition is given here yet.
+
 With the redesigned timing loop (phase correction on the laid positions,
-gains with a mantissa), the rows' recommended timing gains and each sector
+gains with a mantissa), those timing gains and each sector
 drawing its own noise, the target is met for both codes. The bit-exact chain
 needs 0.228 dB more than the double-precision chain for the 23 x 152 code,
 and 0.053 dB less for the 17 x 152 code, at a sector failure rate of 1e-2
