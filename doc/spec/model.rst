@@ -1703,10 +1703,69 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
-The results below predate the recommended gains of the definition. They were
-measured with ``KP`` 12, ``KP_FRAC`` 3, ``KI`` 20, ``KI_FRAC`` 3 and
-``ACQ_LEN`` = 0, on the grids they name, and no figure of the present
-definition is given here yet.
+With the recommended tracking and acquisition gains in both chains, on the
+grid of 19.5 to 22.0 dB fixed before the run, the target is met for both
+codes (``make accuracy ACC_JOBS=2``, 24,000 sectors in about 2 h 25 min).
+Every crossing has at least two points on either side, and no point was cut.
+
+.. list-table:: Recommended gains, 2,000 sectors per point
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - 21.312
+     - 21.073
+     - −0.240
+     - 0.191
+   * - ``make accuracy``
+     - 17 x 152
+     - 20.939
+     - 21.060
+     - 0.121
+     - 0.178
+
+.. list-table:: Failed sectors of 2,000 with the recommended gains, bit-exact and double precision
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152
+     - 17 x 152
+   * - 19.5
+     - 91 and 85
+     - 104 and 89
+   * - 20.0
+     - 56 and 50
+     - 55 and 53
+   * - 20.5
+     - 42 and 30
+     - 29 and 29
+   * - 21.0
+     - 21 and 29
+     - 22 and 19
+   * - 21.5
+     - 15 and 16
+     - 10 and 10
+   * - 22.0
+     - 12 and 7
+     - 8 and 11
+
+Three sync marks were missed (bit-exact 2 and double 1 at 19.5 dB, bit-exact 1
+at 20.5 dB, 23 x 152), and the crossings over the synced sectors are the same.
+The 5% to 95% range of the gap is −0.472 to 0.164 dB (23 x 152) and −0.206
+to 0.389 dB (17 x 152), so both results lie within the sampling noise of the
+limit. With these gains the failure rate falls more slowly with SNR than with
+the earlier gains (21 and 29 failures at 21.0 dB for the 23 x 152 code,
+against 16 and 7), so a small change in a count near 1e-2 moves the crossing
+by a few tenths of a dB. The failures were not broken down by kind.
+
+The results below were measured with ``KP`` 12, ``KP_FRAC`` 3, ``KI`` 20,
+``KI_FRAC`` 3 and ``ACQ_LEN`` = 0, on the grids they name.
 
 With the redesigned timing loop (phase correction on the laid positions,
 gains with a mantissa), those timing gains and each sector
