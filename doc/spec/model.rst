@@ -542,6 +542,17 @@ fields existed, it gave every gate's rms unchanged. ``itrx_vectors`` prints each
 number of acquisition windows and whether the span ended inside the gate or
 was still open at the stop, and it counts the three kinds at the end.
 
+In a two-reader model whose row in cycle *c* + 4 has ``BOTH_READERS`` = 1 and
+``WEIGHT0`` or ``WEIGHT1`` nonzero, the baud sample of window *c* enters
+reader 0's short path as the weighted stream
+(*w*\ :sub:`0` *x*\ :sub:`0` + *w*\ :sub:`1` *x*\ :sub:`1` + 2) >> 2 of
+the timing recovery specification's "Tracking", each weight limited to 4.
+Reader 1's terms join *E* only when the row in cycle *c* + 5 has
+``BOTH_READERS`` = 1 and both weights at 0. With both weights at 0 in every
+row the model gives the same vectors as before the weights, byte for byte, on
+the inputs of ``make test-itr_model``. ``itrx_vectors`` counts the baud
+samples that entered the short path as the weighted stream.
+
 *F* saturates to 24 bits on the integrator update and *φ* to 27 bits. The
 limit of *φ* cannot be seen at the ports, because the clamp of ``mu`` gives
 the same result without it. A run at ``KP`` 0 to 5 (``lownoise``, seed 6130,
@@ -566,6 +577,11 @@ reading.
      - ``set``, ``tag`` and ``record`` are compared on the start beat only,
        and each lane only with its flag. Nothing is compared on a cycle
        without ``o_valid``
+   * - Reader 1's short path while the weighted stream runs
+     - It keeps taking reader 1's baud samples and forming *z* and *d*, and
+       only its terms are left out, so a later row that sums both readers'
+       terms finds reader 1's history current. The specification does not
+       say whether reader 1's path holds or runs on
 
 Timing recovery tests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -585,7 +601,12 @@ spans end both inside the gate and after its stop. The acquisition fields
 come from a second generator of the seed, which leaves the draws of the other
 fields as they were. ``widenoise`` draws ``KP`` from 6 to 14 and ``KI``
 from 10 to 22 instead, and ``lownoise`` draws ``KP`` from 0 to 5 and ``KI``
-from 0 to 9. Every case starts with a reset of four cycles
+from 0 to 9. ``weightnoise`` keeps the recommended ranges and, from a third
+generator of the seed, sets ``BOTH_READERS`` on three gates in four and on
+three of four of those draws ``WEIGHT0`` and ``WEIGHT1`` from 0 to 7 each.
+``--field LOW:WIDTH:VALUE`` sets a row 0 field in every gate of the channel
+cases, and a case written as ``PREFIX,GATE:LOW:WIDTH:VALUE,...`` then sets
+fields of single gates of that case. Every case starts with a reset of four cycles
 (``--reset-cycles`` changes it), and ``PREFIX@ABORT`` resets the block at
 that case cycle and ends the case there. Erasure flags, about one sample in
 32, come from the named seed ``SEED_ERASE_FLAGS``. Row 0 of each gate goes out
@@ -661,6 +682,21 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples
+   * - ``make test-itr_model_weights``
+     - Two readers as one weighted stream: the two-reader gates at 1.02 and
+       1.5 with ``BOTH_READERS`` = 1, both weights at 4 and ``THRESHOLD`` =
+       36, a two-reader switch from 1.5 to 1.02 one cycle after the stop
+       from the weighted stream to summed terms (both weights 0,
+       ``THRESHOLD`` 18) and one the other way, then 16 ``weightnoise``
+       gates (seed 6161) that open one to 40 cycles after the previous stop.
+       The first switch gives different vectors when reader 1's short path
+       holds during the weighted stream, so it decides the reading in the
+       table above. The vector step fails when no sample takes the weighted
+       stream
+     - Pass, 22 gates, 59,276 baud samples, with the RTL of the weighted
+       stream. It fails on an ``mk_itr`` that does not build the weighted
+       stream, which then gives the vectors of summed terms, so it is listed
+       as a known issue until that RTL is merged
 
 Each test builds in about 20 s of Verilator and runs in well under a second.
 The seeds are named in ``dv/mk/itr_model.mk``. The figures above are from
@@ -749,15 +785,25 @@ on the same gates (5.09% on this gate and 4.54% at 1.02 with −0.3%). The gate
 that misses starts tracking with a frequency error of about 0.07% from the
 preamble fit.
 
+The same target on the RTL sweep's second set of generator seeds
+(``make itrx-acq-sr ITRX_ACQ_SR_SEED=250000``, the gates of ``make
+itr-acq-rtl ITR_RTL_SEED_BASE=250000`` without erasure flags) also misses
+one point: the worst gate is 4.51% (1.20 with −0.3%), 1 of 448 gates is at
+or above 4%, and every other point's worst gate is at or below 3.90%. Both
+runs were repeated with the model that has the reader weights, which a
+one-reader build ignores, and gave every gate's rms unchanged.
+
 ``make itrx-acq-tdmr`` runs the same 448 gate positions on a two-reader
 channel with the cross-track offsets and side reading of the TDMR round trips
 (offsets of +0.15 and −0.15 pitch, side reading of 0.05, reader delay of
 0.75 samples) at the target's electronics SNR of 26 dB, from the seed base
 400000. It runs reader 0 alone with the
-recommended gains and then both readers with every gain exponent one higher,
-as the zone description recommends, in about seven minutes. Both logs give
+recommended gains, then both readers with every gain exponent one higher,
+as the zone description recommends, and then both readers as one weighted
+stream (``WEIGHT0`` = ``WEIGHT1`` = 4, ``THRESHOLD`` 36, the same
+exponents), in about ten minutes. The logs give
 each gate's estimate against the truth (``--detail``, below). Every point
-misses the target in both runs.
+misses the target in all three runs.
 
 .. list-table:: Bit-exact model on the two-reader channel (``make itrx-acq-tdmr``, 448 gates)
    :header-rows: 1
@@ -782,6 +828,20 @@ misses the target in both runs.
      - Both
      - 35.21%
      - 155
+   * - With the acquisition gains
+     - Both, one weighted stream
+     - 32.15%
+     - 88
+
+On the two rows of the two-reader acquisition channel of the timing recovery
+specification (sweep seeds 420000 and 440000), the model with both readers as
+one weighted stream (``WEIGHT0`` = ``WEIGHT1`` = 4, ``THRESHOLD`` 36) gives
+the worst gate, the gates at or above 4% and the slipped gates of the RTL run
+``make itr-acq-rtl-tdmr`` at every one of the 28 points: 29.94%, 198 gates
+and 10 slips on the sector row, and 31.69%, 71 gates and 1 slip on the data
+row. The model was run with ``itrx_acq --readers 2 --both 1 --field
+116:3:4 --field 119:3:4 --threshold 36`` on the gates that ``make
+itrx-acq-tdmr-rows`` generates.
 
 The gates that miss are misacquisitions. Their rms is near 30%, about the
 value of instants spread evenly over a bit. With both readers (``both.log``), the 25 gates
@@ -1423,7 +1483,10 @@ that the model did not have are ``dv/model/src/cond_double.c`` and
        windows, loads the frequency in the cycle in which the bit-exact path
        issues it, takes the phase step six cycles later and then tracks with
        the Mueller-Muller detector and the row's ``KP``, ``KI``, their
-       ``FRAC`` mantissas, ``TAP``, ``THRESHOLD`` and ``HANDOVER``. As in
+       ``FRAC`` mantissas, ``TAP``, ``THRESHOLD`` and ``HANDOVER``. For the
+       first 8 · ``ACQ_LEN`` bits from the first bit of the window that takes
+       the step it uses ``KP_ACQ``, ``KI_ACQ`` and their mantissas instead,
+       chosen per window as in the bit-exact loop. As in
        the bit-exact loop, the phase correction of window *c* moves the
        instants of windows *c* + 5 and *c* + 6 and enters ``mu`` for window
        *c* + 7, and the frequency correction shapes window *c* + 8. It
@@ -1498,8 +1561,10 @@ generator, as ``dv/gen/rt_run.py`` lays it out.
 
 The rows are those of ``dv/gen/rt_rows.py`` (set 0, ratio 1.02, scrambler seed
 0x1D2C, iteration limit 4, global limit 1, and the timing loop gains that the
-zone description recommends below a ratio of 1.35: ``KP`` 12, ``KP_FRAC`` 3,
-``KI`` 20, ``KI_FRAC`` 3) with the equalizer and detector rows
+zone description recommends below a ratio of 1.35: ``KP`` 12, ``KP_FRAC`` 1,
+``KI`` 21, ``KI_FRAC`` 3, and for acquisition ``KP_ACQ`` 12,
+``KP_ACQ_FRAC`` 3, ``KI_ACQ`` 19, ``KI_ACQ_FRAC`` 3 and ``ACQ_LEN`` 16)
+with the equalizer and detector rows
 of ``dv/gen/rt_eq_fit.py`` at the SNR of the point. The driver then sets the
 fields below, and ``ADAPT_CTRL.EQ`` and ``ADAPT_CTRL.DET`` are set.
 
@@ -1561,9 +1626,8 @@ generator's constant step made sector *i* + 1 draw the noise of sector *i*
 shifted by one draw, so the sectors of a point were far from independent and
 failures came in neighbouring pairs. Every result below that predates the
 timing redesign was measured that way. The grid has
-points every 0.5 dB, from 22.0 to 25.0 dB for both codes, with 2,000 sectors
-per point (``make accuracy`` now adds 20.0 to 21.5 dB, as the results
-explain). For each chain the crossing is found between the first pair of
+points every 0.5 dB from 19.5 to 22.0 dB for both codes, with 2,000 sectors
+per point, as `Grid with the recommended gains`_ explains. For each chain the crossing is found between the first pair of
 neighbouring points, in increasing SNR, whose failure rates lie at or above
 1e-2 and below it. The SNR is interpolated linearly in log\ :sub:`10` of the
 failure rate. A point with no failure enters as half a failure. When no pair
@@ -1571,9 +1635,35 @@ brackets the rate for a chain, or a point has fewer than 2,000 sectors, the
 target fails. The gap is the bit-exact crossing minus the double-precision
 crossing.
 
-The grid was placed from the probes above. In 100 sectors at 22, 23 and 24 dB
-the bit-exact chain failed 5, 3 and 1 sectors of the 23 x 152 code, and in 87
-sectors at 22 dB it failed 6 of the 17 x 152 code.
+The first grid, from 22.0 to 25.0 dB, was placed from the probes above. In
+100 sectors at 22, 23 and 24 dB the bit-exact chain failed 5, 3 and 1 sectors
+of the 23 x 152 code, and in 87 sectors at 22 dB it failed 6 of the
+17 x 152 code.
+
+Grid with the recommended gains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run with the recommended tracking and acquisition gains uses the grid and
+rules below. They were fixed from the earlier results, before that run
+started. With ``ACQ_LEN`` = 0 and the earlier tracking gains, both chains of
+both codes crossed 1e-2 between 20.5 and 21.0 dB (20.61 to 20.84 dB), so
+the grid puts three points of 0.5 dB on either side of that interval:
+19.5, 20.0, 20.5, 21.0, 21.5 and 22.0 dB for both codes. Every crossing
+from 20.0 to 21.5 dB then has at least two points on either side.
+
+The merge fails when a chain's crossing over every sector has fewer than two
+points below it or above it. The run takes the points in the order of
+``ACC_SNR_23`` and ``ACC_SNR_17`` (20.5, 21.0, 20.0, 21.5, 19.5, 22.0), the
+two codes alternating point by point, three processes at most.
+
+A short run gave the run time: 20 sectors per code at 20.5 dB took 10 s per
+process for both chains, about 0.5 s a sector, so the 24,000 sectors take
+about 100 minutes as two processes. If the run cannot end by its time limit,
+points are cut by this rule and no other: the last points of the order
+(first 22.0 dB, then 19.5 dB) are left out of both codes, and only while each
+chain's crossing keeps two points on either side, judged from the points
+already finished. The number of sectors per point is never cut, and a point
+that is left out is named with the results.
 
 Running
 ~~~~~~~
@@ -1613,8 +1703,72 @@ of both chains for every sector.
 Results
 ~~~~~~~
 
+With the recommended tracking and acquisition gains in both chains, on the
+grid of 19.5 to 22.0 dB fixed before the run, the target is met for both
+codes (``make accuracy ACC_JOBS=2``, 24,000 sectors in about 2 h 25 min).
+Every crossing has at least two points on either side, and no point was cut.
+
+.. list-table:: Recommended gains, 2,000 sectors per point
+   :header-rows: 1
+
+   * - Target
+     - Code
+     - Double (dB)
+     - Bit-exact (dB)
+     - Gap (dB)
+     - Spread (dB)
+   * - ``make accuracy``
+     - 23 x 152
+     - 21.312
+     - 21.073
+     - −0.240
+     - 0.191
+   * - ``make accuracy``
+     - 17 x 152
+     - 20.939
+     - 21.060
+     - 0.121
+     - 0.178
+
+.. list-table:: Failed sectors of 2,000 with the recommended gains, bit-exact and double precision
+   :header-rows: 1
+
+   * - SNR (dB)
+     - 23 x 152
+     - 17 x 152
+   * - 19.5
+     - 91 and 85
+     - 104 and 89
+   * - 20.0
+     - 56 and 50
+     - 55 and 53
+   * - 20.5
+     - 42 and 30
+     - 29 and 29
+   * - 21.0
+     - 21 and 29
+     - 22 and 19
+   * - 21.5
+     - 15 and 16
+     - 10 and 10
+   * - 22.0
+     - 12 and 7
+     - 8 and 11
+
+Three sync marks were missed (bit-exact 2 and double 1 at 19.5 dB, bit-exact 1
+at 20.5 dB, 23 x 152), and the crossings over the synced sectors are the same.
+The 5% to 95% range of the gap is −0.472 to 0.164 dB (23 x 152) and −0.206
+to 0.389 dB (17 x 152), so both results lie within the sampling noise of the
+limit. With these gains the failure rate falls more slowly with SNR than with
+the earlier gains (21 and 29 failures at 21.0 dB for the 23 x 152 code,
+against 16 and 7), so a small change in a count near 1e-2 moves the crossing
+by a few tenths of a dB. The failures were not broken down by kind.
+
+The results below were measured with ``KP`` 12, ``KP_FRAC`` 3, ``KI`` 20,
+``KI_FRAC`` 3 and ``ACQ_LEN`` = 0, on the grids they name.
+
 With the redesigned timing loop (phase correction on the laid positions,
-gains with a mantissa), the rows' recommended timing gains and each sector
+gains with a mantissa), those timing gains and each sector
 drawing its own noise, the target is met for both codes. The bit-exact chain
 needs 0.228 dB more than the double-precision chain for the 23 x 152 code,
 and 0.053 dB less for the 17 x 152 code, at a sector failure rate of 1e-2
