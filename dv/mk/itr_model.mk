@@ -104,9 +104,6 @@ $(BUILD)/itr_model_weights/vectors.txt: $(BUILD)/itr_model/cases.done $(ITRM_TOO
 $(eval $(call vtest,itr_model_weights,mk_itr_model_tb,$(ITRM_TB_F),-GREADERS=2,+vectors=vectors.txt))
 build-itr_model_weights: $(BUILD)/itr_model_weights/vectors.txt
 
-# Fails until mk_itr builds the weighted stream, because it then still sums both readers' terms
-KNOWN_FAIL += itr_model_weights
-
 # Gates that stop before the combined correction is applied
 ITRM_SHORT_CASES := \
   short:--ratio=2.4:--offset=-0.003:--phase=0.5:--pattern=1:--seed=$(ITRM_SEED_SHORT):--bits=52:--next-ratio=1.02:--next-offset=0.003:--next-phase=0.2:--next-pattern=3:--gap=52 \
