@@ -36,8 +36,12 @@ TOP_VJOBS ?= $(VJOBS)
 
 # Every generated file is compiled on its own, so that a one-line RTL change (a mutant) recompiles
 # only the files it touches. An elaboration-time $fatal (a size out of range) stops the build.
+# Only the code that runs in every cycle is optimized (OPT_FAST). The constructors, the random
+# initial values and the settle code run once and are about a sixth of the generated code of a
+# top-level configuration, so they are compiled at the compiler's default.
 VTB_FLAGS := --binary --timing --assert --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
-	-Werror-USERFATAL --x-assign unique --x-initial unique -CFLAGS -O1 -CFLAGS -w
+	-Werror-USERFATAL --x-assign unique --x-initial unique -MAKEFLAGS OPT_FAST=-O1 \
+	-MAKEFLAGS OPT_GLOBAL=-O1 -CFLAGS -w
 
 # Compiler cache for the Verilator builds, kept in the build folder and shared by the mutant
 # copies, which pass its folder in CCACHE_DIR. Paths are taken relative to the tree, so that a copy
@@ -71,6 +75,10 @@ TOP_LEVEL_TESTS :=
 KNOWN_FAIL :=
 UNIT_LINT :=
 FORMAL :=
+FORMAL_LONG :=
+
+# Processor time of a build or a CI stage, written to the file given, where GNU time is installed
+timed = $(if $(wildcard /usr/bin/time),/usr/bin/time -o $(1) -f "%e %U %S")
 
 # Verilator test: name, top module, file list, extra flags, run arguments. Tests with the same
 # top, file list and flags share one build in $(BUILD)/vbuild (target vbuild-KEY), which Verilator
@@ -90,7 +98,8 @@ VBUILD_$$(VKEY_$(1)) := 1
 vbuild-$$(VKEY_$(1)):
 	@mkdir -p $(BUILD)/vbuild/$$(VKEY_$(1))
 	@echo "build: $(2) in vbuild/$$(VKEY_$(1))"
-	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(VJOBS) --top-module $(2) -f $(3) $(4) \
+	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(LOW_NICE) $(call timed,$(BUILD)/vbuild/$$(VKEY_$(1))/build.time) \
+	  $(VERILATOR) $(VTB_FLAGS) -j $(VJOBS) --top-module $(2) -f $(3) $(4) \
 	  --Mdir $(BUILD)/vbuild/$$(VKEY_$(1))/obj -o ../sim > $(BUILD)/vbuild/$$(VKEY_$(1))/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/vbuild/$$(VKEY_$(1))/build.log; false)
 endif
@@ -129,14 +138,17 @@ TOP_USED :=
 top_sv = $(if $(TOP_SV_$(1)),$(if $(TOP_ONLY),$(filter $(TOP_SV_$(1)),$(TOP_TESTS_SV)),$(TOP_SV_$(1))),$(filter-out \
 	$(foreach c,$(TOP_CONFIGS),$(TOP_SV_$(c))),$(TOP_TESTS_SV)))
 
-# Build one configuration; the lock keeps two makes from building the same one at once
+# Build one configuration; the lock keeps two makes from building the same one at once. The build
+# leaves the jobserver of the make that starts it (MAKEFLAGS is cleared), so that it compiles
+# TOP_VJOBS files at a time whatever else that make runs.
 define topconfig
 .PHONY: build-top-$(1)
 build-top-$(1): $(BUILD)/top_$(1)/sim
 $(BUILD)/top_$(1)/sim: $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1)
 	@echo "build: top-level configuration $(1)"
-	@flock $(BUILD)/top_$(1)/build.lock $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
+	@flock $(BUILD)/top_$(1)/build.lock env MAKEFLAGS= MFLAGS= $(call timed,$(BUILD)/top_$(1)/build.time) \
+	  $(VERILATOR) $(VTB_FLAGS) -j $(TOP_VJOBS) --timescale 1ns/1ps \
 	  --top-module mk_tb_top -f $(TOP_F) $(call top_sv,$(1)) $(TOP_DPI) $(TOP_P_$(1)) $(TOP_EXTRA_FLAGS) \
 	  --Mdir $(BUILD)/top_$(1)/obj -o ../sim > $(BUILD)/top_$(1)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/top_$(1)/build.log; false)
@@ -168,29 +180,44 @@ include $(sort $(wildcard dv/mk/*.mk))
 # Tests that fail on a known issue listed in README, so they do not fail CI
 KNOWN_FAIL +=
 
-.PHONY: all ci ci-sim ci-mutants lint test test-builds elab elab-range test-range formal mutants planted model clean synth synth-units synth-range pnr
+.PHONY: all ci ci-lint ci-elab ci-formal ci-test ci-mutants lint test test-builds elab elab-range test-range formal \
+	formal-long mutants planted model clean synth synth-units synth-range pnr
 
 all: ci
 
-# The proofs start at once, ldpc_stop first, because it needs one core for longer than anything
-# else, and the five builds elaborate one after the other to keep memory low. Beside them the
-# simulation lints, then runs make test with the mutants in the same make. The mutants start
-# once the unit builds are done, so that the mutant copies find the unit objects in the compiler
-# cache, while the top-level configurations still build. The simulation runs at a lower priority,
-# so that its many jobs do not starve the single-threaded proofs. The summaries are repeated at
-# the end.
-CI_NICE ?= nice -n 10
+# CI runs four stages side by side: lint, elab, formal and one make test, which holds every build,
+# every test and the mutants. The two top-level configurations gate the longest tests, so they
+# start first, at normal priority and with their own compile jobs. The proofs and the elaboration
+# run a little lower (CI_MID), because each of their steps is long and must not be left to the
+# end. Lint, the unit builds and tests and the write-side build fill the rest at the lowest
+# priority (CI_LOW). The mutants stay at normal priority, because each of their test runs has a
+# wall-clock limit. The same checks run on every machine, and only the job counts follow nproc.
+# Each stage writes its wall-clock and processor time to $(BUILD)/ci, and the summaries and the
+# stage times are repeated at the end.
+CI_MID ?= nice -n 5
+CI_LOW ?= nice -n 10
 CI_MUTANT_JOBS ?= $(JOBS)
 ci:
-	@rm -f $(BUILD)/mutants.log $(BUILD)/mutants.status
-	@$(MAKE) --no-print-directory -k -j3 formal elab ci-sim ELAB_JOBS=1; status=$$?; \
+	@rm -rf $(BUILD)/ci $(BUILD)/mutants.log $(BUILD)/mutants.status && mkdir -p $(BUILD)/ci
+	@$(MAKE) --no-print-directory -k -j4 ci-test ci-formal ci-elab ci-lint; status=$$?; \
 	  echo "ci: summary"; \
 	  $(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)" | tail -1; \
 	  grep -h "^mutants: [0-9]* rows," $(BUILD)/mutants.log 2> /dev/null || echo "mutants: no summary"; \
+	  $(PYTHON) dv/summary.py --stages $(BUILD); \
 	  exit $$status
 
-ci-sim: lint
-	@$(CI_NICE) $(MAKE) --no-print-directory test TEST_WITH=ci-mutants MUTANT_JOBS=$(CI_MUTANT_JOBS); status=$$?; \
+ci-lint:
+	@$(call timed,$(BUILD)/ci/lint.time) $(CI_LOW) $(MAKE) --no-print-directory lint
+
+ci-elab:
+	@$(call timed,$(BUILD)/ci/elab.time) $(CI_MID) $(MAKE) --no-print-directory elab ELAB_JOBS=1
+
+ci-formal:
+	@$(call timed,$(BUILD)/ci/formal.time) $(CI_MID) $(MAKE) --no-print-directory formal
+
+ci-test:
+	@$(call timed,$(BUILD)/ci/test.time) $(MAKE) --no-print-directory test TEST_WITH=ci-mutants \
+	  MUTANT_JOBS=$(CI_MUTANT_JOBS) LOW_NICE="$(CI_LOW)"; status=$$?; \
 	  mutants=$$(cat $(BUILD)/mutants.status 2> /dev/null || echo 1); \
 	  [ $$status -eq 0 ] && [ "$$mutants" = 0 ]
 
@@ -252,11 +279,17 @@ elab-%:
 
 # Run every test, keep going, and summarize. One make holds every build as an order-only
 # prerequisite of the results, so that unit tests build and run while the top-level
-# configurations build. The tests in TEST_FIRST start first because they run longest, then the
+# configurations build. The top-level configurations start first, and each takes a job slot of
+# its own beside the JOBS slots of everything else, because it compiles TEST_TOP_VJOBS files at a
+# time outside the jobserver. The tests in TEST_FIRST start next because they run longest, then the
 # other top-level tests. TEST_WITH names further targets for the same make, such as the mutants
 # of make ci, which wait for the builds outside the top-level configurations (UNIT_BUILDS).
+# LOW_NICE runs the unit and write-side builds and their tests at a lower priority.
 TEST_VJOBS ?= 2
-TEST_TOP_VJOBS ?= 4
+TEST_TOP_VJOBS ?= $(JOBS)
+TEST_TOP := $(sort $(TOP_USED))
+TEST_SLOTS := $(shell echo $$(( $(JOBS) + $(words $(TEST_TOP)) )))
+LOW_NICE ?=
 TEST_FIRST ?= rt_range_wide rt_throughput rt_deadline rt_range_forced write_errors write_random write_basic top_loader rec_b2b \
 	rt_false_sync rt_held rec_reset rec_redecode rt_zone_write rt_write_read rt_adapt_rules top_regmap rt_held_full rt_global_limit
 TEST_ORDER := $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TOP_LEVEL_TESTS)) \
@@ -267,31 +300,32 @@ TEST_WITH ?=
 
 # Run the mutants inside make test once every unit build is done
 ci-mutants: | $(UNIT_BUILDS)
-	@$(MAKE) --no-print-directory mutants TOP_VJOBS=$(VJOBS) || true
+	@mkdir -p $(BUILD)/ci
+	@$(call timed,$(BUILD)/ci/mutants.time) $(MAKE) --no-print-directory mutants TOP_VJOBS=$(VJOBS) || true
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
-	  $(addprefix build-top-,$(sort $(TOP_USED))) $(TEST_WITH) $(addprefix result-,$(TEST_ORDER)) || true
+	@$(MAKE) -k --no-print-directory -j$(TEST_SLOTS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
+	  $(addprefix build-top-,$(TEST_TOP)) $(TEST_WITH) $(addprefix result-,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 # Every build of the tests, without running them
 test-builds:
 	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
-	@$(MAKE) -k --no-print-directory -j$(JOBS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
-	  $(addprefix build-top-,$(sort $(TOP_USED))) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
+	@$(MAKE) -k --no-print-directory -j$(TEST_SLOTS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
+	  $(addprefix build-top-,$(TEST_TOP)) $(foreach t,$(TEST_ORDER),$(BUILT_BY_$(t)))
 
 # Each result line gives the test's wall-clock seconds, so that TEST_FIRST can follow measured times
 result-%:
 	@start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
+	  if $(if $(filter $*,$(TOP_LEVEL_TESTS)),,$(LOW_NICE)) $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1; \
 	  then echo pass > $(BUILD)/results/$*.status; echo "test: PASS $* in $$(( $$(date +%s) - start )) s"; \
 	  else echo fail > $(BUILD)/results/$*.status; echo "test: FAIL $* in $$(( $$(date +%s) - start )) s"; \
 	  tail -25 $(BUILD)/results/$*.log; fi
 
 # Prove every formal target, side by side, the longest first
-FORMAL_FIRST := ldpc_stop
+FORMAL_FIRST := sched_e2 sched_e3 sched_e1 elastic ldpc_hazard_cover
 FORMAL_NAMES := $(basename $(notdir $(FORMAL)))
 formal:
 	@mkdir -p $(BUILD)/formal
@@ -300,10 +334,17 @@ formal:
 	  || { echo "formal: FAIL"; exit 1; }
 	@echo "formal: $(words $(FORMAL)) proved"
 
+# Prove the bounded proofs that are too long for CI, outside it
+formal-long:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix proof-,$(basename $(notdir $(FORMAL_LONG)))) \
+	  || { echo "formal: FAIL"; exit 1; }
+	@echo "formal: $(words $(FORMAL_LONG)) proved"
+
 proof-%:
 	@mkdir -p $(BUILD)/formal
-	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL)) > $(BUILD)/formal/$*.log 2>&1 || true
-	@$(PYTHON) dv/formal/report.py $* $(filter %/$*.sby,$(FORMAL)) $(BUILD)/formal/$*.log \
+	@$(SBY) -f -d $(BUILD)/formal/$* $(filter %/$*.sby,$(FORMAL) $(FORMAL_LONG)) > $(BUILD)/formal/$*.log 2>&1 || true
+	@$(PYTHON) dv/formal/report.py $* $(filter %/$*.sby,$(FORMAL) $(FORMAL_LONG)) $(BUILD)/formal/$*.log \
 	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
 
 # Classify every mutant row by its tests or its proof; the log keeps the counts for make ci

@@ -104,7 +104,7 @@ is written with the unit.
      - requirements
    * - The decoder stops only on a zero syndrome and shortened bits stay
        positive
-     - ``make formal`` (``ldpc_stop``, bounded at depth 32)
+     - ``make formal-long`` (``ldpc_stop``, bounded at depth 32)
      - LDPC decoder
    * - Every synced sector committed once and in order, no slot reused early
      - ``make formal`` (``sched_e1``, ``sched_e2``, ``sched_e3``),

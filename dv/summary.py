@@ -1,7 +1,47 @@
 #!/usr/bin/env python3
-"""Summarize test results and fail on any failure not listed as a known issue."""
+"""Summarize test results and fail on any failure not listed as a known issue, or give CI stage times."""
 import pathlib
 import sys
+
+
+def times(path):
+    """Wall-clock and processor seconds from a GNU time file, or None where the stage did not end."""
+    lines = path.read_text().strip().splitlines() if path.exists() else []
+    fields = lines[-1].split() if lines else []
+    if len(fields) != 3:
+        return None
+    wall, user, system = (float(field) for field in fields)
+    return wall, user + system
+
+
+def stages(build):
+    """Print the wall-clock and processor time of each stage of make ci and of each build."""
+    rows = [(name, times(build / "ci" / f"{name}.time")) for name in ("lint", "elab", "formal")]
+    tops = sorted(build.glob("top_*/build.time"))
+    units = [times(path) for path in sorted(build.glob("vbuild/*/build.time"))]
+    builds = [(f"build {path.parent.name[4:]}", times(path)) for path in tops]
+    unit_cpu = sum(entry[1] for entry in units if entry)
+    builds.append((f"unit builds ({len(units)})", (0.0, unit_cpu) if units else None))
+    test = times(build / "ci" / "test.time")
+    mutants = times(build / "ci" / "mutants.time")
+    runs = None
+    if test and mutants:
+        inside = sum(entry[1] for _, entry in builds if entry) + mutants[1]
+        runs = (0.0, test[1] - inside)
+    rows += builds + [("test runs and data", runs), ("mutants", mutants), ("test stage in all", test)]
+    print("ci: stage times (wall-clock s, processor s)")
+    for name, entry in rows:
+        if entry is None:
+            print(f"ci:   {name:<26} no time")
+        elif entry[0]:
+            print(f"ci:   {name:<26} {entry[0]:8.0f} {entry[1]:8.0f}")
+        else:
+            print(f"ci:   {name:<26} {'':8} {entry[1]:8.0f}")
+
+
+if sys.argv[1] == "--stages":
+    stages(pathlib.Path(sys.argv[2]))
+    sys.exit(0)
 
 results = pathlib.Path(sys.argv[1])
 tests = sys.argv[2].split()

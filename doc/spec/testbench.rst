@@ -183,6 +183,64 @@ Unit tests registered with ``vtest`` that have the same top module, file list
 and flags share one build in ``$(BUILD)/vbuild``, and each runs in its own
 ``$(BUILD)/NAME``.
 
+Continuous integration
+----------------------
+
+``make ci`` runs four stages side by side and fails when any of them fails.
+The top-level configurations gate the longest tests, so the test stage runs
+at normal priority and the others at a lower one (``nice``).
+
+.. list-table:: Stages of make ci
+   :header-rows: 1
+
+   * - Stage
+     - Target
+     - Priority
+     - Jobs
+   * - lint
+     - ``make lint``
+     - nice 10
+     - ``nproc``
+   * - elab
+     - ``make elab``
+     - nice 5
+     - one build at a time
+   * - formal
+     - ``make formal``
+     - nice 5
+     - ``nproc`` proofs
+   * - test
+     - ``make test`` with the mutants
+     - normal, unit builds and unit tests at nice 10
+     - ``nproc`` slots, plus one per top-level configuration
+
+Inside ``make test`` the ``sr`` and ``tdmr`` configurations start first.
+Each compiles ``TEST_TOP_VJOBS`` files at a time (``nproc`` by default) in a
+slot of its own, outside the jobserver of ``make test``, so the unit builds
+and the test data of the top-level tests cannot hold it back. The tests in
+``TEST_FIRST`` start as soon as their configuration is built, because they
+run longest, and the other top-level tests follow. The unit builds, the
+write-side build and the unit tests take what is left at nice 10. The mutants
+start once every unit build is done and run at normal priority, because each
+test run of a mutant has a wall-clock limit of 1,200 s, and a run that passes
+it fails the row.
+
+Every machine runs the same checks, and only the job counts follow
+``nproc``. The bounded stop-rule proof is the one check that runs outside CI
+(``make formal-long``, see "Proofs").
+
+The generated code that runs once (constructors, random initial values and
+settling) is compiled at the compiler's default level, and the code that runs
+in every cycle at ``-O1``. The code that runs once is about a sixth of the
+generated code of a top-level configuration (20 of 126 MB in ``sr``).
+
+At the end ``make ci`` repeats the test and mutant summaries and prints the
+wall-clock and processor time (user plus system, from GNU time) of each stage.
+The test stage is split into the ``sr``, ``tdmr`` and write-side builds, the
+unit builds together, the mutants, and the test runs with their data. Each
+build writes its own time to ``build.time`` in its folder, and each stage to
+``$(BUILD)/ci/<stage>.time``.
+
 Mutant rows
 -----------
 
@@ -1853,10 +1911,6 @@ log without a result or a run time fails the target.
      - smtbmc bitwuzla
      - k-induction, length 8
      - 56 s
-   * - ``ldpc_stop``
-     - abc bmc3
-     - Bounded, depth 32
-     - 1,242 s
    * - ``ldpc_hazard_cover``
      - smtbmc yices
      - Cover, depth 24
@@ -1886,6 +1940,11 @@ The stop-rule assertions ``a_stop_syndrome`` and ``a_shortened_positive``
 stay bounded at depth 32. An abc pdr run of the same harness in prove mode
 ended undecided at its time-out of 20 min, and a k-induction attempt of
 length 8 at Z = 4 fails its step (see the LDPC decoder specification).
+This bounded proof (``ldpc_stop``, ``abc bmc3``) needs about 20 minutes of
+one core, longer than any other step of CI, so it runs outside CI under
+``make formal-long`` (or ``make proof-ldpc_stop``). It passed to depth 32 in
+1,242 s in the last CI that held it. The simulation tests of the decoder
+still check both assertions as concurrent assertions.
 
 Commit in time is proved by ``sched_live`` (the scheduler specification,
 "Commit in time"), and ``test-sched_live`` and ``test-sched_live_wide`` run

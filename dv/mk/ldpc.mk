@@ -3,7 +3,9 @@
 UNIT_LINT += mk_ldpc:rtl/ldpc/mk_ldpc.f
 UNIT_LINT += mk_engine:rtl/engine/mk_engine.f
 FORMAL += dv/formal/ldpc_hazard.sby
-FORMAL += dv/formal/ldpc_stop.sby
+# The bounded stop-rule proof needs about 20 minutes of one core, so it runs under make
+# formal-long, outside CI
+FORMAL_LONG += dv/formal/ldpc_stop.sby
 FORMAL += dv/formal/ldpc_hazard_cover.sby
 
 LDPC_VECTORS := $(BUILD)/model/bin/ldpc_vectors
