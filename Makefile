@@ -283,7 +283,10 @@ elab-%:
 # its own beside the JOBS slots of everything else, because it compiles TEST_TOP_VJOBS files at a
 # time outside the jobserver. The tests in TEST_FIRST start next because they run longest, then the
 # other top-level tests. TEST_WITH names further targets for the same make, such as the mutants
-# of make ci, which wait for the builds outside the top-level configurations (UNIT_BUILDS).
+# of make ci, which wait for the builds outside the top-level configurations (UNIT_BUILDS). They
+# come after the top-level tests among the goals, because make fills free slots in the order of the
+# goals, and the mutants' prerequisites would otherwise queue every unit build ahead of the test
+# data of the longest tests.
 # LOW_NICE runs the unit and write-side builds and their tests at a lower priority.
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= $(JOBS)
@@ -307,7 +310,8 @@ test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@$(MAKE) --no-print-directory -j$(JOBS) model > /dev/null
 	@$(MAKE) -k --no-print-directory -j$(TEST_SLOTS) VJOBS=$(TEST_VJOBS) TOP_VJOBS=$(TEST_TOP_VJOBS) \
-	  $(addprefix build-top-,$(TEST_TOP)) $(TEST_WITH) $(addprefix result-,$(TEST_ORDER)) || true
+	  $(addprefix build-top-,$(TEST_TOP)) $(addprefix result-,$(filter $(TOP_LEVEL_TESTS),$(TEST_ORDER))) \
+	  $(TEST_WITH) $(addprefix result-,$(filter-out $(TOP_LEVEL_TESTS),$(TEST_ORDER))) || true
 	@$(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)"
 
 # Every build of the tests, without running them
