@@ -77,8 +77,10 @@ UNIT_LINT :=
 FORMAL :=
 FORMAL_LONG :=
 
-# Processor time of a build or a CI stage, written to the file given, where GNU time is installed
-timed = $(if $(wildcard /usr/bin/time),/usr/bin/time -o $(1) -f "%e %U %S")
+# Processor time of a build or a CI stage, added to the file given, where GNU time is installed. A
+# unit build runs again, and finds its sources unchanged, for every test that shares it, so its
+# file holds one line per run.
+timed = $(if $(wildcard /usr/bin/time),/usr/bin/time -a -o $(1) -f "%e %U %S")
 
 # Verilator test: name, top module, file list, extra flags, run arguments. Tests with the same
 # top, file list and flags share one build in $(BUILD)/vbuild (target vbuild-KEY), which Verilator
@@ -98,7 +100,7 @@ VBUILD_$$(VKEY_$(1)) := 1
 vbuild-$$(VKEY_$(1)):
 	@mkdir -p $(BUILD)/vbuild/$$(VKEY_$(1))
 	@echo "build: $(2) in vbuild/$$(VKEY_$(1))"
-	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(LOW_NICE) $(call timed,$(BUILD)/vbuild/$$(VKEY_$(1))/build.time) \
+	@flock $(BUILD)/vbuild/$$(VKEY_$(1))/build.lock $(call timed,$(BUILD)/vbuild/$$(VKEY_$(1))/build.time) \
 	  $(VERILATOR) $(VTB_FLAGS) -j $(VJOBS) --top-module $(2) -f $(3) $(4) \
 	  --Mdir $(BUILD)/vbuild/$$(VKEY_$(1))/obj -o ../sim > $(BUILD)/vbuild/$$(VKEY_$(1))/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/vbuild/$$(VKEY_$(1))/build.log; false)
@@ -189,9 +191,9 @@ all: ci
 # every test and the mutants. The two top-level configurations gate the longest tests, so they
 # start first, at normal priority and with their own compile jobs. The proofs and the elaboration
 # run a little lower (CI_MID), because each of their steps is long and must not be left to the
-# end. Lint, the unit builds and tests and the write-side build fill the rest at the lowest
-# priority (CI_LOW). The mutants stay at normal priority, because each of their test runs has a
-# wall-clock limit. The same checks run on every machine, and only the job counts follow nproc.
+# end. Lint and the unit tests fill the rest at the lowest priority (CI_LOW). The unit builds, the
+# write-side build and the mutants stay at normal priority, because the mutants wait for those
+# builds, and each of their test runs has a wall-clock limit. The same checks run on every machine, and only the job counts follow nproc.
 # Each stage writes its wall-clock and processor time to $(BUILD)/ci, and the summaries and the
 # stage times are repeated at the end.
 CI_MID ?= nice -n 5
@@ -199,6 +201,7 @@ CI_LOW ?= nice -n 10
 CI_MUTANT_JOBS ?= $(JOBS)
 ci:
 	@rm -rf $(BUILD)/ci $(BUILD)/mutants.log $(BUILD)/mutants.status && mkdir -p $(BUILD)/ci
+	@find $(BUILD) -name build.time -delete
 	@$(MAKE) --no-print-directory -k -j4 ci-test ci-formal ci-elab ci-lint; status=$$?; \
 	  echo "ci: summary"; \
 	  $(PYTHON) dv/summary.py $(BUILD)/results "$(TESTS)" "$(KNOWN_FAIL)" | tail -1; \
@@ -287,7 +290,7 @@ elab-%:
 # come after the top-level tests among the goals, because make fills free slots in the order of the
 # goals, and the mutants' prerequisites would otherwise queue every unit build ahead of the test
 # data of the longest tests.
-# LOW_NICE runs the unit and write-side builds and their tests at a lower priority.
+# LOW_NICE runs the unit and write-side tests at a lower priority.
 TEST_VJOBS ?= 2
 TEST_TOP_VJOBS ?= $(JOBS)
 TEST_TOP := $(sort $(TOP_USED))

@@ -5,13 +5,15 @@ import sys
 
 
 def times(path):
-    """Wall-clock and processor seconds from a GNU time file, or None where the stage did not end."""
-    lines = path.read_text().strip().splitlines() if path.exists() else []
-    fields = lines[-1].split() if lines else []
-    if len(fields) != 3:
+    """Wall-clock and processor seconds summed over the runs in a GNU time file, or None where no run
+    ended. GNU time writes a line of its own before the times of a command that failed."""
+    lines = path.read_text().splitlines() if path.exists() else []
+    runs = [line.split() for line in lines if len(line.split()) == 3 and not line.startswith("Command")]
+    if not runs:
         return None
-    wall, user, system = (float(field) for field in fields)
-    return wall, user + system
+    wall = sum(float(run[0]) for run in runs)
+    processor = sum(float(run[1]) + float(run[2]) for run in runs)
+    return wall, processor
 
 
 def stages(build):

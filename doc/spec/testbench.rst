@@ -211,19 +211,22 @@ at normal priority and the others at a lower one (``nice``).
      - ``nproc`` proofs
    * - test
      - ``make test`` with the mutants
-     - normal, unit builds and unit tests at nice 10
+     - normal, unit and write-side tests at nice 10
      - ``nproc`` slots, plus one per top-level configuration
 
 Inside ``make test`` the ``sr`` and ``tdmr`` configurations start first.
 Each compiles ``TEST_TOP_VJOBS`` files at a time (``nproc`` by default) in a
 slot of its own, outside the jobserver of ``make test``, so the unit builds
-and the test data of the top-level tests cannot hold it back. The tests in
-``TEST_FIRST`` start as soon as their configuration is built, because they
-run longest, and the other top-level tests follow. The unit builds, the
-write-side build and the unit tests take what is left at nice 10. The mutants
-start once every unit build is done and run at normal priority, because each
-test run of a mutant has a wall-clock limit of 1,200 s, and a run that passes
-it fails the row.
+and the test data of the top-level tests cannot hold it back. The test data
+of the top-level tests is queued next, then the mutants, then the unit tests,
+because ``make`` fills a free slot with the first runnable job in the order
+of its goals. The tests in ``TEST_FIRST`` start as soon as their
+configuration is built, because they run longest, and the other top-level
+tests follow. The mutants start once every unit build and the write-side
+build are done, so that the copies find the unchanged objects in the
+compiler cache. These builds and the mutants run at normal priority, because
+each test run of a mutant has a wall-clock limit of 1,200 s, and a run that
+passes it fails the row. The unit tests take what is left at nice 10.
 
 Every machine runs the same checks, and only the job counts follow
 ``nproc``. The bounded stop-rule proof is the one check that runs outside CI
@@ -238,8 +241,9 @@ At the end ``make ci`` repeats the test and mutant summaries and prints the
 wall-clock and processor time (user plus system, from GNU time) of each stage.
 The test stage is split into the ``sr``, ``tdmr`` and write-side builds, the
 unit builds together, the mutants, and the test runs with their data. Each
-build writes its own time to ``build.time`` in its folder, and each stage to
-``$(BUILD)/ci/<stage>.time``.
+build adds its time to ``build.time`` in its folder, one line per run (a unit
+build runs again, and finds its sources unchanged, for every test that shares
+it), and each stage writes ``$(BUILD)/ci/<stage>.time``.
 
 Mutant rows
 -----------

@@ -18,7 +18,7 @@ $(shell mkdir -p $(BUILD)/top_wside; echo '$(WSIDE_SV)' | cmp -s - $(WSIDE_LIST)
 $(BUILD)/top_wside/sim: $(WSIDE_RTL) $(WSIDE_TB) $(WSIDE_SV) $(WSIDE_LIST) $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top_wside
 	@echo "build: top-level configuration wside"
-	@flock $(BUILD)/top_wside/build.lock $(LOW_NICE) $(call timed,$(BUILD)/top_wside/build.time) \
+	@flock $(BUILD)/top_wside/build.lock $(call timed,$(BUILD)/top_wside/build.time) \
 	  $(VERILATOR) $(VTB_FLAGS) -j $(VJOBS) --timescale 1ns/1ps \
 	  --top-module mk_tb_top +incdir+dv/tb/top $(WSIDE_RTL) $(WSIDE_TB) $(WSIDE_SV) $(TOP_DPI) \
 	  --Mdir $(BUILD)/top_wside/obj -o ../sim > $(BUILD)/top_wside/build.log 2>&1 \
