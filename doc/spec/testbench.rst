@@ -218,9 +218,9 @@ Inside ``make test`` the ``sr`` and ``tdmr`` configurations start first.
 Each compiles ``TEST_TOP_VJOBS`` files at a time (``nproc`` by default) in a
 slot of its own, outside the jobserver of ``make test``, so the unit builds
 and the test data of the top-level tests cannot hold it back. The test data
-of the top-level tests is queued next, then the mutants, then the unit tests,
-because ``make`` fills a free slot with the first runnable job in the order
-of its goals. The tests in ``TEST_FIRST`` start as soon as their
+of the top-level tests is queued next, then the unit builds and the mutants
+that wait for them, then the unit tests, because ``make`` starts runnable
+jobs in the order of its goals. The tests in ``TEST_FIRST`` start as soon as their
 configuration is built, because they run longest, and the other top-level
 tests follow. The mutants start once every unit build and the write-side
 build are done, so that the copies find the unchanged objects in the
