@@ -1947,7 +1947,9 @@ length 8 at Z = 4 fails its step (see the LDPC decoder specification).
 This bounded proof (``ldpc_stop``, ``abc bmc3``) needs about 20 minutes of
 one core, longer than any other step of CI, so it runs outside CI under
 ``make formal-long`` (or ``make proof-ldpc_stop``). It passed to depth 32 in
-1,242 s in the last CI that held it. The simulation tests of the decoder
+1,242 s in the last CI that held it, and ``make formal-long`` on the present
+RTL passed to depth 32 with 1,272 s of processor time (97 minutes of
+wall-clock time on a shared machine). The simulation tests of the decoder
 still check both assertions as concurrent assertions.
 
 Commit in time is proved by ``sched_live`` (the scheduler specification,
