@@ -193,7 +193,8 @@ all: ci
 # run a little lower (CI_MID), because each of their steps is long and must not be left to the
 # end. Lint and the unit tests fill the rest at the lowest priority (CI_LOW). The unit builds, the
 # write-side build and the mutants stay at normal priority, because the mutants wait for those
-# builds, and each of their test runs has a wall-clock limit. The same checks run on every machine, and only the job counts follow nproc.
+# builds, and each of their test runs has a wall-clock limit. The same checks run on every
+# machine, and only the job counts follow nproc.
 # Each stage writes its wall-clock and processor time to $(BUILD)/ci, and the summaries and the
 # stage times are repeated at the end.
 CI_MID ?= nice -n 5
