@@ -57,6 +57,38 @@ ifeq ($(UNIT),ldpc_small)
 export VERILOG_TOP_PARAMS = Z 8 NB_MAX 16 MB_MAX 4 NNZ_MAX 64 DEG_MAX 16
 endif
 
+# Layout sizes of the units that do not route whole on these machines. The
+# slot store keeps two engines, one reader and the two recovery buffers at
+# four slots (eight records). The other units are laid out by their largest
+# module that fits, at the parameters their parent gives it.
+TOP_recovery := mk_recovery
+FILES_recovery := rtl/recovery/mk_recovery.f
+TOP_slot4 := mk_slot_store
+FILES_slot4 := rtl/slot/mk_slot_store.f
+ifeq ($(UNIT),slot4)
+export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 BUFFERS 6 REC_W 3
+endif
+TOP_eq_fir := mk_fir
+FILES_eq_fir := rtl/eq/mk_eq.f
+TOP_eq_lms := mk_eq_lms
+FILES_eq_lms := rtl/eq/mk_eq.f
+TOP_itr_est := mk_itr_est
+FILES_itr_est := rtl/itr/mk_itr.f
+TOP_itr_interp := mk_itr_interp
+FILES_itr_interp := rtl/itr/mk_itr.f
+TOP_itr_track := mk_itr_track
+FILES_itr_track := rtl/itr/mk_itr.f
+TOP_det_sub := mk_det_sub
+FILES_det_sub := rtl/det/mk_det.f
+TOP_det_fwd := mk_det_fwd
+FILES_det_fwd := rtl/det/mk_det.f
+TOP_det_llr := mk_det_llr
+FILES_det_llr := rtl/det/mk_det.f
+TOP_engine_pass := mk_engine_pass
+FILES_engine_pass := rtl/engine/mk_engine.f
+TOP_engine_update := mk_engine_update
+FILES_engine_update := rtl/engine/mk_engine.f
+
 export DESIGN_NAME = $(TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
 

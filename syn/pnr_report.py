@@ -96,6 +96,19 @@ def main():
     drc = int(last_match(logs / "5_2_route.log", r"Number of violations = (\d+)"))
     antenna = int(last_match(logs / "5_2_route.log", r"Found (\d+) net violations"))
 
+    # Run time and peak memory of the flow's steps
+    steps = sorted(logs.glob("[1-6]_*.log"))
+    seconds = 0.0
+    peak = 0
+    for step in steps:
+        for elapsed, memory in re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                                          step.read_text(errors="replace")):
+            for part, scale in zip(reversed(elapsed.split(":")), (1, 60, 3600)):
+                seconds += float(part) * scale
+            peak = max(peak, int(memory))
+    if not peak:
+        fail(f"no step times in {logs}")
+
     # Utilization from the final metrics
     metrics_path = logs / "6_report.json"
     if not metrics_path.exists():
@@ -135,7 +148,8 @@ def main():
              f"utilization {100 * utilization:.1f}%",
              f"nets {nets[0]} unrouted {nets[1]}",
              f"drc {drc}",
-             f"antenna {antenna}"]
+             f"antenna {antenna}",
+             f"runtime_min {seconds / 60:.0f} peak_memory_gb {peak / 1e6:.1f}"]
     for corner in CORNERS:
         setup, hold = slack[(corner, "max")], slack[(corner, "min")]
         lines.append(f"corner {corner} setup_wns_ps {setup[0]:.1f} setup_tns_ps {setup[1]:.1f} "
@@ -147,12 +161,12 @@ def main():
         failures.append(f"{nets[1]} unrouted nets")
     if drc:
         failures.append(f"{drc} router DRC violations")
+    if antenna:
+        failures.append(f"{antenna} nets with antenna violations")
     for (corner, check), (worst, _total) in sorted(slack.items()):
         if worst < 0:
             failures.append(f"{'setup' if check == 'max' else 'hold'} slack {worst:.1f} ps at {corner}")
     lines.append("result " + ("FAIL " + ", ".join(failures) if failures else "PASS"))
-    if antenna:
-        lines.append(f"note {antenna} nets with antenna violations after repair")
 
     (run / "pnr.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
