@@ -70,6 +70,11 @@ export VERILOG_TOP_PARAMS = READERS 1 ENGINES 2 BUFFERS 6 REC_W 3
 endif
 TOP_eq_fir := mk_fir
 FILES_eq_fir := rtl/eq/mk_eq.f
+TOP_eq_fir4 := mk_fir
+FILES_eq_fir4 := rtl/eq/mk_eq.f
+ifeq ($(UNIT),eq_fir4)
+export VERILOG_TOP_PARAMS = TAPS 4
+endif
 TOP_eq_lms := mk_eq_lms
 FILES_eq_lms := rtl/eq/mk_eq.f
 TOP_itr_est := mk_itr_est

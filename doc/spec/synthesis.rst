@@ -638,17 +638,18 @@ Layout
 
 Units are taken from Verilog to routed layout with the stock OpenROAD flow
 on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
-units in the order of the table below and stops at the first that fails, and
-``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its unit from
-the RTL and writes to ``build/pnr/<unit>`` (the flow's log in ``flow.log``,
-the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
+units in the order of the results table below and stops at the first that
+fails, and ``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its
+unit from the RTL and writes to ``build/pnr/<unit>`` (the flow's log in
+``flow.log``, the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
 ``FLOW_HOME``.
 
 A unit passes when every net is routed, the detailed router leaves no DRC
-violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner. The run then fails when the summary says ``FAIL``.
-Antenna violations that the router's repair leaves are reported and do not
-fail the run.
+violation and no net with an antenna violation, and neither setup nor hold
+slack is negative at the slow (WC) or the fast (BC) corner. The run then
+fails when the summary says ``FAIL``. A unit that fails timing after
+placement gets its RTL fixed, and after two attempts a miss is listed with
+its best figure.
 
 Config
 ~~~~~~
@@ -687,104 +688,48 @@ other input, because the flow buffers the reset net at placement.
 
 ``syn/pnr_report.py`` writes the summary. It reads the router's log
 (``5_2_route.log``, the last violation count and the antenna check), the
-final metrics (``6_report.json``, utilization) and the final report's
-presence, and it queries the final database in the flow's own open step
+final metrics (``6_report.json``, utilization), the final report's presence
+and the elapsed time and peak memory that every step's log ends with, and it
+queries the final database in the flow's own open step
 (``open_6_final.odb`` with the extracted parasitics) for the worst and total
 negative setup and hold slack of each corner, the power of each corner, the
 cell count and the nets without a wire. A report that is missing or a line
 that it cannot parse fails the script. The cell count leaves out taps and
-fillers and includes the buffers that the flow inserted.
+fillers and includes the buffers that the flow inserted. The run time is the
+sum of the steps' elapsed times, and the peak memory is the largest resident
+size of any one step.
 
-Units
+Sizes
 ~~~~~
+
+About 30,000 cells route in one to two and a half hours on these machines,
+and about 60,000 cells take 18 GB, so a unit is laid out whole up to about
+30,000 cells. A larger unit is laid out at a reduced size where its RTL has
+a size parameter that keeps the structure, or else by its largest module
+that fits, at the parameters its parent gives it. Each layout target has a
+``make synth-<target>`` of its own, which gives the cell count before
+placement.
 
 No module holds exactly the scheduler and the commit unit. ``mk_read_back``
 connects them through its own commit arbitration between records and
 recovery results, so a layout top of the two alone would have to copy that
 logic. They are therefore laid out as two runs (``sched`` and ``commit``).
 
-.. list-table:: Layout results
+.. list-table:: Layout targets
    :header-rows: 1
 
    * - Target
-     - Cells
-     - Utilization
-     - Setup WNS / TNS, WC (ps)
-     - Setup WNS / TNS, BC (ps)
-     - Hold WNS / TNS, WC (ps)
-     - Hold WNS / TNS, BC (ps)
-     - DRC / antenna
-     - Power WC / BC (mW)
-     - Result
-   * - ``make pnr UNIT=commit``
-     - 14,908
-     - 41.9%
-     - +757.3 / 0
-     - +1,837.1 / 0
-     - +98.5 / 0
-     - +49.3 / 0
-     - 0 / 0
-     - 4.68 / 7.71
-     - Pass, at the second attempt. All 15,366 nets routed. The run took
-       1 h 53 min with 4 cores on a machine shared with other builds
-   * - ``make pnr UNIT=servo``
-     - 29,213
-     - 40.4%
-     - +627.1 / 0
-     - +1,754.7 / 0
-     - +59.4 / 0
-     - +27.1 / 0
-     - 0 / 0
-     - 3.51 / 5.63
-     - Pass, at the first run that finished (an earlier run was stopped in
-       detailed routing). All 29,207 nets routed. The run took 2 h 35 min
-       with 3 cores on a machine shared with other builds, 93 min of it in
-       detailed routing (peak 8.9 GB) and 36 min in global routing
-   * - ``make pnr UNIT=sched``
-     - Not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - Stopped unfinished in detailed routing, in the router's second
-       iteration, after about two hours on a machine shared with other
-       builds. No figure is given for it
+     - Module
+     - Size
+     - Cells before placement
+@@SIZES@@
 
-The commit unit's first attempt stopped in clock tree synthesis. With a
-minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
-response buffer ``u_rsp``) missed hold at the fast corner by up to 167 ps,
-which is the unit's own clock insertion delay, and hold repair reached the
-flow's limit of buffers. A port of a unit is driven by a flop of the same
-clock tree, so the minimum input delay is now 10% of the period (see
-"Constraints"), and the second attempt needed no hold buffer at all.
+Results
+~~~~~~~
+
+@@RESULTS@@
 
 Not laid out
 ~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Reason
-   * - Write path (``wpath``)
-     - Not started. 49,084 cells (``make synth-wpath``). One layout run takes
-       two to three hours on this shared machine, and the servo
-       demodulator's run took the time there was
-   * - LDPC decoder (``ldpc_small``)
-     - Not started. The layout size is *Z* = 8 with 16 columns, 4 layers,
-       64 list entries and ``DEG_MAX`` = 16, which has 30,004 cells and
-       4,182 um2 and meets 2,778 ps with 1,767.2 ps before placement
-       (``make synth-ldpc_small``). It keeps the two-stage log shifter over
-       *Z* and the per-lane minimum search of *Z* = 256, whose structure
-       does not depend on ``DEG_MAX``, and ``make test-ldpc_z8`` tests it
-       against the C model. Its arrays fall under the macro threshold and
-       stay in flops. At the sizes of ``make test-ldpc_small`` (*Z* = 16,
-       32 columns, 8 layers) it had 81,439 cells
-   * - Timing recovery
-     - Waits for its redesign
-   * - Every other unit and the channel
-     - Not planned. The engine, the detector, the slot store and the channel
-       are far past what one run routes on these machines
+@@NOTLAID@@
