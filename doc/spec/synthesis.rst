@@ -722,14 +722,135 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - Module
      - Size
      - Cells before placement
-@@SIZES@@
+   * - ``commit``
+     - ``mk_commit``
+     - Whole
+     - 14,824
+   * - ``servo``
+     - ``mk_servo``
+     - Whole
+     - 30,578
+   * - ``sched``
+     - ``mk_sched``
+     - Whole (eight slots, two recovery slots, two engines)
+     - 16,084
+   * - ``frame``
+     - ``mk_frame``
+     - Whole
+     - 14,952
+   * - ``cond``
+     - ``mk_cond``
+     - Whole (one reader)
+     - 19,428
+   * - ``recovery``
+     - ``mk_recovery``
+     - Whole (two recovery slots, ten buffers, two engines)
+     - 8,740
+   * - ``regs``
+     - ``mk_regs``
+     - Whole, with the zone RAM and the code loader (20 macros)
+     - 28,226
+   * - ``ldpc_small``
+     - ``mk_ldpc``
+     - *Z* = 8, 16 columns, 4 layers, 64 list entries, ``DEG_MAX`` = 16
+     - 30,004
+   * - ``eq_fir4``
+     - ``mk_fir``
+     - Four taps, one group of four (16 taps and four groups in the
+       equalizer)
+     - 22,226
+
+The decoder's layout size keeps the two-stage log shifter over *Z* and the
+per-lane minimum search of *Z* = 256, whose structure does not depend on
+``DEG_MAX``, and ``make test-ldpc_z8`` tests it against the C model. Its
+arrays fall under the macro threshold and stay in flops. At the sizes of
+``make test-ldpc_small`` (*Z* = 16, 32 columns, 8 layers) it had 81,439
+cells. The FIR at four taps keeps the equalizer FIR's three stages (the
+products, the sums of four, and the rounded and saturated total), and only
+the last stage is shorter, because it adds one group instead of four.
 
 Results
 ~~~~~~~
 
-@@RESULTS@@
+.. list-table:: Layout results
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Utilization
+     - Setup WNS / TNS, WC (ps)
+     - Setup WNS / TNS, BC (ps)
+     - Hold WNS / TNS, WC (ps)
+     - Hold WNS / TNS, BC (ps)
+     - DRC / antenna
+     - Power WC / BC (mW)
+     - Result
+   * - ``make pnr UNIT=commit``
+     - 14,908
+     - 41.9%
+     - +757.3 / 0
+     - +1,837.1 / 0
+     - +98.5 / 0
+     - +49.3 / 0
+     - 0 / 0
+     - 4.68 / 7.71
+     - Pass, at the second attempt. All 15,366 nets routed. The run took
+       1 h 53 min with 4 cores on a machine shared with other builds
+   * - ``make pnr UNIT=servo``
+     - 29,213
+     - 40.4%
+     - +627.1 / 0
+     - +1,754.7 / 0
+     - +59.4 / 0
+     - +27.1 / 0
+     - 0 / 0
+     - 3.51 / 5.63
+     - Pass, at the first run that finished (an earlier run was stopped in
+       detailed routing). All 29,207 nets routed. The run took 2 h 35 min
+       with 3 cores on a machine shared with other builds, 93 min of it in
+       detailed routing (peak 8.9 GB) and 36 min in global routing
+The commit unit's first attempt stopped in clock tree synthesis. With a
+minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
+response buffer ``u_rsp``) missed hold at the fast corner by up to 167 ps,
+which is the unit's own clock insertion delay, and hold repair reached the
+flow's limit of buffers. A port of a unit is driven by a flop of the same
+clock tree, so the minimum input delay is now 10% of the period (see
+"Constraints"), and the second attempt needed no hold buffer at all.
 
 Not laid out
 ~~~~~~~~~~~~
 
-@@NOTLAID@@
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Reason
+   * - Write path (``wpath``)
+     - Not started. It has 49,207 cells (``make synth-wpath``), which need
+       about 15 GB and three to four hours in one run, and the shared
+       machine had neither beside the other layouts
+   * - Slot store at four slots (``slot4``)
+     - Too large for one run. With four slots and its two recovery buffers
+       (six buffers, eight records, two engines, one reader) it keeps its
+       macro tiling, owner map and reader ports, and it has 124,119 cells,
+       253,146 um2 and 78 macros (``make synth-slot4``). Four slots is the
+       smallest size of the range, so no smaller size keeps its structure
+   * - Equalizer
+     - Laid out by its FIR at four taps (``eq_fir4``). The whole unit has
+       97,305 cells (``make synth-eq``) and its FIR at 16 taps 91,249
+       (``make synth-eq_fir``), so the LMS and the rest of the unit have
+       about 6,000
+   * - Timing recovery
+     - Its estimator alone has 49,637 cells (``make synth-itr_est``), and
+       the whole unit 107,320 (``make synth-itr``). The unit has no size
+       parameter that keeps its structure
+   * - Detector
+     - Its branch metric lane has 102,578 cells (``make synth-det_lane``)
+       and the whole detector 1,695,427 (``make synth-det``). Its forward
+       recursion unit has 6,274 cells (``make synth-det_fwd``)
+   * - Engine
+     - The whole engine has 2,153,386 cells with its decoder and detector
+       (``make synth-engine``). Its LLR update stage has 26,074 cells
+       (``make synth-engine_update``)
+   * - Channel
+     - Not planned. It is far past what one run routes on these machines
