@@ -850,7 +850,7 @@ Not laid out
        recursion unit has 6,274 cells (``make synth-det_fwd``)
    * - Engine
      - The whole engine has 2,153,386 cells with its decoder and detector
-       (``make synth-engine``). Its LLR update stage has 26,074 cells
+       (``make synth-engine``). Its channel and APP update stage has 26,074 cells
        (``make synth-engine_update``)
    * - Channel
      - Not planned. It is far past what one run routes on these machines
