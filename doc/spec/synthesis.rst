@@ -837,9 +837,9 @@ Not laid out
        smallest size of the range, so no smaller size keeps its structure
    * - Equalizer
      - Laid out by its FIR at four taps (``eq_fir4``). The whole unit has
-       97,305 cells (``make synth-eq``) and its FIR at 16 taps 91,249
-       (``make synth-eq_fir``), so the LMS and the rest of the unit have
-       about 6,000
+       97,305 cells (``make synth-eq``), its FIR at 16 taps 91,249
+       (``make synth-eq_fir``) and its LMS on its own 109,778
+       (``make synth-eq_lms``, with every input a free port)
    * - Timing recovery
      - Its estimator alone has 49,637 cells (``make synth-itr_est``), and
        the whole unit 107,320 (``make synth-itr``). The unit has no size
