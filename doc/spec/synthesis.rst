@@ -25,8 +25,10 @@ Running
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``sched``,
        ``slot``, ``commit``, ``cond``, ``itr``, ``eq``, ``frame``, ``wpath``,
-       ``regs``, ``servo``, and ``servo_tb`` (the servo demodulator at the
-       parameters of its unit testbench, for the gate-level check)
+       ``regs``, ``servo``, ``recovery``, ``servo_tb`` (the servo
+       demodulator at the parameters of its unit testbench, for the
+       gate-level check), and the layout sizes and modules of the section
+       "Layout"
    * - ``make synth-units``
      - Every unit, two at a time
    * - ``make synth-range``
@@ -759,6 +761,10 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - Four taps, one group of four (16 taps and four groups in the
        equalizer)
      - 22,226
+   * - ``wpath``
+     - ``mk_wpath``
+     - Whole (*Z* = 256)
+     - 49,207
 
 The decoder's layout size keeps the two-stage log shifter over *Z* and the
 per-lane minimum search of *Z* = 256, whose structure does not depend on
