@@ -847,16 +847,25 @@ Not laid out
        (``make synth-eq_fir``) and its LMS on its own 109,778
        (``make synth-eq_lms``, with every input a free port)
    * - Timing recovery
-     - Its estimator alone has 49,637 cells (``make synth-itr_est``), and
-       the whole unit 107,320 (``make synth-itr``). The unit has no size
-       parameter that keeps its structure
+     - No module fits and meets the port budget. The whole unit has 107,320
+       cells (``make synth-itr``), its estimator 49,637
+       (``make synth-itr_est``) and its interpolator for one reader 46,629
+       (``make synth-itr_interp``), and it has no size parameter that keeps
+       its structure. Its tracking loop filter has 11,070 cells but fails
+       by 313.6 ps at 50 endpoints before placement
+       (``make synth-itr_track``), from ``i_threshold`` through the
+       Mueller-Muller sum to ``o_phase``, because the port's 20% input
+       delay stands where the unit has a held zone register. These runs
+       are on the RTL before the unit's redesign
    * - Detector
      - Its branch metric lane has 102,578 cells (``make synth-det_lane``)
        and the whole detector 1,695,427 (``make synth-det``). Its forward
        recursion unit has 6,274 cells (``make synth-det_fwd``)
    * - Engine
      - The whole engine has 2,153,386 cells with its decoder and detector
-       (``make synth-engine``). Its channel and APP update stage has 26,074 cells
-       (``make synth-engine_update``)
+       (``make synth-engine``). Its detector pass feed did not synthesize
+       on its own within an 8 GB limit (``make synth-engine_pass`` stopped
+       at 7.1 GB), and its channel and APP update stage has 26,074 cells
+       (``make synth-engine_update``), which is its layout target
    * - Channel
      - Not planned. It is far past what one run routes on these machines
