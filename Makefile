@@ -379,7 +379,7 @@ synth-%:
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
 
 # ASAP7 layout outside CI: the units in order (pnr) or one unit (pnr UNIT=<unit>)
-PNR_UNITS := commit servo sched frame cond recovery regs ldpc_small eq_fir4 wpath
+PNR_UNITS := commit servo sched frame cond recovery regs ldpc_small eq_fir4 det_llr engine_update wpath
 PNR_CORES ?= 4
 PNR_RUN := $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
 

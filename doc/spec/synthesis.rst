@@ -761,10 +761,18 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - Four taps, one group of four (16 taps and four groups in the
        equalizer)
      - 22,226
+   * - ``det_llr``
+     - ``mk_det_llr``
+     - The LLR tree of one sub-detector
+     - 10,818
+   * - ``engine_update``
+     - ``mk_engine_update``
+     - The engine's channel and APP update stage (*Z* = 256)
+     - 26,074
    * - ``wpath``
      - ``mk_wpath``
      - Whole (*Z* = 256)
-     - 49,207
+     - 48,921
 
 The decoder's layout size keeps the two-stage log shifter over *Z* and the
 per-lane minimum search of *Z* = 256, whose structure does not depend on
@@ -832,7 +840,7 @@ Not laid out
    * - Unit
      - Reason
    * - Write path (``wpath``)
-     - Not started. It has 49,207 cells (``make synth-wpath``), which need
+     - Not started. It has 48,921 cells (``make synth-wpath``), which need
        about 15 GB and three to four hours in one run, and the shared
        machine had neither beside the other layouts
    * - Slot store at four slots (``slot4``)
@@ -858,9 +866,12 @@ Not laid out
        delay stands where the unit has a held zone register. These runs
        are on the RTL before the unit's redesign
    * - Detector
-     - Its branch metric lane has 102,578 cells (``make synth-det_lane``)
-       and the whole detector 1,695,427 (``make synth-det``). Its forward
-       recursion unit has 6,274 cells (``make synth-det_fwd``)
+     - Laid out by the LLR tree of one sub-detector (``det_llr``). The
+       whole detector has 1,695,427 cells (``make synth-det``), its branch
+       metric lane 102,578 (``make synth-det_lane``) and one sub-detector
+       95,103 (``make synth-det_sub``), and the detector has no size
+       parameter. The forward recursion unit has 6,274 cells
+       (``make synth-det_fwd``)
    * - Engine
      - The whole engine has 2,153,386 cells with its decoder and detector
        (``make synth-engine``). Its detector pass feed did not synthesize
