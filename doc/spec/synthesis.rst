@@ -834,11 +834,30 @@ clock tree, so the minimum input delay is now 10% of the period (see
 Not laid out
 ~~~~~~~~~~~~
 
+Every unit below except the slot store, timing recovery and the channel has
+a layout target that fits one run. The runs of the last session were limited
+by time on a machine shared with other builds, where the framing unit's
+run (14,952 cells on two threads) was still in detailed routing after two
+and a half hours, so these targets were not started or not finished.
+
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
+   * - Scheduler (``sched``)
+     - Not finished. Its one run was stopped in detailed routing, in the
+       router's second iteration, after about two hours, and a second run
+       could not end in the time left
+   * - LDPC decoder (``ldpc_small``)
+     - Not finished. Its run was stopped in detailed routing, before the
+       router's first iteration, after 2 h 15 min on three threads, because
+       it could not end in the time left. After global routing it had
+       30,114 cells and 41.1% utilization, with a worst setup slack of
+       +1,397.0 ps and a worst hold slack of +32.8 ps and no negative slack
+       (the flow's global routing metrics, ``5_1_grt.json``)
+   * - Conditioning (``cond``) and registers (``regs``)
+     - Not started, for time
    * - Write path (``wpath``)
      - Not started. It has 48,921 cells (``make synth-wpath``), which need
        about 15 GB and three to four hours in one run, and the shared
@@ -850,7 +869,8 @@ Not laid out
        253,146 um2 and 78 macros (``make synth-slot4``). Four slots is the
        smallest size of the range, so no smaller size keeps its structure
    * - Equalizer
-     - Laid out by its FIR at four taps (``eq_fir4``). The whole unit has
+     - Not started, for time. Its layout target is its FIR at four taps
+       (``eq_fir4``). The whole unit has
        97,305 cells (``make synth-eq``), its FIR at 16 taps 91,249
        (``make synth-eq_fir``) and its LMS on its own 109,778
        (``make synth-eq_lms``, with every input a free port)
@@ -866,7 +886,8 @@ Not laid out
        delay stands where the unit has a held zone register. These runs
        are on the RTL before the unit's redesign
    * - Detector
-     - Laid out by the LLR tree of one sub-detector (``det_llr``). The
+     - Not started, for time. Its layout target is the LLR tree of one
+       sub-detector (``det_llr``). The
        whole detector has 1,695,427 cells (``make synth-det``), its branch
        metric lane 102,578 (``make synth-det_lane``) and one sub-detector
        95,103 (``make synth-det_sub``), and the detector has no size
@@ -877,6 +898,7 @@ Not laid out
        (``make synth-engine``). Its detector pass feed did not synthesize
        on its own within an 8 GB limit (``make synth-engine_pass`` stopped
        at 7.1 GB), and its channel and APP update stage has 26,074 cells
-       (``make synth-engine_update``), which is its layout target
+       (``make synth-engine_update``), which is its layout target. That
+       run was not started, for time
    * - Channel
      - Not planned. It is far past what one run routes on these machines
