@@ -835,7 +835,7 @@ Not laid out
 ~~~~~~~~~~~~
 
 Every unit below except the slot store, timing recovery and the channel has
-a layout target that fits one run. The runs of the last session were limited
+a layout target that fits one run. The layout runs were limited
 by time on a machine shared with other builds, where the framing unit's
 run (14,952 cells on two threads) was still in detailed routing after two
 and a half hours, so these targets were not started or not finished.
