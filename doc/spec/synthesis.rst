@@ -704,9 +704,9 @@ size of any one step.
 Sizes
 ~~~~~
 
-About 30,000 cells route in one to two and a half hours on these machines,
-and about 60,000 cells take 18 GB, so a unit is laid out whole up to about
-30,000 cells. A larger unit is laid out at a reduced size where its RTL has
+The servo demodulator's 29,213 cells took 2 h 35 min on three threads and
+8.9 GB, and about 60,000 cells take 18 GB, so a unit is laid out whole up to
+about 30,000 cells. A larger unit is laid out at a reduced size where its RTL has
 a size parameter that keeps the structure, or else by its largest module
 that fits, at the parameters its parent gives it. Each layout target has a
 ``make synth-<target>`` of its own, which gives the cell count before
@@ -823,6 +823,7 @@ Results
        detailed routing). All 29,207 nets routed. The run took 2 h 35 min
        with 3 cores on a machine shared with other builds, 93 min of it in
        detailed routing (peak 8.9 GB) and 36 min in global routing
+
 The commit unit's first attempt stopped in clock tree synthesis. With a
 minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
 response buffer ``u_rsp``) missed hold at the fast corner by up to 167 ps,
