@@ -832,6 +832,10 @@ flow's limit of buffers. A port of a unit is driven by a flop of the same
 clock tree, so the minimum input delay is now 10% of the period (see
 "Constraints"), and the second attempt needed no hold buffer at all.
 
+The framing unit (``make pnr UNIT=frame``, on two threads) and the recovery
+unit (``make pnr UNIT=recovery``, on three threads) were in detailed routing
+when this table was written, so no figure is given for them yet.
+
 Not laid out
 ~~~~~~~~~~~~
 
