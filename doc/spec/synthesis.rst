@@ -640,8 +640,8 @@ Layout
 
 Units are taken from Verilog to routed layout with the stock OpenROAD flow
 on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
-units in the order of the results table below and stops at the first that
-fails, and ``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its
+targets in the order of the table of layout targets below and stops at the
+first that fails, and ``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its
 unit from the RTL and writes to ``build/pnr/<unit>`` (the flow's log in
 ``flow.log``, the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
 ``FLOW_HOME``.
