@@ -57,10 +57,11 @@ ifeq ($(UNIT),ldpc_small)
 export VERILOG_TOP_PARAMS = Z 8 NB_MAX 16 MB_MAX 4 NNZ_MAX 64 DEG_MAX 16
 endif
 
-# Layout sizes of the units that do not route whole on these machines. The
-# slot store keeps two engines, one reader and the two recovery buffers at
-# four slots (eight records). The other units are laid out by their largest
-# module that fits, at the parameters their parent gives it.
+# Layout sizes of the units that do not route whole on these machines, and
+# the modules whose cell counts chose them. The slot store keeps two engines,
+# one reader and the two recovery buffers at four slots (eight records).
+# Modules take the parameters their parent gives them, except the FIR at four
+# taps, which is the equalizer FIR's one size parameter.
 TOP_recovery := mk_recovery
 FILES_recovery := rtl/recovery/mk_recovery.f
 TOP_slot4 := mk_slot_store
