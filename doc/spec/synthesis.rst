@@ -31,11 +31,13 @@ Running
    * - ``make synth-<unit>``
      - One unit: ``engine``, ``ldpc``, ``det``, ``det_lane``, ``det_sub``,
        ``sched``, ``slot``, ``commit``, ``cond``, ``itr``, ``eq``,
-       ``frame``, ``wpath``, ``regs``, ``servo``, and ``servo_tb`` (the servo
-       demodulator at the parameters of its unit testbench, for the
-       gate-level check)
+       ``frame``, ``wpath``, ``regs``, ``servo``, ``recovery``,
+       ``itr_tdmr`` (timing recovery with two readers), ``servo_tb`` (the
+       servo demodulator at the parameters of its unit testbench, for the
+       gate-level check), and the layout sizes and modules of the section
+       "Layout"
    * - ``make synth-units``
-     - Every unit
+     - Every unit, two at a time
 
 ``make synth-tdmr`` and ``make synth-range`` read the models of
 ``make synth`` from the same build folder, so you run ``make synth`` first.
@@ -830,17 +832,18 @@ Layout
 
 Units are taken from Verilog to routed layout with the stock OpenROAD flow
 on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
-units in the order of the table below and stops at the first that fails, and
-``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its unit from
-the RTL and writes to ``build/pnr/<unit>`` (the flow's log in ``flow.log``,
-the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
+targets in the order of the table of layout targets below and stops at the
+first that fails, and ``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its
+unit from the RTL and writes to ``build/pnr/<unit>`` (the flow's log in
+``flow.log``, the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
 ``FLOW_HOME``.
 
 A unit passes when every net is routed, the detailed router leaves no DRC
-violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner. The run then fails when the summary says ``FAIL``.
-Antenna violations that the router's repair leaves are reported and do not
-fail the run.
+violation and no net with an antenna violation, and neither setup nor hold
+slack is negative at the slow (WC) or the fast (BC) corner. The run then
+fails when the summary says ``FAIL``. A unit that fails timing after
+placement gets its RTL fixed, and after two attempts a miss is listed with
+its best figure.
 
 Config
 ~~~~~~
@@ -879,21 +882,101 @@ other input, because the flow buffers the reset net at placement.
 
 ``syn/pnr_report.py`` writes the summary. It reads the router's log
 (``5_2_route.log``, the last violation count and the antenna check), the
-final metrics (``6_report.json``, utilization) and the final report's
-presence, and it queries the final database in the flow's own open step
+final metrics (``6_report.json``, utilization), the final report's presence
+and the elapsed time and peak memory that every step's log ends with, and it
+queries the final database in the flow's own open step
 (``open_6_final.odb`` with the extracted parasitics) for the worst and total
 negative setup and hold slack of each corner, the power of each corner, the
 cell count and the nets without a wire. A report that is missing or a line
 that it cannot parse fails the script. The cell count leaves out taps and
-fillers and includes the buffers that the flow inserted.
+fillers and includes the buffers that the flow inserted. The run time is the
+sum of the steps' elapsed times, and the peak memory is the largest resident
+size of any one step.
 
-Units
+Sizes
 ~~~~~
+
+The servo demodulator's 29,213 cells took 2 h 35 min on three threads and
+8.9 GB, and about 60,000 cells take 18 GB, so a unit is laid out whole up to
+about 30,000 cells. A larger unit is laid out at a reduced size where its RTL has
+a size parameter that keeps the structure, or else by its largest module
+that fits, at the parameters its parent gives it. Each layout target has a
+``make synth-<target>`` of its own, which gives the cell count before
+placement.
 
 No module holds exactly the scheduler and the commit unit. ``mk_read_back``
 connects them through its own commit arbitration between records and
 recovery results, so a layout top of the two alone would have to copy that
 logic. They are therefore laid out as two runs (``sched`` and ``commit``).
+
+.. list-table:: Layout targets
+   :header-rows: 1
+
+   * - Target
+     - Module
+     - Size
+     - Cells before placement
+   * - ``commit``
+     - ``mk_commit``
+     - Whole
+     - 14,824
+   * - ``servo``
+     - ``mk_servo``
+     - Whole
+     - 30,578
+   * - ``sched``
+     - ``mk_sched``
+     - Whole (eight slots, two recovery slots, two engines)
+     - 16,084
+   * - ``frame``
+     - ``mk_frame``
+     - Whole
+     - 14,952
+   * - ``cond``
+     - ``mk_cond``
+     - Whole (one reader)
+     - 19,428
+   * - ``recovery``
+     - ``mk_recovery``
+     - Whole (two recovery slots, ten buffers, two engines)
+     - 8,740
+   * - ``regs``
+     - ``mk_regs``
+     - Whole, with the zone RAM and the code loader (20 macros)
+     - 28,226
+   * - ``ldpc_small``
+     - ``mk_ldpc``
+     - *Z* = 8, 16 columns, 4 layers, 64 list entries, ``DEG_MAX`` = 16
+     - 30,004
+   * - ``eq_fir4``
+     - ``mk_fir``
+     - Four taps, one group of four (16 taps and four groups in the
+       equalizer)
+     - 22,226
+   * - ``det_llr``
+     - ``mk_det_llr``
+     - The LLR tree of one sub-detector
+     - 10,818
+   * - ``engine_update``
+     - ``mk_engine_update``
+     - The engine's channel and APP update stage (*Z* = 256)
+     - 26,074
+   * - ``wpath``
+     - ``mk_wpath``
+     - Whole (*Z* = 256)
+     - 48,921
+
+The decoder's layout size keeps the two-stage log shifter over *Z* and the
+per-lane minimum search of *Z* = 256, whose structure does not depend on
+``DEG_MAX``, and ``make test-ldpc_z8`` tests it against the C model. Its
+arrays fall under the macro threshold and stay in flops. At the sizes of
+``make test-ldpc_small`` (*Z* = 16, 32 columns, 8 layers) it had 81,439
+cells. The FIR at four taps keeps the equalizer FIR's three stages (the
+products, the sums of four, and the rounded and saturated total), and only
+the last stage is shorter, because it adds one group instead of four.
+
+Results
+~~~~~~~
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -932,18 +1015,6 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
        detailed routing). All 29,207 nets routed. The run took 2 h 35 min
        with 3 cores on a machine shared with other builds, 93 min of it in
        detailed routing (peak 8.9 GB) and 36 min in global routing
-   * - ``make pnr UNIT=sched``
-     - Not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - Stopped unfinished in detailed routing, in the router's second
-       iteration, after about two hours on a machine shared with other
-       builds. No figure is given for it
 
 The commit unit's first attempt stopped in clock tree synthesis. With a
 minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
@@ -953,30 +1024,78 @@ flow's limit of buffers. A port of a unit is driven by a flop of the same
 clock tree, so the minimum input delay is now 10% of the period (see
 "Constraints"), and the second attempt needed no hold buffer at all.
 
+The framing unit (``make pnr UNIT=frame``, on two threads) and the recovery
+unit (``make pnr UNIT=recovery``, on three threads) were in detailed routing
+when this table was written, so no figure is given for them yet.
+
 Not laid out
 ~~~~~~~~~~~~
+
+Every unit below except the slot store, timing recovery and the channel has
+a layout target that fits one run. The layout runs were limited
+by time on a machine shared with other builds, where the framing unit's
+run (14,952 cells on two threads) was still in detailed routing after two
+and a half hours, so these targets were not started or not finished.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - Write path (``wpath``)
-     - Not started. 49,084 cells (``make synth-wpath``). One layout run takes
-       two to three hours on this shared machine, and the servo
-       demodulator's run took the time there was
+   * - Scheduler (``sched``)
+     - Not finished. Its one run was stopped in detailed routing, in the
+       router's second iteration, after about two hours, and a second run
+       could not end in the time left
    * - LDPC decoder (``ldpc_small``)
-     - Not started. The layout size is *Z* = 8 with 16 columns, 4 layers,
-       64 list entries and ``DEG_MAX`` = 16, which has 30,004 cells and
-       4,182 um2 and meets 2,778 ps with 1,767.2 ps before placement
-       (``make synth-ldpc_small``). It keeps the two-stage log shifter over
-       *Z* and the per-lane minimum search of *Z* = 256, whose structure
-       does not depend on ``DEG_MAX``, and ``make test-ldpc_z8`` tests it
-       against the C model. Its arrays fall under the macro threshold and
-       stay in flops. At the sizes of ``make test-ldpc_small`` (*Z* = 16,
-       32 columns, 8 layers) it had 81,439 cells
+     - Not finished. Its run was stopped in detailed routing, before the
+       router's first iteration, after 2 h 15 min on three threads, because
+       it could not end in the time left. After global routing it had
+       30,114 cells and 41.1% utilization, with a worst setup slack of
+       +1,397.0 ps and a worst hold slack of +32.8 ps and no negative slack
+       (the flow's global routing metrics, ``5_1_grt.json``)
+   * - Conditioning (``cond``) and registers (``regs``)
+     - Not started, for time
+   * - Write path (``wpath``)
+     - Not started. It has 48,921 cells (``make synth-wpath``), which need
+       about 15 GB and three to four hours in one run, and the shared
+       machine had neither beside the other layouts
+   * - Slot store at four slots (``slot4``)
+     - Too large for one run. With four slots and its two recovery buffers
+       (six buffers, eight records, two engines, one reader) it keeps its
+       macro tiling, owner map and reader ports, and it has 124,119 cells,
+       253,146 um2 and 78 macros (``make synth-slot4``). Four slots is the
+       smallest size of the range, so no smaller size keeps its structure
+   * - Equalizer
+     - Not started, for time. Its layout target is its FIR at four taps
+       (``eq_fir4``). The whole unit has
+       97,305 cells (``make synth-eq``), its FIR at 16 taps 91,249
+       (``make synth-eq_fir``) and its LMS on its own 109,778
+       (``make synth-eq_lms``, with every input a free port)
    * - Timing recovery
-     - Waits for its redesign
-   * - Every other unit and the channel
-     - Not planned. The engine, the detector, the slot store and the channel
-       are far past what one run routes on these machines
+     - No module fits and meets the port budget. The whole unit has 107,320
+       cells (``make synth-itr``), its estimator 49,637
+       (``make synth-itr_est``) and its interpolator for one reader 46,629
+       (``make synth-itr_interp``), and it has no size parameter that keeps
+       its structure. Its tracking loop filter has 11,070 cells but fails
+       by 313.6 ps at 50 endpoints before placement
+       (``make synth-itr_track``), from ``i_threshold`` through the
+       Mueller-Muller sum to ``o_phase``, because the port's 20% input
+       delay stands where the unit has a held zone register. These runs
+       are on the RTL before the unit's redesign
+   * - Detector
+     - Not started, for time. Its layout target is the LLR tree of one
+       sub-detector (``det_llr``). The
+       whole detector has 1,695,427 cells (``make synth-det``), its branch
+       metric lane 102,578 (``make synth-det_lane``) and one sub-detector
+       95,103 (``make synth-det_sub``), and the detector has no size
+       parameter. The forward recursion unit has 6,274 cells
+       (``make synth-det_fwd``)
+   * - Engine
+     - The whole engine has 2,153,386 cells with its decoder and detector
+       (``make synth-engine``). Its detector pass feed did not synthesize
+       on its own within an 8 GB limit (``make synth-engine_pass`` stopped
+       at 7.1 GB), and its channel and APP update stage has 26,074 cells
+       (``make synth-engine_update``), which is its layout target. That
+       run was not started, for time
+   * - Channel
+     - Not planned. It is far past what one run routes on these machines
