@@ -47,13 +47,16 @@ every requirement and the tests of each unit.
 | Hard sectors at 18 dB with the controller reading (design review R7) | no force-end | none, 26 of 32 ended at their deadline as the model | `make test-rt_deadline` |
 | Acquisition, double-precision model, 448 gates at 7 ratios and ±0.3% | every gate under 4% | missed: worst 4.23%, 1 gate, 1 of 14 points; second seed set worst 3.70% | `make itr-acq-model` |
 | Acquisition in RTL, no erasure flags, 448 gates | every gate under 4% | missed: worst 4.83% (2.4, +0.3%), 1 gate, 1 of 14 points, bit-exact model equal | `make itr-acq-rtl ITR_RTL_FLAGS=+clean`, `make itrx-acq-sr` |
+| Acquisition in RTL, second untouched seed set, no erasure flags | every gate under 4% | missed: worst 4.51% (1.20, −0.3%), 1 gate, 1 of 14 points, bit-exact model equal | `make itr-acq-rtl ITR_RTL_FLAGS=+clean ITR_RTL_SEED_BASE=250000` |
 | Acquisition in RTL with the testbench's erasure flags | | worst 4.69% (1.02, −0.3%), 1 gate, 1 point | `make itr-acq-rtl` |
-| Acquisition, two readers, bit-exact model, 448 gates | every gate under 4% | missed: 155 gates with both readers, 235 with reader 0, every point | `make itrx-acq-tdmr` |
+| Frequency re-estimate over the acquisition span, tuning seeds, by a rule committed before the run | lower a band's worst gate by 0.1% | rejected in both gain bands (3.46% to 3.72% and 3.11% to 3.14% at the best gains), not built | `make itr-acq-reest-search` |
+| Acquisition, two-reader channel (adjacent tracks in the same format, preamble beside preamble), RTL with the weighted stream, 448 gates per row | every gate under 4%, no slip on the data row | missed at every point: sector row 198 gates over (worst 29.94%), 10 slips; data row 71 gates (worst 31.69%), 1 slip; 271 and 148 gates before; bit-exact model equal | `make itrx-acq-tdmr-rows`, `make itr-acq-rtl-tdmr` |
+| Acquisition, TDMR tests' channel, bit-exact model, 448 gates | every gate under 4% | missed at every point: 88 gates with the weighted stream, 155 with both readers summed, 235 with reader 0 | `make itrx-acq-tdmr` |
 | Acquisition in RTL, whole sector at 1.02, +0.3% | under 4% | 2.27% over bits 96 to 1,119 | `make test-itr_sector` |
 | Preamble estimator against the Cramér-Rao bound | | frequency 1.2 to 1.4 times the bound, phase 1.3 to 1.7 times | `make itr-est-bound` |
 | LDPC cycles per iteration | 600 to 800 | 478 (23 x 152), 558 (17 x 152), a stop inside an iteration counted whole | `make test-ldpc_codes` |
 | LDPC cycles to convergence | | 2,981 (23 x 152), 4,204 (17 x 152) | `make test-ldpc_codes` |
-| Accuracy, whole chain, bit-exact against double precision, 2,000 sectors per point | within 0.25 dB | met: 0.228 dB (23 x 152), −0.053 dB (17 x 152), first redesigned loop's gains | `make accuracy` (outside CI) |
+| Accuracy, whole chain, bit-exact against double precision, 2,000 sectors per point, recommended tracking and acquisition gains in both chains | within 0.25 dB | met: −0.240 dB (23 x 152), +0.121 dB (17 x 152), each within sampling noise of the limit | `make accuracy` (outside CI) |
 | Fixed point against double precision, decoder alone, 2,000 frames per point | within 0.25 dB | 0.047 dB (23 x 152), 0.047 dB (17 x 152) | `make model-ldpc-gap` |
 | Fixed point against double precision, detector and decoder, first pass, 1,000 sectors per point | within 0.25 dB | 0.034 dB (23 x 152), 0.069 dB (17 x 152) | `make model-chain-gap` |
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
@@ -62,24 +65,28 @@ every requirement and the tests of each unit.
 | Commit in time, 2 engines, 4 slots, 2 recovery slots, bounded environment | | proved, k-induction of length 1 with eight helper invariants | `make proof-sched_live` (in `make formal`) |
 | Servo position error against the true offset | test tolerance 0.03 | worst 0.0115 at 22 dB, at most 0.0009 from the exact DFT | `make test-servo_drift`, `make test-servo_offsets` |
 | Register map against the documents | every register as documented | 31,347 checks, 0 mismatches | `make test-top_regmap` |
-| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement | no negative slack | +411.7 ps, 7,094,517 cells, 1,584,335 µm², 2,362 macros, on earlier RTL | `make synth-engine`, `make synth-channel` |
-| Detector alone, same conditions | no negative slack | +411.7 ps, 0 of 220,856 endpoints failing, 1,695,427 cells, 268,853 µm², 512 macros | `make synth-det` |
-| Engine with its decoder and detector, same conditions | no negative slack | +394.5 ps, 0 of 291,349 endpoints failing, 2,153,386 cells, 386,138 µm², 841 macros | `make synth-engine` |
-| LDPC decoder, same conditions | no negative slack | +404.3 ps, 256,218 cells (26,511 flops), 73,928 µm², 230 macros | `make synth-ldpc` |
+| Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement, each repeated block as one boundary-model cell | no negative slack | every part up to the engine met (rows below); the channel step did not finish in the time run, so no channel total | `make synth` |
+| Detector with its lanes and sub-detectors as models, same conditions | no negative slack | +921.2 ps, 1,623,227 cells, 171,430 flops, 257,379 µm², 512 macros | `make synth-det` |
+| Sub-detector, same conditions | no negative slack | +1,449.7 ps, 95,103 cells, 14,950 flops, 6 macros | `make synth-det_sub` |
+| Slot store, same conditions | no negative slack | +970.5 ps, 201,428 cells, 29,313 flops, 130 macros | `make synth-slot` |
+| Engine with its decoder and detector as models, same conditions | no negative slack | +978.9 ps, 2,027,380 cells, 206,197 flops, 367,016 µm², 841 macros | `make synth-engine` |
+| LDPC decoder with every RAM port from registers per lane group, same conditions | no negative slack | +1,335.5 ps, 256,357 cells (26,895 flops), 74,111 µm², 231 macros, no net on more than 12 macro pins (95 before) | `make synth-ldpc` |
 | Branch-metric lane, same conditions | no negative slack | +942.0 ps, 102,578 cells | `make synth-det_lane` |
 | LDPC decoder at its layout size (`Z` 8), same conditions | no negative slack | +1,767.2 ps, 30,004 cells, 4,182 µm² | `make synth-ldpc_small` |
-| Timing recovery, same conditions | no negative slack | +128.3 ps, 107,320 cells, 13,528 µm², 4 macros | `make synth-itr` |
+| Timing recovery, SR build, same conditions | no negative slack | +313.6 ps, 108,486 cells | `make synth-itr` |
+| Timing recovery, TDMR build, same conditions | no negative slack | missed: −148.7 ps on 26 endpoints (`THRESHOLD` through the detector terms and phase gain to the phase register), 182,908 cells | `make synth-itr_tdmr` |
 | Framing, same conditions | no negative slack | +1,165.6 ps, 14,952 cells | `make synth-frame` |
 | Servo demodulator, same conditions | no negative slack | +1,104.7 ps, 30,578 cells | `make synth-servo` |
 | Commit unit, same conditions | no negative slack | +1,350.6 ps, 14,970 cells | `make synth-commit` |
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
-| Netlists from X, servo, write path and commit | every control output known after reset | met for all three | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
-| Tests on the netlists | tests pass | 9 servo tests, 4 write tests, SR round trips on the write path and commit netlists | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
+| Netlists from X, servo, write path and commit | every control output known after reset | met for all three, on the RTL before the decoder and timing recovery changes | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
+| Tests on the netlists | tests pass | 9 servo tests on the present servo netlist; 4 write tests and SR round trips on the write path and commit netlists of the earlier RTL | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
 | Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps (WC), hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
 | Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps (WC), hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
-| Proofs in CI | pass | 12 proofs, all unbounded except `ldpc_stop` (depth 32, 1,242 s) | `make formal` |
+| Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
+| Stop-rule proof, outside CI | pass | bounded, depth 32, 1,272 s of processor time | `make formal-long` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
 | Clean `.ci/run`, empty `HOME`, 8 cores | half an hour | 49 min 36 s, shared with a 3-thread layout | `make ci` |
 
@@ -104,46 +111,19 @@ The release notes describe the run ("Continuous integration").
 
 ## Known issues
 
-Each issue is given with its reason in the release notes ("Open items",
-"Known failing tests" and "Known issues").
+The main issues are below. The release notes give every known issue with
+its reason ("Open items", "Known failing tests" and "Known issues").
 
-- Layout not run for the scheduler, write path, LDPC decoder at layout size and timing recovery.
-- `make synth` has not run from start to end, and `make synth-range` has not run.
-- The channel synthesis figures predate the RAM read change, the short phase path and the qualification window.
-- The decoder's check-message write enable drives 95 tiles from one gate, a risk once wire delay counts.
-- The flops saved by the RAM read change are computed from the macro table, not measured.
-- Acquisition misses 4% at one gate of 448, in the model and in RTL.
-- Two-reader acquisition misses 4% at every point on the TDMR tests' channel.
-- With the present two-reader gains the joint set slips on the sector of `rt_tdmr_gain`.
-- Accuracy was measured with the first redesigned loop's gains, not the present ones.
+- CI takes over two hours on a 2-core machine (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit, so a 2-core machine cannot land a change until about 50 processor-minutes of CI work go.
+- Acquisition misses 4% at one gate of 448 in the model and in RTL; the failing RTL gate is the tail of the preamble fit's frequency error (`test-itr_acq_tail`).
+- Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
+- Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement.
+- `make synth` has not run from start to end: the channel step did not finish, and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
+- Layout passes for two units only; the rest are not finished, not started or over the size one run routes (release notes, "Open items").
+- The engine's channel LLR and extrinsic stores and the slot store's sample write data drive 48 to 54 macro pins per net.
+- `test-eq_lms_joint`, `test-eq_lms_tdmr`, `test-det_adapt_fit`, `test-itr_acq_tail`, `test-itr_tdmr_combine` and `test-rt_range_wide` fail and are listed in `KNOWN_FAIL`.
 - Four engines in a global iteration at once is not shown at the design SNR.
-- `test-eq_lms_joint`, `test-eq_lms_tdmr`, `test-det_adapt_fit` and `test-rt_range_wide` fail and are listed in `KNOWN_FAIL`.
-- The LDPC stop rule is proved only to depth 32.
-- Commit in time is proved only in a bounded environment.
+- The LDPC stop rule is proved only to depth 32, and commit in time only in a bounded environment.
 - 7 of 96 functional cover bins are not hit, and the TDMR tests have not run with coverage.
-- CI takes 49 min 36 s against the half hour aimed for.
-- Round trips do not compare error energy, and gates played in pairs are not compared with the model.
-- `read_chain` does not model SM2, zone writes during a run, `RESTORE` or recovery commands inside a back-end run.
-- The first gate after reset cannot be adapted deterministically, so the tests leave it unadapted.
-- The recovery tests do not compare the cycle in which a result leaves.
-- Only some two-reader tests set `BOTH_READERS`, and single seeds of `make tdmr-gain-search` fail with both readers.
-- An unlucky seed could pass the servo tests' position-error tolerance of 0.03.
-- The mutant M14 kill rests on Verilator's read outside an array, and the eqy proofs hold at default sizes only.
-- The scheduler reference and the ninth-write-gate model rule were written by the designers of that RTL.
-- The macro shapes 64 x 256, 256 x 32 and 512 x 8 are not exercised by any simulation.
-- The write-side build says nothing about the read path, and several testbench parts repeat each other.
-- The LDPC stop rule can run most of an iteration past the first codeword.
-- The detector's third predictor tap leaves out the *G2* term, and the line detector starts from the broadcast values.
+- Round trips do not compare error energy, gates played in pairs are not compared with the model, and `read_chain` does not model SM2, zone writes during a run, `RESTORE` or recovery commands inside a back-end run.
 - The timing tracking detector has its own filter and slicer and still uses erased samples.
-- The conditioning loops are biased by half a step and are not restarted for servo gates.
-- The erasure detectors cut an event's leading extension and can hold a flag learned across a gate start.
-- Most tests leave the preamble qualification at a run of 32 bits with no break.
-- A global iteration differs from the line pass in its first 7 bits and the pad beat, a loss not measured.
-- No top-level test plays a short gate right after a sector, or adapts a gate on the first beat after reset.
-- The back-end model raises the global-start pulse one cycle early, which no compared output sees.
-- With no victim at a sync mark the new sector ends as `FORCED`, and a ready record waits for a streaming recovery result.
-- A write gate beyond 255 dropped gates is lost without a status, a limit no test reaches.
-- The servo position-error assertions check pair or burst 0 only.
-- With `SLOTS` at most `ENGINES` + 2 no global iteration is granted until software writes `CREDIT_CAP`.
-- The four-engine corners need 5.6 to 5.8 GB each to elaborate, so `make elab` runs one build at a time.
-- `RERROR` code `CODE` cannot occur in the channel, so only `test-recovery` reaches it.
