@@ -231,21 +231,21 @@ BUILD=build/macros``.
      - 2
      - 128 x 64
      - 6
-   * - LDPC write FIFO
-     - 64 x 2,586
-     - 2
+   * - LDPC write FIFO, one memory per group of 32 lanes
+     - 64 x 320, and 64 x 346 for the first group
+     - 16
      - 64 x 64
-     - 41
-   * - LDPC check messages
-     - 24 x 4,352
-     - 2
+     - 5, and 6 for the first group
+   * - LDPC check messages, one memory per group of 32 lanes
+     - 24 x 544
+     - 16
      - 32 x 46
-     - 95
-   * - LDPC signs
-     - 768 x 256
-     - 2
+     - 12
+   * - LDPC signs, one memory per group of 64 lanes
+     - 768 x 64
+     - 8
      - 128 x 64
-     - 24
+     - 6
    * - Engine channel LLRs
      - 152 x 1,536
      - 2
@@ -319,7 +319,11 @@ Results
 -------
 
 The figures below come from one run of ``make synth SYN_JOBS=1 NUM_CORES=4``
-on the SR build. The worst slack is taken after fanout repair, and the raw
+on the SR build. That run used the RTL from before the decoder's RAM ports
+moved to registers per lane group (LDPC decoder, "Store port registers") and
+before timing recovery took the weighted two-reader stream. The decoder's row
+comes from ``make synth-ldpc`` run again on the present RTL, and the other
+rows are those of the earlier RTL. The worst slack is taken after fanout repair, and the raw
 column is the worst slack of the netlist as Yosys wrote it. Area includes the
 macros, and a run's totals include its parts as often as they are
 instantiated.
@@ -336,12 +340,12 @@ instantiated.
      - Worst slack (ps)
      - Failing endpoints
    * - ``make synth-ldpc``
-     - 256,218
-     - 26,511
-     - 73,928
-     - 230
-     - -1,264.1
-     - 404.3
+     - 256,357
+     - 26,895
+     - 74,111
+     - 231
+     - 1,335.5
+     - 1,335.5
      - 0
    * - ``make synth-det_lane``
      - 102,578
@@ -390,8 +394,7 @@ instantiated.
    * - Target
      - Worst path
    * - ``make synth-ldpc``
-     - Block position in the write phase to the write enable of the 95
-       check-message tiles
+     - Block FIFO output through the stop decision to the iteration count
    * - ``make synth-det_lane``
      - Condition weight port to the weighted squared error
    * - ``make synth-det_sub``
@@ -503,7 +506,11 @@ macro output, an input port of the unit or logic. Clock pins and the nets of
 the tie cells are left out. A net that drives many macro pins should come
 from a register of its own tile group, as the APP read address does (one
 register per group of 32 lanes). The table gives the nets of the SR runs of
-this RTL. A bus is one row.
+``make synth`` above. A bus is one row. The decoder is left out, because
+every one of its RAM ports is now driven from registers per lane group
+(LDPC decoder, "Store port registers"). Its largest net drives 12 macro pins
+in ``make synth-ldpc`` on the present RTL, against 49 nets over 16 pins and
+95 pins on the largest before the change.
 
 .. list-table:: Nets that drive more than 16 macro pins
    :header-rows: 1
@@ -512,47 +519,6 @@ this RTL. A bus is one row.
      - Net
      - Macro pins
      - Driver
-   * - Decoder
-     - Check-message write enable (``u_read.u_msg.i_we``)
-     - 95
-     - Logic (one AND3 gate)
-   * - Decoder
-     - Check-message read enable (``u_read.u_msg.i_re``)
-     - 95
-     - Logic (one inverter)
-   * - Decoder
-     - Check-message read address (5 bits)
-     - 95
-     - One register
-   * - Decoder
-     - Check-message write address (``msg_layer``, 5 bits)
-     - 95
-     - One register
-   * - Decoder
-     - APP write address (``app_waddr``, 7 bits), 8 tiles in each of the
-       eight lane groups
-     - 64
-     - Logic (one AO21 gate per bit)
-   * - Decoder
-     - APP write enables (two nets), 4 tiles in each group
-     - 32
-     - Logic (one gate each)
-   * - Decoder
-     - Write FIFO read and write pointers (12 bits)
-     - 41
-     - One register per bit
-   * - Decoder
-     - Write FIFO write and read enables
-     - 41
-     - Logic (one AND2 gate each)
-   * - Decoder
-     - Sign store read address (7 bits)
-     - 24
-     - One register
-   * - Decoder
-     - Sign store write address (7 bits)
-     - 24
-     - Macro output (the write FIFO's first tile)
    * - Detector
      - Store write and read enables, two per store
      - 58 (16 nets)
@@ -591,9 +557,8 @@ this RTL. A bus is one row.
 The sub-detector and the branch metric lane have no such net. The channel's
 own nets are not listed, because its run had not finished. The sample word
 of the slot store comes from the channel, and its driver there has not been
-looked up. The check-message write enable is the decoder's worst path after
-repair (404.3 ps), and the enables that logic drives are the nets most at
-risk once wires are added.
+looked up. The enables that logic drives are the nets most at risk once
+wires are added.
 
 Hold registers
 --------------
@@ -617,12 +582,13 @@ commit of the change itself.
 Failing paths
 -------------
 
-No endpoint of the runs above misses 2,778 ps after fanout repair. Before
-repair only the decoder fails (raw worst slack -1,264.1 ps), on nets that
-drive many macro pins (see "Macro-pin fan-out"), and buffering alone closes
-them. Note that the figures carry no wire delay, so the check-message write
-enable (404.3 ps) and the detector's lane inputs are the margins most at
-risk after placement.
+No endpoint of the runs above misses 2,778 ps after fanout repair. On the
+earlier RTL the decoder failed before repair (raw worst slack −1,264.1 ps,
+worst slack +404.3 ps after repair), on the write enable of the 95
+check-message tiles, which one gate drove. Its RAM ports now come from
+registers per lane group, and the decoder meets 2,778 ps with +1,335.5 ps
+before and after repair. Note that the figures carry no wire delay, so the
+detector's lane inputs are the margin most at risk after placement.
 
 Earlier cuts of the RTL failed on such nets, and each was fixed in the RTL.
 The decoder's APP read address and enable now come from one register per
@@ -751,11 +717,10 @@ unit's ports constrained as above. These runs were not repeated on this RTL.
    * - LDPC stop decision, block FIFO output through the layer check into
        the control registers
      - ``make synth-ldpc``
-     - 1,456.4
-   * - LDPC APP read port, from the port request to the read enable of the
-       APP tiles
+     - 1,335.5
+   * - LDPC APP read enable of a lane group, issue stage to the APP tiles
      - ``make synth-ldpc``
-     - 1,812.5
+     - 1,821.0
    * - Slot store, owner map to the drop flag
      - ``make synth-slot``
      - 970.5
