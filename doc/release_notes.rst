@@ -57,10 +57,14 @@ the make target that measured it.
      - No figure
      -
    * - Two variants, SR and TDMR
-     - Built
+     - Built. In the TDMR build the acquisition target and 360 MHz in timing
+       recovery are missed
      - Combined readers decode a sector in 3 iterations that reader 0 alone
-       fails after 20, as in the model
-     - ``make test-rt_tdmr_combine``
+       fails after 20, as in the model. Two-reader timing recovery misses
+       360 MHz by 148.7 ps on 26 endpoints, and two-reader acquisition
+       misses 4% at every point (see the acquisition rows)
+     - ``make test-rt_tdmr_combine``, ``make synth-itr_tdmr``,
+       ``make itr-acq-rtl-tdmr``
    * - Registers: APB4, 16 shadowed zone sets switched at gate edges,
        per-sector statistics
      - Built
@@ -76,9 +80,11 @@ the make target that measured it.
    * - Interpolated timing recovery, 1.02 to 2.4 samples per bit, 3 to 8 baud
        samples per cycle, elastic buffer, zero-phase start, DD phase detector,
        second-order loop
-     - Built. The acquisition target is missed
+     - Built, with the weighted two-reader stream. The acquisition target
+       is missed with one and with two readers
      - No figure of its own beyond the acquisition rows
-     - ``make test-itr_acq``, ``test-itr_sector``, ``test-itr_model``
+     - ``make test-itr_acq``, ``test-itr_sector``, ``test-itr_model``,
+       ``test-itr_model_weights``
    * - Equalizer: 16-tap FIR on eight phases, two inputs per tap in TDMR, LMS
        of FIR and monic 3-tap target, freeze and restore per gate
      - Built. Two LMS tests are known failures
@@ -95,14 +101,19 @@ the make target that measured it.
        predictors and biases, eight overlapping sub-detectors, a line
        instance and one per engine
      - Built
-     - Detector synthesis +411.7 ps, 1,695,427 cells
+     - Detector synthesis +921.2 ps, 1,623,227 cells, with its lanes and
+       sub-detectors as boundary models (+411.7 ps in an earlier run that
+       linked the lanes' netlists)
      - ``make synth-det``, ``make test-det_model``
    * - LDPC engines: layered normalized min-sum, 256-wide circulants, one per
        cycle, base matrix up to 24 x 152 loaded over APB, hazard bypass,
        early stop
      - Built
-     - 478 (23 x 152) and 558 (17 x 152) cycles per iteration
-     - ``make test-ldpc_codes``, ``make test-ldpc_z8``
+     - 478 (23 x 152) and 558 (17 x 152) cycles per iteration. Every
+       decoder RAM port is driven from registers per lane group, and the
+       largest net drives 12 macro pins. Decoder synthesis +1,335.5 ps, 0 of
+       45,115 endpoints failing
+     - ``make test-ldpc_codes``, ``make test-ldpc_z8``, ``make synth-ldpc``
    * - Sector scheduler: 8 slots (4 to 16), global-iteration dispatch,
        borrowed budgets, in-order commit after CRC
      - Built
@@ -145,16 +156,23 @@ the make target that measured it.
      - ``make formal``
    * - Open reference flow on ASAP7 at 360 MHz, one clock, eight ADC samples
        per cycle
-     - Met for every part timed. The channel total predates the present RTL
-     - Worst part +128.3 ps (timing recovery). Channel with the engines as
-       boundary-model cells +411.7 ps on earlier RTL
-     - ``make synth-ldpc``, ``make synth-det``, ``make synth-engine``,
-       ``make synth-itr``, ``make synth-channel``
+     - Missed for two-reader timing recovery. Met for every other part
+       timed. The channel total is not measured on the present RTL
+     - Two-reader timing recovery −148.7 ps on 26 endpoints, 182,908 cells.
+       Worst part that meets +313.6 ps (single-reader timing recovery,
+       108,486 cells). Decoder +1,335.5 ps on the present RTL. Engine
+       +978.9 ps, detector +921.2 ps, slot store +970.5 ps on the RTL before
+       the decoder's port registers and the weighted stream. The channel
+       step of that run had not finished
+     - ``make synth-itr_tdmr``, ``make synth-itr``, ``make synth-ldpc``,
+       ``make synth-engine``, ``make synth-det``, ``make synth-slot``,
+       ``make synth-channel``
    * - Target, accuracy: bit-exact within 0.25 dB of double precision at SFR
        1e-2, 2,000 sectors per point, two codes
      - Met
-     - 0.228 dB (23 x 152) and −0.053 dB (17 x 152), measured with the first
-       redesigned timing loop's gains
+     - −0.240 dB (23 x 152) and +0.121 dB (17 x 152), bit-exact minus
+       double precision, with the recommended tracking and acquisition
+       gains in both chains. Both lie within the sampling noise of the limit
      - ``make accuracy`` (outside CI)
    * - Target, throughput: fastest zone, two engines, 48 back-to-back sectors
        at the design SNR, every sector the model decodes delivered in order,
@@ -166,10 +184,23 @@ the make target that measured it.
      - ``make test-rt_throughput``
    * - Target, acquisition: rms timing error under 4% after 96 preamble bits
        at ±0.3%, ratios 1.02 to 2.4
+     - Missed with one reader
+     - Worst gate 4.23% in the double-precision model and 4.83% in RTL
+       (2.4, +0.3%), 1 of 448 gates and 1 of 14 points each. The bit-exact
+       model gives the same 4.83%. On the second seed set the RTL gives
+       4.51% (1 gate) and the model 3.70%. The frequency re-estimate was
+       rejected by its rule and not built
+     - ``make itr-acq-model``, ``make itr-acq-rtl ITR_RTL_FLAGS=+clean``,
+       ``make itrx-acq-sr``, ``make itr-acq-reest-search``
+   * - Target, acquisition, two readers (TDMR build), on the two-reader
+       acquisition channel
      - Missed
-     - Worst gate 4.23% in the double-precision model and 4.83% in RTL, 1 of
-       448 gates and 1 of 14 points each
-     - ``make itr-acq-model``, ``make itr-acq-rtl ITR_RTL_FLAGS=+clean``
+     - Combined stream in RTL, 448 gates per row: sector row 198 gates at or
+       above 4% (worst 29.94%, 10 slipped), data row 71 gates (worst
+       31.69%, 1 slipped), every one of the 14 points of both rows missed.
+       The bit-exact model gives the same figures. The design without the
+       weights gives 271 and 148 gates
+     - ``make itr-acq-rtl-tdmr``, ``make itrx-acq-tdmr-rows``
    * - C transaction-level model, bit-exact fixed point and double
        precision, and a NumPy channel generator
      - Built
@@ -252,8 +283,9 @@ the make target that measured it.
    * - CI: lint, test and elab, aimed at ten minutes, then at half an hour
        with coverage, formal and mutants
      - Built. The time is missed
-     - The last clean ``.ci/run`` passed in 49 min 36 s (see "Continuous
-       integration")
+     - A clean ``.ci/run`` on 2 cores passed in 2 h 02 min 51 s, over the
+       120-minute limit of a CI run. The 8-core time of this tree is given
+       in the README (see "Continuous integration")
      - ``make ci``
    * - CI: coverage, 90% of lines and branches, every exclusion with a
        reason, and the test plan's cover points
@@ -264,10 +296,11 @@ the make target that measured it.
    * - CI: formal, SymbiYosys at small sizes, each property also a
        concurrent assertion
      - Met
-     - 12 proofs, every one unbounded except ``ldpc_stop`` (bounded, depth
-       32) and the cover run ``ldpc_hazard_cover`` (depth 24), and the nine
-       mutant proofs
-     - ``make formal``
+     - 11 proofs in CI, every one unbounded except the cover run
+       ``ldpc_hazard_cover`` (depth 24), and the nine mutant proofs. The
+       bounded stop-rule proof ``ldpc_stop`` passes to depth 32 outside CI
+       (1,272 s of processor time)
+     - ``make formal``, ``make formal-long`` (outside CI)
    * - CI: mutants, 30 one-line faults, at most two waived
      - Met
      - 50 rows (30 of the first draw and 20 of a second), 41 killed and 9
@@ -275,23 +308,33 @@ the make target that measured it.
      - ``make mutants``
    * - Release: make pnr on every block, every net routed, no DRC, no
        negative setup or hold slack at both corners
-     - Met for two units, not run for the others
-     - The commit unit and the servo demodulator pass. The scheduler, the
-       write path, the LDPC decoder at its layout size and timing recovery
-       are not laid out
-     - ``make pnr UNIT=commit``, ``make pnr UNIT=servo`` (outside CI)
+     - Met for two units, not finished or not started for the others
+     - The commit unit and the servo demodulator pass. The LDPC decoder at
+       *Z* = 8 was stopped in detailed routing after 2 h 15 min (after
+       global routing 30,114 instances, setup +1,397.0 ps, hold +32.8 ps,
+       no DRC figure), and the scheduler's run was stopped too. Framing and
+       recovery were still in detailed routing. Conditioning, registers,
+       the equalizer FIR at four taps, the detector LLR tree, the engine's
+       update stage and the write path were not started, for time. The slot
+       store and timing recovery have no layout target that fits one run
+     - ``make pnr UNIT=commit``, ``make pnr UNIT=servo``,
+       ``make pnr UNIT=ldpc_small`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
-     - Met for three units
-     - Servo, write path and commit netlists
+     - Met for three units, on the RTL before the decoder's port registers
+       and the weighted stream
+     - Servo, write path and commit netlists leave reset with every control
+       output known, and the servo netlist passes 9 of 9 servo tests
      - ``make gate-x-servo``, ``make gate-x-wpath``, ``make gate-x-commit``,
        ``make gate-servo``, ``make gate-wpath``, ``make gate-top`` (outside
        CI)
    * - Release: full-size design synthesized and timed (make synth)
      - Built. Not run from start to end
-     - Every part meets 2,778 ps in its own run. The channel total predates
-       the present RTL, and the four-engine corner has not run
-     - ``make synth``, ``make synth-range``
+     - Every part up to the engine meets 2,778 ps, in 120.1 min of wall time
+       and 90.4 min of processor time on a shared machine. The channel step
+       had not finished, and the TDMR build and the four-engine corner have
+       not been started
+     - ``make synth``, ``make synth-tdmr``, ``make synth-range``
    * - Deliverable: rtl/ with .f lists, dv/, doc/ with the interface
        description, syn/, register header, Makefile, README
      - Built
