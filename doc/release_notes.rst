@@ -380,11 +380,15 @@ Units and their tests
        correction on the laid positions two cycles after the detector, gains
        with a mantissa, a pair of acquisition gains for a programmed span
        after the step, and both readers in the estimator and the loop when
-       ``BOTH_READERS`` is set
+       ``BOTH_READERS`` is set. Reader 0's short path then takes the weighted
+       two-reader stream set by the zone fields ``WEIGHT0`` and ``WEIGHT1``
      - ``test-itr_acq``, ``test-itr_sector``, ``test-itr_b2b``,
        ``test-itr_tdmr``, ``test-itr_track``, ``test-itr_model`` and its
        variants (``test-itr_model_erased``, ``test-itr_model_tdmr`` and
        ``test-itr_model_clamp`` among them) against the C model,
+       ``test-itr_model_weights`` (the weighted stream against the C model,
+       22 gates), ``test-itr_acq_tail`` and ``test-itr_tdmr_combine`` (both
+       known failures),
        ``test-rt_ratio_bands`` (round trips in each ratio band with both
        offset signs), elastic-buffer proof
    * - Equalizer
@@ -417,8 +421,9 @@ Units and their tests
        ``test-rt_adapt_global``, ``test-rt_weight_adapt``
    * - LDPC decoder
      - ``mk_ldpc``
-     - Yes, with the APP read port addressed from registers per group of 32
-       lanes
+     - Yes, with every RAM port (APP, check messages, signs, block FIFO)
+       driven from registers per lane group, and an APP read enable that
+       stays low in a stall
      - ``test-ldpc_codes``, ``test-ldpc_small``, ``test-ldpc_resume``,
        ``test-ldpc_z8`` (the layout size) against the C model, hazard proof
        (k-induction), stop-rule proof (bounded), read-stage and rotator
