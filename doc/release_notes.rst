@@ -489,43 +489,74 @@ back-end model outside CI (``make test-range``).
 Continuous integration
 ----------------------
 
-``make ci`` starts ``formal`` (SymbiYosys, the longest proof first) and
-``elab`` (Yosys on all five shipped builds, the corners of the size range
-included, one at a time, finding no latch, loop or driver fault) at once. Beside them it runs ``lint`` (Verilator
-``-Wall``, slang and Verible formatting on every build and on every unit)
-and then one ``make test`` that holds every build, every registered test and
-the mutants. Each test starts when its own build is done, and the mutants
-start once the unit and write-side builds are done, while the SR and TDMR
-configurations still build. ``test`` closes with an ``N passed, N failed``
-line and ``mutants`` with its counts (rows killed, proved equivalent, waived,
-known and failed), and the summaries are repeated at the end. Top-level tests
-share one Verilator build per configuration and pick their test with
-``+test=NAME`` (Testbenches, "Top-level harness"), and the Verilator builds
-go through ccache where it is installed. CI calls ``make ci`` from
-``.ci/run``, which installs the Debian packages the build needs and checks
-that the HDL tools and solvers of the machine are present. ``make formal``
-prints each proof's depth or induction length and its run time
-(Testbenches, "Proofs", which also gives the time of each proof in CI).
-Each proof is described with its unit: ``sched_e1``, ``sched_e2`` and
-``sched_e3`` (one, two and three engines) in Scheduler, "Proofs",
-``sched_live`` in Scheduler, "Commit in time", ``elastic`` (nothing lost,
-repeated or reordered) in Timing recovery, "Elastic buffer",
+``make ci`` runs four stages side by side: ``lint`` (Verilator ``-Wall``,
+slang and Verible formatting on every build and on every unit), ``elab``
+(Yosys on all five shipped builds, the corners of the size range included,
+one at a time, finding no latch, loop or driver fault), ``formal``
+(SymbiYosys) and one ``make test`` that holds every build, every registered
+test and the mutants. Inside ``make test`` the SR and TDMR top-level builds
+start first, each in a job slot of its own. The test data of the top-level
+tests follows, then the unit builds and the mutants that wait for them, and
+then the unit tests (Testbenches, "Continuous integration"). Every machine
+runs the same checks, and only the job counts follow ``nproc``. The bounded
+stop-rule proof ``ldpc_stop`` runs outside CI under ``make formal-long``.
+
+``test`` closes with an ``N passed, N failed`` line and ``mutants`` with its
+counts (rows killed, proved equivalent, waived, known and failed). At the end
+``make ci`` repeats both summaries and prints the wall-clock and processor
+time of each stage. Top-level tests share one Verilator build per
+configuration and pick their test with ``+test=NAME`` (Testbenches,
+"Top-level harness"), and the Verilator builds go through ccache where it is
+installed. CI calls ``make ci`` from ``.ci/run``, which installs the Debian
+packages the build needs and checks that the HDL tools and solvers of the
+machine are present. ``make formal`` prints each proof's depth or induction
+length and its run time (Testbenches, "Proofs", which also gives the time of
+each proof). Each proof is described with its unit: ``sched_e1``,
+``sched_e2`` and ``sched_e3`` (one, two and three engines) in Scheduler,
+"Proofs", ``sched_live`` in Scheduler, "Commit in time", ``elastic``
+(nothing lost, repeated or reordered) in Timing recovery, "Elastic buffer",
 ``ldpc_hazard``, ``ldpc_hazard_cover`` and ``ldpc_stop`` in LDPC decoder,
 "Hazard and stop proof", ``det_sched`` (the window schedule) in Soft
 detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
-The last ``.ci/run`` ran on a clean clone with an empty ``HOME`` (so a cold
-compiler cache), on 8 cores shared for its first 40 minutes with a layout run
-of 3 threads, and passed in 49 min 36 s: lint and the five elaborations
-clean, 12 proofs, 145 tests with 142 passes and the 3 known failures, and all
-50 mutant rows as classified (41 killed, 9 proved equivalent, none waived or
-known). The mutant stage took 544 s, against 2,491 s for 30 rows in the run
-before. That run was on commit 7d6e633.
+The 8-core time of a clean ``.ci/run`` on this tree is given in the README.
+A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
+cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
+14,645 s of processor time. Lint and the five elaborations were clean, 142
+tests passed beside the 3 known failures of that commit, and all 50 mutant
+rows were classified as before (41 killed, 9 proved equivalent). That run is
+over the 120-minute limit of a CI run, so a 2-core machine cannot land this
+tree today. The run is bound by processor time, so no order of the jobs
+brings it under 100 minutes, and about 50 minutes of processor time must be
+taken out of CI for that. The ordering changes made after commit 9a16cc4
+were not measured on 2 cores.
 
-The nine mutant proofs ran inside ``make mutants`` of the same run
-(Testbenches, "Proofs of surviving rows", gives each one's method and
-length), with these wall-clock times.
+.. list-table:: Processor time of the 2-core run
+   :header-rows: 1
+
+   * - Stage
+     - Processor time (s)
+   * - lint
+     - 224
+   * - elab
+     - 1,142
+   * - formal
+     - 341
+   * - SR build
+     - 1,628
+   * - TDMR build
+     - 1,656
+   * - Write-side build
+     - 226
+   * - Mutants
+     - 2,188
+   * - Unit builds, test data and test runs
+     - 7,226
+
+The nine mutant proofs took these wall-clock times inside ``make mutants``
+of the 8-core run on commit 7d6e633 (Testbenches, "Proofs of surviving
+rows", gives each one's method and length).
 
 .. list-table::
    :header-rows: 1
@@ -560,15 +591,6 @@ length), with these wall-clock times.
    * - ``miter-M47``
      - Engine abort flag reset value
      - 31 s
-
-CI is over the half hour aimed for. The run before took 68 min 40 s, and the
-one before that 39 min 27 s unloaded. The proofs end after 1,242 s
-(``ldpc_stop``). The tail of the run is the two top-level configurations,
-whose Verilator compile shares the jobs of ``make test`` with the unit builds
-and with the test data of the top-level tests that are queued first (27
-minutes into the run each was seen compiling one file at a time), and the
-longest top-level tests (``rt_throughput`` 570 s, ``rt_deadline`` 505 s) run
-after them. The present run time on an unloaded machine was not measured.
 
 Open items
 ----------
