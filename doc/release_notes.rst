@@ -598,40 +598,53 @@ Open items
 These items stand between this version and release 1.0.
 
 * Layout of every unit but the commit unit and the servo demodulator. The
-  scheduler's run was stopped unfinished in detailed routing after about two
-  hours on a shared machine, and the write path and the LDPC decoder at its
-  layout size were not started, because one layout takes two to three hours
-  beside the other work (Synthesis, "Not laid out"). Timing recovery has
-  107,320 cells, more than one run routes on a 24 GB machine. The scheduler
-  and the commit unit have no module of their own that holds just the two, so
-  they are laid out as two runs (Synthesis, "Units").
-* Synthesis of the four-engine, 16-slot corner (``make synth-range``) is
-  written but has not run (Synthesis, "Four engines and 16 slots"). The SR
-  channel totals after the RAM wrappers lost their hold registers were not
-  measured, because the ``make synth`` started for them was stopped in the
-  detector's step to leave the machine to the layout and CI. Only the
-  decoder, branch-metric lane and slot store steps finished, and the
-  decoder's step was run again after its fix (Synthesis, "Results"). By the
-  step times of that run, ``make synth`` and ``make synth-range`` together
-  need about five hours of the machine alone.
+  runs were limited by time on a machine shared with other builds
+  (Synthesis, "Not laid out"). The LDPC decoder at its layout size
+  (``make pnr UNIT=ldpc_small``) was stopped in detailed routing after
+  2 h 15 min on three threads, and its best figures are those after global
+  routing (30,114 instances, 41.1% utilization, setup +1,397.0 ps, hold
+  +32.8 ps, no DRC, antenna or power figure). The scheduler's run was also
+  stopped in detailed routing. The framing and recovery runs were still in
+  detailed routing when these notes were written. Conditioning, registers,
+  the equalizer FIR at four taps (``eq_fir4``, 22,226 cells), the detector
+  LLR tree (``det_llr``, 10,818), the engine's update stage
+  (``engine_update``, 26,074) and the write path (``wpath``, 48,921) were not
+  started, for time. The slot store at four slots (124,119 cells, 78
+  macros) and timing recovery have no layout target that fits one run, and
+  the equalizer FIR at 16 taps, its LMS, the sub-detector and the engine's
+  pass feed are past one run as well. The scheduler and the commit unit have
+  no module of their own that holds just the two, so they are laid out as
+  two runs (Synthesis, "Sizes").
+* Timing recovery in the TDMR build misses 360 MHz (``make synth-itr_tdmr``,
+  −148.7 ps on 26 endpoints, 182,908 cells) on the path from ``THRESHOLD``
+  through the detector terms and the phase gain to the phase correction.
+  The unit had not been synthesized with two readers before the weighted
+  stream, so the stream's share of the miss is not known. Closing it needs
+  a register that moves the phase correction a cycle later, which changes
+  the loop latency in the specification, both models and the RTL. That
+  change has not been made (Timing recovery, "Known limitations").
+* ``make synth`` has not run from start to end. Its parts up to the engine
+  ran in 120.1 min of wall time and 90.4 min of processor time on a shared
+  machine, with every repeated block synthesized once and taken as one
+  boundary-model cell. The channel step had not finished when these notes
+  were written, so the SR build has no channel total on the present RTL.
+  Those parts ran on the RTL before the decoder's port registers and the
+  weighted stream, and only the decoder was run again on the present RTL.
+  ``make synth-tdmr`` and ``make synth-range`` have not been started
+  (Synthesis, "TDMR build" and "Four engines and 16 slots"), so the time of
+  the whole synthesis is not known.
 * The whole channel has not been timed flat with both engines' netlists
   linked, because that step ran out of memory on a 24 GB machine, and the
   channel is timed with each engine as one cell of a boundary model
-  (Synthesis, "Channel"). ``make synth`` has not run from start to end in one
-  go. The channel is synthesized as separately mapped parts, because a flat
-  run exceeds 12 GB (Synthesis, "Running"). Before placement
-  ``repair_design`` resizes drivers but inserts no buffers.
-* The decoder's worst path is the write enable of the 95 check-message
-  tiles, driven by one gate, which meets before placement only because the
-  repair sizes that gate. Wire delay is not counted yet, so that net is the
-  decoder's main risk in a layout (Synthesis, "Failing paths"). While a
-  decode runs, the APP memory is read in every cycle, stalls included, which
-  costs power that was not measured.
+  (Synthesis, "Boundary models"). Before placement ``repair_design`` resizes
+  drivers but inserts no buffers.
 * Removing the RAM wrappers' hold registers saves 115,680 flops (about
   42,000 µm² of flop area) in the SR build by the macro mapping table
-  (Synthesis, "Results"). That saving is computed from the table, not
-  measured, and the detector, engine and channel synthesis figures predate
-  it.
+  (Synthesis, "Hold registers"). That saving is computed from the table, not
+  measured.
+* A clean CI run on 2 cores takes 2 h 02 min 51 s, over the 120-minute limit
+  of a CI run, so a 2-core machine cannot land this tree. About 50 minutes
+  of processor time must leave CI first (see "Continuous integration").
 
 Known failing tests
 -------------------
