@@ -678,6 +678,13 @@ These tests are listed in ``KNOWN_FAIL``, so that they do not fail CI.
      - The preamble fit's frequency error and the loop's wander on that
        gate's channel reach their tails together (Timing recovery, "The gate
        that misses at 2.4")
+   * - ``test-itr_tdmr_combine``
+     - Three gates of the sector row of the two-reader acquisition channel
+       with the combined stream measure 5.83%, 3.44% and 3.61% against 4%
+     - The weighted stream lowers the gates over 4% but stays far from the
+       target, because the three tracks' signatures at two readers are
+       nearly linearly dependent (Timing recovery, "Choice of the two-reader
+       loop")
    * - ``test-rt_range_wide`` (outside CI)
      - At the design SNR the model never has more than three of the four
        engines busy at once, so the check that all four run a global
