@@ -715,12 +715,28 @@ Targets missed and checks not run
   0.07% to 0.12% from the preamble fit, within 1.2 to 1.4 times the
   Cramér-Rao bound (``make itr-est-bound``). Timing recovery, "Acquisition
   performance" and "Known limitations", gives the figures and the narrow
-  optimum of the acquisition span below a ratio of 1.35.
-* Two-reader acquisition on the TDMR tests' channel misses 4% at all 14
-  points in the bit-exact model, and zone settings do not repair it
-  (``make itrx-acq-tdmr-probe``, ``itrx-acq-tdmr-check``,
-  ``itrx-acq-tdmr-gains``). It needs an estimator or detector change that is
-  described in Timing recovery, "Known limitations", and not built.
+  optimum of the acquisition span below a ratio of 1.35. The RTL's gate at
+  2.4 (4.83%) was traced to the Gaussian tail of the preamble fit's
+  frequency error (0.087%, 2.9 times its rms at that ratio) and the loop's
+  wander on that gate's channel. No word saturates or wraps. The one attempt
+  of this version, a frequency re-estimate over the acquisition span, was
+  judged on the tuning seeds by a rule written before the run and rejected in
+  both gain bands (3.46% without and 3.72% at best with it from 1.02 to 1.20,
+  3.11% and 3.14% from 1.35 to 2.4, ``make itr-acq-reest-search``), so it
+  is not built (Timing recovery, "Frequency re-estimate").
+* Two-reader acquisition misses 4% at every point. Of three candidates
+  compared on tuning seeds in a double-precision two-reader model by a rule
+  written before any run (``make itrx-tdmr-candidates``), the weighted
+  stream was taken and built. On the two-reader acquisition channel it
+  leaves 198 of 448 sector-row gates and 71 data-row gates at or above 4% in
+  RTL, with 10 and 1 gates that slip (``make itr-acq-rtl-tdmr``). On the
+  TDMR tests' channel the bit-exact model leaves 88 gates over with the
+  weighted stream (worst 32.15%), against 155 with both readers summed and
+  235 with reader 0 alone (``make itrx-acq-tdmr``). Zone settings alone do
+  not repair it (``make itrx-acq-tdmr-probe``, ``itrx-acq-tdmr-check``,
+  ``itrx-acq-tdmr-gains``). No second attempt was made, because no
+  candidate came near the target on the tuning gates (Timing recovery,
+  "Choice of the two-reader loop" and "Known limitations").
 * In ``make tdmr-gain-search`` with reader 0 driving timing at plain gains 12
   and 20, 7 of 24 sectors are not delivered, 6 of them slips. With the first
   redesigned loop's gains (12 3 20 3) 13 are not delivered (6 slips), and
@@ -728,7 +744,9 @@ Targets missed and checks not run
   the present recommended gains, one step higher for two readers, the joint
   set slips on the sector of ``rt_tdmr_gain`` (19.5 dB, seed 1), which the
   earlier both-reader gains decoded (``make tdmr-gain-search-both-acq``,
-  Testbenches, "Two-reader runs").
+  Testbenches, "Two-reader runs"), so 1 of 24 sectors fails. That search was
+  not run again after the weights were added, because its rows set both
+  weights to zero and the summed stream is then unchanged.
 * Single channel seeds of ``make tdmr-gain-search`` fail with both readers
   where their neighbours decode in 3 iterations, and this was not pursued.
   ``test-rt_tdmr_gain`` keeps its first case (seed 1) as a comparison with
@@ -737,17 +755,18 @@ Targets missed and checks not run
   ``test-rt_tdmr_back_global``, ``test-rt_tdmr_rec_redecode`` and the
   both-reader gates of ``test-itr_tdmr`` and ``test-itr_model_tdmr`` set
   ``BOTH_READERS``. The other two-reader tests keep timing on reader 0.
-* The accuracy target is met, but it was measured with the first redesigned
-  timing loop's gains (12 3 20 3, no acquisition gains), which the present
-  loop reproduces exactly with ``ACQ_LEN`` = 0, and not with the present
-  recommended gains. The double-precision chain has no acquisition gains.
-  The spread of the gap over resampled sectors, each sector with its own
-  noise, is about 0.11 dB. The 23 x 152 gap lies within the sampling noise of
-  the limit, and the run was cut to the points that bracket each crossing
-  (Reference model, "Accuracy").
+* The accuracy target is met with the recommended tracking and acquisition
+  gains in both chains, but both gaps lie within the sampling noise of the
+  limit. The 5% to 95% range of the resampled gap is −0.472 to +0.164 dB for
+  23 x 152 and −0.206 to +0.389 dB for 17 x 152. With these gains the
+  failure rate of both chains falls slowly with SNR, and the extra failures
+  of the double-precision chain at 21.0 dB were not explained (Reference
+  model, "Accuracy").
 * The LDPC stop-rule assertions are proved only to depth 32, because an
   unbounded attempt ended undecided and a k-induction attempt fails its step
-  (LDPC decoder, "Hazard and stop proof"). The LDPC helper invariants are left
+  (LDPC decoder, "Hazard and stop proof"). The proof runs outside CI
+  (``make formal-long``) and passed on the present RTL in 1,272 s of
+  processor time. The LDPC helper invariants are left
   out of ``RAM_MACROS=1`` simulations, because they read the behavioural RAM
   arrays.
 * Commit in time is proved only in a bounded environment, and a full ring is
@@ -758,8 +777,8 @@ Targets missed and checks not run
   needs about two hours here. The 89 hit bins were counted over two runs, not
   one, and ``make coverage`` was run in parts, not as one command. The line
   coverage figures predate the six new tests (Testbenches, "Coverage").
-* CI takes 49 min 36 s against the half hour aimed for (see "Continuous
-  integration").
+* CI on 2 cores takes 2 h 02 min 51 s, against the half hour aimed for and
+  over the 120-minute limit of a CI run (see "Continuous integration").
 
 Gaps in the tests
 ~~~~~~~~~~~~~~~~~
@@ -910,6 +929,17 @@ Weaknesses of the design
   no global iteration is granted unless software writes ``CREDIT_CAP``.
 * The four-engine corners need 5.6 to 5.8 GB each for the elaboration check,
   so ``make elab`` runs its five builds one at a time.
+* Some RAM ports outside the decoder are still driven from logic or from
+  one register across many tiles (Synthesis, "Macro-pin fan-out"). The
+  detector stores' enables (58 tiles each) are the schedule register gated
+  with reset, with at least 2,090.6 ps of slack, and splitting them would add
+  48 tiles in the SR build. The slot store's sample write data drives 30
+  macro pins per bit in the SR build and 54 at four engines and 16 slots
+  from framing's output register, and a fix would add a cycle and 720 flops.
+  The addresses and enables of the engine's channel LLR store (48 tiles) and
+  extrinsic store (51 tiles) come from logic. None of these was changed.
+* The decoder no longer reads the APP memory in a stall, but the power this
+  saves was not measured.
 * ``RERROR`` code ``CODE`` cannot occur in the channel, because a code load
   is refused while a recovery slot holds a buffer. Only ``test-recovery``
   reaches it.
