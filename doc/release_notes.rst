@@ -974,16 +974,39 @@ synthesis attempts in Synthesis, "Failing paths".
    * - Acquisition in RTL with the testbench's erasure flags, worst gate
      - 10.46% and 22 gates over with the loop before the first redesign
      - ``make itr-acq-rtl``
+   * - Acquisition, two readers, on the two-reader acquisition channel
+     - Before the weighted stream, bit-exact model: sector row 271 of 448
+       gates at or above 4% (worst 36.59%, 37 slipped), data row 148 (worst
+       33.51%, 12 slipped)
+     - ``make itrx-acq-tdmr-rows``
+   * - Accuracy, bit-exact minus double precision at SFR 1e-2
+     - 0.228 dB (23 x 152) and −0.053 dB (17 x 152) with the first
+       redesigned timing loop's gains (12 3 20 3, no acquisition gains) and
+       no acquisition gains in the double-precision chain
+     - ``make accuracy``
    * - Detector synthesis
-     - −7,217.8 ps before the first attempt, which gave −1,105.2 ps
+     - −7,217.8 ps before the first attempt, which gave −1,105.2 ps. Later
+       +411.7 ps and 1,695,427 cells with the lanes' netlists linked
      - ``make synth-det``
+   * - Channel synthesis, engines as boundary-model cells
+     - +411.7 ps, 7,094,517 cells, on RTL before the RAM wrappers lost their
+       hold registers
+     - ``make synth-channel``
    * - Timing recovery synthesis
      - +214.8 ps before the acquisition gains, which add about 86 ps to the
-       worst path
+       worst path. Later +128.3 ps and 107,320 cells
      - ``make synth-itr``
    * - LDPC decoder synthesis
-     - +394.5 ps before the RAM wrappers lost their hold registers
+     - +394.5 ps before the RAM wrappers lost their hold registers. Then
+       +404.3 ps and 256,218 cells before the RAM ports moved to registers
+       per lane group, with the write enable of the 95 check-message tiles,
+       driven by one gate, as the worst path
      - ``make synth-ldpc``
+   * - Clean ``.ci/run`` on 8 cores
+     - 49 min 36 s on commit 7d6e633, with a 3-thread layout run sharing the
+       first 40 minutes, when ``ldpc_stop`` still ran in CI (1,242 s). The
+       runs before took 68 min 40 s and 39 min 27 s
+     - ``make ci``
    * - Proof times in an earlier run
      - ``sched_e1``, ``sched_e2``, ``sched_e3`` 72 s, 115 s and 85 s,
        ``elastic`` 68 s
