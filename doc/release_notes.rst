@@ -4,7 +4,8 @@ Release notes
 These notes give the state of the design as it stands. The ``VERSION``
 register at offset 0x0C of the control block reads 0x0001_0000, major 1 in
 bits 31:16 and minor 0 in bits 15:0. Release 1.0 is not declared yet, because
-the layouts and the synthesis runs listed under "Open items" remain. The
+the layouts, the synthesis runs and the timing fix listed under "Open items"
+remain. The
 register map, the register specification and the interface description were
 compared with the RTL field by field for this version, and
 ``make test-top_regmap`` checks every register against the documents.
@@ -15,8 +16,8 @@ Requirements
 The table gives each of the customer's requirements in their order with its
 state: met (with the figure and its make target), missed (with the best
 figure), built (present and tested, with no figure of its own), or not built.
-The figures are those of the measured results in the README, where each names
-the make target that measured it.
+Each figure names the make target that measured it, and the README repeats
+the main ones.
 
 .. list-table::
    :header-rows: 1
