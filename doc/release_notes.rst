@@ -5,9 +5,8 @@ These notes give the state of the design as it stands. The ``VERSION``
 register at offset 0x0C of the control block reads 0x0001_0000, major 1 in
 bits 31:16 and minor 0 in bits 15:0. Release 1.0 is not declared yet, because
 the layouts, the synthesis runs and the timing fix listed under "Open items"
-remain. The
-register map, the register specification and the interface description were
-compared with the RTL field by field for this version, and
+remain. The register map, the register specification and the interface
+description were compared with the RTL field by field for this version, and
 ``make test-top_regmap`` checks every register against the documents.
 
 Requirements
