@@ -187,11 +187,13 @@ the main ones.
      - Missed with one reader
      - Worst gate 4.23% in the double-precision model and 4.83% in RTL
        (2.4, +0.3%), 1 of 448 gates and 1 of 14 points each. The bit-exact
-       model gives the same 4.83%. On the second seed set the RTL gives
-       4.51% (1 gate) and the model 3.70%. The frequency re-estimate was
+       model gives the same 4.83%. With the testbench's erasure flags the
+       RTL gives 4.69% (1.02, −0.3%, 1 gate). On the second seed set the RTL
+       gives 4.51% (1 gate) and the model 3.70%. The frequency re-estimate was
        rejected by its rule and not built
      - ``make itr-acq-model``, ``make itr-acq-rtl ITR_RTL_FLAGS=+clean``,
-       ``make itrx-acq-sr``, ``make itr-acq-reest-search``
+       ``make itr-acq-rtl``, ``make itrx-acq-sr``,
+       ``make itr-acq-reest-search``
    * - Target, acquisition, two readers (TDMR build), on the two-reader
        acquisition channel
      - Missed
