@@ -323,10 +323,10 @@ on the SR build. That run used the RTL from before the decoder's RAM ports
 moved to registers per lane group (LDPC decoder, "Store port registers") and
 before timing recovery took the weighted two-reader stream. The decoder's row
 comes from ``make synth-ldpc`` run again on the present RTL, and the other
-rows are those of the earlier RTL. The worst slack is taken after fanout repair, and the raw
-column is the worst slack of the netlist as Yosys wrote it. Area includes the
-macros, and a run's totals include its parts as often as they are
-instantiated.
+rows are those of the earlier RTL. The worst slack is taken after fanout
+repair, and the raw column is the worst slack of the netlist as Yosys wrote
+it. Area includes the macros, and a run's totals include its parts as often
+as they are instantiated.
 
 .. list-table:: Runs of ``make synth``, 2,778 ps, slow corner, before placement
    :header-rows: 1
