@@ -4,9 +4,9 @@ Release notes
 These notes give the state of the design as it stands. The ``VERSION``
 register at offset 0x0C of the control block reads 0x0001_0000, major 1 in
 bits 31:16 and minor 0 in bits 15:0. Release 1.0 is not declared yet, because
-the layouts and the synthesis runs listed under "Open items" remain. The
-register map, the register specification and the interface description were
-compared with the RTL field by field for this version, and
+the layouts, the synthesis runs and the timing fix listed under "Open items"
+remain. The register map, the register specification and the interface
+description were compared with the RTL field by field for this version, and
 ``make test-top_regmap`` checks every register against the documents.
 
 Requirements
@@ -15,8 +15,8 @@ Requirements
 The table gives each of the customer's requirements in their order with its
 state: met (with the figure and its make target), missed (with the best
 figure), built (present and tested, with no figure of its own), or not built.
-The figures are those of the measured results in the README, where each names
-the make target that measured it.
+Each figure names the make target that measured it, and the README repeats
+the main ones.
 
 .. list-table::
    :header-rows: 1
@@ -57,10 +57,14 @@ the make target that measured it.
      - No figure
      -
    * - Two variants, SR and TDMR
-     - Built
+     - Built. In the TDMR build the acquisition target and 360 MHz in timing
+       recovery are missed
      - Combined readers decode a sector in 3 iterations that reader 0 alone
-       fails after 20, as in the model
-     - ``make test-rt_tdmr_combine``
+       fails after 20, as in the model. Two-reader timing recovery misses
+       360 MHz by 148.7 ps on 26 endpoints, and two-reader acquisition
+       misses 4% at every point (see the acquisition rows)
+     - ``make test-rt_tdmr_combine``, ``make synth-itr_tdmr``,
+       ``make itr-acq-rtl-tdmr``
    * - Registers: APB4, 16 shadowed zone sets switched at gate edges,
        per-sector statistics
      - Built
@@ -76,9 +80,11 @@ the make target that measured it.
    * - Interpolated timing recovery, 1.02 to 2.4 samples per bit, 3 to 8 baud
        samples per cycle, elastic buffer, zero-phase start, DD phase detector,
        second-order loop
-     - Built. The acquisition target is missed
+     - Built, with the weighted two-reader stream. The acquisition target
+       is missed with one and with two readers
      - No figure of its own beyond the acquisition rows
-     - ``make test-itr_acq``, ``test-itr_sector``, ``test-itr_model``
+     - ``make test-itr_acq``, ``test-itr_sector``, ``test-itr_model``,
+       ``test-itr_model_weights``
    * - Equalizer: 16-tap FIR on eight phases, two inputs per tap in TDMR, LMS
        of FIR and monic 3-tap target, freeze and restore per gate
      - Built. Two LMS tests are known failures
@@ -95,14 +101,19 @@ the make target that measured it.
        predictors and biases, eight overlapping sub-detectors, a line
        instance and one per engine
      - Built
-     - Detector synthesis +411.7 ps, 1,695,427 cells
+     - Detector synthesis +921.2 ps, 1,623,227 cells, with its lanes and
+       sub-detectors as boundary models (+411.7 ps in an earlier run that
+       linked the lanes' netlists)
      - ``make synth-det``, ``make test-det_model``
    * - LDPC engines: layered normalized min-sum, 256-wide circulants, one per
        cycle, base matrix up to 24 x 152 loaded over APB, hazard bypass,
        early stop
      - Built
-     - 478 (23 x 152) and 558 (17 x 152) cycles per iteration
-     - ``make test-ldpc_codes``, ``make test-ldpc_z8``
+     - 478 (23 x 152) and 558 (17 x 152) cycles per iteration. Every
+       decoder RAM port is driven from registers per lane group, and the
+       largest net drives 12 macro pins. Decoder synthesis +1,335.5 ps, 0 of
+       45,115 endpoints failing
+     - ``make test-ldpc_codes``, ``make test-ldpc_z8``, ``make synth-ldpc``
    * - Sector scheduler: 8 slots (4 to 16), global-iteration dispatch,
        borrowed budgets, in-order commit after CRC
      - Built
@@ -145,16 +156,23 @@ the make target that measured it.
      - ``make formal``
    * - Open reference flow on ASAP7 at 360 MHz, one clock, eight ADC samples
        per cycle
-     - Met for every part timed. The channel total predates the present RTL
-     - Worst part +128.3 ps (timing recovery). Channel with the engines as
-       boundary-model cells +411.7 ps on earlier RTL
-     - ``make synth-ldpc``, ``make synth-det``, ``make synth-engine``,
-       ``make synth-itr``, ``make synth-channel``
+     - Missed for two-reader timing recovery. Met for every other part
+       timed. The channel total is not measured on the present RTL
+     - Two-reader timing recovery −148.7 ps on 26 endpoints, 182,908 cells.
+       Worst part that meets +313.6 ps (single-reader timing recovery,
+       108,486 cells). Decoder +1,335.5 ps on the present RTL. Engine
+       +978.9 ps, detector +921.2 ps, slot store +970.5 ps on the RTL before
+       the decoder's port registers and the weighted stream. The channel
+       step of that run had not finished
+     - ``make synth-itr_tdmr``, ``make synth-itr``, ``make synth-ldpc``,
+       ``make synth-engine``, ``make synth-det``, ``make synth-slot``,
+       ``make synth-channel``
    * - Target, accuracy: bit-exact within 0.25 dB of double precision at SFR
        1e-2, 2,000 sectors per point, two codes
      - Met
-     - 0.228 dB (23 x 152) and −0.053 dB (17 x 152), measured with the first
-       redesigned timing loop's gains
+     - −0.240 dB (23 x 152) and +0.121 dB (17 x 152), bit-exact minus
+       double precision, with the recommended tracking and acquisition
+       gains in both chains. Both lie within the sampling noise of the limit
      - ``make accuracy`` (outside CI)
    * - Target, throughput: fastest zone, two engines, 48 back-to-back sectors
        at the design SNR, every sector the model decodes delivered in order,
@@ -166,10 +184,25 @@ the make target that measured it.
      - ``make test-rt_throughput``
    * - Target, acquisition: rms timing error under 4% after 96 preamble bits
        at ±0.3%, ratios 1.02 to 2.4
+     - Missed with one reader
+     - Worst gate 4.23% in the double-precision model and 4.83% in RTL
+       (2.4, +0.3%), 1 of 448 gates and 1 of 14 points each. The bit-exact
+       model gives the same 4.83%. With the testbench's erasure flags the
+       RTL gives 4.69% (1.02, −0.3%, 1 gate). On the second seed set the RTL
+       gives 4.51% (1 gate) and the model 3.70%. The frequency re-estimate was
+       rejected by its rule and not built
+     - ``make itr-acq-model``, ``make itr-acq-rtl ITR_RTL_FLAGS=+clean``,
+       ``make itr-acq-rtl``, ``make itrx-acq-sr``,
+       ``make itr-acq-reest-search``
+   * - Target, acquisition, two readers (TDMR build), on the two-reader
+       acquisition channel
      - Missed
-     - Worst gate 4.23% in the double-precision model and 4.83% in RTL, 1 of
-       448 gates and 1 of 14 points each
-     - ``make itr-acq-model``, ``make itr-acq-rtl ITR_RTL_FLAGS=+clean``
+     - Combined stream in RTL, 448 gates per row: sector row 198 gates at or
+       above 4% (worst 29.94%, 10 slipped), data row 71 gates (worst
+       31.69%, 1 slipped), every one of the 14 points of both rows missed.
+       The bit-exact model gives the same figures. The design without the
+       weights gives 271 and 148 gates
+     - ``make itr-acq-rtl-tdmr``, ``make itrx-acq-tdmr-rows``
    * - C transaction-level model, bit-exact fixed point and double
        precision, and a NumPy channel generator
      - Built
@@ -252,8 +285,9 @@ the make target that measured it.
    * - CI: lint, test and elab, aimed at ten minutes, then at half an hour
        with coverage, formal and mutants
      - Built. The time is missed
-     - The last clean ``.ci/run`` passed in 49 min 36 s (see "Continuous
-       integration")
+     - A clean ``.ci/run`` on 2 cores passed in 2 h 02 min 51 s, over the
+       120-minute limit of a CI run. The 8-core time of this tree is given
+       in the README (see "Continuous integration")
      - ``make ci``
    * - CI: coverage, 90% of lines and branches, every exclusion with a
        reason, and the test plan's cover points
@@ -264,10 +298,11 @@ the make target that measured it.
    * - CI: formal, SymbiYosys at small sizes, each property also a
        concurrent assertion
      - Met
-     - 12 proofs, every one unbounded except ``ldpc_stop`` (bounded, depth
-       32) and the cover run ``ldpc_hazard_cover`` (depth 24), and the nine
-       mutant proofs
-     - ``make formal``
+     - 11 proofs in CI, every one unbounded except the cover run
+       ``ldpc_hazard_cover`` (depth 24), and the nine mutant proofs. The
+       bounded stop-rule proof ``ldpc_stop`` passes to depth 32 outside CI
+       (1,272 s of processor time)
+     - ``make formal``, ``make formal-long`` (outside CI)
    * - CI: mutants, 30 one-line faults, at most two waived
      - Met
      - 50 rows (30 of the first draw and 20 of a second), 41 killed and 9
@@ -275,23 +310,33 @@ the make target that measured it.
      - ``make mutants``
    * - Release: make pnr on every block, every net routed, no DRC, no
        negative setup or hold slack at both corners
-     - Met for two units, not run for the others
-     - The commit unit and the servo demodulator pass. The scheduler, the
-       write path, the LDPC decoder at its layout size and timing recovery
-       are not laid out
-     - ``make pnr UNIT=commit``, ``make pnr UNIT=servo`` (outside CI)
+     - Met for two units, not finished or not started for the others
+     - The commit unit and the servo demodulator pass. The LDPC decoder at
+       *Z* = 8 was stopped in detailed routing after 2 h 15 min (after
+       global routing 30,114 instances, setup +1,397.0 ps, hold +32.8 ps,
+       no DRC figure), and the scheduler's run was stopped too. Framing and
+       recovery were still in detailed routing. Conditioning, registers,
+       the equalizer FIR at four taps, the detector LLR tree, the engine's
+       update stage and the write path were not started, for time. The slot
+       store and timing recovery have no layout target that fits one run
+     - ``make pnr UNIT=commit``, ``make pnr UNIT=servo``,
+       ``make pnr UNIT=ldpc_small`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
-     - Met for three units
-     - Servo, write path and commit netlists
+     - Met for three units, on the RTL before the decoder's port registers
+       and the weighted stream
+     - Servo, write path and commit netlists leave reset with every control
+       output known, and the servo netlist passes 9 of 9 servo tests
      - ``make gate-x-servo``, ``make gate-x-wpath``, ``make gate-x-commit``,
        ``make gate-servo``, ``make gate-wpath``, ``make gate-top`` (outside
        CI)
    * - Release: full-size design synthesized and timed (make synth)
      - Built. Not run from start to end
-     - Every part meets 2,778 ps in its own run. The channel total predates
-       the present RTL, and the four-engine corner has not run
-     - ``make synth``, ``make synth-range``
+     - Every part up to the engine meets 2,778 ps, in 120.1 min of wall time
+       and 90.4 min of processor time on a shared machine. The channel step
+       had not finished, and the TDMR build and the four-engine corner have
+       not been started
+     - ``make synth``, ``make synth-tdmr``, ``make synth-range``
    * - Deliverable: rtl/ with .f lists, dv/, doc/ with the interface
        description, syn/, register header, Makefile, README
      - Built
@@ -337,11 +382,15 @@ Units and their tests
        correction on the laid positions two cycles after the detector, gains
        with a mantissa, a pair of acquisition gains for a programmed span
        after the step, and both readers in the estimator and the loop when
-       ``BOTH_READERS`` is set
+       ``BOTH_READERS`` is set. Reader 0's short path then takes the weighted
+       two-reader stream set by the zone fields ``WEIGHT0`` and ``WEIGHT1``
      - ``test-itr_acq``, ``test-itr_sector``, ``test-itr_b2b``,
        ``test-itr_tdmr``, ``test-itr_track``, ``test-itr_model`` and its
        variants (``test-itr_model_erased``, ``test-itr_model_tdmr`` and
        ``test-itr_model_clamp`` among them) against the C model,
+       ``test-itr_model_weights`` (the weighted stream against the C model,
+       22 gates), ``test-itr_acq_tail`` and ``test-itr_tdmr_combine`` (both
+       known failures),
        ``test-rt_ratio_bands`` (round trips in each ratio band with both
        offset signs), elastic-buffer proof
    * - Equalizer
@@ -374,8 +423,9 @@ Units and their tests
        ``test-rt_adapt_global``, ``test-rt_weight_adapt``
    * - LDPC decoder
      - ``mk_ldpc``
-     - Yes, with the APP read port addressed from registers per group of 32
-       lanes
+     - Yes, with every RAM port (APP, check messages, signs, block FIFO)
+       driven from registers per lane group, and an APP read enable that
+       stays low in a stall
      - ``test-ldpc_codes``, ``test-ldpc_small``, ``test-ldpc_resume``,
        ``test-ldpc_z8`` (the layout size) against the C model, hazard proof
        (k-induction), stop-rule proof (bounded), read-stage and rotator
@@ -441,43 +491,74 @@ back-end model outside CI (``make test-range``).
 Continuous integration
 ----------------------
 
-``make ci`` starts ``formal`` (SymbiYosys, the longest proof first) and
-``elab`` (Yosys on all five shipped builds, the corners of the size range
-included, one at a time, finding no latch, loop or driver fault) at once. Beside them it runs ``lint`` (Verilator
-``-Wall``, slang and Verible formatting on every build and on every unit)
-and then one ``make test`` that holds every build, every registered test and
-the mutants. Each test starts when its own build is done, and the mutants
-start once the unit and write-side builds are done, while the SR and TDMR
-configurations still build. ``test`` closes with an ``N passed, N failed``
-line and ``mutants`` with its counts (rows killed, proved equivalent, waived,
-known and failed), and the summaries are repeated at the end. Top-level tests
-share one Verilator build per configuration and pick their test with
-``+test=NAME`` (Testbenches, "Top-level harness"), and the Verilator builds
-go through ccache where it is installed. CI calls ``make ci`` from
-``.ci/run``, which installs the Debian packages the build needs and checks
-that the HDL tools and solvers of the machine are present. ``make formal``
-prints each proof's depth or induction length and its run time
-(Testbenches, "Proofs", which also gives the time of each proof in CI).
-Each proof is described with its unit: ``sched_e1``, ``sched_e2`` and
-``sched_e3`` (one, two and three engines) in Scheduler, "Proofs",
-``sched_live`` in Scheduler, "Commit in time", ``elastic`` (nothing lost,
-repeated or reordered) in Timing recovery, "Elastic buffer",
+``make ci`` runs four stages side by side: ``lint`` (Verilator ``-Wall``,
+slang and Verible formatting on every build and on every unit), ``elab``
+(Yosys on all five shipped builds, the corners of the size range included,
+one at a time, finding no latch, loop or driver fault), ``formal``
+(SymbiYosys) and one ``make test`` that holds every build, every registered
+test and the mutants. Inside ``make test`` the SR and TDMR top-level builds
+start first, each in a job slot of its own. The test data of the top-level
+tests follows, then the unit builds and the mutants that wait for them, and
+then the unit tests (Testbenches, "Continuous integration"). Every machine
+runs the same checks, and only the job counts follow ``nproc``. The bounded
+stop-rule proof ``ldpc_stop`` runs outside CI under ``make formal-long``.
+
+``test`` closes with an ``N passed, N failed`` line and ``mutants`` with its
+counts (rows killed, proved equivalent, waived, known and failed). At the end
+``make ci`` repeats both summaries and prints the wall-clock and processor
+time of each stage. Top-level tests share one Verilator build per
+configuration and pick their test with ``+test=NAME`` (Testbenches,
+"Top-level harness"), and the Verilator builds go through ccache where it is
+installed. CI calls ``make ci`` from ``.ci/run``, which installs the Debian
+packages the build needs and checks that the HDL tools and solvers of the
+machine are present. ``make formal`` prints each proof's depth or induction
+length and its run time (Testbenches, "Proofs", which also gives the time of
+each proof). Each proof is described with its unit: ``sched_e1``,
+``sched_e2`` and ``sched_e3`` (one, two and three engines) in Scheduler,
+"Proofs", ``sched_live`` in Scheduler, "Commit in time", ``elastic``
+(nothing lost, repeated or reordered) in Timing recovery, "Elastic buffer",
 ``ldpc_hazard``, ``ldpc_hazard_cover`` and ``ldpc_stop`` in LDPC decoder,
 "Hazard and stop proof", ``det_sched`` (the window schedule) in Soft
 detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
-The last ``.ci/run`` ran on a clean clone with an empty ``HOME`` (so a cold
-compiler cache), on 8 cores shared for its first 40 minutes with a layout run
-of 3 threads, and passed in 49 min 36 s: lint and the five elaborations
-clean, 12 proofs, 145 tests with 142 passes and the 3 known failures, and all
-50 mutant rows as classified (41 killed, 9 proved equivalent, none waived or
-known). The mutant stage took 544 s, against 2,491 s for 30 rows in the run
-before. That run was on commit 7d6e633.
+The 8-core time of a clean ``.ci/run`` on this tree is given in the README.
+A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
+cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
+14,645 s of processor time. Lint and the five elaborations were clean, 142
+tests passed beside the 3 known failures of that commit, and all 50 mutant
+rows were classified as before (41 killed, 9 proved equivalent). That run is
+over the 120-minute limit of a CI run, so a 2-core machine cannot land this
+tree today. The run is bound by processor time, so no order of the jobs
+brings it under 100 minutes, and about 50 minutes of processor time must be
+taken out of CI for that. The ordering changes made after commit 9a16cc4
+were not measured on 2 cores.
 
-The nine mutant proofs ran inside ``make mutants`` of the same run
-(Testbenches, "Proofs of surviving rows", gives each one's method and
-length), with these wall-clock times.
+.. list-table:: Processor time of the 2-core run
+   :header-rows: 1
+
+   * - Stage
+     - Processor time (s)
+   * - lint
+     - 224
+   * - elab
+     - 1,142
+   * - formal
+     - 341
+   * - SR build
+     - 1,628
+   * - TDMR build
+     - 1,656
+   * - Write-side build
+     - 226
+   * - Mutants
+     - 2,188
+   * - Unit builds, test data and test runs
+     - 7,226
+
+The nine mutant proofs took these wall-clock times inside ``make mutants``
+of the 8-core run on commit 7d6e633 (Testbenches, "Proofs of surviving
+rows", gives each one's method and length).
 
 .. list-table::
    :header-rows: 1
@@ -513,55 +594,59 @@ length), with these wall-clock times.
      - Engine abort flag reset value
      - 31 s
 
-CI is over the half hour aimed for. The run before took 68 min 40 s, and the
-one before that 39 min 27 s unloaded. The proofs end after 1,242 s
-(``ldpc_stop``). The tail of the run is the two top-level configurations,
-whose Verilator compile shares the jobs of ``make test`` with the unit builds
-and with the test data of the top-level tests that are queued first (27
-minutes into the run each was seen compiling one file at a time), and the
-longest top-level tests (``rt_throughput`` 570 s, ``rt_deadline`` 505 s) run
-after them. The present run time on an unloaded machine was not measured.
-
 Open items
 ----------
 
 These items stand between this version and release 1.0.
 
 * Layout of every unit but the commit unit and the servo demodulator. The
-  scheduler's run was stopped unfinished in detailed routing after about two
-  hours on a shared machine, and the write path and the LDPC decoder at its
-  layout size were not started, because one layout takes two to three hours
-  beside the other work (Synthesis, "Not laid out"). Timing recovery has
-  107,320 cells, more than one run routes on a 24 GB machine. The scheduler
-  and the commit unit have no module of their own that holds just the two, so
-  they are laid out as two runs (Synthesis, "Units").
-* Synthesis of the four-engine, 16-slot corner (``make synth-range``) is
-  written but has not run (Synthesis, "Four engines and 16 slots"). The SR
-  channel totals after the RAM wrappers lost their hold registers were not
-  measured, because the ``make synth`` started for them was stopped in the
-  detector's step to leave the machine to the layout and CI. Only the
-  decoder, branch-metric lane and slot store steps finished, and the
-  decoder's step was run again after its fix (Synthesis, "Results"). By the
-  step times of that run, ``make synth`` and ``make synth-range`` together
-  need about five hours of the machine alone.
+  runs were limited by time on a machine shared with other builds
+  (Synthesis, "Not laid out"). The LDPC decoder at its layout size
+  (``make pnr UNIT=ldpc_small``) was stopped in detailed routing after
+  2 h 15 min on three threads, and its best figures are those after global
+  routing (30,114 instances, 41.1% utilization, setup +1,397.0 ps, hold
+  +32.8 ps, no DRC, antenna or power figure). The scheduler's run was also
+  stopped in detailed routing. The framing and recovery runs were still in
+  detailed routing when these notes were written. Conditioning, registers,
+  the equalizer FIR at four taps (``eq_fir4``, 22,226 cells), the detector
+  LLR tree (``det_llr``, 10,818), the engine's update stage
+  (``engine_update``, 26,074) and the write path (``wpath``, 48,921) were not
+  started, for time. The slot store at four slots (124,119 cells, 78
+  macros) and timing recovery have no layout target that fits one run, and
+  the equalizer FIR at 16 taps, its LMS, the sub-detector and the engine's
+  pass feed are past one run as well. The scheduler and the commit unit have
+  no module of their own that holds just the two, so they are laid out as
+  two runs (Synthesis, "Sizes").
+* Timing recovery in the TDMR build misses 360 MHz (``make synth-itr_tdmr``,
+  −148.7 ps on 26 endpoints, 182,908 cells) on the path from ``THRESHOLD``
+  through the detector terms and the phase gain to the phase correction.
+  The unit had not been synthesized with two readers before the weighted
+  stream, so the stream's share of the miss is not known. Closing it needs
+  a register that moves the phase correction a cycle later, which changes
+  the loop latency in the specification, both models and the RTL. That
+  change has not been made (Timing recovery, "Known limitations").
+* ``make synth`` has not run from start to end. Its parts up to the engine
+  ran in 120.1 min of wall time and 90.4 min of processor time on a shared
+  machine, with every repeated block synthesized once and taken as one
+  boundary-model cell. The channel step had not finished when these notes
+  were written, so the SR build has no channel total on the present RTL.
+  Those parts ran on the RTL before the decoder's port registers and the
+  weighted stream, and only the decoder was run again on the present RTL.
+  ``make synth-tdmr`` and ``make synth-range`` have not been started
+  (Synthesis, "TDMR build" and "Four engines and 16 slots"), so the time of
+  the whole synthesis is not known.
 * The whole channel has not been timed flat with both engines' netlists
   linked, because that step ran out of memory on a 24 GB machine, and the
   channel is timed with each engine as one cell of a boundary model
-  (Synthesis, "Channel"). ``make synth`` has not run from start to end in one
-  go. The channel is synthesized as separately mapped parts, because a flat
-  run exceeds 12 GB (Synthesis, "Running"). Before placement
-  ``repair_design`` resizes drivers but inserts no buffers.
-* The decoder's worst path is the write enable of the 95 check-message
-  tiles, driven by one gate, which meets before placement only because the
-  repair sizes that gate. Wire delay is not counted yet, so that net is the
-  decoder's main risk in a layout (Synthesis, "Failing paths"). While a
-  decode runs, the APP memory is read in every cycle, stalls included, which
-  costs power that was not measured.
+  (Synthesis, "Boundary models"). Before placement ``repair_design`` resizes
+  drivers but inserts no buffers.
 * Removing the RAM wrappers' hold registers saves 115,680 flops (about
   42,000 µm² of flop area) in the SR build by the macro mapping table
-  (Synthesis, "Results"). That saving is computed from the table, not
-  measured, and the detector, engine and channel synthesis figures predate
-  it.
+  (Synthesis, "Hold registers"). That saving is computed from the table, not
+  measured.
+* A clean CI run on 2 cores takes 2 h 02 min 51 s, over the 120-minute limit
+  of a CI run, so a 2-core machine cannot land this tree. About 50 minutes
+  of processor time must leave CI first (see "Continuous integration").
 
 Known failing tests
 -------------------
@@ -595,6 +680,13 @@ These tests are listed in ``KNOWN_FAIL``, so that they do not fail CI.
      - The preamble fit's frequency error and the loop's wander on that
        gate's channel reach their tails together (Timing recovery, "The gate
        that misses at 2.4")
+   * - ``test-itr_tdmr_combine``
+     - Three gates of the sector row of the two-reader acquisition channel
+       with the combined stream measure 5.83%, 3.44% and 3.61% against 4%
+     - The weighted stream lowers the gates over 4% but stays far from the
+       target, because the three tracks' signatures at two readers are
+       nearly linearly dependent (Timing recovery, "Choice of the two-reader
+       loop")
    * - ``test-rt_range_wide`` (outside CI)
      - At the design SNR the model never has more than three of the four
        engines busy at once, so the check that all four run a global
@@ -625,12 +717,28 @@ Targets missed and checks not run
   0.07% to 0.12% from the preamble fit, within 1.2 to 1.4 times the
   Cramér-Rao bound (``make itr-est-bound``). Timing recovery, "Acquisition
   performance" and "Known limitations", gives the figures and the narrow
-  optimum of the acquisition span below a ratio of 1.35.
-* Two-reader acquisition on the TDMR tests' channel misses 4% at all 14
-  points in the bit-exact model, and zone settings do not repair it
-  (``make itrx-acq-tdmr-probe``, ``itrx-acq-tdmr-check``,
-  ``itrx-acq-tdmr-gains``). It needs an estimator or detector change that is
-  described in Timing recovery, "Known limitations", and not built.
+  optimum of the acquisition span below a ratio of 1.35. The RTL's gate at
+  2.4 (4.83%) was traced to the Gaussian tail of the preamble fit's
+  frequency error (0.087%, 2.9 times its rms at that ratio) and the loop's
+  wander on that gate's channel. No word saturates or wraps. The one attempt
+  of this version, a frequency re-estimate over the acquisition span, was
+  judged on the tuning seeds by a rule written before the run and rejected in
+  both gain bands (3.46% without and 3.72% at best with it from 1.02 to 1.20,
+  3.11% and 3.14% from 1.35 to 2.4, ``make itr-acq-reest-search``), so it
+  is not built (Timing recovery, "Frequency re-estimate").
+* Two-reader acquisition misses 4% at every point. Of three candidates
+  compared on tuning seeds in a double-precision two-reader model by a rule
+  written before any run (``make itrx-tdmr-candidates``), the weighted
+  stream was taken and built. On the two-reader acquisition channel it
+  leaves 198 of 448 sector-row gates and 71 data-row gates at or above 4% in
+  RTL, with 10 and 1 gates that slip (``make itr-acq-rtl-tdmr``). On the
+  TDMR tests' channel the bit-exact model leaves 88 gates over with the
+  weighted stream (worst 32.15%), against 155 with both readers summed and
+  235 with reader 0 alone (``make itrx-acq-tdmr``). Zone settings alone do
+  not repair it (``make itrx-acq-tdmr-probe``, ``itrx-acq-tdmr-check``,
+  ``itrx-acq-tdmr-gains``). No second attempt was made, because no
+  candidate came near the target on the tuning gates (Timing recovery,
+  "Choice of the two-reader loop" and "Known limitations").
 * In ``make tdmr-gain-search`` with reader 0 driving timing at plain gains 12
   and 20, 7 of 24 sectors are not delivered, 6 of them slips. With the first
   redesigned loop's gains (12 3 20 3) 13 are not delivered (6 slips), and
@@ -638,7 +746,9 @@ Targets missed and checks not run
   the present recommended gains, one step higher for two readers, the joint
   set slips on the sector of ``rt_tdmr_gain`` (19.5 dB, seed 1), which the
   earlier both-reader gains decoded (``make tdmr-gain-search-both-acq``,
-  Testbenches, "Two-reader runs").
+  Testbenches, "Two-reader runs"), so 1 of 24 sectors fails. That search was
+  not run again after the weights were added, because its rows set both
+  weights to zero and the summed stream is then unchanged.
 * Single channel seeds of ``make tdmr-gain-search`` fail with both readers
   where their neighbours decode in 3 iterations, and this was not pursued.
   ``test-rt_tdmr_gain`` keeps its first case (seed 1) as a comparison with
@@ -647,17 +757,18 @@ Targets missed and checks not run
   ``test-rt_tdmr_back_global``, ``test-rt_tdmr_rec_redecode`` and the
   both-reader gates of ``test-itr_tdmr`` and ``test-itr_model_tdmr`` set
   ``BOTH_READERS``. The other two-reader tests keep timing on reader 0.
-* The accuracy target is met, but it was measured with the first redesigned
-  timing loop's gains (12 3 20 3, no acquisition gains), which the present
-  loop reproduces exactly with ``ACQ_LEN`` = 0, and not with the present
-  recommended gains. The double-precision chain has no acquisition gains.
-  The spread of the gap over resampled sectors, each sector with its own
-  noise, is about 0.11 dB. The 23 x 152 gap lies within the sampling noise of
-  the limit, and the run was cut to the points that bracket each crossing
-  (Reference model, "Accuracy").
+* The accuracy target is met with the recommended tracking and acquisition
+  gains in both chains, but both gaps lie within the sampling noise of the
+  limit. The 5% to 95% range of the resampled gap is −0.472 to +0.164 dB for
+  23 x 152 and −0.206 to +0.389 dB for 17 x 152. With these gains the
+  failure rate of both chains falls slowly with SNR, and the extra failures
+  of the double-precision chain at 21.0 dB were not explained (Reference
+  model, "Accuracy").
 * The LDPC stop-rule assertions are proved only to depth 32, because an
   unbounded attempt ended undecided and a k-induction attempt fails its step
-  (LDPC decoder, "Hazard and stop proof"). The LDPC helper invariants are left
+  (LDPC decoder, "Hazard and stop proof"). The proof runs outside CI
+  (``make formal-long``) and passed on the present RTL in 1,272 s of
+  processor time. The LDPC helper invariants are left
   out of ``RAM_MACROS=1`` simulations, because they read the behavioural RAM
   arrays.
 * Commit in time is proved only in a bounded environment, and a full ring is
@@ -668,8 +779,8 @@ Targets missed and checks not run
   needs about two hours here. The 89 hit bins were counted over two runs, not
   one, and ``make coverage`` was run in parts, not as one command. The line
   coverage figures predate the six new tests (Testbenches, "Coverage").
-* CI takes 49 min 36 s against the half hour aimed for (see "Continuous
-  integration").
+* CI on 2 cores takes 2 h 02 min 51 s, against the half hour aimed for and
+  over the 120-minute limit of a CI run (see "Continuous integration").
 
 Gaps in the tests
 ~~~~~~~~~~~~~~~~~
@@ -820,6 +931,17 @@ Weaknesses of the design
   no global iteration is granted unless software writes ``CREDIT_CAP``.
 * The four-engine corners need 5.6 to 5.8 GB each for the elaboration check,
   so ``make elab`` runs its five builds one at a time.
+* Some RAM ports outside the decoder are still driven from logic or from
+  one register across many tiles (Synthesis, "Macro-pin fan-out"). The
+  detector stores' enables (58 tiles each) are the schedule register gated
+  with reset, with at least 2,090.6 ps of slack, and splitting them would add
+  48 tiles in the SR build. The slot store's sample write data drives 30
+  macro pins per bit in the SR build and 54 at four engines and 16 slots
+  from framing's output register, and a fix would add a cycle and 720 flops.
+  The addresses and enables of the engine's channel LLR store (48 tiles) and
+  extrinsic store (51 tiles) come from logic. None of these was changed.
+* The decoder no longer reads the APP memory in a stall, but the power this
+  saves was not measured.
 * ``RERROR`` code ``CODE`` cannot occur in the channel, because a code load
   is refused while a recovery slot holds a buffer. Only ``test-recovery``
   reaches it.
@@ -854,16 +976,39 @@ synthesis attempts in Synthesis, "Failing paths".
    * - Acquisition in RTL with the testbench's erasure flags, worst gate
      - 10.46% and 22 gates over with the loop before the first redesign
      - ``make itr-acq-rtl``
+   * - Acquisition, two readers, on the two-reader acquisition channel
+     - Before the weighted stream, bit-exact model: sector row 271 of 448
+       gates at or above 4% (worst 36.59%, 37 slipped), data row 148 (worst
+       33.51%, 12 slipped)
+     - ``make itrx-acq-tdmr-rows``
+   * - Accuracy, bit-exact minus double precision at SFR 1e-2
+     - 0.228 dB (23 x 152) and −0.053 dB (17 x 152) with the first
+       redesigned timing loop's gains (12 3 20 3, no acquisition gains) and
+       no acquisition gains in the double-precision chain
+     - ``make accuracy``
    * - Detector synthesis
-     - −7,217.8 ps before the first attempt, which gave −1,105.2 ps
+     - −7,217.8 ps before the first attempt, which gave −1,105.2 ps. Later
+       +411.7 ps and 1,695,427 cells with the lanes' netlists linked
      - ``make synth-det``
+   * - Channel synthesis, engines as boundary-model cells
+     - +411.7 ps, 7,094,517 cells, on RTL before the RAM wrappers lost their
+       hold registers
+     - ``make synth-channel``
    * - Timing recovery synthesis
      - +214.8 ps before the acquisition gains, which add about 86 ps to the
-       worst path
+       worst path. Later +128.3 ps and 107,320 cells
      - ``make synth-itr``
    * - LDPC decoder synthesis
-     - +394.5 ps before the RAM wrappers lost their hold registers
+     - +394.5 ps before the RAM wrappers lost their hold registers. Then
+       +404.3 ps and 256,218 cells before the RAM ports moved to registers
+       per lane group, with the write enable of the 95 check-message tiles,
+       driven by one gate, as the worst path
      - ``make synth-ldpc``
+   * - Clean ``.ci/run`` on 8 cores
+     - 49 min 36 s on commit 7d6e633, with a 3-thread layout run sharing the
+       first 40 minutes, when ``ldpc_stop`` still ran in CI (1,242 s). The
+       runs before took 68 min 40 s and 39 min 27 s
+     - ``make ci``
    * - Proof times in an earlier run
      - ``sched_e1``, ``sched_e2``, ``sched_e3`` 72 s, 115 s and 85 s,
        ``elastic`` 68 s
