@@ -1680,10 +1680,10 @@ Known limitations
   with equal weight whenever ``BOTH_READERS`` = 1, and a reader with a much
   worse signal-to-noise ratio can be left out of it only by clearing the
   flag.
-* The bit-exact model does not yet implement ``WEIGHT0`` and ``WEIGHT1``, so
-  the combined stream is measured in RTL and in the double-precision
-  two-reader model only, and ``make test-itr_model_tdmr`` draws both weights
-  as 0.
+* ``make test-itr_model_tdmr`` draws both weights as 0. The combined stream
+  is compared with the bit-exact model by ``make test-itr_model_weights``,
+  with drawn weights and zone switches between the combined stream and the
+  summed terms.
 * The acquisition gains were chosen on the tuning seeds, where the worst
   gate below a ratio of 1.35 moved by up to 0.4% when ``ACQ_LEN`` changed by
   32 bits, so that optimum is narrow and a different channel may want a
