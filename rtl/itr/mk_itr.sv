@@ -48,7 +48,6 @@ module mk_itr
   /* verilator lint_off UNUSEDSIGNAL */
   itr_zone_t zone_nco_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic combine_r;
   mark_t nco_gate_r;
   logic gate_r;
   logic gate_now;
@@ -212,17 +211,12 @@ module mk_itr
     end
   end
 
-  // Load the NCO's zone one window early. The combined-stream select is
-  // decoded from the incoming row and held beside it, because decoding it from
-  // the held row put the weights' compare in front of the loop's error sum.
+  // Load the NCO's zone one window early
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       zone_nco_r <= '0;
-      combine_r  <= 1'b0;
     end else if (head.start) begin
       zone_nco_r <= zone_in;
-      combine_r  <= (READERS == 2) && zone_in.both_readers &&
-          (zone_in.weight0 != '0 || zone_in.weight1 != '0);
     end
     if (head.start) begin
       nco_gate_r <= in_gate_r;
@@ -381,7 +375,6 @@ module mk_itr
       .i_threshold  (zone_nco_r.threshold),
       .i_weight0    (zone_nco_r.weight0),
       .i_weight1    (zone_nco_r.weight1),
-      .i_combine    (combine_r),
       .i_kp         (zone_nco_r.kp),
       .i_kp_frac    (zone_nco_r.kp_frac),
       .i_ki         (zone_nco_r.ki),
@@ -486,12 +479,6 @@ module mk_itr
   // Take one step per gate
   a_step_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_take |-> !stepped_r);
-
-  // Hold the combined-stream select of the held row
-  a_combine_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      combine_r == ((READERS == 2) && zone_nco_r.both_readers &&
-      (zone_nco_r.weight0 != '0 || zone_nco_r.weight1 != '0)));
 
   // Never let the elastic level reach its size
   a_elastic_level :

@@ -23,7 +23,6 @@ module mk_itr_track
     input logic        [            7:0] i_threshold,
     input logic        [   WEIGHT_W-1:0] i_weight0,
     input logic        [   WEIGHT_W-1:0] i_weight1,
-    input logic                          i_combine,
     input logic        [     GAIN_W-1:0] i_kp,
     input logic        [GAIN_FRAC_W-1:0] i_kp_frac,
     input logic        [     GAIN_W-1:0] i_ki,
@@ -61,6 +60,7 @@ module mk_itr_track
   logic signed [WIDE_W-1:0] phase_step;
   logic signed [WIDE_W-1:0] freq_step;
   logic signed [WIDE_W-1:0] freq_sum;
+  logic combine;
   logic acquire_r;
   logic acquire_last_r;
   logic [GAIN_W-1:0] kp;
@@ -81,6 +81,9 @@ module mk_itr_track
     return ((WIDE_W'(scaled) <<< FRAC_W) + round) >>> (round_at + 1'b1);
   endfunction
 
+  // Combine the readers ahead of reader 0's short path when a weight is set
+  assign combine = (READERS == 2) && i_both && (i_weight0 != '0 || i_weight1 != '0);
+
   // Form each reader's terms
   for (genvar r = 0; r < 2; r++) begin : g_reader
     if (r < READERS) begin : g_on
@@ -93,7 +96,7 @@ module mk_itr_track
           .i_count    (i_count),
           .i_track    (i_track),
           .i_other    (i_data[1]),
-          .i_combine  (i_combine),
+          .i_combine  (combine),
           .i_weight0  (i_weight0),
           .i_weight1  (i_weight1),
           .i_tap      (i_tap),
@@ -106,7 +109,7 @@ module mk_itr_track
   end
 
   // Add reader 1's terms when the zone uses both readers uncombined
-  assign error_sum = reader_sum[0] + ((i_both && !i_combine) ? reader_sum[1] : '0);
+  assign error_sum = reader_sum[0] + ((i_both && !combine) ? reader_sum[1] : '0);
 
   // Follow the window's acquisition flag to its error and to the registered
   // error

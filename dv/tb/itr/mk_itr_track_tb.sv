@@ -19,7 +19,6 @@ module mk_itr_track_tb;
   logic        [            7:0]                          i_threshold = '0;
   logic        [   WEIGHT_W-1:0]                          i_weight0 = '0;
   logic        [   WEIGHT_W-1:0]                          i_weight1 = '0;
-  logic                                                   i_combine;
   logic        [     GAIN_W-1:0]                          i_kp = 5'd12;
   logic        [     GAIN_W-1:0]                          i_ki = 5'd24;
   logic        [GAIN_FRAC_W-1:0]                          i_kp_frac = '0;
@@ -48,7 +47,6 @@ module mk_itr_track_tb;
       .i_threshold  (i_threshold),
       .i_weight0    (i_weight0),
       .i_weight1    (i_weight1),
-      .i_combine    (i_combine),
       .i_kp         (i_kp),
       .i_kp_frac    (i_kp_frac),
       .i_ki         (i_ki),
@@ -66,9 +64,6 @@ module mk_itr_track_tb;
   );
 
   always #1 i_clk = !i_clk;
-
-  // Decode the combined stream as the unit's zone register does
-  assign i_combine = i_both && (i_weight0 != '0 || i_weight1 != '0);
 
   // Model of the loop, one sample stream across windows
   typedef struct {
