@@ -623,11 +623,11 @@ These items stand between this version and release 1.0.
 * Timing recovery in the TDMR build misses 360 MHz (``make synth-itr_tdmr``,
   −148.7 ps on 26 endpoints, 182,908 cells) on the path from ``THRESHOLD``
   through the detector terms and the phase gain to the phase correction.
-  The unit had not been synthesized with two readers before the weighted
-  stream, so the stream's share of the miss is not known. Closing it needs
-  a register that moves the phase correction a cycle later, which changes
-  the loop latency in the specification, both models and the RTL. That
-  change has not been made (Timing recovery, "Known limitations").
+  On the RTL before the weighted stream the same target gives +42.8 ps on
+  the same path, so the stream's extra bit causes the miss. A register for
+  the combined-stream select was tried and did not close it. The fixes that
+  would are given in Timing recovery, "Known limitations", and have not
+  been made.
 * ``make synth`` has not run from start to end. Its parts up to the engine
   ran in 120.1 min of wall time and 90.4 min of processor time on a shared
   machine, with every repeated block synthesized once and taken as one

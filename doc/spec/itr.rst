@@ -1672,10 +1672,14 @@ Known limitations
   worst slack −148.7 ps, 26 endpoints) on the path from ``THRESHOLD``
   through the slicer, the Mueller-Muller terms of the wider combined stream,
   the sum and the phase gain to *φ*. The one-reader build meets it (313.6 ps,
-  ``make synth-itr``). The two-reader unit was not synthesized before the
-  weights were added, so the share of the combined stream in the miss is not
-  known. Closing it needs the detector sum split over a register, which
-  moves *φ* a cycle later and changes the timing table.
+  ``make synth-itr``). The same target on the RTL before the weights gave
+  +42.8 ps on the same path, so the combined stream, whose extra bit widens
+  the slicer, the terms and the sum, causes the miss. A register for the
+  combined-stream select, loaded with the zone row, was tried and did not
+  close it (−254.9 ps, the same path), so it was not kept. Closing it needs
+  the slicer's decision formed a cycle earlier from the next row's
+  ``THRESHOLD``, which keeps the timing table, or the detector sum split
+  over a register, which moves *φ* a cycle later and changes it.
 * The weights act on the short path only. The estimator sums both readers
   with equal weight whenever ``BOTH_READERS`` = 1, and a reader with a much
   worse signal-to-noise ratio can be left out of it only by clearing the

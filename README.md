@@ -119,7 +119,7 @@ its reason ("Open items", "Known failing tests" and "Known issues").
 - CI takes over two hours on a 2-core machine (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit, so a 2-core machine cannot land a change until about 50 processor-minutes of CI work go.
 - Acquisition misses 4% at one gate of 448 in the model and in RTL; the failing RTL gate is the tail of the preamble fit's frequency error (`test-itr_acq_tail`).
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
-- Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement.
+- Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
 - `make synth` has not run from start to end: the channel step did not finish, and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
 - Layout passes for three units only (commit, servo, framing); the rest are not finished, not started or over the size one run routes (release notes, "Open items").
 - The engine's channel LLR and extrinsic stores and the slot store's sample write data drive 48 to 54 macro pins per net.
