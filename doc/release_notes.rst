@@ -310,19 +310,21 @@ the main ones.
      - ``make mutants``
    * - Release: make pnr on every block, every net routed, no DRC, no
        negative setup or hold slack at both corners
-     - Met for three units, not finished or not started for the others
-     - The commit unit, the servo demodulator and the framing unit pass
-       (framing 14,701 cells, setup +796.5 ps at WC, hold +28.2 ps at BC,
-       0 DRC, 0 antenna). The LDPC decoder at
+     - Met for four units, not finished or not started for the others
+     - The commit unit, the servo demodulator, the framing unit and the
+       recovery unit pass (framing 14,701 cells, setup +796.5 ps at WC, hold
+       +28.2 ps at BC; recovery 8,842 cells, +1,476.7 ps and +51.7 ps; both
+       0 DRC and 0 antenna). The LDPC decoder at
        *Z* = 8 was stopped in detailed routing after 2 h 15 min (after
        global routing 30,114 instances, setup +1,397.0 ps, hold +32.8 ps,
-       no DRC figure), and the scheduler's run was stopped too. Recovery
-       was still in detailed routing. Conditioning, registers,
+       no DRC figure), and the scheduler's run was stopped too.
+       Conditioning, registers,
        the equalizer FIR at four taps, the detector LLR tree, the engine's
        update stage and the write path were not started, for time. The slot
        store and timing recovery have no layout target that fits one run
      - ``make pnr UNIT=commit``, ``make pnr UNIT=servo``,
-       ``make pnr UNIT=frame``, ``make pnr UNIT=ldpc_small`` (outside CI)
+       ``make pnr UNIT=frame``, ``make pnr UNIT=recovery``,
+       ``make pnr UNIT=ldpc_small`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
      - Met for three units, on the RTL before the decoder's port registers
@@ -601,16 +603,15 @@ Open items
 
 These items stand between this version and release 1.0.
 
-* Layout of every unit but the commit unit, the servo demodulator and the
-  framing unit. The
+* Layout of every unit but the commit unit, the servo demodulator, the
+  framing unit and the recovery unit. The
   runs were limited by time on a machine shared with other builds
   (Synthesis, "Not laid out"). The LDPC decoder at its layout size
   (``make pnr UNIT=ldpc_small``) was stopped in detailed routing after
   2 h 15 min on three threads, and its best figures are those after global
   routing (30,114 instances, 41.1% utilization, setup +1,397.0 ps, hold
   +32.8 ps, no DRC, antenna or power figure). The scheduler's run was also
-  stopped in detailed routing. The recovery run was still in detailed
-  routing when these notes were written. Conditioning, registers,
+  stopped in detailed routing. Conditioning, registers,
   the equalizer FIR at four taps (``eq_fir4``, 22,226 cells), the detector
   LLR tree (``det_llr``, 10,818), the engine's update stage
   (``engine_update``, 26,074) and the write path (``wpath``, 48,921) were not

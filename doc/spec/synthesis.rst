@@ -980,6 +980,29 @@ Results
        detailed routing). All 29,207 nets routed. The run took 2 h 35 min
        with 3 cores on a machine shared with other builds, 93 min of it in
        detailed routing (peak 8.9 GB) and 36 min in global routing
+   * - ``make pnr UNIT=frame``
+     - 14,701
+     - 41.5%
+     - +796.5 / 0
+     - +1,885.1 / 0
+     - +58.1 / 0
+     - +28.2 / 0
+     - 0 / 0
+     - 2.68 / 4.30
+     - Pass, at the first attempt. All 14,874 nets routed. The run took
+       3 h 06 min with 2 cores on a machine shared with other builds (peak
+       5.3 GB)
+   * - ``make pnr UNIT=recovery``
+     - 8,842
+     - 42.5%
+     - +1,476.7 / 0
+     - +1,881.1 / 0
+     - +104.3 / 0
+     - +51.7 / 0
+     - 0 / 0
+     - 1.02 / 1.60
+     - Pass, at the first attempt. All 9,146 nets routed. The run took
+       1 h 07 min with 3 cores on a shared machine (peak 3.7 GB)
 
 The commit unit's first attempt stopped in clock tree synthesis. With a
 minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
@@ -989,18 +1012,14 @@ flow's limit of buffers. A port of a unit is driven by a flop of the same
 clock tree, so the minimum input delay is now 10% of the period (see
 "Constraints"), and the second attempt needed no hold buffer at all.
 
-The framing unit (``make pnr UNIT=frame``, on two threads) and the recovery
-unit (``make pnr UNIT=recovery``, on three threads) were in detailed routing
-when this table was written, so no figure is given for them yet.
-
 Not laid out
 ~~~~~~~~~~~~
 
 Every unit below except the slot store, timing recovery and the channel has
 a layout target that fits one run. The layout runs were limited
 by time on a machine shared with other builds, where the framing unit's
-run (14,952 cells on two threads) was still in detailed routing after two
-and a half hours, so these targets were not started or not finished.
+run (14,701 cells on two threads) took 3 h 06 min, so these targets were
+not started or not finished.
 
 .. list-table::
    :header-rows: 1

@@ -84,6 +84,7 @@ every requirement and the tests of each unit.
 | Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps (WC), hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
 | Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps (WC), hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
 | Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 14,701 cells, 41.5% utilization, setup +796.5 ps (WC), hold +28.2 ps (BC), 0 DRC, 0 antenna, 2.68 mW (WC) | `make pnr UNIT=frame` (outside CI) |
+| Layout of the recovery unit, same conditions | routed, no DRC, no negative slack | met: 8,842 cells, 42.5% utilization, setup +1,476.7 ps (WC), hold +51.7 ps (BC), 0 DRC, 0 antenna, 1.02 mW (WC) | `make pnr UNIT=recovery` (outside CI) |
 | Layout of the LDPC decoder at `Z` 8, same conditions | routed, no DRC, no negative slack | not finished: stopped in detailed routing after 2 h 15 min; after global routing setup +1,397.0 ps, hold +32.8 ps, 30,114 instances | `make pnr UNIT=ldpc_small` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
@@ -121,7 +122,7 @@ its reason ("Open items", "Known failing tests" and "Known issues").
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
 - Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
 - `make synth` has not run from start to end: the channel step did not finish, and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
-- Layout passes for three units only (commit, servo, framing); the rest are not finished, not started or over the size one run routes (release notes, "Open items").
+- Layout passes for four units only (commit, servo, framing, recovery); the rest are not finished, not started or over the size one run routes (release notes, "Open items").
 - The engine's channel LLR and extrinsic stores and the slot store's sample write data drive 48 to 54 macro pins per net.
 - `test-eq_lms_joint`, `test-eq_lms_tdmr`, `test-det_adapt_fit`, `test-itr_acq_tail`, `test-itr_tdmr_combine` and `test-rt_range_wide` fail and are listed in `KNOWN_FAIL`.
 - Four engines in a global iteration at once is not shown at the design SNR.
