@@ -286,8 +286,8 @@ the main ones.
        with coverage, formal and mutants
      - Built. The time is missed
      - A clean ``.ci/run`` on 2 cores passed in 2 h 02 min 51 s, over the
-       120-minute limit of a CI run. The 8-core time of this tree is given
-       in the README (see "Continuous integration")
+       120-minute limit of a CI run. On 8 cores shared with other builds
+       it took 60 min (see "Continuous integration")
      - ``make ci``
    * - CI: coverage, 90% of lines and branches, every exclusion with a
        reason, and the test plan's cover points
@@ -526,7 +526,18 @@ each proof). Each proof is described with its unit: ``sched_e1``,
 detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
-The 8-core time of a clean ``.ci/run`` on this tree is given in the README.
+A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``) of the
+integrated tree, commit beb9045, took 60 min on a machine shared with
+layout, synthesis and other builds (load average about 30). Lint and the
+five elaborations were clean, the 11 proofs passed, 143 tests passed and 5
+failed, all listed in ``KNOWN_FAIL``, and 49 of the 50 mutant rows were
+killed or proved. Row M07 failed as "line gone", because the merged timing
+recovery change had moved its unchanged text down by one line. The row was
+moved to that line and run alone (``dv/mutants/run.py --rows M07``), and
+``test-itr_track`` kills it. The whole run was not repeated after that fix.
+Its processor time was 15,819 s: lint 223, elab 1,226, formal 317, the SR
+and TDMR builds 1,718 and 1,752, the write-side build 251, the unit builds
+1,612, the test runs and their data 6,303 and the mutants 2,416.
 A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
 cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
 14,645 s of processor time. Lint and the five elaborations were clean, 142

@@ -62,7 +62,7 @@ every requirement and the tests of each unit.
 | Write-read round trip, both codes, ratios 1.02, 1.5 and 2.4 with ±0.3%, 23 and 30 dB | equal to the written data and the model | equal | `make test-rt_write_read`, `test-rt_offset`, `test-rt_noisy`, `test-rt_write_model` |
 | TDMR, combined readers against reader 0 alone, 19.5 dB | | both readers `OK` in 3 iterations, reader 0 `ITER` after 20, as the model | `make test-rt_tdmr_combine` |
 | TDMR back end, both readers driving timing, 17 dB | | 9 of 12 `OK`, 7 global iterations, no force-end, as the model; 11 of 12 at 22 dB | `make test-rt_tdmr_back_global` |
-| Commit in time, 2 engines, 4 slots, 2 recovery slots, bounded environment | | proved, k-induction of length 1 with eight helper invariants | `make proof-sched_live` (in `make formal`) |
+| Commit in time, 2 engines, 4 slots, 2 recovery slots, bounded environment | | proved, k-induction of length 1 with seven helper invariants | `make proof-sched_live` (in `make formal`) |
 | Servo position error against the true offset | test tolerance 0.03 | worst 0.0115 at 22 dB, at most 0.0009 from the exact DFT | `make test-servo_drift`, `make test-servo_offsets` |
 | Register map against the documents | every register as documented | 31,347 checks, 0 mismatches | `make test-top_regmap` |
 | Full-size SR synthesis, ASAP7 slow corner, 2,778 ps, before placement, each repeated block as one boundary-model cell | no negative slack | every part up to the engine met (rows below); the channel step did not finish in the time run, so no channel total | `make synth` |
@@ -91,7 +91,8 @@ every requirement and the tests of each unit.
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
 | Stop-rule proof, outside CI | pass | bounded, depth 32, 1,272 s of processor time | `make formal-long` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
-| Clean `.ci/run`, empty `HOME`, 8 cores | half an hour | 49 min 36 s, shared with a 3-thread layout | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 8 cores shared with other builds | half an hour | 60 min, 15,819 s of processor time; 143 passed and 5 known failures, mutant row M07 then moved to its line and re-run alone | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 2 cores | under CI's 120-minute limit | missed: 2 h 02 min 51 s, 14,645 s of processor time | `make ci` |
 
 Units are laid out one by one from one config and SDC, the LDPC decoder at
 the reduced size above. The synthesis specification details synthesis and
@@ -106,11 +107,16 @@ make ci
 ```
 
 `make ci` runs lint (Verilator `-Wall`, slang and Verible formatting), elab
-(Yosys on all five builds), formal (SymbiYosys), and every registered test
-with the mutants. `test` closes with an `N passed, N failed` line. CI calls
-it from `.ci/run`, which installs the Debian packages it needs. The corners
-of the size range run their top-level tests outside CI (`make test-range`).
-The release notes describe the run ("Continuous integration").
+(Yosys on all five builds), formal (SymbiYosys) and one `make test` side by
+side. In `make test` the SR and TDMR configurations build first with their
+own compile jobs, then the top-level tests, the mutants and the unit tests
+run. Every machine runs the same checks, and only the job counts follow
+`nproc`. `test` closes with an `N passed, N failed` line, and `make ci` ends
+with the wall-clock and processor time of each stage. CI calls it from
+`.ci/run`, which installs the Debian packages it needs. The stop-rule proof
+runs outside CI (`make formal-long`), and so do the top-level tests of the
+size range's corners (`make test-range`). The release notes describe the
+run ("Continuous integration").
 
 ## Known issues
 
