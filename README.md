@@ -26,7 +26,7 @@ every requirement and the tests of each unit.
 
 - SR build with one reader and TDMR build with two readers combined ahead of detection, both run end to end from ADC pins to read stream and from write stream to writer-driver pins.
 - Conditioning with baseline restore, asymmetry correction, AGC, and asperity and drop-out erasure flags.
-- Interpolated timing recovery at 1.02 to 2.4 samples per bit with six-window acquisition and acquisition gains.
+- Interpolated timing recovery at 1.02 to 2.4 samples per bit with six-window acquisition, acquisition gains and, in TDMR, a weighted two-reader stream into the tracking detector.
 - 16-tap equalizer with LMS of taps and target, and detector adaptation of predictors, biases, weights and offsets.
 - Framing with preamble qualification, sync-mark tolerance and a second sync mark.
 - Max-log-MAP soft detector with 32 noise conditions, and layered min-sum LDPC decoding of a code loaded over APB.
