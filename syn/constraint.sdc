@@ -5,9 +5,16 @@ set io_max [expr {$period * 0.2}]
 
 # Every port meets a flop of the same clock tree in the neighbouring unit, so
 # the earliest input change comes one insertion delay plus a clock-to-output
-# after the edge. 10% of the period stands for both; with 0 the layout would
-# pad every input-to-flop path with the whole insertion delay of this unit.
-set io_min [expr {$period * 0.1}]
+# after the edge. The minimum takes the shortest of each, both at the fast
+# corner (BC): 101 ps, the earliest sink of the recovery unit's clock tree,
+# the shortest of the laid-out units (report_clock_latency on 4_1_cts.odb of
+# make pnr UNIT=recovery), and 32 ps, the smallest CLK to QN delay of
+# DFFHQNx1_ASAP7_75t_R in the FF library. The slow corner's figures (167 ps
+# and 68 ps) are larger, and the SDC takes one minimum for both corners, so
+# the slow corner is checked with the fast corner's smaller figure.
+set io_insertion 101
+set io_clock_to_output 32
+set io_min [expr {$io_insertion + $io_clock_to_output}]
 
 create_clock -name clk -period $period [get_ports i_clk]
 
@@ -16,6 +23,7 @@ set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -clock clk -max $io_max $inputs
 set_input_delay -clock clk -min $io_min $inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
+# Hold across a boundary is checked at the receiving unit's inputs
 set_output_delay -clock clk -min 0 [all_outputs]
 
 # Time no path from the reset pin in synthesis, because the reset net is not

@@ -17,6 +17,8 @@ foreach scene {%s} {
   }
   report_power -scene $scene > power_$scene.txt
   puts "pnr_query power $scene [file normalize power_$scene.txt]"
+  report_clock_latency -clock clk -scenes $scene > latency_$scene.txt
+  puts "pnr_query latency $scene [file normalize latency_$scene.txt]"
 }
 set block [ord::get_db_block]
 set cells 0
@@ -123,6 +125,7 @@ def main():
     # Slack, power, cells and routed nets from the final database
     slack = {}
     power = {}
+    latency = {}
     cells = nets = None
     for fields in query(run, unit, repo):
         if fields[0] == "slack" and len(fields) == 5:
@@ -132,6 +135,12 @@ def main():
             if not total:
                 fail(f"no Total row in {fields[2]}")
             power[fields[1]] = float(total.group(4)) * 1e3
+        elif fields[0] == "latency" and len(fields) == 3:
+            rise = re.search(r"^rise -> rise\n(?:.*\n)*?\s*([\d.]+)\s+([\d.]+)\s+latency$",
+                             Path(fields[2]).read_text(), re.M)
+            if not rise:
+                fail(f"no rising latency row in {fields[2]}")
+            latency[fields[1]] = (float(rise.group(1)), float(rise.group(2)))
         elif fields[0] == "cells" and len(fields) == 4:
             cells = tuple(int(f) for f in fields[1:])
         elif fields[0] == "nets" and len(fields) == 3:
@@ -140,6 +149,7 @@ def main():
             fail(f"unparsed query line: {' '.join(fields)}")
     missing = [f"{c} {m}" for c in CORNERS for m in ("max", "min") if (c, m) not in slack]
     missing += [f"power {c}" for c in CORNERS if c not in power]
+    missing += [f"latency {c}" for c in CORNERS if c not in latency]
     if missing or cells is None or nets is None:
         fail(f"the query left out {', '.join(missing) or 'cells or nets'}")
 
@@ -153,7 +163,11 @@ def main():
     for corner in CORNERS:
         setup, hold = slack[(corner, "max")], slack[(corner, "min")]
         lines.append(f"corner {corner} setup_wns_ps {setup[0]:.1f} setup_tns_ps {setup[1]:.1f} "
-                     f"hold_wns_ps {hold[0]:.1f} hold_tns_ps {hold[1]:.1f} power_mw {power[corner]:.3f}")
+                     f"hold_wns_ps {hold[0]:.1f} hold_tns_ps {hold[1]:.1f} power_mw {power[corner]:.3f} "
+                     f"clock_latency_ps {latency[corner][0]:.1f} {latency[corner][1]:.1f}")
+
+    # Insertion delay that the minimum input delay assumes for every unit
+    insertion = float(last_match(repo / "syn" / "constraint.sdc", r"^set io_insertion (\d+)$"))
 
     # Sign-off limits
     failures = []
@@ -163,6 +177,8 @@ def main():
         failures.append(f"{drc} router DRC violations")
     if antenna:
         failures.append(f"{antenna} nets with antenna violations")
+    if latency["BC"][0] < insertion:
+        failures.append(f"earliest clock sink {latency['BC'][0]:.1f} ps at BC, under the SDC's {insertion:.0f} ps")
     for (corner, check), (worst, _total) in sorted(slack.items()):
         if worst < 0:
             failures.append(f"{'setup' if check == 'max' else 'hold'} slack {worst:.1f} ps at {corner}")
