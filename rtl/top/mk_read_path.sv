@@ -210,10 +210,11 @@ module mk_read_path
         pending_set_r <= i_gate_set;
         pending_tag_r <= i_gate_tag;
       end
-      if (gate_admit) begin
-        open_r <= 1'b1;
-      end else if (i_rd_stop) begin
+      // A one-cycle gate stops in its own admit cycle
+      if (i_rd_stop) begin
         open_r <= 1'b0;
+      end else if (gate_admit) begin
+        open_r <= 1'b1;
       end
     end
   end
@@ -555,6 +556,10 @@ module mk_read_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_sent_r[CAP_REQ_LEAD-1] == line_end
       && (!line_end || req_sent_record_r[CAP_REQ_LEAD-1] == llr_record));
+
+  // Check that a gate's stop always closes it, also in its admit cycle
+  a_stop_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_stop |=> !open_r);
 `endif
 
 endmodule
