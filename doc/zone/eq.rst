@@ -8,6 +8,10 @@ Rows 4 to 6 form one 384-bit value, row 4 in bits 127 to 0. Tap *j* of reader
 12 · (16 · *r* + *j*) + 11 to 12 · (16 · *r* + *j*) of that value, so the SR
 build uses rows 4 and part of 5 and the TDMR build all three.
 
+Timing recovery places the baud sample of each bit at the centre of the bit,
+half a bit after the transition that begins it, so fit the taps for samples
+at the bit centres.
+
 .. list-table::
    :header-rows: 1
 
