@@ -537,9 +537,11 @@ and ``o_rs_tlast`` are high on the status beat and low on data beats.
    * - 20
      - Recovery result
    * - 23:21
-     - Global iterations
+     - Global iterations, zero in a ``NOSYNC`` or ``TRUNC`` record, free in a
+       ``FORCED`` record
    * - 31:24
-     - LDPC iterations, all passes
+     - LDPC iterations, all passes, zero in a ``NOSYNC`` or ``TRUNC`` record,
+       free in a ``FORCED`` record
    * - 47:32
      - Corrected bits, saturating at 65,535, zero in a record without data
    * - 63:48
