@@ -185,10 +185,11 @@ The write status FIFO holds 8 entries and the statistics FIFO holds 16. An
 entry that arrives at a full FIFO is dropped and sets ``WSTAT_OVERFLOW`` or
 ``STATS_OVERFLOW``, even if a read removes an entry in the same cycle. A read
 of ``WSTAT`` returns the oldest entry with ``VALID`` set and removes it, or
-zero when the FIFO is empty. A statistics entry is one status beat (see
-`Read stream`_), so the entry of a recovery result has ``Recovery result``
-set. Read ``STATS_LO`` first and then ``STATS_HI``, which removes the entry.
-Both read as zero when the FIFO is empty.
+zero when the FIFO is empty. An entry pushed in cycle *P* is visible to a read
+of ``WSTAT`` whose first access cycle is *P* + 1 or later. A statistics entry
+is one status beat (see `Read stream`_), so the entry of a recovery result has
+``Recovery result`` set. Read ``STATS_LO`` first and then ``STATS_HI``, which
+removes the entry. Both read as zero when the FIFO is empty.
 
 The erasure FIFO holds 16 entries. Every read gate whose codeword passes
 framing in full gives one entry, in the order of the gates. These are the
