@@ -300,7 +300,9 @@ When the gate falls in cycle *f* and *T*\ :sub:`last` ≥ *f* + 2, the sector
 ends early. ``o_wr_enable`` is low from cycle *f* + 2, and the status has
 ``EARLY_END``. The FIFO is emptied, the encoder stops, and every remaining
 beat of the packet up to ``i_ws_tlast`` is discarded. Words due from cycle
-*f* + 1 on are not taken and do not set ``UNDERRUN``. The cycles written are
+*f* + 1 on are not taken and do not set ``UNDERRUN``. In cycle *f* + 1 the rule
+for ``o_ws_tready`` still counts the sector as being written. From cycle
+*f* + 2 it does not, and the FIFO is empty. The cycles written are
 *T*\ :sub:`0` to *f* + 1, so a gate that falls in cycle *T*\ :sub:`0` − 2 or
 earlier writes nothing, and one that falls in *T*\ :sub:`0` − 1 writes one
 cycle. A gate that stays high past *T*\ :sub:`last` writes nothing more.
