@@ -419,7 +419,9 @@ has exactly two blocks, at layers *j* − 1 and *j*, both with shift 0.
 
 Software loads a code by writing ``CODE_CTRL.LOAD``, then ``CODE_SHAPE``,
 then the decoder and encoder lists in any interleaving, each list from entry
-0 upward, then ``CODE_CTRL.COMMIT``. The load is refused and
+0 upward, then ``CODE_CTRL.COMMIT``. ``COMMIT`` ends the load, so list and
+``CODE_SHAPE`` writes and a further ``COMMIT`` complete with ``o_pslverr``
+until the next accepted ``LOAD``. The load is refused and
 ``CODE_LOAD_REFUSED`` is set if a read or write gate is open or rises in the
 cycle in which the ``LOAD`` write takes effect, if the write path is still
 writing a sector or draining a packet, or if any engine or slot, recovery
