@@ -22,7 +22,7 @@ Lengths are in bits.
    * - 2
      - 21:16
      - ``SM1_LEN``, SM1 length
-     - Unsigned, 1 to 32
+     - Unsigned, 1 to 63
    * - 2
      - 31:24
      - ``GAP_LEN``, gap length between SM1 and SM2
@@ -42,7 +42,7 @@ Lengths are in bits.
    * - 3
      - 5:0
      - ``SM2_LEN``, SM2 length
-     - Unsigned, 1 to 32
+     - Unsigned, 1 to 63
    * - 3
      - 7
      - ``SM2_EN``, SM2 is written and searched
