@@ -191,11 +191,12 @@ queue of eight entries, and the head of the queue owns the stream.
    * - ``i_ws_tlast`` on beat *k* < 511
      - ``LENGTH`` set
 
-A beat transferred in the cycle in which its word is due is late. A word that
-is due after the packet's last beat was transferred is written as zeros
-without ``UNDERRUN``, because the packet was short. If the head of the queue
-is an earlier gate whose packet is still arriving when a word of the current
-sector is due, that word is late as well.
+A beat transferred in the cycle in which its word is due is late. A late word
+due in the cycle in which the packet's last beat is transferred sets
+``UNDERRUN``. A late word due after that cycle is written as zeros without it,
+because the packet was short. If the head of the queue is an earlier gate
+whose packet is still arriving when a word of the current sector is due, that
+word is late as well.
 
 ``o_ws_tready`` is high in a cycle exactly when, at the start of that cycle,
 the queue is not empty, the head packet has not yet delivered its last beat,
