@@ -191,11 +191,12 @@ queue of eight entries, and the head of the queue owns the stream.
    * - ``i_ws_tlast`` on beat *k* < 511
      - ``LENGTH`` set
 
-A beat transferred in the cycle in which its word is due is late. A word that
-is due after the packet's last beat was transferred is written as zeros
-without ``UNDERRUN``, because the packet was short. If the head of the queue
-is an earlier gate whose packet is still arriving when a word of the current
-sector is due, that word is late as well.
+A beat transferred in the cycle in which its word is due is late. A late word
+due in the cycle in which the packet's last beat is transferred sets
+``UNDERRUN``. A late word due after that cycle is written as zeros without it,
+because the packet was short. If the head of the queue is an earlier gate
+whose packet is still arriving when a word of the current sector is due, that
+word is late as well.
 
 ``o_ws_tready`` is high in a cycle exactly when, at the start of that cycle,
 the queue is not empty, the head packet has not yet delivered its last beat,
@@ -300,7 +301,9 @@ When the gate falls in cycle *f* and *T*\ :sub:`last` ≥ *f* + 2, the sector
 ends early. ``o_wr_enable`` is low from cycle *f* + 2, and the status has
 ``EARLY_END``. The FIFO is emptied, the encoder stops, and every remaining
 beat of the packet up to ``i_ws_tlast`` is discarded. Words due from cycle
-*f* + 1 on are not taken and do not set ``UNDERRUN``. The cycles written are
+*f* + 1 on are not taken and do not set ``UNDERRUN``. In cycle *f* + 1 the rule
+for ``o_ws_tready`` still counts the sector as being written. From cycle
+*f* + 2 it does not, and the FIFO is empty. The cycles written are
 *T*\ :sub:`0` to *f* + 1, so a gate that falls in cycle *T*\ :sub:`0` − 2 or
 earlier writes nothing, and one that falls in *T*\ :sub:`0` − 1 writes one
 cycle. A gate that stays high past *T*\ :sub:`last` writes nothing more.
