@@ -144,8 +144,9 @@ is written with the unit.
        (``sched_e1``, ``sched_e2``, ``sched_e3``)
      - R11
    * - Recovery slots, registers, every command outcome, area rewrite and
-       results, with a reset in mid-traffic
-     - ``test-recovery``
+       results, with a reset in mid-traffic, and a result that finishes
+       while the other slot's result is started
+     - ``test-recovery``, ``test-recovery_offer``
      - R11, unit only
    * - Recovery at the top: a sector failed at the line and re-decoded, command
        outcomes, release and re-command, a job during back-to-back reads, reset

@@ -182,8 +182,11 @@ The scheduler's ``o_rjob_done`` for the slot's buffer moves the slot to
 ``RESULT`` and sets ``LAST``, ``LAST_ITERATIONS``, ``LAST_GLOBALS`` and
 ``HAS_RESULT``. The unit then offers the result to the read stream
 (``o_result_valid`` with the buffer, tag, status, iteration counts and
-whether data beats follow, which is when the status is ``OK``), and the slot
-returns to ``HELD`` in the cycle after ``i_result_taken``.
+whether data beats follow, which is when the status is ``OK``). A new offer
+goes to the lowest slot in ``RESULT`` and stays on that slot until
+``i_result_taken``, even when a lower slot finishes meanwhile, because the
+read path starts a result without naming its slot. ``i_result_taken``
+returns the offered slot to ``HELD`` in the next cycle.
 
 Handover
 --------
@@ -284,7 +287,9 @@ Tests
 the rules above: handovers, register reads and writes, every command
 outcome, the area read, merge and writes of each ``SET_*`` combination,
 job results, result hand-off and releases, with random access timing and a
-reset in mid-traffic.
+reset in mid-traffic. ``make test-recovery_offer`` starts slot 1's result,
+finishes slot 0's job behind it and checks that each result is taken once,
+slot 1's first, and that each taken pulse returns its own slot to ``HELD``.
 
 At the top, ``make test-rec_redecode`` fails a sector at the line by
 limiting its set to one LDPC iteration, then re-decodes it twice with the

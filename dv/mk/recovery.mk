@@ -7,6 +7,9 @@ UNIT_LINT += mk_recovery:$(RECOVERY_F)
 
 $(eval $(call vtest,recovery,mk_recovery_tb,$(RECOVERY_TB_F),,+seed=3 +cycles=200000))
 
+# A slot's job finishing while the other slot's result is started and not yet taken
+$(eval $(call vtest,recovery_offer,mk_recovery_tb,$(RECOVERY_TB_F),,+case=offer))
+
 # Recovery at the top: re-decodes, jobs under back-to-back reads, reset in mid-job, credit registers
 REC_TESTS := rec_redecode rec_reset rec_b2b top_credit
 

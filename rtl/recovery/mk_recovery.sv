@@ -103,8 +103,8 @@ module mk_recovery
   // Handover, results and registered outputs
   logic hand_room;
   logic [SLOT_W-1:0] hand_slot;
-  logic result_valid;
-  logic [SLOT_W-1:0] result_slot;
+  logic result_valid, lowest_valid, offer_held_r;
+  logic [SLOT_W-1:0] result_slot, lowest_slot, offer_slot_r;
   logic reg_ready_r, reg_error_r;
   logic [APB_DATA_W-1:0] reg_rdata_r;
   logic release_r;
@@ -177,8 +177,8 @@ module mk_recovery
     hand_slot = '0;
     setup_valid = 1'b0;
     setup_slot = '0;
-    result_valid = 1'b0;
-    result_slot = '0;
+    lowest_valid = 1'b0;
+    lowest_slot = '0;
     for (int s = RECOVERY_SLOTS - 1; s >= 0; s--) begin
       if (state_r[s] == RS_EMPTY) begin
         hand_room = 1'b1;
@@ -189,8 +189,8 @@ module mk_recovery
         setup_slot  = SLOT_W'(s);
       end
       if (state_r[s] == RS_RESULT) begin
-        result_valid = 1'b1;
-        result_slot  = SLOT_W'(s);
+        lowest_valid = 1'b1;
+        lowest_slot  = SLOT_W'(s);
       end
     end
   end
@@ -404,7 +404,22 @@ module mk_recovery
   assign o_rjob_buffer = rjob_buffer_r;
   assign o_slot_state = state_r;
 
-  // Offer the lowest finished result
+  // Keep offering a result until it is taken. The read stream starts a result without naming its
+  // slot, so a lower slot that finishes meanwhile must not take over the offer.
+  assign result_valid = offer_held_r || lowest_valid;
+  assign result_slot = offer_held_r ? offer_slot_r : lowest_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_held_r <= 1'b0;
+      offer_slot_r <= '0;
+    end else begin
+      offer_held_r <= result_valid && !i_result_taken;
+      offer_slot_r <= result_slot;
+    end
+  end
+
+  // Drive the offered result
   always_comb begin
     o_result_valid = result_valid;
     o_result_buffer = buffer_r[result_slot];
@@ -439,9 +454,26 @@ module mk_recovery
   recovery_done_matches :
   assert property (@(posedge i_clk) !i_rst_n || done_matches);
 
-  // A result is taken only while one is offered
+  // A result is taken only while one is offered, and the offer stays on its slot until then
   recovery_taken_offered :
   assert property (@(posedge i_clk) !i_rst_n || !i_result_taken || result_valid);
+
+  recovery_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid && !i_result_taken |=> result_valid && $stable(
+      result_slot
+  ));
+
+  // The taken pulse returns the offered slot to HELD
+  for (genvar s = 0; s < RECOVERY_SLOTS; s++) begin : g_taken
+    recovery_taken_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_result_taken && result_slot == SLOT_W'(s) |=> state_r[s] == RS_HELD);
+  end
+
+  // A held offer names a slot with a result
+  recovery_offer_held :
+  assert property (@(posedge i_clk) !i_rst_n || !offer_held_r || state_r[offer_slot_r] == RS_RESULT);
 
   // The area port and job request serve a slot in setup
   recovery_sequence_setup :

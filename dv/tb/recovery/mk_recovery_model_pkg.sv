@@ -72,6 +72,7 @@ package mk_recovery_model_pkg;
     int releases;
     int results;
     int taken;
+    int behind_offer;
     int reg_errors;
     int queued_sequences;
     int mask_seen[16];
@@ -88,6 +89,7 @@ package mk_recovery_model_pkg;
     action_t plan[$];
     bit seq_busy;
     int seq_slot;
+    int offered;
     int now;
     rexp_t exp;
     rhits_t hits;
@@ -112,6 +114,7 @@ package mk_recovery_model_pkg;
       end
       plan.delete();
       seq_busy = 0;
+      offered = -1;
       now = 0;
       exp.reg_ready = 0;
       exp.reg_error = 0;
@@ -119,6 +122,14 @@ package mk_recovery_model_pkg;
       exp.area_rd_valid = 0;
       exp.area_wr_valid = 0;
       exp.rjob_request = 0;
+    endfunction
+
+    // Slot whose result is offered, -1 for none. An offer stays on its slot until it is taken,
+    // and a new offer goes to the lowest slot in RESULT.
+    function int offer();
+      if (offered >= 0) return offered;
+      foreach (slot[s]) if (slot[s].state == S_RESULT) return s;
+      return -1;
     endfunction
 
     // Register read value of one slot, -1 for a bus error
@@ -195,13 +206,14 @@ package mk_recovery_model_pkg;
       int acc_slot, offset;
       bit acc_ok;
       int hand_slot = -1;
-      int result_slot = -1;
+      int result_slot;
 
       if (!in.rst_n) begin
         reset();
         return;
       end
       prior = slot;
+      result_slot = offer();
       nx = exp;
       nx.release_valid = 0;
       nx.area_rd_valid = 0;
@@ -251,7 +263,6 @@ package mk_recovery_model_pkg;
 
       // Handover to the lowest empty slot
       for (int s = RECOVERY_SLOTS - 1; s >= 0; s--) if (prior[s].state == S_EMPTY) hand_slot = s;
-      for (int s = RECOVERY_SLOTS - 1; s >= 0; s--) if (prior[s].state == S_RESULT) result_slot = s;
 
       if (in.reg_valid && in.reg_write && acc_ok) begin
         rslot_t x = slot[acc_slot];
@@ -322,6 +333,7 @@ package mk_recovery_model_pkg;
             slot[s].last_globals = in.rjob_globals[e];
             slot[s].has_result = 1;
             hits.results++;
+            if (result_slot > s) hits.behind_offer++;
           end
         end
       end
@@ -329,6 +341,7 @@ package mk_recovery_model_pkg;
         slot[result_slot].state = S_HELD;
         hits.taken++;
       end
+      offered = in.result_taken ? -1 : result_slot;
 
       // The request of the running sequence moves its slot to JOB and frees the sequencer
       foreach (plan[k]) begin

@@ -112,6 +112,29 @@ module mk_recovery_tb;
   int code_off_left;
   int access_pct, hand_pct, take_pct, error_pct;
 
+  // Result taker, which starts an offered result and takes it later as the read stream does
+  bit result_started;
+  int started_slot, started_buffer, started_tag;
+  int taken_slot;
+  int taken_buffers[$], taken_tags[$];
+
+  // Directed case: scripted accesses and handovers, fixed job time, takes only when allowed
+  typedef struct {
+    bit write;
+    int addr;
+    int unsigned data;
+  } access_t;
+  typedef struct {
+    int buffer;
+    int tag;
+    status_e status;
+  } hand_t;
+  bit directed;
+  bit take_allowed;
+  int job_cycles;
+  access_t access_queue[$];
+  hand_t hand_queue[$];
+
   function automatic int unsigned draw();
     rng = rng * 64'd6364136223846793005 + 64'd1442695040888963407;
     return int'(rng >>> 33);
@@ -142,7 +165,7 @@ module mk_recovery_tb;
   // Compare every output with the model
   task automatic check_outputs();
     rexp_t x = model.exp;
-    int result_slot = -1;
+    int result_slot = model.offer();
     expect_eq("reg_ready", o_reg_ready, x.reg_ready);
     expect_eq("reg_error", o_reg_error, x.reg_error);
     if (x.reg_ready) expect_eq("reg_rdata", o_reg_rdata, x.reg_rdata);
@@ -167,7 +190,6 @@ module mk_recovery_tb;
     if (x.rjob_request) expect_eq("rjob_buffer", o_rjob_buffer, x.rjob_buffer);
     for (int s = 0; s < RECOVERY_SLOTS; s++) begin
       expect_eq($sformatf("slot_state[%0d]", s), o_slot_state[s], model.slot[s].state);
-      if (result_slot < 0 && model.slot[s].state == model.S_RESULT) result_slot = s;
     end
     expect_eq("result_valid", o_result_valid, result_slot >= 0);
     if (result_slot >= 0) begin
@@ -179,6 +201,17 @@ module mk_recovery_tb;
       expect_eq("result_iterations", o_result_beat.iterations, r.last_iterations);
       expect_eq("result_globals", o_result_beat.global_iterations, r.last_globals);
       expect_eq("result_has_data", o_result_has_data, r.last == ST_OK);
+    end
+
+    // Check that a started result stays offered and that its own slot returns to HELD
+    if (result_started) begin
+      expect_eq("started result_valid", o_result_valid, 1);
+      expect_eq("started result_buffer", o_result_buffer, started_buffer);
+      expect_eq("started result_tag", o_result_beat.tag, started_tag);
+    end
+    if (taken_slot >= 0) begin
+      expect_eq($sformatf("taken slot_state[%0d]", taken_slot), o_slot_state[taken_slot], RS_HELD);
+      taken_slot = -1;
     end
   endtask
 
@@ -260,7 +293,7 @@ module mk_recovery_tb;
       int e = pick(0, ENGINES - 1);
       if (done_at[e] >= 0) e = 1 - e;
       if (done_at[e] >= 0) $fatal(1, "more jobs than engines");
-      done_at[e] = cycle + pick(2, 60);
+      done_at[e] = cycle + (directed ? job_cycles : pick(2, 60));
       done_buffer[e] = int'(o_rjob_buffer);
     end
     for (int e = 0; e < ENGINES; e++) begin
@@ -271,24 +304,55 @@ module mk_recovery_tb;
       end
     end
 
-    // Take results after a random wait
-    if (o_result_valid && chance(take_pct)) i_result_taken = 1'b1;
+    // Start an offered result, then take it after a random wait
+    if (result_started && (directed ? take_allowed : chance(take_pct))) begin
+      i_result_taken = 1'b1;
+      result_started = 1'b0;
+      taken_slot = started_slot;
+      taken_buffers.push_back(started_buffer);
+      taken_tags.push_back(started_tag);
+    end else if (!result_started && o_result_valid && (directed || chance(50))) begin
+      result_started = 1'b1;
+      started_slot = model.offer();
+      started_buffer = int'(o_result_buffer);
+      started_tag = int'(o_result_beat.tag);
+    end
 
     // Code validity drops now and then
-    if (code_off_left > 0) code_off_left--;
+    if (directed) code_off_left = 0;
+    else if (code_off_left > 0) code_off_left--;
     else if (chance(1)) code_off_left = pick(5, 60);
     i_code_valid = code_off_left == 0;
 
     if (chance(access_pct)) drive_access();
+
+    // Apply the directed case's next access and handover
+    if (directed && access_queue.size() > 0) begin
+      access_t a = access_queue.pop_front();
+      i_reg_valid = 1'b1;
+      i_reg_write = a.write;
+      i_reg_addr  = REG_ADDR_W'(a.addr);
+      i_reg_wdata = a.data;
+    end
+    if (directed && hand_queue.size() > 0) begin
+      hand_t h = hand_queue.pop_front();
+      in_recovery[h.buffer] = 1'b1;
+      i_hand_valid = 1'b1;
+      i_hand_buffer = BUF_W'(h.buffer);
+      i_hand_tag = TAG_W'(h.tag);
+      i_hand_status = h.status;
+    end
 
     if (reset_left > 0) reset_left--;
     rst_n = reset_left == 0;
     if (!rst_n) begin
       foreach (in_recovery[b]) in_recovery[b] = 1'b0;
       foreach (done_at[e]) done_at[e] = -1;
-      i_reg_valid  = 1'b0;
+      result_started = 1'b0;
+      taken_slot = -1;
+      i_reg_valid = 1'b0;
       i_hand_valid = 1'b0;
-      i_rjob_done  = '0;
+      i_rjob_done = '0;
     end
 
     st.rst_n = rst_n;
@@ -334,23 +398,53 @@ module mk_recovery_tb;
     $display("  reached %s (%0d)", name, count);
   endtask
 
-  initial begin
-    int seed, run_cycles;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 100000;
-    rng   = longint'(seed) * 64'd2654435761 + 64'd777;
-    model = new();
-    cycle = 0;
-    foreach (area[b, w]) area[b][w] = random_word();
-    foreach (done_at[e]) done_at[e] = -1;
-    read_pending = '{0, 0};
-    code_off_left = 0;
-    access_pct = 30;
-    hand_pct = 5;
-    take_pct = 20;
-    error_pct = 8;
-    reset_left = 4;
-    rst_n = 1'b0;
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Finish slot 0's job while slot 1's result is started and not yet taken
+  task automatic run_offer_case();
+    const int tags[2] = '{'hA100, 'hA101};
+    const int buffers[2] = '{3, 7};
+    directed = 1'b1;
+    access_pct = 0;
+    hand_pct = 0;
+    job_cycles = 40;
+    take_allowed = 1'b0;
+    while (!rst_n) @(posedge clk);
+    $display("cycle %0d: hand over tags %0h and %0h", cycle, tags[0], tags[1]);
+    hand_queue.push_back('{buffers[0], tags[0], ST_DEADLINE});
+    hand_queue.push_back('{buffers[1], tags[1], ST_DEADLINE});
+    access_queue.push_back('{1'b1, 'h010, 12});
+    access_queue.push_back('{1'b1, 'h110, 12});
+    access_queue.push_back('{1'b1, 'h108, 'h801});
+
+    // Start slot 1's result, then re-decode slot 0 behind it
+    while (!result_started) @(posedge clk);
+    expect_eq("first started tag", started_tag, tags[1]);
+    $display("cycle %0d: slot 1 result started, re-decode slot 0", cycle);
+    access_queue.push_back('{1'b1, 'h008, 'h801});
+    while (model.slot[0].state != model.S_RESULT) @(posedge clk);
+    $display("cycle %0d: slot 0 in RESULT behind the started result", cycle);
+    wait_cycles(20);
+
+    // Let both results be taken, one after the other
+    take_allowed = 1'b1;
+    while (taken_tags.size() < 2) @(posedge clk);
+    wait_cycles(4);
+    foreach (tags[k]) begin
+      expect_eq($sformatf("taken tag %0d", k), taken_tags[k], tags[1-k]);
+      expect_eq($sformatf("taken buffer %0d", k), taken_buffers[k], buffers[1-k]);
+      expect_eq($sformatf("slot_state[%0d] at the end", k), o_slot_state[k], RS_HELD);
+    end
+    expect_eq("results offered", o_result_valid, 0);
+    require("result finished behind the offered one", model.hits.behind_offer);
+    $display("PASS: recovery offer case, %0d cycles", cycle);
+    $finish;
+  endtask
+
+  // Run random traffic with a reset halfway
+  task automatic run_random(int seed, int run_cycles);
     $display("recovery testbench: RECOVERY_SLOTS %0d, ENGINES %0d, seed %0d, %0d cycles",
              RECOVERY_SLOTS, ENGINES, seed, run_cycles);
 
@@ -371,10 +465,43 @@ module mk_recovery_tb;
     require("re-decode with every field set", model.hits.mask_seen[15]);
     require("job results", model.hits.results);
     require("results taken", model.hits.taken);
+    require("result finished behind the offered one", model.hits.behind_offer);
     require("releases", model.hits.releases);
     require("register access errors", model.hits.reg_errors);
     $display("PASS: recovery test, %0d cycles", cycle);
     $finish;
+  endtask
+
+  initial begin
+    int seed, run_cycles;
+    string test_case;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 100000;
+    rng   = longint'(seed) * 64'd2654435761 + 64'd777;
+    model = new();
+    cycle = 0;
+    foreach (area[b, w]) area[b][w] = random_word();
+    foreach (done_at[e]) done_at[e] = -1;
+    read_pending = '{0, 0};
+    code_off_left = 0;
+    access_pct = 30;
+    hand_pct = 5;
+    take_pct = 20;
+    error_pct = 8;
+    reset_left = 4;
+    rst_n = 1'b0;
+    result_started = 1'b0;
+    taken_slot = -1;
+    directed = 1'b0;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "random";
+    if (test_case == "offer") begin
+      $display("recovery testbench: offer case");
+      run_offer_case();
+    end else if (test_case == "random") begin
+      run_random(seed, run_cycles);
+    end else begin
+      $fatal(1, "unknown case %s", test_case);
+    end
   end
 
 endmodule
