@@ -583,6 +583,11 @@ module mk_read_back
   a_result_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_start |-> !commit_valid && !held_valid_r);
+
+  // Check that a started result stays offered until its own taken pulse
+  a_result_run_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_run_r |-> result_valid && result_buffer == result_run_buffer_r);
 `endif
 
 endmodule
