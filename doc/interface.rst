@@ -606,9 +606,9 @@ later restarted from the samples whenever a normal sector waits for an
 engine, so it never delays a normal sector's decoding and it never causes a
 force-end.
 
-Each finished re-decode yields one result record on the read stream, in the
-same format as a normal record: 512 data beats and a status beat when the
-result's status is ``OK``, else the status beat alone. The status beat
+Each finished re-decode yields exactly one result record on the read stream,
+in the same format as a normal record: 512 data beats and a status beat when
+the result's status is ``OK``, else the status beat alone. The status beat
 carries the held sector's tag, the job's status, ``Recovery result`` set, the
 job's LDPC and global iterations, the corrected bits against the sector's
 first-pass signs (zero for a result without data), and an energy of zero. The CRC is checked as for a normal
@@ -621,9 +621,11 @@ parameter write, waiting, decoding or committing) and no record waits for
 commit. It is never placed inside another record. A record that becomes
 ready while a result is on the stream follows the result's status beat, so
 it waits at most for one result record. With back-to-back reads, results
-therefore come out once the reads stop. The slot returns to ``HELD`` in the
-cycle after the result's status beat is queued, and you can then command the
-slot again or release it.
+therefore come out once the reads stop. Results of the two slots come out in
+the order in which their jobs finished, slot 0 first when both finished in
+the same cycle. A slot returns to ``HELD`` in the cycle after its own
+result's status beat is queued, and you can then command the slot again or
+release it.
 
 At the channel level a re-decode never sees ``CODE`` in ``RERROR``, because
 a code load is refused while any recovery slot holds a buffer (see `Code
