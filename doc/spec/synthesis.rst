@@ -134,11 +134,18 @@ Constraints
      - Setting
    * - Clock
      - ``i_clk``, 2,778 ps, ideal
-   * - Inputs and outputs
-     - 556 ps (20% of the period) maximum and 278 ps (10%) minimum delay.
-       Every port meets a flop of the same clock tree in a neighbouring unit,
-       so the earliest change arrives one insertion delay and one clock to
-       output after the edge, which the minimum stands for
+   * - Inputs
+     - 556 ps (20% of the period) maximum and 133 ps minimum delay. Every
+       input comes from a flop of the same clock tree in a neighbouring
+       unit, so its earliest change arrives one insertion delay and one
+       clock to output after the edge. The minimum adds the earliest clock
+       sink of the laid-out units at BC (101 ps, recovery) and the smallest
+       clock to output of ``DFFHQNx1_ASAP7_75t_R`` in the FF library
+       (32 ps). At WC the same figures are 167 ps and 68 ps, but the SDC
+       takes one minimum for both corners, so WC is checked with 133 ps
+   * - Outputs
+     - 556 ps maximum and 0 ps minimum delay. Hold across a boundary is
+       checked at the receiving unit's inputs
    * - Reset
      - No path is timed from ``i_rst_n`` in synthesis, because the reset net
        is not buffered before placement. Layout times it as any other input
