@@ -23,6 +23,23 @@ endef
 
 $(foreach t,$(REC_TESTS),$(eval $(call rec_test,$(t))))
 
+# Two results that meet on the read stream, on one reader and on two, with a clean channel so that
+# both re-decodes must return their payloads
+REC_ORDER_SNR := 30
+REC_ORDER_CHANNEL := --cross,0.15,-0.15,--iti,0.05
+RT_SNR_rec_result_order ?= $(REC_ORDER_SNR)
+TDMR_SNR_rec_tdmr_result_order ?= $(REC_ORDER_SNR)
+TDMR_CHANNEL_rec_tdmr_result_order ?= $(REC_ORDER_CHANNEL)
+
+$(eval $(call toptest,rec_result_order,sr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(REC_ORDER_SNR) \
+	+outdir=$(abspath $(BUILD)/rec_result_order) +eq=$(abspath $(BUILD)/rec_result_order/rt_eq.txt)))
+build-rec_result_order: $(BUILD)/rec_result_order/rt_eq.txt
+
+$(eval $(call toptest,rec_tdmr_result_order,tdmr,+root=$(CURDIR) +python=$(PYTHON) +snr=$(REC_ORDER_SNR) \
+	+outdir=$(abspath $(BUILD)/rec_tdmr_result_order) +eq=$(abspath $(BUILD)/rec_tdmr_result_order/tdmr_eq.txt) \
+	+tdmr_channel=$(REC_ORDER_CHANNEL)))
+build-rec_tdmr_result_order: $(BUILD)/rec_tdmr_result_order/tdmr_eq.txt
+
 # Recovery jobs in the back-end model: command outcomes, aborts for ready sectors and results
 TESTS += model_rec
 .PHONY: build-model_rec run-model_rec test-model_rec
