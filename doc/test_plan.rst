@@ -246,6 +246,11 @@ is written with the unit.
        data), and the records starved at the line
      - ``test-rec_redecode``, ``test-rec_b2b``, ``test-rec_reset``
      - R11
+   * - Two recovery results that meet on a throttled read stream: one
+       record per job with its own tag and payload, each slot in ``RESULT``
+       until its own status beat and ``HELD`` after it, on both builds
+     - ``test-rec_result_order``, ``test-rec_tdmr_result_order``
+     - R11
    * - Recovery jobs in the back-end model: command outcomes, request cycles,
        abort and requeue, results after the reads
      - ``test-model_rec``

@@ -297,5 +297,9 @@ re-decode during back-to-back reads and checks that every normal record
 comes out in order, with no force-end, and the result exactly once.
 ``make test-rec_reset`` resets the channel in mid-job and checks that the
 slots are cleared, that no result appears, and that recovery works again.
+``make test-rec_result_order`` (and ``make test-rec_tdmr_result_order`` on the
+two-reader build) ends one slot's job while the other slot's result is on a
+throttled read stream, and checks that each result carries its own slot's tag
+and data and that each slot reads ``RESULT`` until its own status beat.
 The expected data is the written payload. The job's iteration count is not
 compared with the C model, which has no recovery jobs.

@@ -945,7 +945,8 @@ next sections compare the energy of every sector but the first.
 Recovery and credit tests
 -------------------------
 
-These tests use the round-trip tasks at 23 dB. A sector fails at the line on
+These tests use the round-trip tasks at 23 dB, except the result-order pair,
+which sets up its own case as its row describes. A sector fails at the line on
 a set whose back-end row limits the decoder to one LDPC iteration, and the
 test requires the failure, since otherwise it shows nothing. A re-decode then
 runs with ``RLIMITS`` set to 20 iterations and ``SET_LIMITS``. The expected
@@ -979,6 +980,21 @@ describes in "Recovery tests at the top". The shared setup is in
      - Reset while the job runs, every slot register read from the first
        cycle after reset, no result on the stream, then a new failure held
        and re-decoded
+   * - ``make test-rec_result_order``, ``make test-rec_tdmr_result_order``
+     - Two sectors at ratio 1.02 and 30 dB on a set with ``SECTOR_TIME`` 1
+       and ``COMMIT_TIME`` 0, so both end ``DEADLINE`` and are held in slot
+       0 (tag ``0xA100``) and slot 1 (``0xA101``). Slot 1 is re-decoded with
+       ``RLIMITS`` 12 and slot 0 400 cycles later, while ``i_rs_tready`` is
+       high one cycle in five, so that slot 0's job ends while slot 1's result
+       is on the stream. The test fails when it sees no such overlap. Exactly
+       two results must come, slot 1's then slot 0's, each ``OK`` with the
+       recovery flag, its own tag and payload, an energy of zero and corrected
+       bits within 32 of its line record's differences from the payload.
+       ``RSTATUS`` of both slots is read throughout, and each slot must read
+       ``RESULT`` until its own data beat 504 is taken and ``HELD`` from two
+       cycles after its own status beat is taken. ``RFIRST`` must agree with
+       the slot's own result. The second test runs the same on the two-reader
+       build. Neither compares with the model
    * - ``make test-top_credit``
      - ``CREDIT_CAP`` and ``CREDIT`` reset values and access types, the pool
        polled during a read under a cap of 64 (never above the cap, below
