@@ -122,6 +122,8 @@ input beat.
 An event carries the gate's tag in ``o_tag``. The beat that carries the
 gate's stop marker ends the gate, and no codeword beat is emitted from it or
 after it, so the gate must cover the pad beat and the beat that follows.
+A beat that carries both markers starts and ends its gate, which yields
+``o_nosync`` with its own tag.
 
 Timing
 ------

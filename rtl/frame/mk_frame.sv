@@ -417,6 +417,16 @@ module mk_frame
       || (state_r == ST_SYNC && kind2_r && dist2_r < best_r && pos2 <= tent_end_r));
   assign emit_pos = (shift_r == 4'd8) ? s3_base_r : s3_base_r - POS_W'(LANES) + POS_W'(shift_r);
 
+  // A gate that starts and ends in one beat
+  logic whole_gate;
+  logic gate_open;
+  logic own_event;
+  logic nosync_next_r;
+
+  assign whole_gate = s3_valid_r && s3_mark_r.start && s3_mark_r.stop;
+  assign gate_open  = state_r == ST_HUNT || state_r == ST_SYNC;
+  assign own_event  = whole_gate && !gate_open;
+
   // Take lanes from the previous and the current beat
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -430,8 +440,8 @@ module mk_frame
     if (s3_valid_r) begin
       prev_r <= s3_lane_r;
     end
-    event_tag_r <= tag_r;
-    event_record_r <= record_r;
+    event_tag_r <= own_event ? s3_mark_r.tag : tag_r;
+    event_record_r <= own_event ? s3_mark_r.record : record_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -447,6 +457,7 @@ module mk_frame
       sent_r <= '0;
       tag_r <= '0;
       record_r <= '0;
+      nosync_next_r <= 1'b0;
       out_valid_r <= 1'b0;
       out_first_r <= 1'b0;
       out_last_r <= 1'b0;
@@ -462,6 +473,7 @@ module mk_frame
       nosync_r <= 1'b0;
       trunc_r <= 1'b0;
       done_r <= 1'b0;
+      nosync_next_r <= 1'b0;
 
       // Close a truncated sector with a start beat if none was sent, then a stop beat
       if (close_r != CLOSE_NONE) begin
@@ -474,15 +486,18 @@ module mk_frame
       if (s3_valid_r) begin
         if (s3_mark_r.start) begin
           // Start a new gate, closing any sector the previous gate left open
-          state_r <= ST_HUNT;
+          state_r <= s3_mark_r.stop ? ST_IDLE : ST_HUNT;
           tag_r <= s3_mark_r.tag;
           record_r <= s3_mark_r.record;
           emitting_r <= 1'b0;
           trunc_r <= state_r == ST_SYNC;
-          nosync_r <= state_r == ST_HUNT;
+          nosync_r <= state_r == ST_HUNT || own_event;
           if (state_r == ST_SYNC) begin
             close_r <= emitting_r ? CLOSE_STOP : CLOSE_BOTH;
           end
+
+          // Report a gate that also ends here after the previous gate's event
+          nosync_next_r <= whole_gate && gate_open;
         end else if (s3_mark_r.stop) begin
           // End the gate
           state_r <= ST_IDLE;
@@ -525,6 +540,11 @@ module mk_frame
             done_r <= 1'b1;
           end
         end
+      end
+
+      // Follow the previous gate's event with the whole gate's own
+      if (nosync_next_r) begin
+        nosync_r <= 1'b1;
       end
     end
   end
@@ -569,6 +589,15 @@ module mk_frame
   a_stop_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && s3_mark_r.start) |-> state_r
       inside {ST_IDLE, ST_DONE});
+
+  // Check that a gate ending in its start beat reports no sync with its own tag
+  a_whole_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) whole_gate |=> nosync_next_r || (o_nosync
+      && o_tag == tag_r && o_record == record_r));
+
+  a_whole_gate_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nosync_next_r |=> o_nosync && !o_trunc
+      && o_tag == tag_r && o_record == record_r);
 `endif
 
 endmodule
