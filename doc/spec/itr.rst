@@ -64,12 +64,18 @@ Ports
    * - ``o_start_lane``, ``o_stop_lane``
      - out
      - 3, 3
-     - Lane of the marked baud sample within its beat
+     - Lane of the marked baud sample within its beat, the last stop when a
+       beat holds two
 
 ``o_valid``, ``o_data`` and ``o_erase`` come straight from registers, and the
 markers are decoded from registered flags. Baud samples flow in every cycle,
 inside and outside gates, and downstream never pushes back. The parameter
 ``READERS`` is 1 or 2, and ``ELASTIC_DEPTH`` is 16.
+
+On a beat that holds a start, ``stop`` is set only by a stop in a later lane,
+which ends the gate that starts in that beat, because a stop at or before the
+start lane belongs to the previous gate and the start ends that gate
+downstream.
 
 Timing
 ------
@@ -144,8 +150,8 @@ Each window normally yields 3 to 8 instants. The window that takes the
 acquisition step can yield 2 at ratios above 2.0, because the step adds up to
 one bit of delay. A phase gain far above the recommended one can carry ``mu``
 to 8 samples or more. Such a window yields no instant, and a stop marker that
-falls in it moves to the first instant laid after it, unless the next gate
-starts first.
+falls in it moves to the first instant laid after it, which can be the next
+gate's first instant.
 
 Gate start
 ~~~~~~~~~~

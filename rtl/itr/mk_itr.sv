@@ -278,9 +278,10 @@ module mk_itr
 
   // Hold a stop whose window yields no instant
   // A phase gain far above the recommended one can push mu past the stop
-  // window, so the marker moves to the next window that has an instant.
+  // window, so the marker moves to the next window that has an instant. That
+  // can be the next gate's start window, whose first instant then carries both.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || head.start) begin
+    if (!i_rst_n) begin
       stop_held_r <= 1'b0;
     end else if (count != '0) begin
       stop_held_r <= 1'b0;
@@ -415,7 +416,7 @@ module mk_itr
       .o_level(elastic_level)
   );
 
-  // Unpack the beat and its markers
+  // Unpack the beat and its markers, taking the last stop of the beat
   always_comb begin
     logic has_start;
     logic has_stop;
@@ -428,6 +429,8 @@ module mk_itr
         has_start = elastic_valid;
         o_start_lane = LANE_W'(j);
       end
+    end
+    for (int j = 0; j < LANES; j++) begin
       if (elastic_out[j].stop) begin
         has_stop = elastic_valid;
         o_stop_lane = LANE_W'(j);
@@ -437,7 +440,11 @@ module mk_itr
     // Carry the gate's set, tag and record with its start
     o_mark = has_start ? nco_gate_r : out_gate_r;
     o_mark.start = has_start;
-    o_mark.stop = has_stop;
+
+    // Mark a stop on a start beat only when it ends the new gate
+    // A stop at or before the start lane belongs to the previous gate, which
+    // the start already ends downstream. Marking it would end the new gate too.
+    o_mark.stop = has_stop && (!has_start || o_stop_lane > o_start_lane);
 
     for (int r = 0; r < READERS; r++) begin
       for (int j = 0; j < LANES; j++) begin
@@ -479,6 +486,11 @@ module mk_itr
   // Take one step per gate
   a_step_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_take |-> !stepped_r);
+
+  // Carry every laid stop into the elastic buffer
+  a_stop_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (window_r[0].stop || stop_held_r) |=>
+      stop_held_r || side_stop_r[0]);
 
   // Never let the elastic level reach its size
   a_elastic_level :
