@@ -211,7 +211,8 @@ module mk_read_path
         pending_tag_r <= i_gate_tag;
       end
       if (gate_admit) begin
-        open_r <= 1'b1;
+        // A one-cycle gate stops in its admit cycle
+        open_r <= !i_rd_stop;
       end else if (i_rd_stop) begin
         open_r <= 1'b0;
       end
@@ -555,6 +556,10 @@ module mk_read_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_sent_r[CAP_REQ_LEAD-1] == line_end
       && (!line_end || req_sent_record_r[CAP_REQ_LEAD-1] == llr_record));
+
+  // Check that a read gate counts as closed after its stop
+  a_closed_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_stop |=> !open_r);
 `endif
 
 endmodule
