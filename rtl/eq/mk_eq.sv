@@ -96,6 +96,8 @@ module mk_eq
   logic [WB_ROWS-1:0][ZROW_W-1:0] live_rows_r;
   logic live_adapt_r;
   logic superseded_r;
+  logic wb_due;
+  logic wb_held_r;
   logic cap_pending_r;
   logic cap_take;
   logic supersede;
@@ -147,6 +149,7 @@ module mk_eq
   logic [ENERGY_ACC_W-1:0] acc_r;
   logic [BEAT_COUNT_W-1:0] count_r;
   logic active_r;
+  logic ending_r;
   logic [TAG_W-1:0] tag_r;
   logic [RECORD_W-1:0] record_r;
   logic [RECORD_W-1:0] energy_record_r;
@@ -446,9 +449,12 @@ module mk_eq
   end
 
   // Accumulate from the gate's first beat for a fixed number of beats
+  // A start beat that also carries a stop is the whole window, reported in the next cycle
+  // because the start may be reporting the previous window in this one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      ending_r <= 1'b0;
       acc_r <= '0;
       count_r <= '0;
       tag_r <= '0;
@@ -467,13 +473,15 @@ module mk_eq
           energy_record_r <= record_r;
         end
         active_r <= 1'b1;
+        ending_r <= sq_mark_r.stop;
         acc_r <= ENERGY_ACC_W'(sq_sum_r);
         count_r <= BEAT_COUNT_W'(1);
         tag_r <= sq_mark_r.tag;
         record_r <= sq_mark_r.record;
-      end else if (active_r && sq_valid_r) begin
-        if (sq_mark_r.stop || count_r == BEAT_COUNT_W'(ENERGY_BEATS)) begin
+      end else if (active_r && (sq_valid_r || ending_r)) begin
+        if (ending_r || sq_mark_r.stop || count_r == BEAT_COUNT_W'(ENERGY_BEATS)) begin
           active_r <= 1'b0;
+          ending_r <= 1'b0;
           energy_valid_r <= 1'b1;
           energy_r <= (|acc_r[ENERGY_ACC_W-1:ENERGY_SHIFT+16]) ? 16'hffff : acc_r[ENERGY_SHIFT+:16];
           energy_tag_r <= tag_r;
@@ -532,7 +540,21 @@ module mk_eq
   end
 
   // Queue the rows at the close and send them in order
-  assign wb_push = close && live_adapt_r && !superseded_r;
+  // A short gate can close while the previous gate's rows are still queued. Its rows are then
+  // held back until the queue is empty, which is safe because the values stay put until the
+  // next load.
+  assign wb_due  = (close && live_adapt_r && !superseded_r) || wb_held_r;
+  assign wb_push = wb_due && !o_wb_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_held_r <= 1'b0;
+    end else if (supersede) begin
+      wb_held_r <= 1'b0;
+    end else begin
+      wb_held_r <= wb_due && o_wb_valid;
+    end
+  end
 
   mk_wb_queue #(
       .ROWS     (WB_ROWS),
@@ -540,7 +562,7 @@ module mk_eq
   ) u_wb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_load       (close),
+      .i_load       (wb_push),
       .i_rows       (final_rows),
       .i_update     (1'b0),
       .i_update_rows(final_rows),
@@ -619,6 +641,10 @@ module mk_eq
   // Check that a gate's rows have all arrived when it loads
   a_rows_before_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !row_hit);
+
+  // Check that held rows leave before the next load changes the live values
+  a_held_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !wb_held_r);
 `endif
 
 endmodule

@@ -77,6 +77,7 @@ module mk_eq_lms
   logic signed [TAP_ACC_W-1:0] tap_acc_r[READERS][TAPS];
   logic signed [TARGET_ACC_W-1:0] target_acc_r[2];
   logic open_r;
+  logic closing_r;
   logic [LOAD_COUNT_W-1:0] count_r;
   eq_ctrl_t ctrl_r;
   logic enable_r;
@@ -194,26 +195,31 @@ module mk_eq_lms
   // Track the gate, loaded at the event before its start beat
   // A start on the first beat after reset has no event before it, so it loads in the cycle
   // after that beat, which keeps the beat count of the update instants.
+  // A stop on the start beat closes the gate at the next event, as if it came one beat later,
+  // because the load event may be closing the previous gate already.
   assign load = (i_event || i_first) && i_next_start;
-  assign o_close = i_event && open_r && (i_next_start || i_next_stop);
-  assign update = i_event && open_r && !i_next_start && !i_next_stop && v3_r
+  assign o_close = i_event && open_r && (i_next_start || i_next_stop || closing_r);
+  assign update = i_event && open_r && !i_next_start && !i_next_stop && !closing_r && v3_r
       && (count_r >= LOAD_COUNT_W'(LOAD_WAIT)) && enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r   <= 1'b0;
-      count_r  <= '0;
-      ctrl_r   <= '0;
-      enable_r <= 1'b0;
+      open_r    <= 1'b0;
+      closing_r <= 1'b0;
+      count_r   <= '0;
+      ctrl_r    <= '0;
+      enable_r  <= 1'b0;
     end else if (load) begin
-      open_r   <= 1'b1;
-      count_r  <= '0;
-      ctrl_r   <= i_ctrl;
-      enable_r <= i_enable;
+      open_r    <= 1'b1;
+      closing_r <= i_next_stop;
+      count_r   <= '0;
+      ctrl_r    <= i_ctrl;
+      enable_r  <= i_enable;
     end else if (i_event) begin
-      if (i_next_stop) begin
+      if (i_next_stop || closing_r) begin
         open_r <= 1'b0;
       end
+      closing_r <= 1'b0;
       if (count_r != '1) begin
         count_r <= count_r + 1'b1;
       end
@@ -268,6 +274,19 @@ module mk_eq_lms
   // Check that the beat six events back is always queued
   a_fifo_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> fifo_valid);
+
+  // Check that no update follows a stop marker until the next start marker
+  logic stopped_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_r <= 1'b1;
+    end else if ((i_event || i_first) && (i_next_start || i_next_stop)) begin
+      stopped_r <= i_next_stop;
+    end
+  end
+
+  a_no_update_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stopped_r |-> !update);
 `endif
 
 endmodule
