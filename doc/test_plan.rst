@@ -368,6 +368,10 @@ is written with the unit.
    * - Equalizer gate whose start marker is on the first beat after reset
      - ``test-eq_model_first_beat``
      - equalizer
+   * - Equalizer gate whose start beat carries its stop marker, after a
+       closed gate on the same set and while a gate on another set is open
+     - ``test-eq_one_beat_gate``, ``test-eq_energy``
+     - equalizer
    * - An APB access phase that begins in the cycle reset rises takes two
        wait states
      - ``test-top_regs``

@@ -14,7 +14,7 @@ module mk_eq_energy_tb;
   typedef enum int {
     END_STOP,
     END_NEXT_START,
-    END_SHARED_BEAT
+    END_START_BEAT
   } close_e;
 
   typedef struct {
@@ -50,28 +50,28 @@ module mk_eq_energy_tb;
   mk_eq #(
       .READERS(1)
   ) dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_valid        (i_valid),
-      .i_x            (i_x),
-      .i_erase        (i_erase),
-      .i_mark         (i_mark),
-      .i_zrow         (i_zrow),
-      .i_zrow_work    (1'b0),
-      .i_adapt        (1'b0),
-      .i_wb_ready     (1'b1),
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_valid         (i_valid),
+      .i_x             (i_x),
+      .i_erase         (i_erase),
+      .i_mark          (i_mark),
+      .i_zrow          (i_zrow),
+      .i_zrow_work     (1'b0),
+      .i_adapt         (1'b0),
+      .i_wb_ready      (1'b1),
       .i_cap_req       (1'b0),
       .i_cap_req_record('0),
-      .o_valid        (o_valid),
-      .o_y            (o_y),
-      .o_bits         (o_bits),
-      .o_erase        (o_erase),
-      .o_x            (o_x),
-      .o_mark         (o_mark),
-      .o_energy_valid (o_energy_valid),
-      .o_energy       (o_energy),
-      .o_energy_tag   (o_energy_tag),
-      .o_energy_record(o_energy_record)
+      .o_valid         (o_valid),
+      .o_y             (o_y),
+      .o_bits          (o_bits),
+      .o_erase         (o_erase),
+      .o_x             (o_x),
+      .o_mark          (o_mark),
+      .o_energy_valid  (o_energy_valid),
+      .o_energy        (o_energy),
+      .o_energy_tag    (o_energy_tag),
+      .o_energy_record (o_energy_record)
   );
 
   always #1 clk = ~clk;
@@ -82,12 +82,13 @@ module mk_eq_energy_tb;
   gate_t gates[] = '{
       '{beats: 100, close: END_STOP, g1: 0},
       '{beats: 37, close: END_NEXT_START, g1: 16},
-      '{beats: 64, close: END_SHARED_BEAT, g1: 32},
+      '{beats: 64, close: END_NEXT_START, g1: 32},
+      '{beats: 1, close: END_START_BEAT, g1: 0},
       '{beats: 1, close: END_STOP, g1: 0},
       '{beats: 4200, close: END_STOP, g1: 0},
       '{beats: 300, close: END_STOP, g1: 48},
-      '{beats: 50, close: END_NEXT_START, g1: 0},
-      '{beats: 6, close: END_SHARED_BEAT, g1: 8},
+      '{beats: 50, close: END_STOP, g1: 0},
+      '{beats: 1, close: END_START_BEAT, g1: 8},
       '{beats: 20, close: END_STOP, g1: 0}
   };
 
@@ -195,15 +196,13 @@ module mk_eq_energy_tb;
     for (int b = 0; b < LEAD_BEATS; b++) beat('0);
 
     for (int g = 0; g < gates.size(); g++) begin
-      bit shared;
       bit open;
-      shared = (g > 0) && gates[g-1].close == END_SHARED_BEAT;
-      open   = (g > 0) && gates[g-1].close != END_STOP;
+      open = (g > 0) && gates[g-1].close == END_NEXT_START;
 
       // Rows of a gate that follows an open one are sent while that one still runs
       if (!open) send_rows(g);
       expected.push_back(expect_gate(g));
-      beat(gate_mark(g, 1'b1, shared));
+      beat(gate_mark(g, 1'b1, gates[g].close == END_START_BEAT));
       for (int b = 1; b < gates[g].beats; b++) begin
         if (b == gates[g].beats / 2 && g + 1 < gates.size() && gates[g].close != END_STOP)
           send_rows(g + 1);
@@ -211,8 +210,8 @@ module mk_eq_energy_tb;
       end
 
       // Close the window
-      if (gates[g].close == END_STOP) begin
-        beat(gate_mark(g, 1'b0, 1'b1));
+      if (gates[g].close == END_STOP) beat(gate_mark(g, 1'b0, 1'b1));
+      if (gates[g].close != END_NEXT_START) begin
         for (int b = 0; b < GAP_BEATS; b++) beat('0);
       end
       $display("mk_eq_energy_tb: gate %0d sent, %0d beats, cycle %0d", g, gates[g].beats, cycle);
