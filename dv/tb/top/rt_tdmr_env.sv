@@ -152,7 +152,11 @@ module rt_tdmr_env #(
       end
       if (readers != READERS)
         h.fail($sformatf("%s has %0d readers, the build %0d", name, readers, READERS));
-      if ($sscanf(line, "%h %h", lanes[0], lanes[1]) != READERS) begin
+      if ((READERS == 2) ? ($sscanf(
+              line, "%h %h", lanes[0], lanes[1]
+          ) != 2) : ($sscanf(
+              line, "%h", lanes[0]
+          ) != 1)) begin
         h.fail($sformatf("unparsed sample line: %s", line));
       end
 
@@ -319,6 +323,73 @@ module rt_tdmr_env #(
     repeat (last + 1 - edges) @(posedge h.clk);
     h.gate_fall(kind);
     edges = last + 2;
+  endtask
+
+  // Drive the read gate high from the next rising edge for exactly cycles cycles, returning at
+  // the edge that lowers it
+  task automatic gate_exact(input int set, input logic [TAG_W-1:0] tag, input int cycles);
+    @(posedge h.clk);
+    h.gate_drive(h.GATE_READ, 1'b1);
+    h.gate_set <= SET_W'(set);
+    h.gate_tag <= tag;
+    @(negedge h.clk);
+    h.last_rise_cycle = h.cycle;
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge h.clk);
+      h.gate_set <= ~SET_W'(set);
+      h.gate_tag <= ~tag;
+      if (c == cycles - 1) h.gate_drive(h.GATE_READ, 1'b0);
+    end
+  endtask
+
+  // Play <name>.samples with a read gate of exactly cycles cycles from its gate word, which
+  // gate_words_of cannot make shorter than two cycles
+  task automatic play_exact(input string name, input int set, input logic [TAG_W-1:0] tag,
+                            input int cycles, output int gate);
+    int stop;
+    int next_gate;
+    int next_stop;
+    adc_word_t words[$];
+
+    // Fill the queue at a falling edge, so the harness takes word 0 at the next rising edge
+    @(negedge h.clk);
+    if (h.adc_words.size() != 0) h.fail("ADC queue was not empty before a sample file");
+    load_words(name, words, gate, stop, next_gate, next_stop);
+    if (gate + cycles > words.size()) h.fail($sformatf("gate of %s runs past its samples", name));
+    foreach (words[i]) h.adc_words.push_back(words[i]);
+
+    // Word i is driven in the cycle of rising edge i + 1 from here
+    repeat (gate) @(posedge h.clk);
+    fork
+      begin
+        @(posedge h.clk);
+        @(negedge h.clk);
+        if (h.rd_gate !== 1'b1 || h.adc_data !== words[gate])
+          h.fail($sformatf("read gate of %s missed its first ADC word", name));
+      end
+    join_none
+    gate_exact(set, tag, cycles);
+
+    // The gate for the model check
+    played_lead = h.last_rise_cycle - longint'(gate) - model.reset_cycle;
+    played_name = name;
+    played_count = 1;
+    played_first[0] = gate;
+    played_last[0] = gate + cycles - 1;
+    played_set[0] = set;
+    played_tag[0] = tag;
+    rt.played_name = name;
+    rt.played_first = gate;
+    rt.played_last = gate + cycles - 1;
+    rt.played_set = set;
+    rt.played_tag = tag;
+    rt.played_pair = 1'b0;
+    h.note($sformatf(
+           "rt: read gate tag 0x%04x over %s words %0d to %0d", tag, name, gate, gate + cycles - 1
+           ));
+
+    // Let the rest of the file drain
+    while (h.adc_words.size() != 0) @(posedge h.clk);
   endtask
 
   // Run the read chain model on every gate of the file played last and compare the status beat
