@@ -199,7 +199,7 @@ module rt_gate_short_tb;
     tags = {16'h5A01, 16'h5A02, 16'h5A03, 16'h5A04};
     sets = {SET_SLOW, SET_FAST, SET_SLOW, SET_FAST};
     lengths = {LONG_CYCLES, 1, LONG_CYCLES, 1};
-    spacings = {LONG_CYCLES + SHORT_AFTER, 1 + REPEAT_AFTER, LONG_CYCLES + SHORT_AFTER};
+    spacings = {LONG_CYCLES + SHORT_AFTER, REPEAT_AFTER, LONG_CYCLES + SHORT_AFTER};
 
     // Gates at t, t + 94, t + 164 and t + 258
     for (int g = 0; g < 4; g++) begin
@@ -218,6 +218,7 @@ module rt_gate_short_tb;
       if (g < 3) repeat (spacings[g] - lengths[g] - 1) @(posedge h.clk);
     end
 
+    h.wait_cycles(2);
     check_pulses(lengths, spacings);
     check_pair_model(firsts, lasts, sets, tags, first_rise - PAIR_LEAD_WORDS - model.reset_cycle);
 
