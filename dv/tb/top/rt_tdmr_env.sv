@@ -152,7 +152,9 @@ module rt_tdmr_env #(
       end
       if (readers != READERS)
         h.fail($sformatf("%s has %0d readers, the build %0d", name, readers, READERS));
-      if ($sscanf(line, "%h %h", lanes[0], lanes[1]) != READERS) begin
+      // Scan one field per reader, because a one-reader line leaves the second unmatched
+      if (((READERS == 1) ? $sscanf(line, "%h", lanes[0]) : $sscanf(line, "%h %h", lanes[0], lanes[1]))
+          != READERS) begin
         h.fail($sformatf("unparsed sample line: %s", line));
       end
 
@@ -170,6 +172,19 @@ module rt_tdmr_env #(
     if (gate < 0) h.fail($sformatf("%s has no gate line", name));
     if (words.size() != cycles)
       h.fail($sformatf("%s holds %0d words, header says %0d", name, words.size(), cycles));
+  endtask
+
+  // Queue <name>.samples at the pins, word 0 on the next rising edge, without a gate
+  task automatic queue_words(input string name, output int gate, output int count);
+    adc_word_t words[$];
+    int stop;
+    int next_gate;
+    int next_stop;
+    @(negedge h.clk);
+    if (h.adc_words.size() != 0) h.fail($sformatf("ADC queue was not empty before %s", name));
+    load_words(name, words, gate, stop, next_gate, next_stop);
+    foreach (words[i]) h.adc_words.push_back(words[i]);
+    count = words.size();
   endtask
 
   // Write words as <name>.samples in the generator's format, so that the model reads them
