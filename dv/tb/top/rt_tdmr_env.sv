@@ -176,6 +176,19 @@ module rt_tdmr_env #(
       h.fail($sformatf("%s holds %0d words, header says %0d", name, words.size(), cycles));
   endtask
 
+  // Queue <name>.samples at the pins, word 0 on the next rising edge, without a gate
+  task automatic queue_words(input string name, output int gate, output int count);
+    adc_word_t words[$];
+    int stop;
+    int next_gate;
+    int next_stop;
+    @(negedge h.clk);
+    if (h.adc_words.size() != 0) h.fail($sformatf("ADC queue was not empty before %s", name));
+    load_words(name, words, gate, stop, next_gate, next_stop);
+    foreach (words[i]) h.adc_words.push_back(words[i]);
+    count = words.size();
+  endtask
+
   // Write words as <name>.samples in the generator's format, so that the model reads them
   task automatic save_words(input string name, input adc_word_t words[$], input int gate,
                             input int stop, input int next_gate, input int next_stop,
