@@ -75,7 +75,8 @@ inside and outside gates, and downstream never pushes back. The parameter
 On a beat that holds a start, ``stop`` is set only by a stop in a later lane,
 which ends the gate that starts in that beat, because a stop at or before the
 start lane belongs to the previous gate and the start ends that gate
-downstream.
+downstream. Such an earlier stop sets ``prior_stop`` instead, which only the
+framing unit's assertions read.
 
 Timing
 ------

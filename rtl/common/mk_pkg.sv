@@ -76,10 +76,13 @@ package mk_pkg;
   // Record numbers of the largest build, a ring of 2 x 16
   localparam int RECORD_W = 5;
 
-  // Gate marker carried with the first and last sample of a gate
+  // Gate marker carried with the first and last sample of a gate. On a beat with a start, stop
+  // means that the new gate also ends in the beat, and prior_stop that the previous gate ended in
+  // the beat at or before the start.
   typedef struct packed {
     logic                start;
     logic                stop;
+    logic                prior_stop;
     logic [SET_W-1:0]    set;
     logic [TAG_W-1:0]    tag;
     logic [RECORD_W-1:0] record;

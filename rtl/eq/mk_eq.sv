@@ -614,7 +614,9 @@ module mk_eq
 
   // Markers carry their set, which the equalizer does not need
   logic unused_mark;
-  assign unused_mark = ^{sq_mark_r.set, next_rows_r[ROWS-1][ZROW_W-1:$bits(eq_ctrl_t)]};
+  assign unused_mark = ^{sq_mark_r.set, sq_mark_r.prior_stop, next_rows_r[ROWS-1][ZROW_W-1:$bits(
+      eq_ctrl_t
+  )]};
 
   // The equalizer reads its queued rows only through the write-back port
   logic unused_rows;

@@ -585,10 +585,10 @@ module mk_frame
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_sync, o_nosync, o_done}));
 
-  // Check that the gate's stop comes before the next start
+  // Check that the gate's stop comes before the next start, in an earlier beat or ahead of it
   a_stop_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (s3_valid_r && s3_mark_r.start) |-> state_r
-      inside {ST_IDLE, ST_DONE});
+      inside {ST_IDLE, ST_DONE} || s3_mark_r.prior_stop);
 
   // Check that a gate ending in its start beat reports no sync with its own tag
   a_whole_gate :

@@ -420,8 +420,10 @@ module mk_itr
   always_comb begin
     logic has_start;
     logic has_stop;
+    logic has_prior;
     has_start = 1'b0;
     has_stop = 1'b0;
+    has_prior = 1'b0;
     o_start_lane = '0;
     o_stop_lane = '0;
     for (int j = LANES - 1; j >= 0; j--) begin
@@ -434,6 +436,7 @@ module mk_itr
       if (elastic_out[j].stop) begin
         has_stop = elastic_valid;
         o_stop_lane = LANE_W'(j);
+        if (LANE_W'(j) <= o_start_lane) has_prior = elastic_valid;
       end
     end
 
@@ -445,6 +448,7 @@ module mk_itr
     // A stop at or before the start lane belongs to the previous gate, which
     // the start already ends downstream. Marking it would end the new gate too.
     o_mark.stop = has_stop && (!has_start || o_stop_lane > o_start_lane);
+    o_mark.prior_stop = has_start && has_prior;
 
     for (int r = 0; r < READERS; r++) begin
       for (int j = 0; j < LANES; j++) begin
