@@ -135,14 +135,16 @@ Constraints
    * - Clock
      - ``i_clk``, 2,778 ps, ideal
    * - Inputs
-     - 556 ps (20% of the period) maximum and 133 ps minimum delay. Every
+     - 556 ps (20% of the period) maximum and 97 ps minimum delay. Every
        input comes from a flop of the same clock tree in a neighbouring
        unit, so its earliest change arrives one insertion delay and one
-       clock to output after the edge. The minimum adds the earliest clock
-       sink of the laid-out units at BC (101 ps, recovery) and the smallest
-       clock to output of ``DFFHQNx1_ASAP7_75t_R`` in the FF library
-       (32 ps). At WC the same figures are 167 ps and 68 ps, but the SDC
-       takes one minimum for both corners, so WC is checked with 133 ps
+       clock to output after the edge. The minimum adds the earliest routed
+       clock sink of the laid-out units at BC (69.7 ps, recovery, taken as
+       65 ps) and the smallest clock to output of ``DFFHQNx1_ASAP7_75t_R``
+       in the FF library (32 ps). At WC the same figures are 125 ps and
+       68 ps, but the SDC takes one minimum for both corners, so WC is
+       checked with 97 ps. ``make pnr`` fails a unit whose earliest clock
+       sink at BC lies under 65 ps
    * - Outputs
      - 556 ps maximum and 0 ps minimum delay. Hold across a boundary is
        checked at the receiving unit's inputs
