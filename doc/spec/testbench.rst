@@ -481,15 +481,17 @@ the false mark.
 History of the table
 --------------------
 
-The table's history (``git log -p dv/mutants/mutants.tsv``) holds 53 different
+The table's history (``git log -p dv/mutants/mutants.tsv``) holds 54 different
 (file, old text, new text) triples against the 50 rows of today. Every fault
 that was ever drawn is still in the table, and no row was dropped, redrawn or
-given another fault. The three other triples are earlier places of present
+given another fault. The four other triples are earlier places of present
 faults. M01 followed its logic from ``mk_sched.sv`` into ``mk_sched_out.sv``
 and M07 from ``mk_itr_track.sv`` into ``mk_itr_detect.sv``, with the same old
 and new text, and M27 moved with its logic from an
 ``end else if (close && ...)`` line to ``assign wb_push = close && ...``, with
-the same change of the first ``&&`` to ``||``. IDs M25 and M26 were drawn on two
+the same change of the first ``&&`` to ``||``. M50 moved the same way when
+``o_close`` in ``mk_eq_lms.sv`` gained the close of a gate whose start beat
+carries its own stop. IDs M25 and M26 were drawn on two
 branches at once, for the servo and the detector adaptation, and renumbered
 at the merges to M27 to M30 with their faults unchanged. The test columns of
 several rows grew as new tests came (M05, M08, M09, M11, M12, M13, M17 and
