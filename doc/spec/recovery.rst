@@ -306,5 +306,5 @@ slots are cleared, that no result appears, and that recovery works again.
 two-reader build) ends one slot's job while the other slot's result is on a
 throttled read stream, and checks that each result carries its own slot's tag
 and data and that each slot reads ``RESULT`` until its own status beat.
-The expected data is the written payload. The job's iteration count is not
-compared with the C model, which has no recovery jobs.
+The expected data is the written payload, and this test does not compare
+the job's iteration count with the C model.
