@@ -861,8 +861,12 @@ and the elapsed time and peak memory that every step's log ends with, and it
 queries the final database in the flow's own open step
 (``open_6_final.odb`` with the extracted parasitics) for the worst and total
 negative setup and hold slack of each corner, the power of each corner, the
-cell count and the nets without a wire. A report that is missing or a line
-that it cannot parse fails the script. The cell count leaves out taps and
+clock latency range of each corner (``report_clock_latency``), the cell count
+and the nets without a wire. A report that is missing or a line that it
+cannot parse fails the script. The run also fails when the unit's earliest
+clock sink at BC lies under the insertion delay that the minimum input delay
+assumes (``io_insertion`` in the SDC), because the unit's own tree would then
+show that figure too long. The cell count leaves out taps and
 fillers and includes the buffers that the flow inserted. The run time is the
 sum of the steps' elapsed times, and the peak memory is the largest resident
 size of any one step.
