@@ -970,60 +970,57 @@ Results
      - Power WC / BC (mW)
      - Result
    * - ``make pnr UNIT=commit``
-     - 14,908
-     - 41.9%
-     - +757.3 / 0
-     - +1,837.1 / 0
-     - +98.5 / 0
-     - +49.3 / 0
+     - 17,394
+     - 45.4%
+     - +758.7 / 0
+     - +1,842.9 / 0
+     - +51.4 / 0
+     - +49.1 / 0
      - 0 / 0
-     - 4.68 / 7.71
-     - Pass, at the second attempt. All 15,366 nets routed. The run took
-       1 h 53 min with 4 cores on a machine shared with other builds
+     - 4.74 / 7.81
+     - Pass. All 17,852 nets routed. Earliest clock sink at BC 88.1 ps.
+       33 min with 2 cores (peak 5.4 GB)
    * - ``make pnr UNIT=servo``
-     - 29,213
-     - 40.4%
-     - +627.1 / 0
-     - +1,754.7 / 0
-     - +59.4 / 0
-     - +27.1 / 0
+     - 30,566
+     - 41.4%
+     - +628.8 / 0
+     - +1,758.8 / 0
+     - +58.6 / 0
+     - +26.3 / 0
      - 0 / 0
-     - 3.51 / 5.63
-     - Pass, at the first run that finished (an earlier run was stopped in
-       detailed routing). All 29,207 nets routed. The run took 2 h 35 min
-       with 3 cores on a machine shared with other builds, 93 min of it in
-       detailed routing (peak 8.9 GB) and 36 min in global routing
+     - 3.55 / 5.68
+     - Pass. All 30,560 nets routed. Earliest clock sink at BC 103.5 ps.
+       51 min with 2 cores (peak 9.0 GB)
    * - ``make pnr UNIT=frame``
-     - 14,701
-     - 41.5%
-     - +796.5 / 0
-     - +1,885.1 / 0
-     - +58.1 / 0
-     - +28.2 / 0
+     - 15,875
+     - 42.8%
+     - +751.0 / 0
+     - +1,852.3 / 0
+     - +54.9 / 0
+     - +27.5 / 0
      - 0 / 0
-     - 2.68 / 4.30
-     - Pass, at the first attempt. All 14,874 nets routed. The run took
-       3 h 06 min with 2 cores on a machine shared with other builds (peak
-       5.3 GB)
+     - 2.77 / 4.44
+     - Pass. All 16,048 nets routed. Earliest clock sink at BC 85.5 ps.
+       31 min with 2 cores (peak 5.5 GB)
    * - ``make pnr UNIT=recovery``
-     - 8,842
-     - 42.5%
-     - +1,476.7 / 0
-     - +1,881.1 / 0
-     - +104.3 / 0
+     - 9,234
+     - 44.0%
+     - +1,470.9 / 0
+     - +1,899.2 / 0
+     - +40.3 / 0
      - +51.7 / 0
      - 0 / 0
      - 1.02 / 1.60
-     - Pass, at the first attempt. All 9,146 nets routed. The run took
-       1 h 07 min with 3 cores on a shared machine (peak 3.7 GB)
+     - Pass. All 9,536 nets routed. Earliest clock sink at BC 69.6 ps.
+       21 min with 2 cores (peak 3.4 GB)
 
-The commit unit's first attempt stopped in clock tree synthesis. With a
-minimum input delay of 0 ps, 2,210 endpoints fed from the input ports (the
-response buffer ``u_rsp``) missed hold at the fast corner by up to 167 ps,
-which is the unit's own clock insertion delay, and hold repair reached the
-flow's limit of buffers. A port of a unit is driven by a flop of the same
-clock tree, so the minimum input delay is now 10% of the period (see
-"Constraints"), and the second attempt needed no hold buffer at all.
+The four runs above used the 97 ps minimum input delay and ran side by side
+on an 8-core machine shared with other builds. Hold repair inserted 2,486
+buffers in the commit unit, 1,432 in the servo demodulator, 1,053 in the
+framing unit and 519 in the recovery unit (``4_1_cts.log``). An earlier
+minimum of 133 ps, taken from the trees before routing, failed the clock
+latency check in the commit and recovery runs, because the routed trees are
+shorter.
 
 Not laid out
 ~~~~~~~~~~~~
