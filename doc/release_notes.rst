@@ -312,12 +312,14 @@ the main ones.
        negative setup or hold slack at both corners
      - Met for four units, not finished or not started for the others
      - The commit unit, the servo demodulator, the framing unit and the
-       recovery unit pass (framing 14,701 cells, setup +796.5 ps at WC, hold
-       +28.2 ps at BC; recovery 8,842 cells, +1,476.7 ps and +51.7 ps; both
-       0 DRC and 0 antenna). The LDPC decoder at
+       recovery unit pass with a 97 ps minimum input delay, derived from
+       the shortest routed clock tree and the fastest clock to output at BC
+       (worst hold at BC +26.3 ps in the servo demodulator, every run 0 DRC
+       and 0 antenna). The LDPC decoder at
        *Z* = 8 was stopped in detailed routing after 2 h 15 min (after
        global routing 30,114 instances, setup +1,397.0 ps, hold +32.8 ps,
-       no DRC figure), and the scheduler's run was stopped too.
+       no DRC figure, with the earlier 278 ps minimum), and the scheduler's
+       run was stopped too.
        Conditioning, registers,
        the equalizer FIR at four taps, the detector LLR tree, the engine's
        update stage and the write path were not started, for time. The slot

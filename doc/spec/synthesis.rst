@@ -1046,7 +1046,8 @@ not started or not finished.
        it could not end in the time left. After global routing it had
        30,114 cells and 41.1% utilization, with a worst setup slack of
        +1,397.0 ps and a worst hold slack of +32.8 ps and no negative slack
-       (the flow's global routing metrics, ``5_1_grt.json``)
+       (the flow's global routing metrics, ``5_1_grt.json``), with the
+       earlier minimum input delay of 278 ps
    * - Conditioning (``cond``) and registers (``regs``)
      - Not started, for time
    * - Write path (``wpath``)

@@ -81,11 +81,11 @@ every requirement and the tests of each unit.
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
 | Netlists from X, servo, write path and commit | every control output known after reset | met for all three, on the RTL before the decoder and timing recovery changes | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
 | Tests on the netlists | tests pass | 9 servo tests on the present servo netlist; 4 write tests and SR round trips on the write path and commit netlists of the earlier RTL | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
-| Layout of the commit unit, ASAP7, 360 MHz, WC and BC | routed, no DRC, no negative slack | met: 14,908 cells, setup +757.3 ps (WC), hold +49.3 ps (BC), 0 DRC | `make pnr UNIT=commit` (outside CI) |
-| Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 29,213 cells, setup +627.1 ps (WC), hold +27.1 ps (BC), 0 DRC | `make pnr UNIT=servo` (outside CI) |
-| Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 14,701 cells, 41.5% utilization, setup +796.5 ps (WC), hold +28.2 ps (BC), 0 DRC, 0 antenna, 2.68 mW (WC) | `make pnr UNIT=frame` (outside CI) |
-| Layout of the recovery unit, same conditions | routed, no DRC, no negative slack | met: 8,842 cells, 42.5% utilization, setup +1,476.7 ps (WC), hold +51.7 ps (BC), 0 DRC, 0 antenna, 1.02 mW (WC) | `make pnr UNIT=recovery` (outside CI) |
-| Layout of the LDPC decoder at `Z` 8, same conditions | routed, no DRC, no negative slack | not finished: stopped in detailed routing after 2 h 15 min; after global routing setup +1,397.0 ps, hold +32.8 ps, 30,114 instances | `make pnr UNIT=ldpc_small` (outside CI) |
+| Layout of the commit unit, ASAP7, 360 MHz, WC and BC, 97 ps minimum input delay | routed, no DRC, no negative slack | met: 17,394 cells, setup +758.7 ps (WC), hold +49.1 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=commit` (outside CI) |
+| Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 30,566 cells, setup +628.8 ps (WC), hold +26.3 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=servo` (outside CI) |
+| Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 15,875 cells, 42.8% utilization, setup +751.0 ps (WC), hold +27.5 ps (BC), 0 DRC, 0 antenna, 2.77 mW (WC) | `make pnr UNIT=frame` (outside CI) |
+| Layout of the recovery unit, same conditions | routed, no DRC, no negative slack | met: 9,234 cells, 44.0% utilization, setup +1,470.9 ps (WC), hold +51.7 ps (BC), 0 DRC, 0 antenna, 1.02 mW (WC) | `make pnr UNIT=recovery` (outside CI) |
+| Layout of the LDPC decoder at `Z` 8, ASAP7, 360 MHz, WC and BC, the earlier 278 ps minimum input delay | routed, no DRC, no negative slack | not finished: stopped in detailed routing after 2 h 15 min; after global routing setup +1,397.0 ps, hold +32.8 ps, 30,114 instances | `make pnr UNIT=ldpc_small` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
