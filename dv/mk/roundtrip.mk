@@ -3,7 +3,7 @@
 RT_SNR ?= 30
 RT_SNR_rt_noisy ?= 23
 RT_TESTS := rt_write_read rt_nosync rt_trunc rt_backpressure rt_b2b rt_reset rt_noisy rt_offset rt_false_sync \
-	rt_gate_short_pair rt_gate_short_sector
+	rt_gate_short_pair rt_gate_short_sector rt_gate_short_gap
 
 rt_snr = $(or $(RT_SNR_$(1)),$(RT_SNR))
 

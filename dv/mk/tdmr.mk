@@ -1,7 +1,8 @@
 # Top-level round trips of the two-reader build through the channel generator
 
 TDMR_TESTS := rt_tdmr_write_read rt_tdmr_switch rt_tdmr_reset rt_tdmr_gain rt_tdmr_combine \
-	rt_tdmr_erase rt_tdmr_adapt rt_tdmr_servo rt_tdmr_gate_short_pair rt_tdmr_gate_short_sector
+	rt_tdmr_erase rt_tdmr_adapt rt_tdmr_servo rt_tdmr_gate_short_pair rt_tdmr_gate_short_sector \
+	rt_tdmr_gate_short_gap
 
 # Channel of both readers: cross-track offsets in track pitches and side reading of the
 # adjacent tracks, as dv/gen/channel.py takes them, with commas for spaces

@@ -16,17 +16,20 @@ module mk_frame_short_tb;
   localparam int LATENCY = 5;
   localparam int WATCHDOG = 20000;
 
-  // Gate kinds: one beat with both markers, preamble only, sector truncated, sector whole
+  // Gate kinds: one beat with both markers, preamble only, sector truncated, sector truncated
+  // after its match and before its first codeword beat, sector whole
   typedef enum int {
     ONE,
     HUNT,
     TRUNC,
+    SYNCED,
     WHOLE
   } kind_e;
 
   // Beats of the gate before its stop beat
   localparam int HUNT_BEATS = 10;
   localparam int TRUNC_BEATS = 40;
+  localparam int SYNCED_BEATS = MARK_END / LANES + 1;
   localparam int WHOLE_BEATS = (MARK_END + 1 + LANES * CODEWORD_BEATS) / LANES + 2;
 
   // Expected event or codeword beat, by input beat and cycles after it
@@ -155,25 +158,36 @@ module mk_frame_short_tb;
     end
   endfunction
 
-  // Append one gate and its expected outputs, with gap_after idle cycles after its one-beat form
+  // Append one gate and its expected outputs, with gap_after idle cycles after its one-beat form.
+  // A gate with open_end has no stop beat, because the next gate's start beat ends it with
+  // prior_stop set.
   function automatic void add_gate(kind_e kind, logic [TAG_W-1:0] tag, logic [RECORD_W-1:0] record,
-                                   int gap_before = 0, int gap_after = 0);
+                                   int gap_before = 0, int gap_after = 0, bit open_end = 1'b0,
+                                   bit prior_stop = 1'b0);
     int length;
     int first;
     int stop;
     beat_t beat;
     bit data[];
     length = (kind == ONE) ? 0 : (kind == HUNT) ? HUNT_BEATS : (kind == TRUNC) ? TRUNC_BEATS :
-        WHOLE_BEATS;
+        (kind == SYNCED) ? SYNCED_BEATS : WHOLE_BEATS;
     data = new[LANES * length + 1];
     foreach (data[i]) data[i] = next_random() % 2;
     if (gap_before > 0 && beats.size() > 0) beats[beats.size()-1].gap_after = gap_before;
     first = beats.size();
 
     // Gate beats, then the stop beat, which the one-beat gate shares with its start
-    for (int b = 0; b <= length; b++) begin
+    for (int b = 0; b <= length - int'(open_end); b++) begin
       beat.mark = '0;
-      if (b == 0) beat.mark = '{start: 1'b1, stop: 1'b0, set: 4'd6, tag: tag, record: record};
+      if (b == 0)
+        beat.mark = '{
+            start: 1'b1,
+            stop: 1'b0,
+            prior_stop: prior_stop,
+            set: 4'd6,
+            tag: tag,
+            record: record
+        };
       if (b == length) beat.mark.stop = 1'b1;
       beat.gap_after = (b == length) ? gap_after : 0;
       for (int l = 0; l < LANES; l++) begin
@@ -189,7 +203,7 @@ module mk_frame_short_tb;
     for (int p = SYNC_START; p < SYNC_START + SYNC_LEN && p < LANES * length; p++) begin
       int count;
       count = misses(p, data);
-      if ((kind == TRUNC || kind == WHOLE) && ((p == MARK_END) != (count == 0)))
+      if ((kind == TRUNC || kind == SYNCED || kind == WHOLE) && ((p == MARK_END) != (count == 0)))
         $fatal(1, "mk_frame_short_tb: SM1 has %0d errors at position %0d", count, p);
       if (kind == HUNT && p <= MARK_END - SM1_LEN && count == 0)
         $fatal(1, "mk_frame_short_tb: SM1 matches the preamble at %0d", p);
@@ -212,6 +226,13 @@ module mk_frame_short_tb;
       if (kind == TRUNC) begin
         expected_events.push_back('{stop, LATENCY, EVENT_TRUNC, tag, record});
         expected_beats.push_back('{stop, LATENCY + 1, 1'b0, 1'b1, 1'b1, 0});
+      end
+
+      // Close a candidate without codeword beats with a start beat and a stop beat
+      if (kind == SYNCED) begin
+        expected_events.push_back('{stop, LATENCY, EVENT_TRUNC, tag, record});
+        expected_beats.push_back('{stop, LATENCY + 1, 1'b1, 1'b0, 1'b1, 0});
+        expected_beats.push_back('{stop, LATENCY + 2, 1'b0, 1'b1, 1'b1, 0});
       end
     end
   endfunction
@@ -239,6 +260,21 @@ module mk_frame_short_tb;
     add_gate(ONE, 16'h6107, 5'd7, 3, 0);
     add_gate(ONE, 16'h6108, 5'd8, 0, 3);
     add_gate(TRUNC, 16'h6109, 5'd9);
+    idle(4);
+
+    // A hunting gate ended by the next gate's start beat with prior_stop, then a sector
+    add_gate(HUNT, 16'h610A, 5'd10, 0, 0, 1'b1);
+    add_gate(TRUNC, 16'h610B, 5'd11, 0, 0, 1'b0, 1'b1);
+    idle(2);
+
+    // A gate with codeword beats out truncated the same way, then a preamble alone
+    add_gate(TRUNC, 16'h610C, 5'd12, 0, 0, 1'b1);
+    add_gate(HUNT, 16'h610D, 5'd13, 0, 0, 1'b0, 1'b1);
+    idle(2);
+
+    // A gate truncated that way after its match and before its first codeword beat, then a sector
+    add_gate(SYNCED, 16'h610E, 5'd14, 0, 0, 1'b1);
+    add_gate(TRUNC, 16'h610F, 5'd15, 0, 0, 1'b0, 1'b1);
     idle(4);
   endfunction
 

@@ -211,6 +211,19 @@ module rt_tdmr_env #(
     $fclose(fd);
   endtask
 
+  // Copy the first count words of <name>.samples to <head>.samples, returning its gate word
+  task automatic save_head(input string name, input string head, input int count, output int gate);
+    adc_word_t words[$];
+    int stop;
+    int next_gate;
+    int next_stop;
+    load_words(name, words, gate, stop, next_gate, next_stop);
+    if (count > words.size()) h.fail($sformatf("%s holds fewer than %0d words", name, count));
+    words = words[0:count-1];
+    save_words(head, words, gate, count - 1, -1, -1, $sformatf(
+               "first %0d words of %s.samples", count, name));
+  endtask
+
   // Copy <name>.samples to <spliced>.samples with reader r's words from word first on replaced
   // by inserts[r]
   task automatic splice(input string name, input string spliced, input int first,
@@ -355,10 +368,10 @@ module rt_tdmr_env #(
     end
   endtask
 
-  // Play <name>.samples with a read gate of exactly cycles cycles from its gate word, which
-  // gate_words_of cannot make shorter than two cycles
+  // Play <name>.samples with a read gate of exactly cycles cycles from offset words after its
+  // gate word, which gate_words_of cannot make shorter than two cycles
   task automatic play_exact(input string name, input int set, input logic [TAG_W-1:0] tag,
-                            input int cycles, output int gate);
+                            input int cycles, output int gate, input int offset = 0);
     int stop;
     int next_gate;
     int next_stop;
@@ -368,6 +381,7 @@ module rt_tdmr_env #(
     @(negedge h.clk);
     if (h.adc_words.size() != 0) h.fail("ADC queue was not empty before a sample file");
     load_words(name, words, gate, stop, next_gate, next_stop);
+    gate += offset;
     if (gate + cycles > words.size()) h.fail($sformatf("gate of %s runs past its samples", name));
     foreach (words[i]) h.adc_words.push_back(words[i]);
 

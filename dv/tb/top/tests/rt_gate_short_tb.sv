@@ -3,22 +3,29 @@
 module rt_gate_short_tb;
   import mk_pkg::*;
 
-  // Run only when selected, as the pair case or the sector case of either build
+  // Run only when selected, as the pair, sector or gap case of either build
+  localparam int CASES = 6;
+  localparam string CASE_NAMES[CASES] = '{
+      "rt_gate_short_pair",
+      "rt_gate_short_sector",
+      "rt_gate_short_gap",
+      "rt_tdmr_gate_short_pair",
+      "rt_tdmr_gate_short_sector",
+      "rt_tdmr_gate_short_gap"
+  };
   bit active = 1'b0;
   bit pair_case = 1'b0;
+  bit gap_case = 1'b0;
   string name = "";
   initial begin
-    bit selected[4];
-    selected[0] = h.selected("rt_gate_short_pair");
-    selected[1] = h.selected("rt_gate_short_sector");
-    selected[2] = h.selected("rt_tdmr_gate_short_pair");
-    selected[3] = h.selected("rt_tdmr_gate_short_sector");
-    active = selected[0] || selected[1] || selected[2] || selected[3];
-    pair_case = selected[0] || selected[2];
-    if (selected[0]) name = "rt_gate_short_pair";
-    if (selected[1]) name = "rt_gate_short_sector";
-    if (selected[2]) name = "rt_tdmr_gate_short_pair";
-    if (selected[3]) name = "rt_tdmr_gate_short_sector";
+    bit selected[CASES];
+    foreach (CASE_NAMES[i]) begin
+      selected[i] = h.selected(CASE_NAMES[i]);
+      if (selected[i]) name = CASE_NAMES[i];
+    end
+    active = (name != "");
+    pair_case = selected[0] || selected[3];
+    gap_case = selected[2] || selected[5];
     if (active) rt.active = 1'b1;
   end
 
@@ -37,13 +44,37 @@ module rt_gate_short_tb;
   localparam int PAIR_TAIL_WORDS = 600;
   localparam logic [15:0] SCRAMBLER = 16'h1D2C;
 
-  // Sector case: one set per ratio, each sector read whole first and then by a one-cycle gate
+  // Sector case: one set per ratio, each sector read whole first and then by one-cycle gates
   localparam int SET_R200 = 4;
   localparam int SET_R240 = 5;
   localparam logic [63:0] SEED_PAYLOAD_R200 = 64'h5107_0001_0200_0001;
   localparam logic [63:0] SEED_PAYLOAD_R240 = 64'h5107_0002_0240_0001;
   localparam int SEED_CHANNEL_R200 = 5171;
   localparam int SEED_CHANNEL_R240 = 5172;
+
+  // A one-cycle gate starts at zero phase on lane 0 of its word, which at 2.0 and 2.4 yields four
+  // baud samples, so its stop shares the start's beat when the start lies in lanes 0 to 3. The
+  // first start lane is not known at the pins. These gates take no correction and track no
+  // sample, so between two of them the NCO runs at the nominal RATIO and the next start lies
+  // ceil(8 * SHORT_SPACING / RATIO) samples on: 4,004 at 2.0 (4 lanes on) and 3,337 at 2.4
+  // (1 lane on). Eight gates therefore take two opposite lanes at 2.0 and all eight at 2.4, and
+  // some gate shares its beat at each ratio whatever the first lane. check_lanes recomputes this
+  // from the rising edges seen.
+  localparam int SHORT_GATES = 8;
+  localparam int SHORT_SPACING = 1001;
+  localparam int HEAD_WORDS = 300;
+
+  // Gap case: set 1 at 2.4 on silence, gate A and gate B of GAP_HIGH cycles each with one or two
+  // low cycles between them, and a pair every GAP_PERIOD cycles. On silence the loop's error
+  // stays zero, so the NCO runs at the nominal RATIO from each zero-phase start. A's stop lies
+  // 210 samples after A's start, and B's start 214 or 217 samples after it, which share a beat
+  // for four first lanes in eight with one low cycle and for one with two. B to the next A is
+  // 1,001 or 1,000 cycles (3,337 or 3,334 samples), so each pair moves A's start by 3,551 samples
+  // (7 lanes) with either gap, eight pairs take every lane, and both gaps share a beat in some
+  // pair.
+  localparam int GAP_HIGH = 63;
+  localparam int GAP_PAIRS = 8;
+  localparam int GAP_PERIOD = 1065;
 
   // Every read gate seen at the pins: rising cycle and length in cycles
   longint pulse_rise[$];
@@ -84,6 +115,37 @@ module rt_gate_short_tb;
     h.note($sformatf(
            "%s: %0d read gates at the pins as intended, no gate error", name, lengths.size()));
   endtask
+
+  // Baud samples that the NCO lays over words words from a zero-phase start at the set's RATIO
+  function automatic longint baud_samples(input int set, input longint words);
+    longint ratio_q;
+    ratio_q = longint'(rt.zone_image[set][ZROW_ITR][23:0]);
+    return (8 * words * 64'd4194304 + ratio_q - 1) / ratio_q;
+  endfunction
+
+  // Require that, whatever lane the first start takes, samples lows[i] and highs[i] (counted from
+  // that start) fall into one beat for some i
+  function automatic void check_lanes(input string what, input longint lows[$],
+                                      input longint highs[$]);
+    string counts;
+    int shared;
+    counts = "";
+    for (int lane = 0; lane < LANES; lane++) begin
+      shared = 0;
+      foreach (lows[i]) shared += int'((lane + lows[i]) / LANES == (lane + highs[i]) / LANES);
+      if (shared == 0)
+        h.fail($sformatf(
+               "%s: %s shares no beat if the first start lies in lane %0d", name, what, lane));
+      counts = {counts, $sformatf(" %0d", shared)};
+    end
+    h.note($sformatf(
+           "%s: %s share a beat in%s of %0d gates for first lanes 0 to 7",
+           name,
+           what,
+           counts,
+           lows.size()
+           ));
+  endfunction
 
   // Open the sync window at WIDE_START for WIDE_LEN bits
   task automatic widen_window(input int set);
@@ -266,7 +328,13 @@ module rt_gate_short_tb;
     logic [DATA_W-1:0] data[$];
     int gate;
     int status;
+    longint first_call;
+    longint rises[$];
+    longint lows[$];
+    longint highs[$];
+    longint start;
 
+    start = 0;
     rt.make_payload(payload_seed, data);
     rt.write_sector(file, set, tag_base, data);
     if (h.READERS == 2) begin
@@ -294,33 +362,158 @@ module rt_gate_short_tb;
       rt.expect_record({file, "_whole"}, tag_base + 1, rt.STATUS_OK, data);
     end
 
-    // The same sector under a one-cycle gate at the start of the preamble
+    // Keep the head of the file, so that each one-cycle gate plays only its first words
+    td.save_head(file, {file, "_head"}, HEAD_WORDS, gate);
+    if (gate + SHORT_GATES + 100 > HEAD_WORDS)
+      h.fail($sformatf("%s: gate word %0d leaves too short a head", file, gate));
+
+    // One-cycle gates at the start of the preamble, each a word later in the file than the one
+    // before and SHORT_SPACING cycles after it
     h.wait_cycles(100);
-    td.play_exact(file, set, tag_base + 2, 1, gate);
-    h.note($sformatf("%s: one-cycle read gate on %s word %0d", name, file, gate));
-    model_expect(file, "_one", gate, gate, set, tag_base + 2, rt.STATUS_NOSYNC);
-    rt.expect_record({file, "_one"}, tag_base + 2, rt.STATUS_NOSYNC, none, 40000);
-    if (h.READERS == 2) td.check_model(file, 0, rt.last_status, 2, status);
+    for (int k = 0; k < SHORT_GATES; k++) begin
+      @(negedge h.clk);
+      if (k == 0) begin
+        first_call = h.cycle;
+      end else begin
+        if (h.cycle > first_call + k * (SHORT_SPACING - 1))
+          h.fail($sformatf("%s: one-cycle gate %0d is late for its spacing", name, k));
+        while (h.cycle < first_call + k * (SHORT_SPACING - 1)) @(negedge h.clk);
+      end
+      td.play_exact({file, "_head"}, set, tag_base + 2 + TAG_W'(k), 1, gate, k);
+      rises.push_back(h.last_rise_cycle);
+      h.note($sformatf("%s: one-cycle read gate on %s word %0d", name, file, gate));
+      if (k > 0) begin
+        if (rises[k] - rises[k-1] != SHORT_SPACING)
+          h.fail($sformatf(
+                 "%s: one-cycle gate %0d rose %0d cycles after the one before",
+                 name,
+                 k,
+                 rises[k] - rises[k-1]
+                 ));
+        start += baud_samples(set, rises[k] - rises[k-1]);
+      end
+      lows.push_back(start);
+      highs.push_back(start + baud_samples(set, 1));
+
+      model_expect({file, "_head"}, $sformatf("_one%0d", k), gate, gate, set,
+                   tag_base + 2 + TAG_W'(k), rt.STATUS_NOSYNC);
+      rt.expect_record($sformatf("%s_one%0d", file, k), tag_base + 2 + TAG_W'(k), rt.STATUS_NOSYNC,
+                       none, 20000);
+      if (h.READERS == 2) td.check_model({file, "_head"}, 0, rt.last_status, 2, status);
+    end
+    check_lanes($sformatf("start and stop of the one-cycle gates at %0.1f", ratio), lows, highs);
+    rt.expect_quiet(2000);
+  endtask
+
+  // Pairs of gates on silence whose low gap is one or two cycles
+  task automatic run_gap();
+    logic [TAG_W-1:0] tags[$];
+    int sets[$];
+    int firsts[$];
+    int lasts[$];
+    int lengths[$];
+    int spacings[$];
+    longint rises[$];
+    longint lows[$];
+    longint highs[$];
+    longint start;
+    longint first_rise;
+    int gap;
+
+    rt.program_set(SET_FAST, 2.4, SCRAMBLER);
+    widen_window(SET_FAST);
+    rt.load("code_23x152");
+    h.wait_cycles(100);
+
+    start = 0;
+    for (int pair = 0; pair < 2 * GAP_PAIRS; pair++) begin
+      gap = (pair < GAP_PAIRS) ? 1 : 2;
+
+      // Raise A GAP_PERIOD cycles after the previous A
+      @(negedge h.clk);
+      if (pair > 0) begin
+        if (h.cycle > rises[2*pair-2] + GAP_PERIOD - 1)
+          h.fail($sformatf("%s: pair %0d is late for its spacing", name, pair));
+        while (h.cycle < rises[2*pair-2] + GAP_PERIOD - 1) @(negedge h.clk);
+      end
+      tags.push_back(16'h5C00 + 16'(2 * pair));
+      tags.push_back(16'h5C01 + 16'(2 * pair));
+      td.gate_exact(SET_FAST, tags[2*pair], GAP_HIGH);
+      rises.push_back(h.last_rise_cycle);
+      if (gap == 2) @(posedge h.clk);
+      td.gate_exact(SET_FAST, tags[2*pair+1], GAP_HIGH);
+      rises.push_back(h.last_rise_cycle);
+      h.note($sformatf(
+             "%s: gates 0x%04x and 0x%04x of %0d cycles from cycle %0d, %0d low cycle(s) between",
+             name,
+             tags[2*pair],
+             tags[2*pair+1],
+             GAP_HIGH,
+             rises[2*pair],
+             gap
+             ));
+
+      // Sample positions of A's stop and B's start, counted from the first A's start
+      if (pair > 0) start += baud_samples(SET_FAST, rises[2*pair] - rises[2*pair-1]);
+      lows.push_back(start + baud_samples(SET_FAST, GAP_HIGH));
+      start += baud_samples(SET_FAST, rises[2*pair+1] - rises[2*pair]);
+      highs.push_back(start);
+
+      // One NOSYNC record per gate, in gate order
+      rt.expect_record($sformatf("pair%0d_a", pair), tags[2*pair], rt.STATUS_NOSYNC, none, 20000);
+      rt.expect_record($sformatf("pair%0d_b", pair), tags[2*pair+1], rt.STATUS_NOSYNC, none, 20000);
+    end
+    check_lanes("A's stop and B's start with one low cycle", lows[0:GAP_PAIRS-1],
+                highs[0:GAP_PAIRS-1]);
+    check_lanes("A's stop and B's start with two low cycles", lows[GAP_PAIRS:2*GAP_PAIRS-1],
+                highs[GAP_PAIRS:2*GAP_PAIRS-1]);
+
+    // Gates as driven, and the model on silence with the same gates
+    first_rise = rises[0];
+    foreach (rises[g]) begin
+      sets.push_back(SET_FAST);
+      lengths.push_back(GAP_HIGH);
+      firsts.push_back(PAIR_LEAD_WORDS + int'(rises[g] - first_rise));
+      lasts.push_back(firsts[g] + GAP_HIGH - 1);
+      if (g > 0) spacings.push_back(int'(rises[g] - rises[g-1]));
+    end
+    check_pulses(lengths, spacings);
+    check_pair_model(firsts, lasts, sets, tags, first_rise - PAIR_LEAD_WORDS - model.reset_cycle);
     rt.expect_quiet(2000);
   endtask
 
   initial begin
+    int lengths [$];
+    int spacings[$];
     wait (active);
     if (h.READERS == 2) td.start();
-    else if (name == "rt_tdmr_gate_short_pair" || name == "rt_tdmr_gate_short_sector")
+    else if (name.substr(0, 7) == "rt_tdmr_")
       h.fail($sformatf("%s needs the two-reader build", name));
-    h.watchdog_limit = pair_case ? 100000 : 300000;
+    h.watchdog_limit = (pair_case || gap_case) ? 100000 : 300000;
     h.reset(8);
 
     if (pair_case) begin
       run_pair();
+    end else if (gap_case) begin
+      run_gap();
     end else begin
       rt.program_set(SET_R200, 2.0, SCRAMBLER);
       rt.program_set(SET_R240, 2.4, SCRAMBLER);
       rt.load("code_23x152");
       run_sector("r200", SET_R200, 2.0, SEED_PAYLOAD_R200, SEED_CHANNEL_R200, 16'h5B00);
       run_sector("r240", SET_R240, 2.4, SEED_PAYLOAD_R240, SEED_CHANNEL_R240, 16'h5B10);
-      check_pulses({-1, 1, -1, 1}, {-1, -1, -1});
+
+      // Whole gate, then the one-cycle gates, at each ratio
+      for (int ratio = 0; ratio < 2; ratio++) begin
+        lengths.push_back(-1);
+        if (ratio > 0) spacings.push_back(-1);
+        spacings.push_back(-1);
+        for (int k = 0; k < SHORT_GATES; k++) begin
+          lengths.push_back(1);
+          if (k > 0) spacings.push_back(SHORT_SPACING);
+        end
+      end
+      check_pulses(lengths, spacings);
     end
 
     h.note($sformatf("%s: PASS", name));
