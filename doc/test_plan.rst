@@ -80,6 +80,12 @@ is written with the unit.
        and the zero fields against a run of 32 bits
      - ``test-frame_qual``
      - framing
+   * - Framing of gates whose start and stop markers share a beat, and of a
+       start beat with ``prior_stop`` that ends a hunting gate, a gate with
+       codeword beats out and a gate between its match and its first
+       codeword beat
+     - ``test-frame_short``
+     - framing
    * - Detector against the model at full rate and with valid gaps
      - ``test-det_model``
      - detector
@@ -169,6 +175,12 @@ is written with the unit.
      - ``test-rt_nosync``, ``test-rt_trunc``, ``test-rt_backpressure``,
        ``test-rt_b2b``, ``test-rt_reset``, ``test-rt_nosync_held``
      - round trip
+   * - One-cycle read gates at 2.0 and 2.4 whose start and stop share a
+       beat, and gate pairs one or two low cycles apart whose stop and start
+       share a beat, in both builds
+     - ``test-rt_gate_short_sector``, ``test-rt_gate_short_gap``,
+       ``test-rt_tdmr_gate_short_sector``, ``test-rt_tdmr_gate_short_gap``
+     - interface
    * - Read runs compared with the C model sector by sector (written by the
        write path model, not through the RTL write path)
      - ``test-rt_throughput``, ``test-rt_zone_write``, ``test-rt_deadline``,

@@ -867,6 +867,20 @@ gives *G1* = 3, *G2* = −52 and *W* = 106, and at 23 dB *G1* = 10,
        until 2,000 cycles after the file has been played. No beat may be
        taken while ``TREADY`` is low, the status beat must be offered in that
        time, and the ``NOSYNC`` record must follow once ``TREADY`` is high
+   * - ``make test-rt_gate_short_sector``
+     - A sector at 2.0 and one at 2.4, each read whole (``OK``) and then by
+       eight one-cycle gates on the first eight words of its preamble, 1,001
+       cycles apart. Every gate must give a status-only ``NOSYNC`` record
+       with its own tag. From the rising edges and ``RATIO`` the testbench
+       shows that some gate's start and stop share a beat at each ratio,
+       whatever lane the first start takes
+   * - ``make test-rt_gate_short_gap``
+     - Read gates of 63 cycles on silence at 2.4 with the window past their
+       ends, in eight pairs with one low cycle between the gates and eight
+       with two, a pair every 1,065 cycles. Every gate must give its own
+       ``NOSYNC`` record in gate order, as the model does. Because each gate
+       takes its combined correction, the lanes are not predicted, and at
+       least one start beat at the framing input must carry ``prior_stop``
    * - ``make test-rt_servo_offset``
      - ``rt_servo`` with the reader 0.7 track off centre
        (``RT_SERVO_OFFSET``), where PES is negative and QPES positive. The
@@ -930,6 +944,10 @@ next sections compare the energy of every sector but the first.
    * - ``make test-rt_ratio_bands``, ``make test-rt_nosync_held``
      - 4 and 1
      - Pass, no corrected bits, one LDPC iteration in each ``OK`` record
+   * - ``make test-rt_gate_short_sector``
+     - 18
+     - Pass, the two whole gates ``OK`` and the 16 one-cycle gates
+       ``NOSYNC``
    * - ``make test-rt_b2b``, ``make test-rt_servo``, ``make test-rt_adapt_switch``,
        ``make test-rt_servo_offset``
      - None, every gate is played in a pair
@@ -1329,6 +1347,11 @@ erasure event on reader 0, reader 1 or both when ``--dropout`` or
      - 62,120
      - Pass. Line ``ITER``, re-decodes ``OK`` from both readers and from each
        reader alone
+   * - ``make test-rt_tdmr_gate_short_sector``, ``_gap``
+     - 70,434, 23,007
+     - Pass. Every one-cycle gate and every gate of a pair ``NOSYNC`` with
+       its own tag, 8 start beats carrying their own stop and 8 carrying
+       ``prior_stop`` at the framing input
 
 The combining case of ``rt_tdmr_combine`` is chosen by ``make
 tdmr-gain-search`` on the model only: SNR 19.5, 20 and 20.5 dB by channel
