@@ -228,7 +228,14 @@ module mk_cond_erase_tb;
               };
             end
             if (w == gate_word[g]) begin
-              in_mark <= '{start: 1'b1, stop: 1'b0, set: '0, tag: TAG_W'(g), record: '0};
+              in_mark <= '{
+                  start: 1'b1,
+                  stop: 1'b0,
+                  prior_stop: 1'b0,
+                  set: '0,
+                  tag: TAG_W'(g),
+                  record: '0
+              };
               $display("cond_erase: gate %0d starts at word %0d, detectors %s", g, w,
                        gate_detect[g] ? "on" : "off");
             end

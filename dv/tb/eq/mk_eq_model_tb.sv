@@ -247,6 +247,7 @@ module mk_eq_model_tb;
       stim[cycles].mark = '{
           start: 1'(start),
           stop: 1'(stop),
+          prior_stop: 1'b0,
           set: SET_W'(set),
           tag: TAG_W'(tag),
           record: RECORD_W'(record)

@@ -220,7 +220,14 @@ module mk_frame_qual_tb;
   // Present one beat, with the rows of the next gate on beats 1 and 2
   task automatic present(int g, int b, logic [LANES-1:0] beat_bits);
     mark_t mark;
-    mark = '{start: b == 0, stop: b == gates[g].beats - 1, set: 4'd3, tag: tag_of(g), record: 5'(g)};
+    mark = '{
+        start: b == 0,
+        stop: b == gates[g].beats - 1,
+        prior_stop: 1'b0,
+        set: 4'd3,
+        tag: tag_of(g),
+        record: 5'(g)
+    };
     i_valid <= 1'b1;
     i_mark  <= (b == 0 || b == gates[g].beats - 1) ? mark : '0;
     i_bits  <= beat_bits;

@@ -173,7 +173,15 @@ module mk_frame_short_tb;
     // Gate beats, then the stop beat, which the one-beat gate shares with its start
     for (int b = 0; b <= length; b++) begin
       beat.mark = '0;
-      if (b == 0) beat.mark = '{start: 1'b1, stop: 1'b0, set: 4'd6, tag: tag, record: record};
+      if (b == 0)
+        beat.mark = '{
+            start: 1'b1,
+            stop: 1'b0,
+            prior_stop: 1'b0,
+            set: 4'd6,
+            tag: tag,
+            record: record
+        };
       if (b == length) beat.mark.stop = 1'b1;
       beat.gap_after = (b == length) ? gap_after : 0;
       for (int l = 0; l < LANES; l++) begin

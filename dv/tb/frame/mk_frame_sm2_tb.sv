@@ -179,6 +179,7 @@ module mk_frame_sm2_tb;
       mark = '{
           start: b == 0,
           stop: b == GATE_BEATS - 1,
+          prior_stop: 1'b0,
           set: 4'd6,
           tag: 16'h5a2e,
           record: 5'd9

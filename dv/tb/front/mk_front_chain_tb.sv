@@ -238,6 +238,7 @@ module mk_front_chain_tb
       s.mark = '{
           start: start[0],
           stop: stop[0],
+          prior_stop: 1'b0,
           set: set[SET_W-1:0],
           tag: tag[TAG_W-1:0],
           record: record[RECORD_W-1:0]
@@ -270,6 +271,7 @@ module mk_front_chain_tb
       e.mark = '{
           start: start[0],
           stop: stop[0],
+          prior_stop: 1'b0,
           set: set[SET_W-1:0],
           tag: tag[TAG_W-1:0],
           record: record[RECORD_W-1:0]

@@ -118,6 +118,7 @@ module mk_front_cond_tb;
       s.mark = '{
           start: start[0],
           stop: stop[0],
+          prior_stop: 1'b0,
           set: set[SET_W-1:0],
           tag: tag[TAG_W-1:0],
           record: record[RECORD_W-1:0]
@@ -133,6 +134,7 @@ module mk_front_cond_tb;
       e.mark = '{
           start: start[0],
           stop: stop[0],
+          prior_stop: 1'b0,
           set: set[SET_W-1:0],
           tag: tag[TAG_W-1:0],
           record: record[RECORD_W-1:0]
