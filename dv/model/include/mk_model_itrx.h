@@ -180,6 +180,9 @@ typedef struct {
   long long error_due[8];
   int acq_due[8];
 
+  // Stop waiting for the next instant laid
+  int stop_held;
+
   // Elastic buffer and output register
   itrx_baud_t fifo[ITRX_DEPTH];
   int level;

@@ -66,6 +66,7 @@ static void reset_state(itrx_t *model) {
   memset(model->error_due, 0, sizeof model->error_due);
   memset(model->acq_due, 0, sizeof model->acq_due);
   model->level = 0;
+  model->stop_held = 0;
   model->out.valid = 0;
   model->out.start = 0;
   model->out.stop = 0;
@@ -270,6 +271,7 @@ static void track_sample(itrx_t *model, const int x[ITRX_READERS], int tracked,
 // Fill the output register from the oldest eight entries
 static void read_beat(itrx_t *model) {
   itrx_out_t *out = &model->out;
+  int start_lane = -1;
   out->valid = 1;
   out->start = 0;
   out->stop = 0;
@@ -278,6 +280,9 @@ static void read_beat(itrx_t *model) {
     out->erase[r] = 0;
     out->data_known[r] = 0;
     out->erase_known[r] = 0;
+  }
+  for (int lane = 0; lane < ITRX_LANES; lane++) {
+    if (model->fifo[lane].start) start_lane = lane;
   }
   for (int lane = 0; lane < ITRX_LANES; lane++) {
     const itrx_baud_t *baud = &model->fifo[lane];
@@ -296,8 +301,10 @@ static void read_beat(itrx_t *model) {
       out->tag = gate->tag;
       out->record = gate->record;
     }
+
+    // Leave unmarked a stop at or before the start lane, because the start ends its gate
     if (baud->stop) {
-      out->stop = 1;
+      if (lane > start_lane) out->stop = 1;
       out->stop_lane = (unsigned)lane;
     }
   }
@@ -367,6 +374,12 @@ static void nco_cycle(itrx_t *model) {
   if (acquiring) gate->acq_windows++;
   if (gate != NULL && c >= gate->nco_start && c < gate->nco_stop) gate->acq_last = acquiring;
 
+  // Hold the stop for the first instant laid, which can be the next gate's first instant
+  if (ending != NULL && c >= ending->nco_stop && !ending->stop_marked) {
+    model->stop_held = 1;
+    ending->stop_marked = 1;
+  }
+
   // Lay the instants
   position = mu;
   while (count < ITRX_LANES && position < 8 * ONE) {
@@ -377,9 +390,9 @@ static void nco_cycle(itrx_t *model) {
     baud->gate = (int)(gate != NULL ? model->nco_gate : 0);
     baud->window = c;
     baud->start = (gate != NULL && c == gate->nco_start && count == 0);
-    if (ending != NULL && c >= ending->nco_stop && !ending->stop_marked) {
+    if (model->stop_held) {
       baud->stop = 1;
-      ending->stop_marked = 1;
+      model->stop_held = 0;
     }
 
     // Track inside the gate once the step has been taken
