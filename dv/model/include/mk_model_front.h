@@ -195,6 +195,7 @@ typedef struct {
   int loaded_beat;
   int live_set;
   int gate_open;
+  int gate_one_beat;
   int gate_start;
   int gate_set;
   int gate_tag;

@@ -27,6 +27,7 @@ typedef struct {
   int loaded_beat;
   double decision[2];
   int gate_open;
+  int gate_one_beat;
   int gate_start;
   int adapt_on;
   front_lms_zone_t lms;

@@ -134,6 +134,7 @@ static void load_gate(front_eq_t *eq, const front_mark_t *mark, int start_beat) 
   eq->live_set = mark->set;
   eq->superseded = 0;
   eq->gate_open = 1;
+  eq->gate_one_beat = mark->stop;
   eq->cap_taken = 0;
   eq->gate_start = start_beat;
   eq->gate_set = mark->set;
@@ -187,6 +188,7 @@ static void close_gate(front_eq_t *eq) {
   set_field(&cap->rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 0, 8, (uint32_t)cap->g1 & 0xff);
   set_field(&cap->rows[FRONT_ROW_TARGET - FRONT_ROW_FIR], 8, 8, (uint32_t)cap->g2 & 0xff);
   eq->gate_open = 0;
+  eq->gate_one_beat = 0;
 }
 
 // Apply one beat's gradients to the working values
@@ -356,9 +358,14 @@ int front_eq_beat(front_eq_t *eq, const int x[FRONT_READERS][FRONT_LANES], int e
   }
   out->erase = eq->erase[1];
 
+  // Report the window of a start beat that carries its own stop
+  if (out->mark.start && out->mark.stop && eq->window_open) {
+    report(eq, energy, energy_count);
+  }
+
   // Close, update or load for the next beat
   const front_mark_t *next_mark = &eq->mark[2];
-  if (eq->gate_open && (next_mark->start || next_mark->stop)) {
+  if (eq->gate_open && (next_mark->start || next_mark->stop || eq->gate_one_beat)) {
     close_gate(eq);
   } else if (eq->gate_open && eq->adapt_on && beat_number - (FRONT_LMS_DELAY - 1) >= eq->gate_start) {
     update_values(eq, &eq->grad[(beat_number - (FRONT_LMS_DELAY - 1)) % FRONT_LMS_RING]);

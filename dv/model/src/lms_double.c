@@ -12,7 +12,8 @@ void lms_eq_double_reset(lms_eq_double_t *eq, int readers) {
   eq->loaded_beat = -1;
 }
 
-static void load_gate(lms_eq_double_t *eq, const lms_eq_load_t *load, int start_beat) {
+static void load_gate(lms_eq_double_t *eq, const lms_eq_load_t *load, const front_mark_t *mark,
+                      int start_beat) {
   if (!load->keep_taps) {
     for (int reader = 0; reader < FRONT_READERS; reader++) {
       for (int tap = 0; tap < FRONT_TAPS; tap++) eq->h[reader][tap] = load->zone.tap[reader][tap];
@@ -25,6 +26,7 @@ static void load_gate(lms_eq_double_t *eq, const lms_eq_load_t *load, int start_
   eq->lms = load->lms;
   eq->adapt_on = load->adapt;
   eq->gate_open = 1;
+  eq->gate_one_beat = mark->stop;
   eq->gate_start = start_beat;
   eq->loaded_beat = start_beat;
 }
@@ -68,7 +70,7 @@ int lms_eq_double_beat(lms_eq_double_t *eq, const double x[FRONT_READERS][FRONT_
   lms_eq_grad_t *grad = &eq->grad[beat_number % FRONT_LMS_RING];
   memset(grad, 0, sizeof(*grad));
   grad->beat = beat_number;
-  if (eq->mark[1].start && eq->loaded_beat != beat_number) load_gate(eq, load, beat_number);
+  if (eq->mark[1].start && eq->loaded_beat != beat_number) load_gate(eq, load, &eq->mark[1], beat_number);
 
   // Filter, slice and take the gradients
   for (int reader = 0; reader < FRONT_READERS; reader++) {
@@ -101,13 +103,14 @@ int lms_eq_double_beat(lms_eq_double_t *eq, const double x[FRONT_READERS][FRONT_
 
   // Close, update or load for the next beat
   const front_mark_t *next_mark = &eq->mark[2];
-  if (eq->gate_open && (next_mark->start || next_mark->stop)) {
+  if (eq->gate_open && (next_mark->start || next_mark->stop || eq->gate_one_beat)) {
     memcpy(eq->closed_h, eq->h, sizeof(eq->closed_h));
     memcpy(eq->closed_g, eq->g, sizeof(eq->closed_g));
     eq->gate_open = 0;
+    eq->gate_one_beat = 0;
   } else if (eq->gate_open && eq->adapt_on && beat_number - (FRONT_LMS_DELAY - 1) >= eq->gate_start) {
     update(eq, &eq->grad[(beat_number - (FRONT_LMS_DELAY - 1)) % FRONT_LMS_RING]);
   }
-  if (next_mark->start) load_gate(eq, load, beat_number + 1);
+  if (next_mark->start) load_gate(eq, load, next_mark, beat_number + 1);
   return 1;
 }
