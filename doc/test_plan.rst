@@ -63,6 +63,10 @@ is written with the unit.
        edges of the frequency load and the step, against the model
      - ``test-itr_model_erased``, ``test-itr_model_edge``
      - timing recovery
+   * - Gate markers that share one beat at ratios of 2.0 and above, against
+       the model
+     - ``test-itr_model_shared``
+     - timing recovery
    * - Acquisition with the first 32 samples of a gate erased
      - ``test-itr_erase_head``
      - erasure detection

@@ -679,6 +679,12 @@ difference, when nothing was compared, and on a watchdog of 200,000 cycles.
        *L* + 6 and *L* + 7, and gates at 1.02 with *s* = *L* + 6 and
        *L* + 7, each followed by a short gate at 1.02
      - Pass, 20 gates, 10,548 baud samples
+   * - ``make test-itr_model_shared``
+     - Pairs of gates at 2.4 and 2.0 whose stop falls one or two cycles
+       before the next start, so that the stop shares the start beat at or
+       before the start lane, and one-cycle gates at 2.4 and 2.0 whose start
+       beat carries their own stop
+     - Pass, 10 gates, 3,838 baud samples, 10 start and 7 stop markers
    * - ``make test-itr_model_reset``
      - The two-reader run with one-cycle resets
      - Pass, 3 gates, 8,276 baud samples

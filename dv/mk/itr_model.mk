@@ -194,3 +194,30 @@ $(BUILD)/itr_model_clamp/vectors.txt: $(BUILD)/itr_model_clamp/cases.done $(ITRM
 
 $(eval $(call vtest,itr_model_clamp,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
 build-itr_model_clamp: $(BUILD)/itr_model_clamp/vectors.txt
+
+# Gates whose markers share one beat: a stop one or two cycles before the next start at 2.4 and
+# 2.0, and one-cycle gates whose start beat carries their own stop
+ITRM_SEED_SHARED := 5120
+ITRM_SEED_ONE_CYCLE := 5121
+ITRM_SHARED_CASES := \
+  shared24:--ratio=2.4:--bits=200:--next-ratio=2.4:--gap=1:--seed=$(ITRM_SEED_SHARED) \
+  shared24gap2:--ratio=2.4:--bits=200:--next-ratio=2.4:--gap=2:--seed=$(ITRM_SEED_SHARED) \
+  shared20:--ratio=2.0:--bits=200:--next-ratio=2.0:--gap=1:--seed=$(ITRM_SEED_SHARED) \
+  one24:--ratio=2.4:--bits=3:--next-ratio=2.4:--gap=40:--seed=$(ITRM_SEED_ONE_CYCLE) \
+  one20:--ratio=2.0:--bits=4:--next-ratio=2.4:--gap=40:--phase=0.1:--seed=$(ITRM_SEED_ONE_CYCLE)
+
+$(BUILD)/itr_model_shared/cases.done: $(ITRM_GEN) dv/mk/itr_model.mk
+	@mkdir -p $(BUILD)/itr_model_shared
+	@for c in $(ITRM_SHARED_CASES); do \
+	  name=$${c%%:*}; args=$$(echo $${c#*:} | tr ':' ' '); \
+	  echo "itr_model_shared: channel case $$name"; \
+	  $(PYTHON) $(ITRM_GEN) $$args --out $(BUILD)/itr_model_shared/$$name > /dev/null || exit 1; \
+	done
+	@touch $@
+
+$(BUILD)/itr_model_shared/vectors.txt: $(BUILD)/itr_model_shared/cases.done $(ITRM_TOOL)
+	$(ITRM_TOOL) --readers 1 --skip-model-checks --out $@ \
+	  $(addprefix $(BUILD)/itr_model_shared/,$(foreach c,$(ITRM_SHARED_CASES),$(firstword $(subst :, ,$(c)))))
+
+$(eval $(call vtest,itr_model_shared,mk_itr_model_tb,$(ITRM_TB_F),,+vectors=vectors.txt))
+build-itr_model_shared: $(BUILD)/itr_model_shared/vectors.txt
