@@ -380,7 +380,7 @@ is written with the unit.
      - equalizer
    * - Equalizer gate whose start beat carries its stop marker, after a
        closed gate on the same set and while a gate on another set is open
-     - ``test-eq_one_beat_gate``, ``test-eq_energy``
+     - ``test-eq_one_beat_gate``, ``test-eq_energy``, ``test-eq_model_one_beat``
      - equalizer
    * - An APB access phase that begins in the cycle reset rises takes two
        wait states

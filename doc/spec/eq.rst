@@ -399,3 +399,7 @@ request's cycle.
    * - ``make test-eq_model_request``, ``test-eq_model_request_tdmr``
      - Eight requests, six of which take the capture
      - Pass, 114,304 and 114,464 checks
+   * - ``make test-eq_model_one_beat``
+     - The ``one_beat`` plan of ``eq_adapt_vectors``, whose start beats carry
+       their own stop
+     - Pass, 12,790 checks

@@ -2494,14 +2494,18 @@ updates the live weights at the stop beat rather than three cycles later.
    * - Decisions and samples before a gate's first load
      - Unknown, and the vector tool fails if a capture depends on them
 
-``eq_adapt_vectors <folder> <readers> <seed> [lead beats]`` writes
+``eq_adapt_vectors <folder> <readers> <seed> [lead beats [one_beat]]`` writes
 ``eq_adapt_stim.txt``, one line per cycle with the input beat, marker, zone
 row, copy flag and ``i_adapt``, and ``eq_adapt_expect.txt`` with every output
 beat (cycle, samples, bits, known masks), every capture, every write-back row
 and every energy report. Its ten gates cover a load from the programmed copy,
 keep-live back to back, restore, keep-live after a write-back, freeze,
 adaptation off, target limits, a working copy of another set with
-``i_adapt`` dropped after the load, and fast steps.
+``i_adapt`` dropped after the load, and fast steps. With ``one_beat`` it runs
+seven gates instead, three of whose start beats carry their own stop: one
+that closes one FIR event after the adapting gate that its start ends, so
+its write-back rows wait behind that gate's rows, one after a closed gate on
+the same set, and one without adaptation.
 ``det_adapt_vectors <folder> <seed>`` writes ``det_adapt_stim.txt`` as events
 (broadcast rows, gate marks, ``i_adapt`` levels, line input beats, detector
 output beats) and ``det_adapt_expect.txt`` with every capture and write-back

@@ -34,3 +34,11 @@ endef
 
 $(eval $(call eq_request_case,eq_model_request,1,11))
 $(eval $(call eq_request_case,eq_model_request_tdmr,2,12))
+
+# Gates whose start beat carries their own stop, one closing while the rows of the gate that its
+# start ends are still queued, one after a closed gate on the same set and one without adaptation
+$(BUILD)/eq_model_one_beat/eq_adapt_expect.txt: $(EQ_ADAPT_TOOL)
+	@mkdir -p $(dir $@)
+	$(EQ_ADAPT_TOOL) $(BUILD)/eq_model_one_beat 1 21 4 one_beat
+$(eval $(call vtest,eq_model_one_beat,mk_eq_model_tb,$(EQ_MODEL_TB_F),-GREADERS=1,+case=.))
+build-eq_model_one_beat: $(BUILD)/eq_model_one_beat/eq_adapt_expect.txt

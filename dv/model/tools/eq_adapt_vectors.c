@@ -36,7 +36,8 @@ typedef struct {
   int work;
   int adapt;
   int beats;
-  int stop;       // 1: a stop marker closes it, 0: the next start does
+  int stop;       // 1: a stop marker closes it, 0: the next start does, 2: its start beat does
+                  // and the other beats lie outside any gate
   int gap;        // idle cycles after its stop beat
   int centre;     // reader 0 centre tap, the others zero
   int g1;
@@ -80,12 +81,24 @@ static const gate_t plan[] = {
     {"set 1 working copy, other set live, i_adapt dropped after the load", 1, 1, 1, 1000, 1, 120, 270, 8, 2, 11, 13, 0, 0, 64, 64},
     {"set 4 fast steps", 4, 0, 1, 1500, 1, 120, 180, -4, 3, 13, 14, 0, 0, 64, 64},
 };
-#define PLAN_GATES ((int)(sizeof(plan) / sizeof(plan[0])))
+
+// Gates whose start beat carries their own stop, one of them closing while the rows of the gate
+// that its start ends are still queued
+static const gate_t one_beat_plan[] = {
+    {"warm-up, no adaptation", 0, 0, 0, 200, 1, 80, 256, 0, 0, 0, 0, 0, 0, 64, 64},
+    {"set 1 from the programmed copy, ended by the next start", 1, 0, 1, 400, 0, 0, 256, 0, 0, 10, 12, 0, 0, 64, 64},
+    {"set 2 one beat while set 1 writes back", 2, 0, 1, 20, 2, 120, 240, 6, -3, 10, 12, 0, 0, 64, 64},
+    {"set 2 one beat after a closed gate, live values kept", 2, 1, 1, 20, 2, 120, 200, 0, 0, 10, 12, 0, 0, 64, 64},
+    {"set 3 after the one-beat gates", 3, 0, 1, 300, 1, 120, 256, 10, 2, 10, 12, 0, 0, 64, 64},
+    {"set 3 one beat, adaptation off", 3, 1, 0, 20, 2, 120, 256, 0, 0, 10, 12, 0, 0, 64, 64},
+    {"set 1 working copy after the one-beat gates", 1, 1, 1, 300, 1, 120, 256, 0, 0, 10, 12, 0, 0, 64, 64},
+};
 
 static void usage(void) {
   fprintf(stderr,
-          "usage: eq_adapt_vectors OUT_DIR READERS SEED [LEAD_BEATS]\n"
-          "  LEAD_BEATS beats without a gate come before the first gate (default 4)\n");
+          "usage: eq_adapt_vectors OUT_DIR READERS SEED [LEAD_BEATS [one_beat]]\n"
+          "  LEAD_BEATS beats without a gate come before the first gate (default 4)\n"
+          "  one_beat runs the plan of gates whose start beat carries their stop\n");
   exit(2);
 }
 
@@ -130,8 +143,14 @@ static void print_row(FILE *file, const front_row_t *row) {
 }
 
 int main(int argc, char **argv) {
-  if (argc != 4 && argc != 5) usage();
-  int lead_beats = argc == 5 ? atoi(argv[4]) : 4;
+  if (argc < 4 || argc > 6) usage();
+  int lead_beats = argc >= 5 ? atoi(argv[4]) : 4;
+  if (argc == 6 && strcmp(argv[5], "one_beat") != 0) usage();
+
+  // Pick the gate plan
+  const gate_t *gates = argc == 6 ? one_beat_plan : plan;
+  int gate_count = argc == 6 ? (int)(sizeof(one_beat_plan) / sizeof(one_beat_plan[0]))
+                             : (int)(sizeof(plan) / sizeof(plan[0]));
   const char *dir = argv[1];
   int readers = atoi(argv[2]);
   uint64_t seed = strtoull(argv[3], NULL, 0);
@@ -145,8 +164,8 @@ int main(int argc, char **argv) {
   int cycle = 60;
   int total_beats = 0;
   int bit_history[CHANNEL_TAPS] = {0};
-  for (int g = 0; g < PLAN_GATES; g++) {
-    const gate_t *gate = &plan[g];
+  for (int g = 0; g < gate_count; g++) {
+    const gate_t *gate = &gates[g];
     front_row_t rows[5];
     gate_rows(gate, readers, rows);
     for (int k = 0; k < 5; k++) {
@@ -160,14 +179,14 @@ int main(int argc, char **argv) {
     }
     for (int c = cycle - ROW_LEAD; c < CYCLES_MAX; c++) cycles[c].adapt = gate->adapt;
 
-    int beats = gate->beats + (gate->stop ? 1 : 0);
+    int beats = gate->beats + (gate->stop == 1 ? 1 : 0);
     int first = g == 0 ? -lead_beats : 0;
     for (int b = first; b < beats; b++) {
       while (chan_rng_uniform(&gap_rng) < 0.2) cycle++;
       if (cycle + ROW_LEAD + 10 >= CYCLES_MAX) fail("run too long");
       cycle_t *slot = &cycles[cycle];
       slot->valid = 1;
-      if (g == FLIP_GATE && b == FLIP_BEAT) {
+      if (gates == plan && g == FLIP_GATE && b == FLIP_BEAT) {
         for (int c = cycle; c < CYCLES_MAX; c++) cycles[c].adapt = !gate->adapt;
       }
       if (b == 0) {
@@ -176,7 +195,7 @@ int main(int argc, char **argv) {
         slot->mark.tag = 0x6a00 + g;
         slot->mark.record = (g + 5) % 32;
       }
-      if (gate->stop && b == beats - 1) {
+      if ((gate->stop == 1 && b == beats - 1) || (gate->stop == 2 && b == 0)) {
         slot->mark.stop = 1;
       }
 
@@ -309,6 +328,6 @@ int main(int argc, char **argv) {
   fclose(stim);
   printf("eq_adapt_vectors: %d reader(s), %d gates, %d input beats, %d cycles, %d captures, "
          "%d write-back rows, %d energy reports\n",
-         readers, PLAN_GATES, total_beats, run_cycles, caps, writebacks, energy_count);
+         readers, gate_count, total_beats, run_cycles, caps, writebacks, energy_count);
   return 0;
 }
