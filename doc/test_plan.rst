@@ -63,6 +63,10 @@ is written with the unit.
        edges of the frequency load and the step, against the model
      - ``test-itr_model_erased``, ``test-itr_model_edge``
      - timing recovery
+   * - Gate markers that share one beat at ratios of 2.0 and above, against
+       the model
+     - ``test-itr_model_shared``
+     - timing recovery
    * - Acquisition with the first 32 samples of a gate erased
      - ``test-itr_erase_head``
      - erasure detection
@@ -388,7 +392,7 @@ is written with the unit.
      - equalizer
    * - Equalizer gate whose start beat carries its stop marker, after a
        closed gate on the same set and while a gate on another set is open
-     - ``test-eq_one_beat_gate``, ``test-eq_energy``
+     - ``test-eq_one_beat_gate``, ``test-eq_energy``, ``test-eq_model_one_beat``
      - equalizer
    * - An APB access phase that begins in the cycle reset rises takes two
        wait states
