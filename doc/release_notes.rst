@@ -897,7 +897,11 @@ Gaps in the tests
   read back end of ``mk_read_path``, the write path miter repeats the commit
   miter's harness, and the round trips ``rt_held_full``, ``rt_ratio_bands``
   and ``top_gate_servo`` repeat parts of ``rt_range_forced``, ``rt_held``,
-  ``rt_write_read`` and ``top_gates``.
+  ``rt_write_read`` and ``top_gates``. The framing bench ``frame_short`` repeats the
+  unit's instance and beat driver of ``frame_sm2`` and ``frame_qual``, the
+  equalizer bench ``eq_one_beat_gate`` parts of ``eq_energy`` and
+  ``eq_model``, and ``rec_gate_short`` the recovery set-up of
+  ``rt_tdmr_rec_redecode``.
 
 Weaknesses of the design
 ~~~~~~~~~~~~~~~~~~~~~~~~
