@@ -285,9 +285,10 @@ the main ones.
    * - CI: lint, test and elab, aimed at ten minutes, then at half an hour
        with coverage, formal and mutants
      - Built. The time is missed
-     - A clean ``.ci/run`` on 2 cores passed in 2 h 02 min 51 s, over the
-       120-minute limit of a CI run. On 8 cores shared with other builds
-       it took 60 min (see "Continuous integration")
+     - A clean ``.ci/run`` on 2 cores of an earlier tree passed in 2 h 02
+       min 51 s, over the 120-minute limit of a CI run, and the present tree
+       has not run on 2 cores. On 8 cores it took 20 min (see "Continuous
+       integration")
      - ``make ci``
    * - CI: coverage, 90% of lines and branches, every exclusion with a
        reason, and the test plan's cover points
@@ -535,28 +536,24 @@ each proof). Each proof is described with its unit: ``sched_e1``,
 detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
-A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``) of the
-integrated tree, commit beb9045, took 60 min on a machine shared with
-layout, synthesis and other builds (load average about 30). Lint and the
-five elaborations were clean, the 11 proofs passed, 143 tests passed and 5
-failed, all listed in ``KNOWN_FAIL``, and 49 of the 50 mutant rows were
-killed or proved. Row M07 failed as "line gone", because the merged timing
-recovery change had moved its unchanged text down by one line. The row was
-moved to that line and run alone (``dv/mutants/run.py --rows M07``), and
-``test-itr_track`` kills it. The whole run was not repeated after that fix.
-Its processor time was 15,819 s: lint 223, elab 1,226, formal 317, the SR
-and TDMR builds 1,718 and 1,752, the write-side build 251, the unit builds
-1,612, the test runs and their data 6,303 and the mutants 2,416.
+A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``) of
+commit 0759e9f took 20 min on a machine that was finishing one layout run.
+Lint and the five elaborations were clean, the 11 proofs passed, 160 tests
+passed and 5 failed, all listed in ``KNOWN_FAIL``, and all 50 mutant rows
+were killed (41) or proved (9). Its processor time was 8,471 s: lint 130,
+elab 483, formal 156, the SR and TDMR builds 848 and 877, the write-side
+build 117, the unit builds 863, the test runs and their data 3,849 and the
+mutants 1,148. The commits after 0759e9f change documents only.
+
 A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
 cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
 14,645 s of processor time. Lint and the five elaborations were clean, 142
 tests passed beside the 3 known failures of that commit, and all 50 mutant
 rows were classified as before (41 killed, 9 proved equivalent). That run is
-over the 120-minute limit of a CI run, so a 2-core machine cannot land this
-tree today. The run is bound by processor time, so no order of the jobs
-brings it under 100 minutes, and about 50 minutes of processor time must be
-taken out of CI for that. The ordering changes made after commit 9a16cc4
-were not measured on 2 cores.
+over the 120-minute limit of a CI run, so a 2-core machine could not land
+that tree. The run is bound by processor time. The 8-core run of commit
+0759e9f above took 8,471 s of processor time, but the present tree has not
+run on 2 cores, so whether it lands there is not known.
 
 .. list-table:: Processor time of the 2-core run
    :header-rows: 1
@@ -668,9 +665,10 @@ These items stand between this version and release 1.0.
   42,000 µm² of flop area) in the SR build by the macro mapping table
   (Synthesis, "Hold registers"). That saving is computed from the table, not
   measured.
-* A clean CI run on 2 cores takes 2 h 02 min 51 s, over the 120-minute limit
-  of a CI run, so a 2-core machine cannot land this tree. About 50 minutes
-  of processor time must leave CI first (see "Continuous integration").
+* A clean CI run on 2 cores took 2 h 02 min 51 s on an earlier tree, over
+  the 120-minute limit of a CI run. The present tree took 8,471 s of
+  processor time on 8 cores and has not run on 2 cores (see "Continuous
+  integration").
 
 Known failing tests
 -------------------
@@ -803,8 +801,9 @@ Targets missed and checks not run
   needs about two hours here. The 89 hit bins were counted over two runs, not
   one, and ``make coverage`` was run in parts, not as one command. The line
   coverage figures predate the six new tests (Testbenches, "Coverage").
-* CI on 2 cores takes 2 h 02 min 51 s, against the half hour aimed for and
-  over the 120-minute limit of a CI run (see "Continuous integration").
+* CI on 2 cores took 2 h 02 min 51 s on an earlier tree, against the half
+  hour aimed for and over the 120-minute limit of a CI run (see "Continuous
+  integration").
 
 Gaps in the tests
 ~~~~~~~~~~~~~~~~~

@@ -91,8 +91,8 @@ every requirement and the tests of each unit.
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
 | Stop-rule proof, outside CI | pass | bounded, depth 32, 1,272 s of processor time | `make formal-long` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
-| Clean `.ci/run`, empty `HOME`, 8 cores shared with other builds | half an hour | 60 min, 15,819 s of processor time; 143 passed and 5 known failures, mutant row M07 then moved to its line and re-run alone | `make ci` |
-| Clean `.ci/run`, empty `HOME`, 2 cores | under CI's 120-minute limit | missed: 2 h 02 min 51 s, 14,645 s of processor time | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 8 cores shared with a layout run | half an hour | 20 min, 8,471 s of processor time; 160 passed and 5 known failures, 50 mutant rows classified | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 2 cores | under CI's 120-minute limit | missed on the earlier tree: 2 h 02 min 51 s, 14,645 s of processor time; not run again on this tree | `make ci` |
 
 Units are laid out one by one from one config and SDC, the LDPC decoder at
 the reduced size above. The synthesis specification details synthesis and
@@ -123,7 +123,7 @@ run ("Continuous integration").
 The main issues are below. The release notes give every known issue with
 its reason ("Open items", "Known failing tests" and "Known issues").
 
-- CI takes over two hours on a 2-core machine (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit, so a 2-core machine cannot land a change until about 50 processor-minutes of CI work go.
+- CI took over two hours on a 2-core machine on an earlier tree (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit. The present tree took 8,471 s of processor time on 8 cores and has not run on 2 cores.
 - Acquisition misses 4% at one gate of 448 in the model and in RTL; the failing RTL gate is the tail of the preamble fit's frequency error (`test-itr_acq_tail`).
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
 - Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
