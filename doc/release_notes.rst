@@ -997,6 +997,8 @@ Weaknesses of the design
 * A re-broadcast of the live set clears the write-back queue, also of another
   set's rows still waiting. The 64-cycle spacing of gates is expected to
   prevent it, but this was not checked.
+* The control registers say when a ``WSTAT`` read first sees a write status
+  entry, but not when a ``STATS_LO`` read first sees a statistics entry.
 * ``RERROR`` code ``CODE`` cannot occur in the channel, because a code load
   is refused while a recovery slot holds a buffer. Only ``test-recovery``
   reaches it.
