@@ -979,13 +979,15 @@ Weaknesses of the design
   extrinsic store (51 tiles) come from logic. None of these was changed.
 * The decoder no longer reads the APP memory in a stall, but the power this
   saves was not measured.
-* Framing compares the last 32 bits of a sync mark, while the framing
-  specification ("Sync mark search") says every ``SM1_LEN`` bit is compared
-  and the C model counts mismatches over every bit. For a mark longer than 32
-  bits with errors in its early bits, the RTL and the model can disagree. The
-  model's row decoder (``front_rows.c``) also shifts a 32-bit word by up to
-  ``SM1_LEN`` − 1, which C leaves undefined past 31. No test uses a mark
-  longer than 32 bits.
+* Framing compares the last 32 bits of a sync mark (framing specification,
+  "Sync mark search"), while the C model counts mismatches over every
+  ``SM1_LEN`` or ``SM2_LEN`` bit. For a mark longer than 32 bits with errors
+  in its first ``SM1_LEN`` − 32 bits, the RTL and the model can disagree.
+  The model's row decoder (``front_rows.c``) also shifts a 32-bit word by up
+  to ``SM1_LEN`` − 1, which C leaves undefined past 31.
+  ``test-front_chain`` is the only framing test with marks longer than 32
+  bits (SM1 of 40 bits, SM2 of 36), and it puts errors only in the last 22
+  bits of SM1, so no test has a long mark with errors in its first bits.
 * When a gate keeps the equalizer's live values, the RTL writes back the
   non-tap bits of the rows as the previous gate loaded them, and the C model
   those of the new broadcast. They differ only if the two broadcasts differ

@@ -47,8 +47,9 @@ Sync mark search
 ----------------
 
 For every bit position *p* of a beat, framing counts the mismatches between
-SM1 and the ``SM1_LEN`` bits ending at *p*, mark bit *i* against the bit at
-*p* − ``SM1_LEN`` + 1 + *i*. The same is done for SM2 when ``SM2_EN`` is set.
+SM1 and the bits ending at *p*, mark bit *i* against the bit at
+*p* − ``SM1_LEN`` + 1 + *i*, for the last 32 mark bits only
+(*i* ≥ ``SM1_LEN`` − 32). The same is done for SM2 when ``SM2_EN`` is set.
 A mark matches at *p* when its count is at most its tolerance and *p* lies in
 its window.
 

@@ -136,4 +136,4 @@ its reason ("Open items", "Known failing tests" and "Known issues").
 - 7 of 96 functional cover bins are not hit, and the TDMR tests have not run with coverage.
 - Round trips do not compare error energy, gates played in pairs are not compared with the model, and `read_chain` does not model SM2, zone writes during a run, `RESTORE` or recovery commands inside a back-end run.
 - The timing tracking detector has its own filter and slicer and still uses erased samples.
-- Framing compares the last 32 bits of a sync mark, while the framing specification and the C model compare every bit, so marks longer than 32 bits are not compared with the model.
+- Framing compares the last 32 bits of a sync mark, as its specification says, while the C model compares every bit, so a mark longer than 32 bits with errors in its first bits is not compared with the model.
