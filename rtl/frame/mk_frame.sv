@@ -514,7 +514,7 @@ module mk_frame
           sync_r  <= state_r == ST_HUNT;
           state_r <= ST_SYNC;
           kind2_r <= take2;
-          best_r  <= take1 ? dist1 : dist2;
+          best_r  <= take1 ? dist1_r : dist2_r;
           if (state_r == ST_HUNT) begin
             tent_end_r <= take1 ? pos1 + tent1_r : pos2 + tent2_r;
           end
