@@ -96,7 +96,7 @@ the main ones.
      - Built
      - No figure
      - ``make test-front_chain``, ``test-frame_sm2``, ``test-frame_qual``,
-       ``test-rt_false_sync``
+       ``test-frame_replace``, ``test-rt_false_sync``
    * - Soft detector: max-log-MAP, 32 noise conditions, adaptive 3-tap
        predictors and biases, eight overlapping sub-detectors, a line
        instance and one per engine
@@ -418,7 +418,8 @@ Units and their tests
        window of 32 + ``QUAL_EXT`` bits
      - ``test-front_chain``, ``test-front_chain_tdmr`` against the C model,
        ``test-frame_sm2``, ``test-frame_qual``, ``test-frame_short`` (beats
-       with both markers or a prior stop), ``test-rt_false_sync``,
+       with both markers or a prior stop), ``test-frame_replace`` (a candidate
+       kept or replaced on consecutive beats), ``test-rt_false_sync``,
        ``test-rt_gate_short_pair``, ``test-rt_gate_short_sector`` and
        ``test-rt_gate_short_gap`` (SR and TDMR)
    * - Soft detector

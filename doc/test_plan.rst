@@ -90,6 +90,12 @@ is written with the unit.
        codeword beat
      - ``test-frame_short``
      - framing
+   * - A sync candidate kept against later matches with as many or more
+       mismatches and replaced by one with fewer, in the next input beat and
+       later, for SM1 and SM2, and a better match on and past the end of the
+       tentative span
+     - ``test-frame_replace``
+     - framing
    * - Detector against the model at full rate and with valid gaps
      - ``test-det_model``
      - detector

@@ -153,6 +153,24 @@ Each directed gate that qualifies also has a match in the beat before its
 qualified beat, so a qualification one beat early or late is seen. 60 more
 gates draw the fields, the break density and the gaps from a fixed seed.
 
+``make test-frame_replace`` drives ``mk_frame`` alone with the input beats of
+each gate on consecutive cycles. Its 12 gates hold copies of a 32-bit SM1 or
+SM2 that repeats every eight bits, so copies in consecutive beats overlap,
+and the testbench flips bits to give each copy its mismatch count. It redraws
+the data until the matches it finds by the rules above are exactly the
+planted ones, and derives the expected candidates from that list. The gates
+cover later matches with as many or more mismatches, in the next beat and
+some beats later, which leave the candidate in place. They also cover a match
+with fewer mismatches in the next beat, which replaces it, and chains in which
+an equal count after a replacement is ignored and a lower one replaces again,
+for both marks. Two more gates put a better SM1 on the last position of the
+tentative span and one position past it. The testbench checks every event
+cycle and every codeword beat's cycle, flags and positions. When a candidate
+is replaced, its codeword beat whose last bit lies in the replacing input
+beat may be sent or not, since this section does not say, and the RTL does
+not send it. Eight of the gates fail on the framing RTL that took the
+candidate's count from the next input beat.
+
 .. list-table::
    :header-rows: 1
 
@@ -160,5 +178,7 @@ gates draw the fields, the break density and the gaps from a fixed seed.
      - Result
    * - ``make test-frame_qual``
      - Pass, 75 gates, every event cycle and first codeword beat as expected
+   * - ``make test-frame_replace``
+     - Pass, 12 gates, every event cycle and codeword beat as expected
    * - ``make test-front_chain``, ``make test-front_chain_tdmr``
      - Pass against the C model, including its four qualification gates
