@@ -165,11 +165,9 @@ with fewer mismatches in the next beat, which replaces it, and chains in which
 an equal count after a replacement is ignored and a lower one replaces again,
 for both marks. Two more gates put a better SM1 on the last position of the
 tentative span and one position past it. The testbench checks every event
-cycle and every codeword beat's cycle, flags and positions. When a candidate
-is replaced, its codeword beat whose last bit lies in the replacing input
-beat may be sent or not, since this section does not say, and the RTL does
-not send it. Eight of the gates fail on the framing RTL that took the
-candidate's count from the next input beat.
+cycle and every codeword beat's cycle, flags and positions. It accepts either
+outcome for a replaced candidate's codeword beat whose last bit lies in the
+replacing input beat, because this section does not define it.
 
 .. list-table::
    :header-rows: 1
