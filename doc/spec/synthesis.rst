@@ -626,7 +626,8 @@ Units outside ``make synth``
 
 The other units are synthesized in the channel's own run and appear in its
 table above. The table below gives the last run of each on its own, with the
-unit's ports constrained as above. These runs were not repeated on this RTL.
+unit's ports constrained as above. Only the framing row comes from the
+present RTL. The other runs were not repeated on it.
 
 .. list-table:: Units on their own at 2,778 ps, slow corner, before placement
    :header-rows: 1
@@ -676,12 +677,12 @@ unit's ports constrained as above. These runs were not repeated on this RTL.
      - Slicer threshold through the combined stream's Mueller-Muller sum
        and the phase gain to the phase correction (26 endpoints fail)
    * - ``make synth-frame``
-     - 14,952
-     - 2,173
+     - 15,063
+     - 2,178
      - 0
-     - 1,165.6
-     - 1,165.6
-     - Sync-mark position to the candidate's distance
+     - 1,205.3
+     - 1,205.3
+     - Beat position through the SM2 window compare to the SM2 match position
    * - ``make synth-eq``
      - 97,305
      - 12,455
@@ -909,7 +910,7 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
    * - ``frame``
      - ``mk_frame``
      - Whole
-     - 14,952
+     - 15,063
    * - ``cond``
      - ``mk_cond``
      - Whole (one reader)

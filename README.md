@@ -75,7 +75,7 @@ every requirement and the tests of each unit.
 | LDPC decoder at its layout size (`Z` 8), same conditions | no negative slack | +1,767.2 ps, 30,004 cells, 4,182 µm² | `make synth-ldpc_small` |
 | Timing recovery, SR build, same conditions | no negative slack | +313.6 ps, 108,486 cells | `make synth-itr` |
 | Timing recovery, TDMR build, same conditions | no negative slack | missed: −148.7 ps on 26 endpoints (`THRESHOLD` through the detector terms and phase gain to the phase register), 182,908 cells | `make synth-itr_tdmr` |
-| Framing, same conditions | no negative slack | +1,165.6 ps, 14,952 cells | `make synth-frame` |
+| Framing, same conditions | no negative slack | +1,205.3 ps, 15,063 cells | `make synth-frame` |
 | Servo demodulator, same conditions | no negative slack | +1,104.7 ps, 30,578 cells | `make synth-servo` |
 | Commit unit, same conditions | no negative slack | +1,350.6 ps, 14,970 cells | `make synth-commit` |
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
