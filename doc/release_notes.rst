@@ -897,8 +897,10 @@ Gaps in the tests
   read back end of ``mk_read_path``, the write path miter repeats the commit
   miter's harness, and the round trips ``rt_held_full``, ``rt_ratio_bands``
   and ``top_gate_servo`` repeat parts of ``rt_range_forced``, ``rt_held``,
-  ``rt_write_read`` and ``top_gates``. The framing bench ``frame_short`` repeats the
-  unit's instance and beat driver of ``frame_sm2`` and ``frame_qual``, the
+  ``rt_write_read`` and ``top_gates``. The framing benches ``frame_short`` and
+  ``frame_replace`` repeat the unit's instance and beat driver of ``frame_sm2``
+  and ``frame_qual``, and ``frame_replace`` the event and beat checks of
+  ``frame_short``, the
   equalizer bench ``eq_one_beat_gate`` parts of ``eq_energy`` and
   ``eq_model``, and ``rec_gate_short`` the recovery set-up of
   ``rt_tdmr_rec_redecode``.
