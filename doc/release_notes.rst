@@ -287,7 +287,7 @@ the main ones.
      - Built. The time is missed
      - A clean ``.ci/run`` on 2 cores of an earlier tree passed in 2 h 02
        min 51 s, over the 120-minute limit of a CI run, and the present tree
-       has not run on 2 cores. On 8 cores it took 20 min (see "Continuous
+       has not run on 2 cores. On 8 cores it took 22 min (see "Continuous
        integration")
      - ``make ci``
    * - CI: coverage, 90% of lines and branches, every exclusion with a
@@ -538,13 +538,14 @@ detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
 A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``) of
-commit 0759e9f took 20 min on a machine that was finishing one layout run.
-Lint and the five elaborations were clean, the 11 proofs passed, 160 tests
-passed and 5 failed, all listed in ``KNOWN_FAIL``, and all 50 mutant rows
-were killed (41) or proved (9). Its processor time was 8,471 s: lint 130,
-elab 483, formal 156, the SR and TDMR builds 848 and 877, the write-side
-build 117, the unit builds 863, the test runs and their data 3,849 and the
-mutants 1,148. The commits after 0759e9f change documents only.
+commit cea7a0a took 22 min 26 s on a machine that was running one layout
+on two threads. Lint and the five elaborations were clean, the 11 proofs
+passed, 161 tests passed and 5 failed, all listed in ``KNOWN_FAIL``, and all
+50 mutant rows were killed (41) or proved (9). Its processor time was
+8,538 s: lint 131, elab 498, formal 153, the SR and TDMR builds 838 and 870,
+the write-side build 120, the unit builds 834, the test runs and their data
+3,342 and the mutants 1,752. The commits after cea7a0a change documents
+only.
 
 A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
 cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
@@ -553,7 +554,7 @@ tests passed beside the 3 known failures of that commit, and all 50 mutant
 rows were classified as before (41 killed, 9 proved equivalent). That run is
 over the 120-minute limit of a CI run, so a 2-core machine could not land
 that tree. The run is bound by processor time. The 8-core run of commit
-0759e9f above took 8,471 s of processor time, but the present tree has not
+cea7a0a above took 8,538 s of processor time, but the present tree has not
 run on 2 cores, so whether it lands there is not known.
 
 .. list-table:: Processor time of the 2-core run
@@ -667,7 +668,7 @@ These items stand between this version and release 1.0.
   (Synthesis, "Hold registers"). That saving is computed from the table, not
   measured.
 * A clean CI run on 2 cores took 2 h 02 min 51 s on an earlier tree, over
-  the 120-minute limit of a CI run. The present tree took 8,471 s of
+  the 120-minute limit of a CI run. The present tree took 8,538 s of
   processor time on 8 cores and has not run on 2 cores (see "Continuous
   integration").
 

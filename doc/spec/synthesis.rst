@@ -993,16 +993,16 @@ Results
      - Pass. All 30,560 nets routed. Earliest clock sink at BC 103.5 ps.
        51 min with 2 cores (peak 9.0 GB)
    * - ``make pnr UNIT=frame``
-     - 15,875
-     - 42.8%
-     - +751.0 / 0
-     - +1,852.3 / 0
-     - +54.9 / 0
+     - 15,882
+     - 43.0%
+     - +888.2 / 0
+     - +1,926.9 / 0
+     - +55.7 / 0
      - +27.5 / 0
      - 0 / 0
-     - 2.77 / 4.44
-     - Pass. All 16,048 nets routed. Earliest clock sink at BC 85.5 ps.
-       31 min with 2 cores (peak 5.5 GB)
+     - 2.79 / 4.48
+     - Pass. All 16,055 nets routed. Earliest clock sink at BC 85.9 ps.
+       36 min with 2 cores (peak 5.3 GB)
    * - ``make pnr UNIT=recovery``
      - 9,234
      - 44.0%
@@ -1015,9 +1015,11 @@ Results
      - Pass. All 9,536 nets routed. Earliest clock sink at BC 69.6 ps.
        21 min with 2 cores (peak 3.4 GB)
 
-The four runs above used the 97 ps minimum input delay and ran side by side
-on an 8-core machine shared with other builds. Hold repair inserted 2,486
-buffers in the commit unit, 1,432 in the servo demodulator, 1,053 in the
+The four runs above used the 97 ps minimum input delay and ran on an 8-core
+machine shared with other builds. The framing run is of the present RTL, and
+the other three are of the RTL of their units at the time, which has not
+changed since. Hold repair inserted 2,486
+buffers in the commit unit, 1,432 in the servo demodulator, 1,093 in the
 framing unit and 519 in the recovery unit (``4_1_cts.log``). An earlier
 minimum of 133 ps, taken from the trees before routing, failed the clock
 latency check in the commit and recovery runs, because the routed trees are

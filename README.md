@@ -83,7 +83,7 @@ every requirement and the tests of each unit.
 | Tests on the netlists | tests pass | 9 servo tests on the present servo netlist; 4 write tests and SR round trips on the write path and commit netlists of the earlier RTL | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
 | Layout of the commit unit, ASAP7, 360 MHz, WC and BC, 97 ps minimum input delay | routed, no DRC, no negative slack | met: 17,394 cells, setup +758.7 ps (WC), hold +49.1 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=commit` (outside CI) |
 | Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 30,566 cells, setup +628.8 ps (WC), hold +26.3 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=servo` (outside CI) |
-| Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 15,875 cells, 42.8% utilization, setup +751.0 ps (WC), hold +27.5 ps (BC), 0 DRC, 0 antenna, 2.77 mW (WC) | `make pnr UNIT=frame` (outside CI) |
+| Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 15,882 cells, 43.0% utilization, setup +888.2 ps (WC), hold +27.5 ps (BC), 0 DRC, 0 antenna, 2.79 mW (WC) | `make pnr UNIT=frame` (outside CI) |
 | Layout of the recovery unit, same conditions | routed, no DRC, no negative slack | met: 9,234 cells, 44.0% utilization, setup +1,470.9 ps (WC), hold +51.7 ps (BC), 0 DRC, 0 antenna, 1.02 mW (WC) | `make pnr UNIT=recovery` (outside CI) |
 | Layout of the LDPC decoder at `Z` 8, ASAP7, 360 MHz, WC and BC, the earlier 278 ps minimum input delay | routed, no DRC, no negative slack | not finished: stopped in detailed routing after 2 h 15 min; after global routing setup +1,397.0 ps, hold +32.8 ps, 30,114 instances | `make pnr UNIT=ldpc_small` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
@@ -91,7 +91,7 @@ every requirement and the tests of each unit.
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
 | Stop-rule proof, outside CI | pass | bounded, depth 32, 1,272 s of processor time | `make formal-long` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
-| Clean `.ci/run`, empty `HOME`, 8 cores shared with a layout run | half an hour | 20 min, 8,471 s of processor time; 160 passed and 5 known failures, 50 mutant rows classified | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 8 cores shared with a layout run | half an hour | 22 min, 8,538 s of processor time; 161 passed and 5 known failures, 50 mutant rows classified | `make ci` |
 | Clean `.ci/run`, empty `HOME`, 2 cores | under CI's 120-minute limit | missed on the earlier tree: 2 h 02 min 51 s, 14,645 s of processor time; not run again on this tree | `make ci` |
 
 Units are laid out one by one from one config and SDC, the LDPC decoder at
@@ -123,7 +123,7 @@ run ("Continuous integration").
 The main issues are below. The release notes give every known issue with
 its reason ("Open items", "Known failing tests" and "Known issues").
 
-- CI took over two hours on a 2-core machine on an earlier tree (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit. The present tree took 8,471 s of processor time on 8 cores and has not run on 2 cores.
+- CI took over two hours on a 2-core machine on an earlier tree (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit. The present tree took 8,538 s of processor time on 8 cores and has not run on 2 cores.
 - Acquisition misses 4% at one gate of 448 in the model and in RTL; the failing RTL gate is the tail of the preamble fit's frequency error (`test-itr_acq_tail`).
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
 - Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
