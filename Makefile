@@ -439,13 +439,24 @@ synth-%:
 	@$(PYTHON) syn/summary.py $(BUILD)/syn/$* $(SYN_COPIES_$*)
 	@sed 's/^/synth: $* /' $(BUILD)/syn/$*/times.txt
 
-# ASAP7 layout outside CI: the units in order (pnr) or one unit (pnr UNIT=<unit>)
-PNR_UNITS := commit servo sched frame cond recovery regs ldpc_small eq_fir4 det_llr engine_update wpath
+# ASAP7 layout outside CI: every target (pnr), some (pnr UNIT="<unit> ...") or one (pnr-<unit>).
+# Every target runs even after one fails, the largest first, PNR_JOBS at a time. The run fails
+# when a target fails or when PNR_NOT_LAID_OUT names a module that no target lays out.
+PNR_UNITS := wpath det_adapt_weight ldpc_small servo regs engine_update eq_fir4 cond sched det_feed \
+	frame commit det_llr recovery det_fwd det_bwd itr_track itr_nco itr_elastic det_sched gates
+PNR_NOT_LAID_OUT := mk_slot_store mk_itr_est mk_itr_interp mk_eq_lms mk_det_bm_lane mk_engine_pass
 PNR_CORES ?= 4
+PNR_JOBS ?= 1
 PNR_RUN := $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))
+PNR_GAPS := $(if $(filter command line environment,$(origin UNIT)),,$(PNR_NOT_LAID_OUT))
 
 pnr:
-	@for unit in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUN)) || status=1; \
+	for unit in $(PNR_RUN); do \
+	  echo "pnr: $$unit $$(grep -s '^result' $(BUILD)/pnr/$$unit/pnr.txt || echo 'result FAIL, no summary')"; \
+	done; \
+	for module in $(PNR_GAPS); do echo "pnr: $$module result FAIL, not laid out"; status=1; done; \
+	exit $$status
 
 pnr-%:
 	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*

@@ -11,3 +11,10 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Hold repair of units whose inputs enter flops directly, such as the
+# detector's LLR tree with 908 such inputs, needs more buffers than the
+# flow's cap of 20% of the instances
+export MK_REPAIR_BUFFER_PERCENT = 100
+export PRE_CTS_TCL = $(REPO_DIR)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/pnr_repair.tcl
