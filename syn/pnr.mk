@@ -6,6 +6,17 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# Give a unit with more port bits than its die's edge holds at 40% a larger die.
+# Pins sit two tracks apart on M4 and M5, about ten per um of edge, and the
+# engine's update stage (7,543 port bits) and the detector's input feed (3,059)
+# get a die with room for 10% more.
+ifeq ($(UNIT),engine_update)
+export CORE_UTILIZATION = 8
+endif
+ifeq ($(UNIT),det_feed)
+export CORE_UTILIZATION = 25
+endif
+
 # Repair every violating endpoint, and fix hold with 20 ps to spare at the
 # fast corner, which the clock tree's own skew eats into after routing
 export TNS_END_PERCENT = 100
