@@ -43,8 +43,8 @@ module mk_itr
   itr_word_t head;
   itr_word_t window_r[3];
 
-  // NCO side, which reads every row field but the estimator's and the
-  // reserved bits
+  // NCO side, which reads every row field but the estimator's, the slicer
+  // threshold and the reserved bits
   /* verilator lint_off UNUSEDSIGNAL */
   itr_zone_t zone_nco_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -366,30 +366,31 @@ module mk_itr
   mk_itr_track #(
       .READERS(READERS)
   ) u_track (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_data       (baud_data),
-      .i_count      (side_count_r[3]),
-      .i_track      (side_track_r[3]),
-      .i_both       (zone_nco_r.both_readers),
-      .i_tap        (zone_nco_r.tap),
-      .i_threshold  (zone_nco_r.threshold),
-      .i_weight0    (zone_nco_r.weight0),
-      .i_weight1    (zone_nco_r.weight1),
-      .i_kp         (zone_nco_r.kp),
-      .i_kp_frac    (zone_nco_r.kp_frac),
-      .i_ki         (zone_nco_r.ki),
-      .i_ki_frac    (zone_nco_r.ki_frac),
-      .i_acquire    (side_acquire_r[3]),
-      .i_kp_acq     (zone_nco_r.kp_acq),
-      .i_kp_acq_frac(zone_nco_r.kp_acq_frac),
-      .i_ki_acq     (zone_nco_r.ki_acq),
-      .i_ki_acq_frac(zone_nco_r.ki_acq_frac),
-      .i_clear      (head.start),
-      .i_load       (freq_take),
-      .i_load_value (est_freq),
-      .o_freq       (loop_freq),
-      .o_phase      (loop_phase)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_data          (baud_data),
+      .i_count         (side_count_r[3]),
+      .i_track         (side_track_r[3]),
+      .i_both          (zone_nco_r.both_readers),
+      .i_tap           (zone_nco_r.tap),
+      .i_weight0       (zone_nco_r.weight0),
+      .i_weight1       (zone_nco_r.weight1),
+      .i_kp            (zone_nco_r.kp),
+      .i_kp_frac       (zone_nco_r.kp_frac),
+      .i_ki            (zone_nco_r.ki),
+      .i_ki_frac       (zone_nco_r.ki_frac),
+      .i_threshold_load(head.start),
+      .i_threshold     (zone_in.threshold),
+      .i_acquire       (side_acquire_r[3]),
+      .i_kp_acq        (zone_nco_r.kp_acq),
+      .i_kp_acq_frac   (zone_nco_r.kp_acq_frac),
+      .i_ki_acq        (zone_nco_r.ki_acq),
+      .i_ki_acq_frac   (zone_nco_r.ki_acq_frac),
+      .i_clear         (head.start),
+      .i_load          (freq_take),
+      .i_load_value    (est_freq),
+      .o_freq          (loop_freq),
+      .o_phase         (loop_phase)
   );
 
   // Pack the baud samples for the elastic buffer

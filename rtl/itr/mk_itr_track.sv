@@ -20,13 +20,16 @@ module mk_itr_track
 
     // Zone gains and short equalizer
     input logic signed [            7:0] i_tap,
-    input logic        [            7:0] i_threshold,
     input logic        [   WEIGHT_W-1:0] i_weight0,
     input logic        [   WEIGHT_W-1:0] i_weight1,
     input logic        [     GAIN_W-1:0] i_kp,
     input logic        [GAIN_FRAC_W-1:0] i_kp_frac,
     input logic        [     GAIN_W-1:0] i_ki,
     input logic        [GAIN_FRAC_W-1:0] i_ki_frac,
+
+    // Next zone's slicer threshold and its load
+    input logic       i_threshold_load,
+    input logic [7:0] i_threshold,
 
     // Acquisition gains for windows flagged with the samples
     input logic                   i_acquire,
@@ -52,6 +55,7 @@ module mk_itr_track
   localparam logic signed [WIDE_W-1:0] PHASE_HIGH = WIDE_W'((64'sd1 <<< (LOOP_PHASE_W - 1)) - 1);
   localparam logic signed [WIDE_W-1:0] PHASE_LOW = -WIDE_W'(64'sd1 <<< (LOOP_PHASE_W - 1));
 
+  logic [7:0] threshold_r;
   logic signed [ERROR_W-1:0] reader_sum[2];
   logic signed [ERROR_W-1:0] error_sum;
   logic signed [ERROR_W-1:0] error_r;
@@ -81,6 +85,16 @@ module mk_itr_track
     return ((WIDE_W'(scaled) <<< FRAC_W) + round) >>> (round_at + 1'b1);
   endfunction
 
+  // Keep the slicer threshold in this module, because it starts the loop's
+  // longest path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      threshold_r <= '0;
+    end else if (i_threshold_load) begin
+      threshold_r <= i_threshold;
+    end
+  end
+
   // Combine the readers ahead of reader 0's short path when a weight is set
   assign combine = (READERS == 2) && i_both && (i_weight0 != '0 || i_weight1 != '0);
 
@@ -100,7 +114,7 @@ module mk_itr_track
           .i_weight0  (i_weight0),
           .i_weight1  (i_weight1),
           .i_tap      (i_tap),
-          .i_threshold(i_threshold),
+          .i_threshold(threshold_r),
           .o_sum      (reader_sum[r])
       );
     end else begin : g_off

@@ -16,6 +16,7 @@ module mk_itr_track_tb;
   logic        [OUT_COUNT_W-1:0]                          i_count = '0;
   logic        [      LANES-1:0]                          i_track = '0;
   logic signed [            7:0]                          i_tap = '0;
+  logic                                                   i_threshold_load = 1'b0;
   logic        [            7:0]                          i_threshold = '0;
   logic        [   WEIGHT_W-1:0]                          i_weight0 = '0;
   logic        [   WEIGHT_W-1:0]                          i_weight1 = '0;
@@ -37,30 +38,31 @@ module mk_itr_track_tb;
   mk_itr_track #(
       .READERS(2)
   ) dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_data       (i_data),
-      .i_count      (i_count),
-      .i_track      (i_track),
-      .i_both       (i_both),
-      .i_tap        (i_tap),
-      .i_threshold  (i_threshold),
-      .i_weight0    (i_weight0),
-      .i_weight1    (i_weight1),
-      .i_kp         (i_kp),
-      .i_kp_frac    (i_kp_frac),
-      .i_ki         (i_ki),
-      .i_ki_frac    (i_ki_frac),
-      .i_acquire    (i_acquire),
-      .i_kp_acq     (i_kp_acq),
-      .i_kp_acq_frac(i_kp_acq_frac),
-      .i_ki_acq     (i_ki_acq),
-      .i_ki_acq_frac(i_ki_acq_frac),
-      .i_clear      (i_clear),
-      .i_load       (i_load),
-      .i_load_value (i_load_value),
-      .o_freq       (o_freq),
-      .o_phase      (o_phase)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_data          (i_data),
+      .i_count         (i_count),
+      .i_track         (i_track),
+      .i_both          (i_both),
+      .i_tap           (i_tap),
+      .i_threshold_load(i_threshold_load),
+      .i_threshold     (i_threshold),
+      .i_weight0       (i_weight0),
+      .i_weight1       (i_weight1),
+      .i_kp            (i_kp),
+      .i_kp_frac       (i_kp_frac),
+      .i_ki            (i_ki),
+      .i_ki_frac       (i_ki_frac),
+      .i_acquire       (i_acquire),
+      .i_kp_acq        (i_kp_acq),
+      .i_kp_acq_frac   (i_kp_acq_frac),
+      .i_ki_acq        (i_ki_acq),
+      .i_ki_acq_frac   (i_ki_acq_frac),
+      .i_clear         (i_clear),
+      .i_load          (i_load),
+      .i_load_value    (i_load_value),
+      .o_freq          (o_freq),
+      .o_phase         (o_phase)
   );
 
   always #1 i_clk = !i_clk;
@@ -81,6 +83,7 @@ module mk_itr_track_tb;
   longint error_m;
   longint freq_m;
   longint phase_m;
+  int threshold_m;
   bit acquire_pending;
   bit acquire_error;
   int acquire_phases = 0;
@@ -159,7 +162,7 @@ module mk_itr_track_tb;
       for (int r = 0; r < 2; r++) begin
         for (int k = 0; k < pending[r].size(); k++) begin
           centre_t previous;
-          pending[r][k].d = slice(pending[r][k].z, int'(i_threshold));
+          pending[r][k].d = slice(pending[r][k].z, threshold_m);
           previous = (k == 0) ? last[r] : pending[r][k-1];
           if (pending[r][k].tracked && previous.tracked && (r == 0 || (i_both && !combining()))) begin
             sum += pending[r][k].z * previous.d - previous.z * pending[r][k].d;
@@ -204,6 +207,10 @@ module mk_itr_track_tb;
       acquire_error   = acquire_pending;
       acquire_pending = i_acquire;
     end
+
+    // Load the slicer threshold after this edge's decisions
+    if (!i_rst_n) threshold_m = 0;
+    else if (i_threshold_load) threshold_m = int'(i_threshold);
 
     // Filter each new sample's predecessor
     for (int r = 0; r < 2; r++) fresh[r].delete();
@@ -253,6 +260,7 @@ module mk_itr_track_tb;
     // Zone fields, each changed on its own schedule
     if (cycle % 211 == 0) i_tap <= 8'(next_random());
     if (cycle % 157 == 0) i_threshold <= 8'(next_random() % 120);
+    i_threshold_load <= (cycle % 157 == 7);
     if (cycle % 331 == 0) i_both <= next_random() % 2 == 0;
     if (cycle % 241 == 0) begin
       if (next_random() % 2 == 0) begin
@@ -295,6 +303,7 @@ module mk_itr_track_tb;
     error_m = 0;
     freq_m = 0;
     phase_m = 0;
+    threshold_m = 0;
     acquire_pending = 1'b0;
     acquire_error = 1'b0;
     $display("mk_itr_track_tb: %0d cycles, reset again at cycle %0d", CYCLES, RESET_AT);
