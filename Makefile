@@ -441,10 +441,12 @@ synth-%:
 
 # ASAP7 layout outside CI: every target (pnr), some (pnr UNIT="<unit> ...") or one (pnr-<unit>).
 # Every target runs even after one fails, the largest first, PNR_JOBS at a time. The run fails
-# when a target fails or when PNR_NOT_LAID_OUT names a module that no target lays out.
+# when a target fails or while PNR_NOT_LAID_OUT names a module whose own logic no target lays out.
 PNR_UNITS := wpath det_adapt_weight ldpc_small servo regs engine_update eq_fir4 cond sched det_feed \
-	frame commit det_llr recovery det_fwd det_bwd itr_track itr_nco itr_elastic det_sched gates
-PNR_NOT_LAID_OUT := mk_slot_store mk_itr_est mk_itr_interp mk_eq_lms mk_det_bm_lane mk_engine_pass
+	frame commit det_llr recovery read_area det_fwd det_bwd itr_track itr_nco itr_elastic det_sched gates
+PNR_NOT_LAID_OUT := mk_slot_store mk_itr mk_itr_est mk_itr_interp mk_eq mk_eq_lms mk_det mk_det_bmu \
+	mk_det_bm_lane mk_det_sub mk_det_adapt mk_det_adapt_grad mk_engine mk_engine_pass mk_read_line \
+	mk_read_back mk_read_path mk_channel
 PNR_CORES ?= 4
 PNR_JOBS ?= 1
 PNR_RUN := $(if $(filter command line environment,$(origin UNIT)),$(UNIT),$(PNR_UNITS))

@@ -135,16 +135,16 @@ Constraints
    * - Clock
      - ``i_clk``, 2,778 ps, ideal
    * - Inputs
-     - 556 ps (20% of the period) maximum and 97 ps minimum delay. Every
+     - 556 ps (20% of the period) maximum and 62 ps minimum delay. Every
        input comes from a flop of the same clock tree in a neighbouring
        unit, so its earliest change arrives one insertion delay and one
        clock to output after the edge. The minimum adds the earliest routed
-       clock sink of the laid-out units at BC (69.7 ps, recovery, taken as
-       65 ps) and the smallest clock to output of ``DFFHQNx1_ASAP7_75t_R``
-       in the FF library (32 ps). At WC the same figures are 125 ps and
-       68 ps, but the SDC takes one minimum for both corners, so WC is
-       checked with 97 ps. ``make pnr`` fails a unit whose earliest clock
-       sink at BC lies under 65 ps
+       clock sink of the laid-out units at BC (33.5 ps, the gate inputs,
+       taken as 30 ps) and the smallest clock to output of
+       ``DFFHQNx1_ASAP7_75t_R`` in the FF library (32 ps). At WC the same
+       figures are larger, but the SDC takes one minimum for both corners,
+       so WC is checked with 62 ps. ``make pnr`` fails a unit whose
+       earliest clock sink at BC lies under 30 ps
    * - Outputs
      - 556 ps maximum and 0 ps minimum delay. Hold across a boundary is
        checked at the receiving unit's inputs
