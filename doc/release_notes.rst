@@ -159,8 +159,8 @@ the main ones.
      - Missed for two-reader timing recovery. Met for every other part
        timed. The channel total is not measured on the present RTL
      - Two-reader timing recovery −148.7 ps on 26 endpoints, 182,908 cells.
-       Worst part that meets +313.6 ps (single-reader timing recovery,
-       108,486 cells). Decoder +1,335.5 ps on the present RTL. Engine
+       Worst part that meets +116.2 ps (single-reader timing recovery,
+       108,882 cells, present RTL). Decoder +1,335.5 ps on the present RTL. Engine
        +978.9 ps, detector +921.2 ps, slot store +970.5 ps on the RTL before
        the decoder's port registers and the weighted stream. The channel
        step of that run had not finished
@@ -310,24 +310,15 @@ the main ones.
        proved equivalent by eqy or a miter, none waived
      - ``make mutants``
    * - Release: make pnr on every block, every net routed, no DRC, no
-       negative setup or hold slack at both corners
-     - Met for four units, not finished or not started for the others
-     - The commit unit, the servo demodulator, the framing unit and the
-       recovery unit pass with a 97 ps minimum input delay, derived from
-       the shortest routed clock tree and the fastest clock to output at BC
-       (worst hold at BC +26.3 ps in the servo demodulator, every run 0 DRC
-       and 0 antenna). The LDPC decoder at
-       *Z* = 8 was stopped in detailed routing after 2 h 15 min (after
-       global routing 30,114 instances, setup +1,397.0 ps, hold +32.8 ps,
-       no DRC figure, with the earlier 278 ps minimum), and the scheduler's
-       run was stopped too.
-       Conditioning, registers,
-       the equalizer FIR at four taps, the detector LLR tree, the engine's
-       update stage and the write path were not started, for time. The slot
-       store and timing recovery have no layout target that fits one run
-     - ``make pnr UNIT=commit``, ``make pnr UNIT=servo``,
-       ``make pnr UNIT=frame``, ``make pnr UNIT=recovery``,
-       ``make pnr UNIT=ldpc_small`` (outside CI)
+       negative setup or hold slack at both corners, both delays on every
+       port
+     - Missed. 10 targets pass, 12 were not run on the present
+       flow and 18 modules have no layout target
+     - The targets that pass used the present flow and the 62 ps minimum
+       input delay (Synthesis, "Layout"): ``servo``, ``read_area``, ``recovery``, ``itr_track``, ``det_fwd``, ``det_bwd``, ``itr_nco``, ``itr_elastic``, ``det_sched`` and ``gates``. Not run on it:
+       ``wpath``, ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``frame``, ``commit`` and ``det_llr``. The modules without a target are listed under
+       "Open items"
+     - ``make pnr`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
      - Met for three units, on the RTL before the decoder's port registers
@@ -537,15 +528,19 @@ each proof). Each proof is described with its unit: ``sched_e1``,
 detector, "Verification", ``gates`` in Registers and gates, "Verification",
 and ``wpath_intake`` and ``wpath_rate`` in Write path, "Verification".
 
-A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``) of
-commit cea7a0a took 22 min 26 s on a machine that was running one layout
-on two threads. Lint and the five elaborations were clean, the 11 proofs
-passed, 161 tests passed and 5 failed, all listed in ``KNOWN_FAIL``, and all
-50 mutant rows were killed (41) or proved (9). Its processor time was
-8,538 s: lint 131, elab 498, formal 153, the SR and TDMR builds 838 and 870,
-the write-side build 120, the unit builds 834, the test runs and their data
-3,342 and the mutants 1,752. The commits after cea7a0a change documents
-only.
+A clean ``.ci/run`` on 8 cores (a clean clone and an empty ``HOME``, so a
+cold compiler cache) of commit 5fc4b90 took 58 min 15 s on a machine that
+was running four layouts at the same time. Lint was clean, four of the five
+elaborations were clean, the 11 proofs passed, 161 tests passed and 5
+failed, all listed in ``KNOWN_FAIL``, and all 50 mutant rows were killed
+(41) or proved (9). The elaboration of the TDMR build with four engines was
+ended by the kernel when the machine ran out of memory beside the layouts,
+which failed the run. Run again alone on the same clone
+(``make elab-tdmr_e4``), it was clean in 2 min 51 s with a peak of 6.0 GB.
+The run's processor time was 12,187 s: lint 167, elab 815, formal 215, the
+SR and TDMR builds 1,326 and 1,393, the write-side build 169, the unit
+builds 1,187, the test runs and their data 4,630 and the mutants 2,285. The
+commits after 5fc4b90 change documents only.
 
 A clean ``.ci/run`` on 2 cores (a clean clone and an empty ``HOME``, so a
 cold compiler cache) passed on commit 9a16cc4 in 2 h 02 min 51 s, with
@@ -554,8 +549,9 @@ tests passed beside the 3 known failures of that commit, and all 50 mutant
 rows were classified as before (41 killed, 9 proved equivalent). That run is
 over the 120-minute limit of a CI run, so a 2-core machine could not land
 that tree. The run is bound by processor time. The 8-core run of commit
-cea7a0a above took 8,538 s of processor time, but the present tree has not
-run on 2 cores, so whether it lands there is not known.
+5fc4b90 above took 12,187 s of processor time on a loaded machine, and the
+present tree has not run on 2 cores, so whether it lands there is not
+known.
 
 .. list-table:: Processor time of the 2-core run
    :header-rows: 1
@@ -622,22 +618,21 @@ Open items
 
 These items stand between this version and release 1.0.
 
-* Layout of every unit but the commit unit, the servo demodulator, the
-  framing unit and the recovery unit. The
-  runs were limited by time on a machine shared with other builds
-  (Synthesis, "Not laid out"). The LDPC decoder at its layout size
-  (``make pnr UNIT=ldpc_small``) was stopped in detailed routing after
-  2 h 15 min on three threads, and its best figures are those after global
-  routing (30,114 instances, 41.1% utilization, setup +1,397.0 ps, hold
-  +32.8 ps, no DRC, antenna or power figure). The scheduler's run was also
-  stopped in detailed routing. Conditioning, registers,
-  the equalizer FIR at four taps (``eq_fir4``, 22,226 cells), the detector
-  LLR tree (``det_llr``, 10,818), the engine's update stage
-  (``engine_update``, 26,074) and the write path (``wpath``, 48,921) were not
-  started, for time. The slot store at four slots (124,119 cells, 78
-  macros) and timing recovery have no layout target that fits one run, and
-  the equalizer FIR at 16 taps, its LMS, the sub-detector and the engine's
-  pass feed are past one run as well. The scheduler and the commit unit have
+* ``make pnr`` fails. The slot store has no layout at any size of the range
+  (99,965 cells, 250,416 um2 and 78 macros at four slots and one engine).
+  The equalizer's LMS (109,778 cells), the detector's branch metric lanes
+  (102,578 cells each) and adaptation gradients (202,760 cells) and the
+  engine's pass feed have no size parameter that brings them within one
+  run. The logic of the timing recovery, equalizer, detector, detector
+  adaptation, engine and read path top modules outside their laid-out
+  children is in no target, and the timing recovery's estimator (49,637
+  cells) and interpolator (46,629) were not laid out, for time. Of the
+  layout targets, ``wpath``, ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``frame``, ``commit`` and ``det_llr`` were not run on the present flow and its
+  62 ps minimum input delay. The write path's run and the engine update
+  stage's run were ended by the kernel in detailed routing when the machine
+  ran out of memory with several runs at once (peaks 12.0 GB and 13.3 GB),
+  and the decoder's run at *Z* = 8 was spoiled by a second run started in
+  the same folder and was discarded. The scheduler and the commit unit have
   no module of their own that holds just the two, so they are laid out as
   two runs (Synthesis, "Sizes").
 * Timing recovery in the TDMR build misses 360 MHz (``make synth-itr_tdmr``,
@@ -668,9 +663,9 @@ These items stand between this version and release 1.0.
   (Synthesis, "Hold registers"). That saving is computed from the table, not
   measured.
 * A clean CI run on 2 cores took 2 h 02 min 51 s on an earlier tree, over
-  the 120-minute limit of a CI run. The present tree took 8,538 s of
-  processor time on 8 cores and has not run on 2 cores (see "Continuous
-  integration").
+  the 120-minute limit of a CI run. The present tree took 12,187 s of
+  processor time on 8 cores shared with four layouts and has not run on 2
+  cores (see "Continuous integration").
 
 Known failing tests
 -------------------

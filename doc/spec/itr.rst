@@ -1678,9 +1678,9 @@ Known limitations
 * The two-reader build of the unit misses 360 MHz (``make synth-itr_tdmr``,
   worst slack −148.7 ps, 26 endpoints) on the path from ``THRESHOLD``
   through the slicer, the Mueller-Muller terms of the wider combined stream,
-  the sum and the phase gain to *φ*. The one-reader build meets it (313.6 ps,
-  ``make synth-itr``). The same target on the RTL before the weights gave
-  +42.8 ps on the same path, so the combined stream, whose extra bit widens
+  the sum and the phase gain to *φ*. The one-reader build meets it
+  (116.2 ps, ``make synth-itr``). The same target on the RTL before the
+  weights gave +42.8 ps on the same path, so the combined stream, whose extra bit widens
   the slicer, the terms and the sum, causes the miss. A register for the
   combined-stream select, loaded with the zone row, was tried and did not
   close it (−254.9 ps, the same path), so it was not kept. Closing it needs

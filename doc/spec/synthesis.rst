@@ -626,8 +626,8 @@ Units outside ``make synth``
 
 The other units are synthesized in the channel's own run and appear in its
 table above. The table below gives the last run of each on its own, with the
-unit's ports constrained as above. Only the framing row comes from the
-present RTL. The other runs were not repeated on it.
+unit's ports constrained as above. Only the framing and timing recovery rows
+come from the present RTL. The other runs were not repeated on it.
 
 .. list-table:: Units on their own at 2,778 ps, slow corner, before placement
    :header-rows: 1
@@ -661,11 +661,11 @@ present RTL. The other runs were not repeated on it.
      - 1,164.7
      - AGC output sample to the AGC gain update
    * - ``make synth-itr``
-     - 108,486
-     - 13,604
+     - 108,882
+     - 13,633
      - 4
-     - 313.6
-     - 313.6
+     - 116.2
+     - 116.2
      - Slicer threshold through the Mueller-Muller sum and the phase gain to
        the phase correction
    * - ``make synth-itr_tdmr``
@@ -765,10 +765,10 @@ present RTL. The other runs were not repeated on it.
        frequency word (worst path from the acquisition flag)
      - ``make synth-itr``
      - 453.7
-   * - Timing loop, short equalizer output through the detector and the
-       phase gain to the phase correction
+   * - Timing loop, slicer threshold through the detector and the phase
+       gain to the phase correction
      - ``make synth-itr``
-     - 313.6
+     - 116.2
    * - Timing loop, phase correction into the interpolator's position stage
      - ``make synth-itr``
      - 485.5
@@ -806,19 +806,32 @@ Layout
 ------
 
 Units are taken from Verilog to routed layout with the stock OpenROAD flow
-on ASAP7, one unit per run, outside ``make ci``. ``make pnr`` lays out the
-targets in the order of the table of layout targets below and stops at the
-first that fails, and ``make pnr UNIT=<unit>`` lays out one. Each run resynthesizes its
-unit from the RTL and writes to ``build/pnr/<unit>`` (the flow's log in
-``flow.log``, the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4) and
-``FLOW_HOME``.
+on ASAP7, one unit per run, outside ``make ci``. The design is far past
+40,000 cells, so it is laid out unit by unit, and a unit that is itself too
+large for one run is laid out at a reduced size or by its modules (see
+"Sizes"). ``make pnr`` runs every target in the table of layout targets
+below, the largest first, and goes on after a target fails. It then prints
+one result line per target and one ``not laid out`` line per module in
+``PNR_NOT_LAID_OUT``, and it fails when any target fails or that list is not
+empty. ``make pnr UNIT="<unit> ..."`` or ``make pnr-<unit>`` lays out only the
+targets named, and then only their results decide. Each run resynthesizes
+its unit from the RTL and writes to ``build/pnr/<unit>`` (the flow's log in
+``flow.log``, the summary in ``pnr.txt``). You can set ``PNR_CORES`` (4),
+``PNR_JOBS`` (1) and ``FLOW_HOME``. A run peaks at about 0.3 GB per thousand
+cells after hold repair, so keep ``PNR_JOBS`` at 1 on a 24 GB machine unless
+the targets running together are small.
 
 A unit passes when every net is routed, the detailed router leaves no DRC
 violation and no net with an antenna violation, and neither setup nor hold
-slack is negative at the slow (WC) or the fast (BC) corner. The run then
-fails when the summary says ``FAIL``. A unit that fails timing after
-placement gets its RTL fixed, and after two attempts a miss is listed with
-its best figure.
+slack is negative at the slow (WC) or the fast (BC) corner. The run also
+fails when the query of the final database sees a clock other than ``clk``
+or a period other than the SDC's, when an input other than the clock or an
+output lacks a minimum or a maximum delay on ``clk``, when the constraints
+hold a timing exception, when ``check_setup`` reports an unconstrained
+endpoint, an unclocked register pin or a port without a delay, or when the
+query did not read the extracted parasitics (``6_final.spef``). A unit that
+fails timing after placement gets its RTL fixed, and after two attempts a
+miss is listed with its best figure.
 
 Config
 ~~~~~~
@@ -837,8 +850,12 @@ other input, because the flow buffers the reset net at placement.
      - Value
      - Reason
    * - ``CORE_UTILIZATION``
-     - 40%
-     - Room for hold buffers and the repair of long nets
+     - 40%, the engine's update stage 8% and the detector's input feed 25%
+     - Room for hold buffers and the repair of long nets. A unit with more
+       port bits than the edge of its die holds at 40% gets a larger die.
+       Pins sit two tracks apart on M4 and M5, about ten per um of edge,
+       and the update stage's 7,543 port bits failed pin placement at 40%
+       (PPL-0024)
    * - ``PLACE_DENSITY``
      - 0.60
      - The platform's default
@@ -851,9 +868,26 @@ other input, because the flow buffers the reset net at placement.
    * - ``SETUP_SLACK_MARGIN``
      - 0 ps
      - Setup is repaired to zero slack
+   * - ``MK_REPAIR_BUFFER_PERCENT``
+     - 100
+     - Timing repair after clock tree synthesis and after global routing
+       may insert buffers up to the instance count (``syn/pnr_repair.tcl``,
+       through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``
+       hooks). The flow's own cap is 20%
    * - ``NUM_CORES``
      - 4 (``PNR_CORES``)
      - Half the machine
+
+The buffer cap is the cause of the LLR tree's earlier failure. Its 908 inputs
+enter flops directly, and at WC the clock reaches those flops 182 to 214 ps
+after the port, while the SDC lets an input change 62 ps after the edge
+(97 ps then). Each such input therefore needs well over 100 ps of hold
+buffers at WC. With the 97 ps minimum, repair reached the flow's cap at
+2,435 buffers with hold at -57.3 ps and stopped the run (RSZ-0060). With the
+cap raised and still the 97 ps minimum, the same run inserted 4,669 buffers
+and met hold. A unit with
+many registered inputs thus grows by its hold buffers, for example the read
+path's parameter area from 27,034 cells to 31,078.
 
 ``syn/pnr_report.py`` writes the summary. It reads the router's log
 (``5_2_route.log``, the last violation count and the antenna check), the
@@ -862,26 +896,27 @@ and the elapsed time and peak memory that every step's log ends with, and it
 queries the final database in the flow's own open step
 (``open_6_final.odb`` with the extracted parasitics) for the worst and total
 negative setup and hold slack of each corner, the power of each corner, the
-clock latency range of each corner (``report_clock_latency``), the cell count
-and the nets without a wire. A report that is missing or a line that it
-cannot parse fails the script. The run also fails when the unit's earliest
-clock sink at BC lies under the insertion delay that the minimum input delay
-assumes (``io_insertion`` in the SDC), because the unit's own tree would then
-show that figure too long. The cell count leaves out taps and
-fillers and includes the buffers that the flow inserted. The run time is the
-sum of the steps' elapsed times, and the peak memory is the largest resident
-size of any one step.
+clock latency range of each corner (``report_clock_latency``), the cell
+count, the nets without a wire, the clocks, the delays of every port (from
+``write_sdc``) and four ``check_setup`` checks. A report that is missing or a
+line that it cannot parse fails the script. The run also fails when the
+unit's earliest clock sink at BC lies under the insertion delay that the
+minimum input delay assumes (``io_insertion`` in the SDC), because the
+unit's own tree would then show that figure too long. The cell count leaves
+out taps and fillers and includes the buffers that the flow inserted. The
+run time is the sum of the steps' elapsed times, and the peak memory is the
+largest resident size of any one step.
 
 Sizes
 ~~~~~
 
-The servo demodulator's 29,213 cells took 2 h 35 min on three threads and
-8.9 GB, and about 60,000 cells take 18 GB, so a unit is laid out whole up to
-about 30,000 cells. A larger unit is laid out at a reduced size where its RTL has
-a size parameter that keeps the structure, or else by its largest module
-that fits, at the parameters its parent gives it. Each layout target has a
-``make synth-<target>`` of its own, which gives the cell count before
-placement.
+A unit is laid out whole up to about 50,000 cells. A larger unit is laid out
+at a reduced size where its RTL has a size parameter that keeps the
+structure, or else by its modules that fit, each at the parameters its
+parent gives it. Each layout target has a ``make synth-<target>`` of its
+own, which gives the cell count before placement. The detector's input feed
+is laid out in its forward form (``REVERSE`` = 0). The reverse form differs
+only in a constant subtraction from the lane index.
 
 No module holds exactly the scheduler and the commit unit. ``mk_read_back``
 connects them through its own commit arbitration between records and
@@ -895,67 +930,116 @@ logic. They are therefore laid out as two runs (``sched`` and ``commit``).
      - Module
      - Size
      - Cells before placement
-   * - ``commit``
-     - ``mk_commit``
-     - Whole
-     - 14,824
-   * - ``servo``
-     - ``mk_servo``
-     - Whole
-     - 30,578
-   * - ``sched``
-     - ``mk_sched``
-     - Whole (eight slots, two recovery slots, two engines)
-     - 16,084
-   * - ``frame``
-     - ``mk_frame``
-     - Whole
-     - 15,063
-   * - ``cond``
-     - ``mk_cond``
-     - Whole (one reader)
-     - 19,428
-   * - ``recovery``
-     - ``mk_recovery``
-     - Whole (two recovery slots, ten buffers, two engines)
-     - 8,740
-   * - ``regs``
-     - ``mk_regs``
-     - Whole, with the zone RAM and the code loader (20 macros)
-     - 28,226
+   * - ``wpath``
+     - ``mk_wpath``
+     - Whole (*Z* = 256)
+     - 48,921
+   * - ``det_adapt_weight``
+     - ``mk_det_adapt_weight``
+     - The detector adaptation's weight and offset update
+     - 43,395
    * - ``ldpc_small``
      - ``mk_ldpc``
      - *Z* = 8, 16 columns, 4 layers, 64 list entries, ``DEG_MAX`` = 16
      - 30,004
+   * - ``servo``
+     - ``mk_servo``
+     - Whole
+     - 30,578
+   * - ``regs``
+     - ``mk_regs``
+     - Whole, with the zone RAM and the code loader (20 macros)
+     - 28,226
+   * - ``engine_update``
+     - ``mk_engine_update``
+     - The engine's channel and APP update stage (*Z* = 256)
+     - 26,074
    * - ``eq_fir4``
      - ``mk_fir``
      - Four taps, one group of four (16 taps and four groups in the
        equalizer)
      - 22,226
+   * - ``cond``
+     - ``mk_cond``
+     - Whole (one reader)
+     - 19,428
+   * - ``sched``
+     - ``mk_sched``
+     - Whole (eight slots, two recovery slots, two engines)
+     - 16,084
+   * - ``det_feed``
+     - ``mk_det_feed``
+     - One input feed of a sub-detector
+     - 15,289
+   * - ``frame``
+     - ``mk_frame``
+     - Whole
+     - 15,063
+   * - ``commit``
+     - ``mk_commit``
+     - Whole
+     - 14,824
    * - ``det_llr``
      - ``mk_det_llr``
      - The LLR tree of one sub-detector
      - 10,818
-   * - ``engine_update``
-     - ``mk_engine_update``
-     - The engine's channel and APP update stage (*Z* = 256)
-     - 26,074
-   * - ``wpath``
-     - ``mk_wpath``
-     - Whole (*Z* = 256)
-     - 48,921
+   * - ``recovery``
+     - ``mk_recovery``
+     - Whole (two recovery slots, ten buffers, two engines)
+     - 8,514
+   * - ``read_area``
+     - ``mk_read_area``
+     - The read path's parameter area (one reader, 16 records, ten buffers)
+     - 27,034
+   * - ``det_fwd``
+     - ``mk_det_fwd``
+     - One forward recursion unit of a sub-detector
+     - 6,274
+   * - ``det_bwd``
+     - ``mk_det_bwd``
+     - One backward recursion unit of a sub-detector
+     - 6,336
+   * - ``itr_track``
+     - ``mk_itr_track``
+     - The timing loop's detector and filter (one reader)
+     - 11,161
+   * - ``itr_nco``
+     - ``mk_itr_nco``
+     - The timing loop's NCO
+     - 4,918
+   * - ``itr_elastic``
+     - ``mk_elastic``
+     - The elastic buffer (16 entries of 20 bits, eight lanes)
+     - 5,071
+   * - ``det_sched``
+     - ``mk_det_sched``
+     - The detector's window schedule
+     - 552
+   * - ``gates``
+     - ``mk_gates``
+     - The gate inputs
+     - 190
 
 The decoder's layout size keeps the two-stage log shifter over *Z* and the
 per-lane minimum search of *Z* = 256, whose structure does not depend on
 ``DEG_MAX``, and ``make test-ldpc_z8`` tests it against the C model. Its
-arrays fall under the macro threshold and stay in flops. At the sizes of
-``make test-ldpc_small`` (*Z* = 16, 32 columns, 8 layers) it had 81,439
-cells. The FIR at four taps keeps the equalizer FIR's three stages (the
-products, the sums of four, and the rounded and saturated total), and only
-the last stage is shorter, because it adds one group instead of four.
+arrays fall under the macro threshold and stay in flops. The FIR at four
+taps keeps the equalizer FIR's three stages (the products, the sums of four,
+and the rounded and saturated total), and only the last stage is shorter,
+because it adds one group instead of four.
+
+The timing loop's tracking filter keeps its own copy of the slicer
+threshold, loaded with the NCO's zone copy. With the threshold taken from
+the port, the module's cut put the port's 556 ps input delay at the start of
+the loop's longest path, and ``make synth-itr_track`` failed by 132.9 ps on
+26 endpoints. With the copy it gives +54.0 ps before placement.
 
 Results
 ~~~~~~~
+
+The runs below used the present flow settings and the 62 ps minimum input
+delay, on commit 5a6489b, whose RTL is that of this release. They ran on an
+8-core machine, several at a time, with one or two threads each.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -963,137 +1047,164 @@ Results
    * - Target
      - Cells
      - Utilization
-     - Setup WNS / TNS, WC (ps)
-     - Setup WNS / TNS, BC (ps)
-     - Hold WNS / TNS, WC (ps)
-     - Hold WNS / TNS, BC (ps)
-     - DRC / antenna
+     - Setup WNS, WC / BC (ps)
+     - Hold WNS, WC / BC (ps)
+     - Earliest clock sink, BC (ps)
      - Power WC / BC (mW)
-     - Result
-   * - ``make pnr UNIT=commit``
-     - 17,394
+     - Run
+   * - ``make pnr-servo``
+     - 31,045
+     - 41.8%
+     - +636.5 / +1,762.5
+     - +59.4 / +27.0
+     - 102.7
+     - 3.56 / 5.70
+     - Pass. 81 min on 2 threads, peak 9.0 GB
+   * - ``make pnr-read_area``
+     - 31,078
+     - 45.2%
+     - +508.0 / +1,079.5
+     - +89.5 / +50.9
+     - 101.7
+     - 5.43 / 8.65
+     - Pass. 112 min on 2 threads, peak 9.6 GB
+   * - ``make pnr-recovery``
+     - 9,892
+     - 45.8%
+     - +1,469.5 / +1,894.4
+     - +42.3 / +40.8
+     - 69.5
+     - 1.03 / 1.63
+     - Pass. 34 min on 2 threads, peak 3.5 GB
+   * - ``make pnr-itr_track``
+     - 11,011
+     - 40.7%
+     - +91.4 / +1,266.0
+     - +35.9 / +36.3
+     - 57.8
+     - 5.25 / 8.75
+     - Pass. 50 min on 1 thread, peak 3.5 GB
+   * - ``make pnr-det_fwd``
+     - 7,273
      - 45.4%
-     - +758.7 / 0
-     - +1,842.9 / 0
-     - +51.4 / 0
-     - +49.1 / 0
-     - 0 / 0
-     - 4.74 / 7.81
-     - Pass. All 17,852 nets routed. Earliest clock sink at BC 88.1 ps.
-       33 min with 2 cores (peak 5.4 GB)
-   * - ``make pnr UNIT=servo``
-     - 30,566
-     - 41.4%
-     - +628.8 / 0
-     - +1,758.8 / 0
-     - +58.6 / 0
-     - +26.3 / 0
-     - 0 / 0
-     - 3.55 / 5.68
-     - Pass. All 30,560 nets routed. Earliest clock sink at BC 103.5 ps.
-       51 min with 2 cores (peak 9.0 GB)
-   * - ``make pnr UNIT=frame``
-     - 15,882
-     - 43.0%
-     - +888.2 / 0
-     - +1,926.9 / 0
-     - +55.7 / 0
-     - +27.5 / 0
-     - 0 / 0
-     - 2.79 / 4.48
-     - Pass. All 16,055 nets routed. Earliest clock sink at BC 85.9 ps.
-       36 min with 2 cores (peak 5.3 GB)
-   * - ``make pnr UNIT=recovery``
-     - 9,234
-     - 44.0%
-     - +1,470.9 / 0
-     - +1,899.2 / 0
-     - +40.3 / 0
-     - +51.7 / 0
-     - 0 / 0
-     - 1.02 / 1.60
-     - Pass. All 9,536 nets routed. Earliest clock sink at BC 69.6 ps.
-       21 min with 2 cores (peak 3.4 GB)
+     - +840.0 / +1,349.0
+     - +26.7 / +34.4
+     - 58.1
+     - 1.18 / 1.89
+     - Pass. 22 min on 2 threads, peak 2.7 GB
+   * - ``make pnr-det_bwd``
+     - 7,357
+     - 45.1%
+     - +848.7 / +1,309.7
+     - +30.8 / +36.6
+     - 57.7
+     - 1.22 / 1.95
+     - Pass. 22 min on 2 threads, peak 2.8 GB
+   * - ``make pnr-itr_nco``
+     - 4,718
+     - 40.5%
+     - +78.5 / +1,204.7
+     - +47.1 / +49.0
+     - 52.1
+     - 1.74 / 2.82
+     - Pass. 30 min on 1 thread, peak 1.9 GB
+   * - ``make pnr-itr_elastic``
+     - 4,922
+     - 41.1%
+     - +1,467.9 / +1,882.6
+     - +27.0 / +37.4
+     - 65.4
+     - 1.17 / 1.87
+     - Pass. 59 min on 1 thread, peak 3.7 GB
+   * - ``make pnr-det_sched``
+     - 627
+     - 46.3%
+     - +1,262.9 / +1,485.5
+     - +46.1 / +51.4
+     - 43.7
+     - 0.07 / 0.11
+     - Pass. 7 min on 1 thread, peak 1.0 GB
+   * - ``make pnr-gates``
+     - 249
+     - 50.4%
+     - +1,371.5 / +1,534.0
+     - +28.9 / +46.6
+     - 33.5
+     - 0.03 / 0.05
+     - Pass. 3 min on 1 thread, peak 1.0 GB
 
-The four runs above used the 97 ps minimum input delay and ran on an 8-core
-machine shared with other builds. The framing run is of the present RTL, and
-the other three are of the RTL of their units at the time, which has not
-changed since. Hold repair inserted 2,486
-buffers in the commit unit, 1,432 in the servo demodulator, 1,093 in the
-framing unit and 519 in the recovery unit (``4_1_cts.log``). An earlier
-minimum of 133 ps, taken from the trees before routing, failed the clock
-latency check in the commit and recovery runs, because the routed trees are
-shorter.
+Every run above routed every net with 0 DRC and 0 antenna violations, 0 total
+negative slack, both delays on every port, no timing exception and no
+``check_setup`` report. The run time is the sum of the steps on the threads
+given, on a shared machine.
 
 Not laid out
 ~~~~~~~~~~~~
 
-Every unit below except the slot store, timing recovery and the channel has
-a layout target that fits one run. The layout runs were limited
-by time on a machine shared with other builds, where the framing unit's
-run (14,701 cells on two threads) took 3 h 06 min, so these targets were
-not started or not finished.
+The targets below were not run to the end on the present flow and the 62 ps
+minimum input delay, so ``make pnr`` has not passed them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Reason
-   * - Scheduler (``sched``)
-     - Not finished. Its one run was stopped in detailed routing, in the
-       router's second iteration, after about two hours, and a second run
-       could not end in the time left
-   * - LDPC decoder (``ldpc_small``)
-     - Not finished. Its run was stopped in detailed routing, before the
-       router's first iteration, after 2 h 15 min on three threads, because
-       it could not end in the time left. After global routing it had
-       30,114 cells and 41.1% utilization, with a worst setup slack of
-       +1,397.0 ps and a worst hold slack of +32.8 ps and no negative slack
-       (the flow's global routing metrics, ``5_1_grt.json``), with the
-       earlier minimum input delay of 278 ps
-   * - Conditioning (``cond``) and registers (``regs``)
+   * - Target
+     - State
+   * - ``wpath``
+     - Ended by the kernel in detailed routing, when the machine ran out of memory with several runs at once (peak 12.0 GB). No earlier run finished
+   * - ``det_adapt_weight``
      - Not started, for time
-   * - Write path (``wpath``)
-     - Not started. It has 48,921 cells (``make synth-wpath``), which need
-       about 15 GB and three to four hours in one run, and the shared
-       machine had neither beside the other layouts
-   * - Slot store at four slots (``slot4``)
-     - Too large for one run. With four slots and its two recovery buffers
-       (six buffers, eight records, two engines, one reader) it keeps its
-       macro tiling, owner map and reader ports, and it has 124,119 cells,
-       253,146 um2 and 78 macros (``make synth-slot4``). Four slots is the
-       smallest size of the range, so no smaller size keeps its structure
-   * - Equalizer
-     - Not started, for time. Its layout target is its FIR at four taps
-       (``eq_fir4``). The whole unit has
-       97,305 cells (``make synth-eq``), its FIR at 16 taps 91,249
-       (``make synth-eq_fir``) and its LMS on its own 109,778
-       (``make synth-eq_lms``, with every input a free port)
-   * - Timing recovery
-     - No module fits and meets the port budget. The whole unit has 107,320
-       cells (``make synth-itr``), its estimator 49,637
-       (``make synth-itr_est``) and its interpolator for one reader 46,629
-       (``make synth-itr_interp``), and it has no size parameter that keeps
-       its structure. Its tracking loop filter has 11,070 cells but fails
-       by 313.6 ps at 50 endpoints before placement
-       (``make synth-itr_track``), from ``i_threshold`` through the
-       Mueller-Muller sum to ``o_phase``, because the port's 20% input
-       delay stands where the unit has a held zone register. These runs
-       are on the RTL before the unit's redesign
-   * - Detector
-     - Not started, for time. Its layout target is the LLR tree of one
-       sub-detector (``det_llr``). The
-       whole detector has 1,695,427 cells (``make synth-det``), its branch
-       metric lane 102,578 (``make synth-det_lane``) and one sub-detector
-       95,103 (``make synth-det_sub``), and the detector has no size
-       parameter. The forward recursion unit has 6,274 cells
-       (``make synth-det_fwd``)
-   * - Engine
-     - The whole engine has 2,153,386 cells with its decoder and detector
-       (``make synth-engine``). Its detector pass feed did not synthesize
-       on its own within an 8 GB limit (``make synth-engine_pass`` stopped
-       at 7.1 GB), and its channel and APP update stage has 26,074 cells
-       (``make synth-engine_update``), which is its layout target. That
-       run was not started, for time
-   * - Channel
-     - Not planned. It is far past what one run routes on these machines
+   * - ``ldpc_small``
+     - Its run was spoiled by a second run started in the same folder and was discarded. No run has finished
+   * - ``regs``
+     - Not started, for time
+   * - ``engine_update``
+     - Ended by the kernel in detailed routing in the same way (peak 13.3 GB). Its first run failed pin placement and led to its lower utilization
+   * - ``eq_fir4``
+     - Not started, for time
+   * - ``cond``
+     - Not started, for time
+   * - ``sched``
+     - Stopped in detailed routing to free memory for the CI run
+   * - ``det_feed``
+     - Not started, for time
+   * - ``frame``
+     - Not finished in the time left (one thread, in detailed routing). It passed with the earlier 97 ps minimum (15,882 cells, setup +888.2 ps, hold +27.5 ps at BC)
+   * - ``commit``
+     - Not finished in the time left (one thread, in detailed routing). It passed with the earlier 97 ps minimum (17,394 cells, setup +758.7 ps, hold +49.1 ps at BC)
+   * - ``det_llr``
+     - Not finished in the time left (one thread, in detailed routing). With the raised buffer cap and the earlier 97 ps minimum it passed: 16,130 cells, 51.5%, setup +1,053.4 ps (WC), hold +49.9 ps (WC) and +33.0 ps (BC), earliest clock sink 85.3 ps, 0 DRC, 0 antenna, 45 min on two threads
+
+The logic of the modules below is in no layout target, and ``make pnr``
+fails for each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Reason
+   * - ``mk_slot_store``
+     - Too large for one run at any size of the range. At four slots and one
+       engine (six buffers, eight records, one reader) it has 99,965 cells,
+       250,416 um2 and 78 macros (``fakeram7_2048x39`` 36,
+       ``fakeram7_256x256`` 42), and with two engines 124,119 cells. Four
+       slots is the smallest size of the range
+   * - ``mk_itr_est``, ``mk_itr_interp``
+     - The timing recovery's estimator (49,637 cells) and interpolator
+       (46,629 cells) would fit one run each, but were not run, for time
+   * - ``mk_eq_lms``
+     - 109,778 cells on its own, and it has no size parameter
+   * - ``mk_det_bm_lane``, ``mk_det_bmu``
+     - One branch metric lane has 102,578 cells, and the detector has eight
+   * - ``mk_det_adapt_grad``
+     - 202,760 cells on its own
+   * - ``mk_engine_pass``
+     - It holds a whole detector and the engine's FIR, and it did not
+       synthesize on its own within an 8 GB limit
+   * - ``mk_itr``, ``mk_eq``, ``mk_det``, ``mk_det_sub``, ``mk_det_adapt``,
+       ``mk_engine``, ``mk_read_line``, ``mk_read_back``, ``mk_read_path``,
+       ``mk_channel``
+     - The logic of these modules outside their children. Each is laid out
+       only with its children, and every one of them, with its children, is
+       far past one run on these machines. The whole detector has 1,695,427
+       cells (``make synth-det``) and the engine 2,153,386
+       (``make synth-engine``)

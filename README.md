@@ -73,7 +73,7 @@ every requirement and the tests of each unit.
 | LDPC decoder with every RAM port from registers per lane group, same conditions | no negative slack | +1,335.5 ps, 256,357 cells (26,895 flops), 74,111 µm², 231 macros, no net on more than 12 macro pins (95 before) | `make synth-ldpc` |
 | Branch-metric lane, same conditions | no negative slack | +942.0 ps, 102,578 cells | `make synth-det_lane` |
 | LDPC decoder at its layout size (`Z` 8), same conditions | no negative slack | +1,767.2 ps, 30,004 cells, 4,182 µm² | `make synth-ldpc_small` |
-| Timing recovery, SR build, same conditions | no negative slack | +313.6 ps, 108,486 cells | `make synth-itr` |
+| Timing recovery, SR build, same conditions | no negative slack | +116.2 ps, 108,882 cells | `make synth-itr` |
 | Timing recovery, TDMR build, same conditions | no negative slack | missed: −148.7 ps on 26 endpoints (`THRESHOLD` through the detector terms and phase gain to the phase register), 182,908 cells | `make synth-itr_tdmr` |
 | Framing, same conditions | no negative slack | +1,205.3 ps, 15,063 cells | `make synth-frame` |
 | Servo demodulator, same conditions | no negative slack | +1,104.7 ps, 30,578 cells | `make synth-servo` |
@@ -81,21 +81,19 @@ every requirement and the tests of each unit.
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
 | Netlists from X, servo, write path and commit | every control output known after reset | met for all three, on the RTL before the decoder and timing recovery changes | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
 | Tests on the netlists | tests pass | 9 servo tests on the present servo netlist; 4 write tests and SR round trips on the write path and commit netlists of the earlier RTL | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
-| Layout of the commit unit, ASAP7, 360 MHz, WC and BC, 97 ps minimum input delay | routed, no DRC, no negative slack | met: 17,394 cells, setup +758.7 ps (WC), hold +49.1 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=commit` (outside CI) |
-| Layout of the servo demodulator, same conditions | routed, no DRC, no negative slack | met: 30,566 cells, setup +628.8 ps (WC), hold +26.3 ps (BC), 0 DRC, 0 antenna | `make pnr UNIT=servo` (outside CI) |
-| Layout of the framing unit, same conditions | routed, no DRC, no negative slack | met: 15,882 cells, 43.0% utilization, setup +888.2 ps (WC), hold +27.5 ps (BC), 0 DRC, 0 antenna, 2.79 mW (WC) | `make pnr UNIT=frame` (outside CI) |
-| Layout of the recovery unit, same conditions | routed, no DRC, no negative slack | met: 9,234 cells, 44.0% utilization, setup +1,470.9 ps (WC), hold +51.7 ps (BC), 0 DRC, 0 antenna, 1.02 mW (WC) | `make pnr UNIT=recovery` (outside CI) |
-| Layout of the LDPC decoder at `Z` 8, ASAP7, 360 MHz, WC and BC, the earlier 278 ps minimum input delay | routed, no DRC, no negative slack | not finished: stopped in detailed routing after 2 h 15 min; after global routing setup +1,397.0 ps, hold +32.8 ps, 30,114 instances | `make pnr UNIT=ldpc_small` (outside CI) |
+| Layout, unit by unit, ASAP7, 360 MHz, WC and BC, 62 ps minimum input delay, every target | every net routed, no DRC, no negative slack, both delays on every port | missed: 10 of 22 targets run on the present flow pass (`servo`, `read_area`, `recovery`, `itr_track`, `det_fwd`, `det_bwd`, `itr_nco`, `itr_elastic`, `det_sched` and `gates`); the other 12 were not run on it, and 18 modules have no layout target | `make pnr` (outside CI) |
+| Layout of the detector's LLR tree, which failed hold repair at the flow's buffer cap | as above | not run to the end on the 62 ps minimum (one thread, time); with the raised buffer cap and the earlier 97 ps minimum met: 16,130 cells, setup +1,053.4 ps (WC), hold +33.0 ps (BC), 0 DRC, 0 antenna, 4,669 hold buffers where the run had stopped at 2,435 | `make pnr-det_llr` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
 | Stop-rule proof, outside CI | pass | bounded, depth 32, 1,272 s of processor time | `make formal-long` |
 | Mutants, 50 rows of two draws | at most two waived | 41 killed, 9 proved equivalent, none waived | `make mutants` |
-| Clean `.ci/run`, empty `HOME`, 8 cores shared with a layout run | half an hour | 22 min, 8,538 s of processor time; 161 passed and 5 known failures, 50 mutant rows classified | `make ci` |
+| Clean `.ci/run`, empty `HOME`, 8 cores shared with four layout runs | half an hour | missed: 58 min, 12,187 s of processor time; 161 passed and 5 known failures, 50 mutant rows classified, 11 proofs, lint clean; one elaboration ended by the kernel for memory beside the layouts, clean when run again alone | `make ci`, `make elab-tdmr_e4` |
 | Clean `.ci/run`, empty `HOME`, 2 cores | under CI's 120-minute limit | missed on the earlier tree: 2 h 02 min 51 s, 14,645 s of processor time; not run again on this tree | `make ci` |
 
-Units are laid out one by one from one config and SDC, the LDPC decoder at
-the reduced size above. The synthesis specification details synthesis and
+Units are laid out one by one from one config and SDC. The LDPC decoder is
+laid out at `Z` 8 and the equalizer FIR at four taps, and the larger units
+by their modules. The synthesis specification details synthesis and
 layout ("Results", "Channel", "Units"), the reference model specification the
 accuracy runs ("Accuracy"), and the testbench specification the coverage and
 each proof's time ("Coverage", "Functional coverage", "Proofs").
@@ -123,12 +121,12 @@ run ("Continuous integration").
 The main issues are below. The release notes give every known issue with
 its reason ("Open items", "Known failing tests" and "Known issues").
 
-- CI took over two hours on a 2-core machine on an earlier tree (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit. The present tree took 8,538 s of processor time on 8 cores and has not run on 2 cores.
+- CI took over two hours on a 2-core machine on an earlier tree (2 h 02 min 51 s, 14,645 s of processor time), over CI's 120-minute limit. The present tree took 12,187 s of processor time on 8 cores shared with four layouts and has not run on 2 cores.
 - Acquisition misses 4% at one gate of 448 in the model and in RTL; the failing RTL gate is the tail of the preamble fit's frequency error (`test-itr_acq_tail`).
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
 - Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
-- `make synth` has not run from start to end: the channel step did not finish, and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
-- Layout passes for four units only (commit, servo, framing, recovery); the rest are not finished, not started or over the size one run routes (release notes, "Open items").
+- `make synth` has not run from start to end on this project's machines (the channel step of the last run did not finish), it was not run at all after the timing loop's tracking filter took its own threshold register (`make synth-itr` gives +116.2 ps on the present RTL), and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
+- `make pnr` fails. The slot store (99,965 cells and 78 macros at its smallest size), the equalizer's LMS, the detector's branch metric lanes and adaptation gradients, the engine's pass feed and the logic of the large units outside their laid-out modules have no layout target, and the timing recovery's estimator and interpolator were not laid out. `wpath`, `det_adapt_weight`, `ldpc_small`, `regs`, `engine_update`, `eq_fir4`, `cond`, `sched`, `det_feed`, `frame`, `commit` and `det_llr` were not run on the present flow and its 62 ps minimum input delay; the write path's and the engine update stage's runs were ended by the kernel when the machine ran out of memory in detailed routing.
 - The engine's channel LLR and extrinsic stores and the slot store's sample write data drive 48 to 54 macro pins per net.
 - `test-eq_lms_joint`, `test-eq_lms_tdmr`, `test-det_adapt_fit`, `test-itr_acq_tail`, `test-itr_tdmr_combine` and `test-rt_range_wide` fail and are listed in `KNOWN_FAIL`.
 - Four engines in a global iteration at once is not shown at the design SNR.
