@@ -1164,15 +1164,19 @@ minimum input delay, so ``make pnr`` has not passed them.
    * - ``cond``
      - Not started, for time
    * - ``sched``
-     - Stopped in detailed routing to free memory for the CI run
+     - Stopped in detailed routing to free memory for the elaboration that
+       the CI run had lost
    * - ``det_feed``
      - Not started, for time
    * - ``frame``
-     - Not finished in the time left (one thread, in detailed routing). It passed with the earlier 97 ps minimum (15,882 cells, setup +888.2 ps, hold +27.5 ps at BC)
+     - Not finished in the time left (one thread, in detailed routing after
+       clock tree synthesis inserted 1,866 hold buffers). It passed with the earlier 97 ps minimum (15,882 cells, setup +888.2 ps, hold +27.5 ps at BC)
    * - ``commit``
-     - Not finished in the time left (one thread, in detailed routing). It passed with the earlier 97 ps minimum (17,394 cells, setup +758.7 ps, hold +49.1 ps at BC)
+     - Not finished in the time left (one thread, in detailed routing after
+       clock tree synthesis inserted 4,243 hold buffers). It passed with the earlier 97 ps minimum (17,394 cells, setup +758.7 ps, hold +49.1 ps at BC)
    * - ``det_llr``
-     - Not finished in the time left (one thread, in detailed routing). With the raised buffer cap and the earlier 97 ps minimum it passed: 16,130 cells, 51.5%, setup +1,053.4 ps (WC), hold +49.9 ps (WC) and +33.0 ps (BC), earliest clock sink 85.3 ps, 0 DRC, 0 antenna, 45 min on two threads
+     - Not finished in the time left (one thread, in detailed routing after
+       clock tree synthesis inserted 7,001 hold buffers). With the raised buffer cap and the earlier 97 ps minimum it passed: 16,130 cells, 51.5%, setup +1,053.4 ps (WC), hold +49.9 ps (WC) and +33.0 ps (BC), earliest clock sink 85.3 ps, 0 DRC, 0 antenna, 45 min on two threads
 
 The logic of the modules below is in no layout target, and ``make pnr``
 fails for each of them.
