@@ -159,11 +159,11 @@ the main ones.
      - Missed for two-reader timing recovery. Met for every other part
        timed. The channel total is not measured on the present RTL
      - Two-reader timing recovery −148.7 ps on 26 endpoints, 182,908 cells.
-       Worst part that meets +116.2 ps (single-reader timing recovery,
-       108,882 cells, present RTL). Decoder +1,335.5 ps on the present RTL. Engine
+       Worst part that meets +116.2 ps (single-reader timing recovery, 108,882
+       cells, present RTL). Decoder +1,335.5 ps on the present RTL. Engine
        +978.9 ps, detector +921.2 ps, slot store +970.5 ps on the RTL before
-       the decoder's port registers and the weighted stream. The channel
-       step of that run had not finished
+       the decoder's port registers and the weighted stream. The channel step
+       of that run had not finished
      - ``make synth-itr_tdmr``, ``make synth-itr``, ``make synth-ldpc``,
        ``make synth-engine``, ``make synth-det``, ``make synth-slot``,
        ``make synth-channel``
@@ -315,9 +315,13 @@ the main ones.
      - Missed. 10 targets pass, 12 were not run on the present
        flow and 18 modules have no layout target
      - The targets that pass used the present flow and the 62 ps minimum
-       input delay (Synthesis, "Layout"): ``servo``, ``read_area``, ``recovery``, ``itr_track``, ``det_fwd``, ``det_bwd``, ``itr_nco``, ``itr_elastic``, ``det_sched`` and ``gates``. Not run on it:
-       ``wpath``, ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``frame``, ``commit`` and ``det_llr``. The modules without a target are listed under
-       "Open items"
+       input delay (Synthesis, "Layout"): ``servo``, ``read_area``,
+       ``recovery``, ``itr_track``, ``det_fwd``, ``det_bwd``, ``itr_nco``,
+       ``itr_elastic``, ``det_sched`` and ``gates``. Not run on it: ``wpath``,
+       ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``,
+       ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``frame``, ``commit``
+       and ``det_llr``. The modules without a target are listed under "Open
+       items"
      - ``make pnr`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
@@ -619,22 +623,23 @@ Open items
 These items stand between this version and release 1.0.
 
 * ``make pnr`` fails. The slot store has no layout at any size of the range
-  (99,965 cells, 250,416 um2 and 78 macros at four slots and one engine).
-  The equalizer's LMS (109,778 cells), the detector's branch metric lanes
-  (102,578 cells each) and adaptation gradients (202,760 cells) and the
-  engine's pass feed have no size parameter that brings them within one
-  run. The logic of the timing recovery, equalizer, detector, detector
-  adaptation, engine and read path top modules outside their laid-out
-  children is in no target, and the timing recovery's estimator (49,637
-  cells) and interpolator (46,629) were not laid out, for time. Of the
-  layout targets, ``wpath``, ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``frame``, ``commit`` and ``det_llr`` were not run on the present flow and its
-  62 ps minimum input delay. The write path's run and the engine update
-  stage's run were ended by the kernel in detailed routing when the machine
-  ran out of memory with several runs at once (peaks 12.0 GB and 13.3 GB),
-  and the decoder's run at *Z* = 8 was spoiled by a second run started in
-  the same folder and was discarded. The scheduler and the commit unit have
-  no module of their own that holds just the two, so they are laid out as
-  two runs (Synthesis, "Sizes").
+  (99,965 cells, 250,416 um2 and 78 macros at four slots and one engine). The
+  equalizer's LMS (109,778 cells), the detector's branch metric lanes (102,578
+  cells each) and adaptation gradients (202,760 cells) and the engine's pass
+  feed have no size parameter that brings them within one run. The logic of the
+  timing recovery, equalizer, detector, detector adaptation, engine and read
+  path top modules outside their laid-out children is in no target, and the
+  timing recovery's estimator (49,637 cells) and interpolator (46,629) were not
+  laid out, for time. Of the layout targets, ``wpath``, ``det_adapt_weight``,
+  ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``,
+  ``sched``, ``det_feed``, ``frame``, ``commit`` and ``det_llr`` were not run
+  on the present flow and its 62 ps minimum input delay. The write path's run
+  and the engine update stage's run were ended by the kernel in detailed
+  routing when the machine ran out of memory with several runs at once (peaks
+  12.0 GB and 13.3 GB), and the decoder's run at *Z* = 8 was spoiled by a
+  second run started in the same folder and was discarded. The scheduler and
+  the commit unit have no module of their own that holds just the two, so they
+  are laid out as two runs (Synthesis, "Sizes").
 * Timing recovery in the TDMR build misses 360 MHz (``make synth-itr_tdmr``,
   −148.7 ps on 26 endpoints, 182,908 cells) on the path from ``THRESHOLD``
   through the detector terms and the phase gain to the phase correction.
