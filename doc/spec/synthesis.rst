@@ -1060,6 +1060,14 @@ delay, on commit 5a6489b, whose RTL is that of this release. They ran on an
      - 102.7
      - 3.56 / 5.70
      - Pass. 81 min on 2 threads, peak 9.0 GB
+   * - ``make pnr-frame``
+     - 16,655
+     - 44.0%
+     - +887.8 / +1,921.8
+     - +57.9 / +24.9
+     - 85.0
+     - 2.81 / 4.51
+     - Pass. 85 min on 1 thread, peak 6.0 GB
    * - ``make pnr-read_area``
      - 31,078
      - 45.2%
@@ -1168,9 +1176,6 @@ minimum input delay, so ``make pnr`` has not passed them.
        the CI run had lost
    * - ``det_feed``
      - Not started, for time
-   * - ``frame``
-     - Not finished in the time left (one thread, in detailed routing after
-       clock tree synthesis inserted 1,866 hold buffers). It passed with the earlier 97 ps minimum (15,882 cells, setup +888.2 ps, hold +27.5 ps at BC)
    * - ``commit``
      - Not finished in the time left (one thread, in detailed routing after
        clock tree synthesis inserted 4,243 hold buffers). It passed with the earlier 97 ps minimum (17,394 cells, setup +758.7 ps, hold +49.1 ps at BC)
