@@ -312,16 +312,16 @@ the main ones.
    * - Release: make pnr on every block, every net routed, no DRC, no
        negative setup or hold slack at both corners, both delays on every
        port
-     - Missed. 11 targets pass, 11 were not run on the present
+     - Missed. 13 targets pass, 9 were not run on the present
        flow and 18 modules have no layout target
      - The targets that pass used the present flow and the 62 ps minimum
-       input delay (Synthesis, "Layout"): ``servo``, ``frame``, ``read_area``,
+       input delay (Synthesis, "Layout"): ``servo``, ``frame``, ``commit``,
+       ``det_llr``, ``read_area``,
        ``recovery``, ``itr_track``, ``det_fwd``, ``det_bwd``, ``itr_nco``,
        ``itr_elastic``, ``det_sched`` and ``gates``. Not run on it: ``wpath``,
        ``det_adapt_weight``, ``ldpc_small``, ``regs``, ``engine_update``,
-       ``eq_fir4``, ``cond``, ``sched``, ``det_feed``, ``commit``
-       and ``det_llr``. The modules without a target are listed under "Open
-       items"
+       ``eq_fir4``, ``cond``, ``sched`` and ``det_feed``. The modules without
+       a target are listed under "Open items"
      - ``make pnr`` (outside CI)
    * - Release: synthesized netlist passes one top-level test and leaves
        reset from X with every control output known
@@ -632,8 +632,8 @@ These items stand between this version and release 1.0.
   timing recovery's estimator (49,637 cells) and interpolator (46,629) were not
   laid out, for time. Of the layout targets, ``wpath``, ``det_adapt_weight``,
   ``ldpc_small``, ``regs``, ``engine_update``, ``eq_fir4``, ``cond``,
-  ``sched``, ``det_feed``, ``commit`` and ``det_llr`` were not run
-  on the present flow and its 62 ps minimum input delay. The write path's run
+  ``sched`` and ``det_feed`` were not run on the present flow and its 62 ps
+  minimum input delay. The write path's run
   and the engine update stage's run were ended by the kernel in detailed
   routing when the machine ran out of memory with several runs at once (peaks
   12.0 GB and 13.3 GB), and the decoder's run at *Z* = 8 was spoiled by a

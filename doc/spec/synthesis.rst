@@ -1068,6 +1068,22 @@ delay, on commit 5a6489b, whose RTL is that of this release. They ran on an
      - 85.0
      - 2.81 / 4.51
      - Pass. 85 min on 1 thread, peak 6.0 GB
+   * - ``make pnr-det_llr``
+     - 18,462
+     - 55.8%
+     - +1,047.2 / +1,667.4
+     - +65.7 / +33.0
+     - 85.8
+     - 4.34 / 6.98
+     - Pass. 91 min on 1 thread, peak 4.9 GB
+   * - ``make pnr-commit``
+     - 19,151
+     - 47.9%
+     - +746.4 / +1,832.5
+     - +67.4 / +45.9
+     - 88.2
+     - 4.80 / 7.91
+     - Pass. 94 min on 1 thread, peak 5.3 GB
    * - ``make pnr-read_area``
      - 31,078
      - 45.2%
@@ -1176,12 +1192,6 @@ minimum input delay, so ``make pnr`` has not passed them.
        the CI run had lost
    * - ``det_feed``
      - Not started, for time
-   * - ``commit``
-     - Not finished in the time left (one thread, in detailed routing after
-       clock tree synthesis inserted 4,243 hold buffers). It passed with the earlier 97 ps minimum (17,394 cells, setup +758.7 ps, hold +49.1 ps at BC)
-   * - ``det_llr``
-     - Not finished in the time left (one thread, in detailed routing after
-       clock tree synthesis inserted 7,001 hold buffers). With the raised buffer cap and the earlier 97 ps minimum it passed: 16,130 cells, 51.5%, setup +1,053.4 ps (WC), hold +49.9 ps (WC) and +33.0 ps (BC), earliest clock sink 85.3 ps, 0 DRC, 0 antenna, 45 min on two threads
 
 The logic of the modules below is in no layout target, and ``make pnr``
 fails for each of them.

@@ -81,8 +81,8 @@ every requirement and the tests of each unit.
 | Write path, same conditions | no negative slack | +1,660.5 ps, 49,084 cells | `make synth-wpath` |
 | Netlists from X, servo, write path and commit | every control output known after reset | met for all three, on the RTL before the decoder and timing recovery changes | `make gate-x-servo`, `make gate-x-wpath`, `make gate-x-commit` (outside CI) |
 | Tests on the netlists | tests pass | 9 servo tests on the present servo netlist; 4 write tests and SR round trips on the write path and commit netlists of the earlier RTL | `make gate-servo`, `make gate-wpath`, `make gate-top` (outside CI) |
-| Layout, unit by unit, ASAP7, 360 MHz, WC and BC, 62 ps minimum input delay, every target | every net routed, no DRC, no negative slack, both delays on every port | missed: 11 of 22 targets run on the present flow pass (`servo`, `frame`, `read_area`, `recovery`, `itr_track`, `det_fwd`, `det_bwd`, `itr_nco`, `itr_elastic`, `det_sched` and `gates`); the other 11 were not run on it, and 18 modules have no layout target | `make pnr` (outside CI) |
-| Layout of the detector's LLR tree, which failed hold repair at the flow's buffer cap | as above | not run to the end on the 62 ps minimum (one thread, time); with the raised buffer cap and the earlier 97 ps minimum met: 16,130 cells, setup +1,053.4 ps (WC), hold +33.0 ps (BC), 0 DRC, 0 antenna, 4,669 hold buffers where the run had stopped at 2,435 | `make pnr-det_llr` (outside CI) |
+| Layout, unit by unit, ASAP7, 360 MHz, WC and BC, 62 ps minimum input delay, every target | every net routed, no DRC, no negative slack, both delays on every port | missed: 13 of 22 targets run on the present flow pass (`servo`, `frame`, `commit`, `det_llr`, `read_area`, `recovery`, `itr_track`, `det_fwd`, `det_bwd`, `itr_nco`, `itr_elastic`, `det_sched` and `gates`); the other 9 were not run on it, and 18 modules have no layout target | `make pnr` (outside CI) |
+| Layout of the detector's LLR tree, which failed hold repair at the flow's buffer cap | as above | met: 18,462 cells, 7,001 hold buffers, where repair had stopped at 2,435 under the flow's cap, setup +1,047.2 ps (WC), hold +65.7 ps (WC) and +33.0 ps (BC), 0 DRC, 0 antenna | `make pnr-det_llr` (outside CI) |
 | Line coverage per unit over 107 of 121 tests | 90% in every unit | met after the written waivers: 98.2% of 3,329 lines before them, branches 95.2% | `make coverage` (outside CI) |
 | Functional coverage of the requirements' cases | every bin hit or listed | 89 of 96 bins over two runs (78, then 11 more), the other 7 listed | `make coverage-func` (outside CI) |
 | Proofs in CI | pass | 11 proofs, all unbounded except the cover run `ldpc_hazard_cover` (depth 24) | `make formal` |
@@ -126,7 +126,7 @@ its reason ("Open items", "Known failing tests" and "Known issues").
 - Two-reader acquisition misses 4% at every point, on the TDMR tests' channel and on the two-reader acquisition channel, and gates slip.
 - Timing recovery of the TDMR build misses 360 MHz by 148.7 ps before placement since the weighted two-reader stream was added (+42.8 ps before it).
 - `make synth` has not run from start to end on this project's machines (the channel step of the last run did not finish), it was not run at all after the timing loop's tracking filter took its own threshold register (`make synth-itr` gives +116.2 ps on the present RTL), and `make synth-tdmr` and `make synth-range` have not run. The flops saved by the RAM read change are computed, not measured.
-- `make pnr` fails. The slot store (99,965 cells and 78 macros at its smallest size), the equalizer's LMS, the detector's branch metric lanes and adaptation gradients, the engine's pass feed and the logic of the large units outside their laid-out modules have no layout target, and the timing recovery's estimator and interpolator were not laid out. `wpath`, `det_adapt_weight`, `ldpc_small`, `regs`, `engine_update`, `eq_fir4`, `cond`, `sched`, `det_feed`, `commit` and `det_llr` were not run on the present flow and its 62 ps minimum input delay; the write path's and the engine update stage's runs were ended by the kernel when the machine ran out of memory in detailed routing.
+- `make pnr` fails. The slot store (99,965 cells and 78 macros at its smallest size), the equalizer's LMS, the detector's branch metric lanes and adaptation gradients, the engine's pass feed and the logic of the large units outside their laid-out modules have no layout target, and the timing recovery's estimator and interpolator were not laid out. `wpath`, `det_adapt_weight`, `ldpc_small`, `regs`, `engine_update`, `eq_fir4`, `cond`, `sched` and `det_feed` were not run on the present flow and its 62 ps minimum input delay; the write path's and the engine update stage's runs were ended by the kernel when the machine ran out of memory in detailed routing.
 - The engine's channel LLR and extrinsic stores and the slot store's sample write data drive 48 to 54 macro pins per net.
 - `test-eq_lms_joint`, `test-eq_lms_tdmr`, `test-det_adapt_fit`, `test-itr_acq_tail`, `test-itr_tdmr_combine` and `test-rt_range_wide` fail and are listed in `KNOWN_FAIL`.
 - Four engines in a global iteration at once is not shown at the design SNR.
